@@ -1,0 +1,129 @@
+Algorithms
+==========
+
+This chapter fixes the arithmetic that the RTL and the reference model must share bit for bit: the
+code conventions, the bit-flipping decode, the escalation policy and the read rules.
+
+Code conventions
+----------------
+
+The code is quasi-cyclic with lifting size Z = 256. The base matrix has R block rows (16 to 20) and
+C = R + 129 block columns. Entry (r, c) is either empty or a circulant with shift s (0 to 255).
+
+Check lane i of block row r involves bit lane (i + s) mod 256 of block column c. The syndrome
+contribution of column c to row r is therefore the column rotated down by s, that is
+``syn[r][i] ^= x[c][(i + s) % 256]``, and bit lane j of column c sees check lane (j - s) mod 256.
+
+Codeword bit n is lane n mod 256 of column n / 256. Byte b of the codeword holds bits 8b to 8b + 7 with
+bit 8b in its least significant position. Columns 0 to 128 are the information columns (33,024 bits).
+Bytes 0 to 4,095 are user data and bytes 4,096 to 4,127 are metadata. The last four metadata bytes
+(4,124 to 4,127) hold a CRC-32C of bytes 0 to 4,123 (reflected, polynomial 0x82F63B78, initial value
+and final XOR 0xFFFFFFFF), stored least significant byte first. Columns 129 to C - 1 are parity.
+
+The limits of a code are a column weight of at most 5, a layer (block row) weight of at most 48 and at
+most 768 circulants. A commit refuses a code that breaks them, or whose R is outside 16 to 20.
+
+The default code (R = 16, C = 145) is held in a generated constant table in the RTL. Its generator is
+part of the reference model.
+
+Bit-flipping decode
+-------------------
+
+A decode takes the hard page y (C x 256 bits), the code of the job's epoch and the settings of that
+epoch: the thresholds T[0] to T[7] (3 bits each), the weight W (2 bits) and the iteration limit L (1 to
+63). A commit refuses settings in which any T[k] is not greater than W, so that a zero syndrome never
+causes a flip.
+
+Load. The decision x starts equal to y and the syndrome S is H y. The ones count is the number of ones
+in y and the zero count is C x 256 minus the ones count. The load syndrome weight is the number of ones
+in S. When the decode is asked to check for an erased page and the zero count is at or below the erased
+threshold, the result is erased and no decode runs. Otherwise, when S is zero the result is clean and
+converged with zero iterations.
+
+Slots. A pass visits the columns in pairs, one pair per slot. Slot j of a pass holds columns 2j and
+2j + 1 (the second only when it is below C), so a pass has P = ceil(C / 2) slots. Slots are numbered
+t = 0, 1, 2 and so on from the start of the first pass. Slot t belongs to pass k = t / P + 1 and uses the
+threshold T[min(k - 1, 7)].
+
+Decision. In slot t, for every lane l of each column c of the pair, the unsatisfied count u is the sum,
+over the circulants (r, s) of column c, of ``S_t[r][(l - s) % 256]``. The energy is u, plus W when
+x[c][l] differs from y[c][l]. The bit flips when the energy is at or above the threshold. Both columns
+of a pair decide on the same syndrome S_t. A flip is applied to x at once.
+
+Flip delay. A flip decided in slot t reaches the syndrome seen by slot t + D and later, where D = 4
+(the package parameter BF_FLIP_DELAY). S_{t+1} is S_t with the syndrome change of the flips decided in
+slot t + 1 - D applied.
+
+Stop. Before slot t runs, the decode converges when S_t is zero and no flip decided in slots t - D + 1
+to t - 1 is still waiting to reach the syndrome. The reported iteration count is then ceil(t / P), the
+number of passes of which at least one slot ran. This can happen in the middle of a pass. When t
+reaches L x P the decode stops at the iteration limit. The waiting flips are then applied, and the
+decode has converged when the resulting syndrome is zero. The iteration count is L.
+
+Abort. A decode also stops, before a slot t that starts a pass (t mod P = 0), when the abort bit of its
+tag is set. The result is aborted and nothing else in it is meaningful.
+
+Result. The result carries converged, clean, erased, aborted, the iteration count, the corrected bits
+(the number of ones in x XOR y), the load syndrome weight and the ones count. Only a converged decode
+that is not erased or aborted is drained to the verifier.
+
+Verification
+------------
+
+The verifier recomputes the syndrome of the decoded codeword from its own copy of the column list and
+computes the CRC-32C of bytes 0 to 4,123. A decode that converged but whose recomputed syndrome is not
+zero or whose CRC does not match is a miscorrection.
+
+Escalation
+----------
+
+Every read and decode of a job uses the tables of the epoch captured at admission.
+
+========  ===============================================  ==================  ===================
+Stage     Read offsets                                     On success          On failure
+========  ===============================================  ==================  ===================
+H         history offsets, zero on a miss                  CLEAN or HARD       R(0), or T with no
+                                                                               retry rows
+R(i)      retry row i of the page type (i below the row    RETRY               R(i + 1), T after
+          count)                                                               the last row
+T         valley estimate                                  RETRY               S
+S         2P strobes around the stage-T offsets            SOFT                UNCORRECTABLE
+========  ===============================================  ==================  ===================
+
+Stage H checks for an erased page, and an erased page completes ERASED. Stage H succeeds CLEAN when its
+load syndrome is zero and HARD when the decode converged after at least one iteration. A success in
+any stage still needs the verifier's approval. A miscorrection completes UNCORRECTABLE at once, with no
+further stage.
+
+A read that fails (a malformed page, a sense timeout, a cancel, or a flush of the channel) sets the
+sense_error flag and counts as a failed decode of its stage, so escalation continues. When the read of
+stage T fails, it is repeated at the same offsets up to T_READ_TRIES times in all (package parameter,
+2), because stage S needs a complete stage-T page as its reference. When every try has failed the job
+completes UNCORRECTABLE.
+
+The completion reports the offsets and the iterations and corrected bits of the read and decode that
+decided the outcome. For an UNCORRECTABLE job that ran out of stages they are those of its last decode
+(zero when no decode ran). steps counts the reads issued after stage H, each try included. An ERASED
+job reports the stage-H offsets. An ABORTED job reports zero iterations and corrected bits, the steps
+taken so far and the offsets of its last read issued (zero before the first).
+
+Until level tracking and the soft path are built, a job whose retry rows are exhausted, or whose page
+type has no retry rows, completes UNCORRECTABLE after its last stage-R decode, and stage H reads at
+zero offsets.
+
+Read rules
+----------
+
+A read request carries four signed offsets in DAC steps (offset k applies to read level k of the page
+type; a page type that uses fewer levels ignores the rest), a strobe count N (1, 2, 4 or 6) and a
+strobe step. With N = 1 the page is sensed at the offsets. With N = 2P the sequencer returns 2P pages,
+and page k is sensed at every offset plus ``(k even ? +1 : -1) x (k / 2 + 1) x step``, each sum
+saturated to the signed 8-bit range. Page k carries strobe index k.
+
+Soft regions
+------------
+
+The soft region of a bit is the 3-bit value {h, d}, where h is the bit of the stage-T read and d is the
+number of soft strobes whose bit differs from h, saturated at 3. The region indexes the LLR table of
+the job's epoch, page type and retention bucket. A positive LLR means bit 0, and LLRs are 5-bit two's
+complement values.

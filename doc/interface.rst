@@ -1,0 +1,355 @@
+Interface
+=========
+
+Ugra-LDPC serves four NAND channels. A channel controller submits read jobs on its request port and
+receives one completion per job on its completion port. For each job the block reads sense pages
+through the channel sequencer of that channel, decodes them, writes the corrected data to DRAM over an
+AXI4 write manager, and only then returns the completion. Firmware configures the block over APB4.
+This chapter specifies everything seen at the ports of ``ugr_top`` and in its registers. The types
+named below are packed structs and enums of ``ugr_pkg``, and field order is the declaration order,
+first field in the most significant bits.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. APB runs on
+``clk``. The deassertion of ``rst_n`` is synchronized inside the block with two flops, so the block
+leaves reset two cycles after ``rst_n`` rises.
+
+A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer
+in progress on every port. After reset the block runs a post-reset initialization of at most 4,096
+cycles. It loads the default code into the CODE shadow, clears the RETRY and LLR shadows, fills the
+segment free list and clears the read-level history. While ``rst_n`` is low and until initialization
+ends, no port accepts a transfer: ``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``,
+``cpl_valid``, ``axi_awvalid``, ``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held
+with ``apb_pready`` low until initialization ends. ``STATUS.init_done`` reads 1 afterwards.
+
+When initialization ends, the block sends one FLUSH request on each ``rd`` port and issues no read on a
+channel until that channel's flush marker has returned, so that no page from before the reset can be
+taken as data. The DRAM subordinate and the channel sequencers are expected to be reset with the
+block or to drop what they owe it. A write response that arrives while no write is outstanding is
+accepted and ignored.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Vectors marked [4] have one element per channel, channel 0 in
+the least significant position.
+
+======================  =====  =====================  ==============================================
+Port                    Dir    Type                   Description
+======================  =====  =====================  ==============================================
+clk                     in     logic                  clock, 450 MHz target
+rst_n                   in     logic                  asynchronous reset, active low
+apb_paddr               in     [15:0]                 APB4 address (byte address, bits 1:0 ignored)
+apb_psel                in     logic                  APB4 select
+apb_penable             in     logic                  APB4 enable
+apb_pwrite              in     logic                  APB4 write
+apb_pwdata              in     [31:0]                 APB4 write data
+apb_pstrb               in     [3:0]                  APB4 byte strobes, ignored (whole words)
+apb_pprot               in     [2:0]                  APB4 protection, ignored
+apb_pready              out    logic                  APB4 ready
+apb_prdata              out    [31:0]                 APB4 read data
+apb_pslverr             out    logic                  APB4 error
+irq                     out    logic                  level interrupt
+req_valid               in     [4]                    request valid
+req_ready               out    [4]                    request ready
+req_data                in     req_t [4]              request
+cpl_valid               out    [4]                    completion valid
+cpl_ready               in     [4]                    completion ready
+cpl_data                out    cpl_t [4]              completion
+rd_valid                out    [4]                    read request valid
+rd_ready                in     [4]                    read request ready
+rd_data                 out    rd_req_t [4]           read request
+rd_cancel_valid         out    [4]                    cancel valid
+rd_cancel_ready         in     [4]                    cancel ready
+rd_cancel_id            out    read_id_t [4]          read to cancel
+sense_tvalid            in     [4]                    AXI4-Stream valid
+sense_tready            out    [4]                    AXI4-Stream ready
+sense_tdata             in     [4][63:0]              AXI4-Stream data
+sense_tid               in     read_id_t [4]          read id of the page
+sense_tuser             in     sense_user_t [4]       marker kind and strobe index
+sense_tlast             in     [4]                    last beat of a page or marker
+axi_aw*                 out                           AXI4 write address (id 4, addr 40, len 8 bits)
+axi_awready             in     logic                  AXI4 write address ready
+axi_w*                  out                           AXI4 write data (256 bits, strobes 32 bits)
+axi_wready              in     logic                  AXI4 write data ready
+axi_bid, axi_bresp      in     [3:0], [1:0]           AXI4 write response
+axi_bvalid              in     logic                  AXI4 write response valid
+axi_bready              out    logic                  AXI4 write response ready
+======================  =====  =====================  ==============================================
+
+Every valid/ready pair follows the AXI rule: a transfer takes place at a rising edge where both are
+high, valid never waits for ready, and payload and valid hold until the transfer. Ready may depend on
+valid.
+
+Requests
+--------
+
+``req_t`` holds, from the most significant field: tag (6 bits), die (3), plane (2), block (12), page
+(12), ptype (2) and bucket (3). Tags form one namespace shared by the four channels. A tag is in flight
+from the acceptance of its request until the handshake of its completion.
+
+A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
+round-robin over the ports that have one. A request whose tag is already in flight is accepted and
+dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
+is not touched. A request on a disabled or quiescing channel waits with ``req_ready`` low. Up to 64
+jobs are in flight whatever the state of the sense buffer.
+
+Completions
+-----------
+
+``cpl_t`` holds, from the most significant field: tag (6 bits), status (3), corrected_bits (16),
+iterations (8), steps (6), final_offsets (four signed bytes, level 3 in the most significant byte),
+epoch (16) and flags {xfer_error, sense_error}.
+
+==============  =====  ===================================================================
+Status          Value  Meaning
+==============  =====  ===================================================================
+CLEAN           0      stage H read had a zero syndrome
+HARD            1      stage H read corrected by the bit-flipping decoder
+RETRY           2      corrected after a retry row or the tracked level
+SOFT            3      corrected by the soft decoder
+UNCORRECTABLE   4      every stage failed, or a decode converged to a miscorrection
+ERASED          5      the stage H page was erased
+ABORTED         6      the job's channel was aborted
+==============  =====  ===================================================================
+
+The fields are defined in the Escalation section of the Algorithms chapter. A job with status CLEAN,
+HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other statuses
+write nothing. Completions leave each channel's port in the order the jobs finished, which is free
+with respect to submission order and tags, and a stalled completion port holds back only its own
+channel. ``epoch`` is the epoch captured at admission, or for a job aborted before admission the
+active epoch when it completed.
+
+Reads
+-----
+
+``rd_req_t`` holds: cmd (READ or FLUSH), id {generation 2 bits, tag 6 bits}, die, plane, block, page,
+ptype, four signed offsets (level 3 in the most significant byte), strobes (1, 2, 4 or 6) and step. The
+block keeps at most one read outstanding per tag, and the generation advances with every read of a
+tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
+
+The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
+with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
+Every beat carries ``tid`` equal to the read id and ``tuser`` = {kind SENSE_PAGE, strobe index}.
+Pages of different reads of one channel may return in any order, but the strobes of one read return in
+index order.
+
+A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly once, either with its
+last page or with a cancel marker: one beat with ``tlast`` high, ``tuser.kind`` = SENSE_CANCEL and
+``tid`` equal to the read id. A page already started is finished before the marker. A cancel of a read
+that has already ended is ignored by the sequencer.
+
+A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
+beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it accepted
+before the FLUSH, and sends nothing of those reads after the marker. The block sends a FLUSH after
+initialization and whenever firmware flushes the channel, and issues no READ on the channel until the
+marker has returned.
+
+The block handles bad input as follows.
+
+=====================================================  =============================================
+Event                                                  Outcome
+=====================================================  =============================================
+page whose read id is not outstanding (stale or        beats accepted and discarded, ERR_STALE,
+unknown generation)                                    STALE_PAGE interrupt
+page of wrong length or unexpected strobe index        page discarded, the read fails when it ends,
+                                                       ERR_MALFORMED, SENSE_ERROR interrupt
+read outstanding longer than the sense timeout         cancel sent, the read fails when it ends,
+                                                       ERR_SENSE_TIMEOUT, SENSE_ERROR interrupt
+no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
+                                                       and channel status bit; the jobs wait for a
+                                                       flush
+beats arriving on a channel between a flush and its    discarded
+flush marker
+=====================================================  =============================================
+
+A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
+states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
+(T + 1) x 1,024 cycles after the read was issued or the cancel was sent.
+
+DRAM writes
+-----------
+
+For a job with data, the block writes user data bytes 0 to 4,095 of tag t to ``DATA_BASE + t x 4096``
+in eight bursts of 16 beats and metadata bytes 4,096 to 4,127 to ``META_BASE + t x 32`` in one beat.
+Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS 0
+and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At most
+16 write addresses are outstanding without a response. The order of writes among jobs is free. The
+completion is presented after the last write response of the job. A response other than OKAY sets
+the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
+interrupt, and the status is kept. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are
+taken as zero.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Register accesses complete without wait states. Reads
+of the table windows may insert wait states. An access to an unmapped address, a write to a read-only
+register, a shadow table write while a commit is copying, a commit request while one is pending and a
+write of an out-of-range value listed blow end w ith ``apb_pslverr`` and have no effect. Reads of
+write-only registers return zero.
+
+==========  ===================  ====  ==========  ================================================
+Offset      Name                 Type  Reset       Fields
+==========  ===================  ====  ==========  ================================================
+0x0000      ID                   RO    0x55475231  block identifier
+0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid
+0x0010      COMMIT               WO    0           [0] request: write 1 to start a commit
+0x0014      COMMIT_STATUS        RO    0           [0] busy, [1] copying, [2] waiting for the
+                                                   draining epoch to retire, [3] error of the last
+                                                   commit, [6:4] cause
+0x0018      EPOCH                RO    0           [15:0] active epoch, [17:16] active slot,
+                                                   [18] valid
+0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid (not retired),
+                                                   [30:24] live jobs of the draining epoch
+0x0020      RETIRED              RW    0           write [15:0] an epoch; read [15:0] that epoch
+                                                   and [16] retired
+0x0030      CHAN_ENABLE          WO    0           [3:0] write 1 to enable a channel
+0x0034      CHAN_QUIESCE         WO    0           [3:0] write 1 to quiesce a channel
+0x0038      CHAN_ABORT           WO    0           [3:0] write 1 to abort a channel
+0x003C      CHAN_FLUSH           WO    0           [3:0] write 1 to flush a channel
+0x0040      CHAN_STATUS          RO    see text    byte per channel: [0] enabled, [1] quiescing,
+                                                   [2] aborting, [3] idle, [4] synced,
+                                                   [5] cancel timeout
+0x0050      IRQ_STATUS           W1C   0           interrupt causes, below
+0x0054      IRQ_ENABLE           RW    0           interrupt enables, same bits
+0x0060      DATA_BASE_LO         RW    0           DATA_BASE bits 31:0
+0x0064      DATA_BASE_HI         RW    0           [7:0] DATA_BASE bits 39:32
+0x0068      META_BASE_LO         RW    0           META_BASE bits 31:0
+0x006C      META_BASE_HI         RW    0           [7:0] META_BASE bits 39:32
+0x0070      SENSE_TIMEOUT        RW    0           [15:0] units of 1,024 cycles, 0 disables
+0x0074      CANCEL_TIMEOUT       RW    0           [15:0] units of 1,024 cycles, 0 disables
+0x0078      ERASED_THRESH        RW    256         [15:0] erased when the zero count is at or below
+0x007C      HIST_CFG             RW    0           [3:0] log2 of the pages per block group
+0x0080      ERR_DUP_TAG          RC    0           [15:0] saturating count, any write clears
+0x0084      ERR_STALE            RC    0           [15:0] stale pages
+0x0088      ERR_MALFORMED        RC    0           [15:0] malformed pages
+0x008C      ERR_SENSE_TIMEOUT    RC    0           [15:0] sense timeouts
+0x0090      ERR_CANCEL_TIMEOUT   RC    0           [15:0] cancel timeouts
+0x0094      ERR_XFER             RC    0           [15:0] write responses other than OKAY
+0x1600      CODE_DIM             RW    16          [4:0] R, block rows; C = R + 129
+0x1604      CODE_BF              RW    see text    [5:0] iteration limit, [9:8] weight W
+0x1608      CODE_BF_THRESH       RW    see text    T[k] in bits [3k+2:3k], k = 0 to 7
+0x160C      CODE_MS              RW    see text    [5:0] iteration limit, [10:8] offset,
+                                                   [16] fixed-iteration mode
+==========  ===================  ====  ==========  ================================================
+
+CHAN_STATUS resets to 0 for every channel except the idle bits, which are 1. The CODE registers are
+part of the CODE shadow. Their reset values are the package defaults: a limit of 10 with W = 1 and
+thresholds 4, 4, 4, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of 10 with offset 1 for the
+min-sum decoder.
+
+=====  ===============  ==========================================================================
+Bit    Interrupt        Cause
+=====  ===============  ==========================================================================
+0      COMMIT_DONE      a commit swapped its epoch in
+1      COMMIT_ERROR     a commit was refused by the code checks
+2      DUP_TAG          a request with a tag in flight was dropped
+3      SENSE_ERROR      a malformed page or a sense timeout
+4      CANCEL_TIMEOUT   a cancelled read did not end within the cancel timeout
+5      XFER_ERROR       a write response other than OKAY
+6      CHAN_IDLE        a quiescing channel became idle
+7      FLUSH_DONE       a channel's flush marker returned
+8      STALE_PAGE       a stale page was discarded
+=====  ===============  ==========================================================================
+
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
+
+Table windows
+-------------
+
+Firmware writes the shadow copy of each table. Shadow writes take effect only at the next commit.
+Reads return the shadow.
+
+==========================================  ============================================================
+Address                                     Contents
+==========================================  ============================================================
+0x1000 + ptype x 0x80 + row x 4             RETRY row (row 0 to 31): offset of level k in byte k,
+                                            signed DAC steps
+0x1200 + ptype x 4                          RETRY_CFG: [5:0] rows (0 to 32, larger values refused),
+                                            [11:8] estimator ones gain, [15:12] estimator syndrome
+                                            gain, [23:16] estimator limit
+0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR: regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
+                                            each byte as a signed LLR, bits [7:5] read as zero
+0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
+                                            [15:8] strobe step
+0x2000 + die x 0x40 + counter x 4           per-die statistics, read only (not built yet)
+0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
+                                            148: [7:0] shift, [8] valid; other rows and columns are
+                                            unmapped
+==========================================  ============================================================
+
+The RETRY, LLR and CODE shadows reset to the values the post-reset initialization loads: RETRY rows,
+row counts and LLR entries of zero, P = 1 with step 0, and the default code.
+
+Commit and epochs
+-----------------
+
+A write of 1 to COMMIT starts a commit. The RETRY and LLR shadows are copied, and the CODE shadow is
+compiled, into the staging slot. COMMIT_STATUS.copying is set meanwhile, for at most 8,000 cycles, and
+shadow writes are refused. When the code breaks a limit the commit ends with COMMIT_STATUS.error set,
+the cause below, the COMMIT_ERROR interrupt and the epoch unchanged. Otherwise the commit waits until
+the draining epoch has retired, then in one cycle the staging slot becomes active, the active slot
+becomes draining and the retired slot becomes the next staging slot, the epoch number increments, busy
+clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy, or waits for the interrupt, to
+know that its commit has taken effect.
+
+=====  =====================  ============================================================
+Cause  Name                   Rule broken
+=====  =====================  ============================================================
+1      CODE_ERR_ROWS          R outside 16 to 20
+2      CODE_ERR_COL_WEIGHT    a block column with more than 5 circulants
+3      CODE_ERR_LAYER_WEIGHT  a block row with more than 48 circulants
+4      CODE_ERR_CIRCS         more than 768 circulants
+5      CODE_ERR_THRESH        a threshold T[k] not greater than W
+=====  =====================  ============================================================
+
+After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
+completed, which makes epoch 1 active. A job captures the active epoch when it is admitted. A job is
+live from admission until its completion is queued on its channel, which is after its last write
+response. An epoch is retired when it is not active and none of its jobs is live. RETIRED reads 1 for
+a written epoch e when e is not the active epoch, e is not a draining epoch with live jobs, and
+``(active - e) mod 65536`` is between 1 and 32,767.
+
+Channels
+--------
+
+Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting,
+and returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
+channel reports idle when none of its jobs is in flight, and CHAN_IDLE is raised when a quiescing
+channel becomes idle. CHAN_ABORT quiesces the channel and makes every job of the channel in flight at
+that time complete ABORTED unless it is already past its final decode verdict. A waiting job completes
+at once. A decode in progress is dropped at its next pass or layer boundary. A job with a read
+outstanding gets a cancel and completes when the read has ended, and the rest of a page already half
+landed is discarded. Jobs past the verdict complete with their real status.
+
+CHAN_FLUSH declares every read of the channel ended, failing each one, and sends a FLUSH request.
+CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
+After a cancel timeout, firmware resets the channel sequencer and then flushes the channel, which also
+clears the channel's cancel-timeout status bit. Nothing in any of these sequences stalls another
+channel's acceptance, admission, reads, decodes, writes or completions.
+
+Requests that meet
+------------------
+
+=====================================================  =============================================
+Case                                                   Outcome
+=====================================================  =============================================
+commit swap and an admission in the same cycle         the admission captures the epoch active before
+                                                       the swap and counts as a live job of it
+shadow write during the commit copy                    refused with PSLVERR, the shadow is unchanged
+second commit while one is busy                        refused with PSLVERR
+request with a tag in flight on any channel            dropped with DUP_TAG, the live job untouched
+requests on several ports in one cycle                 one accepted, round-robin; the others wait
+abort and a decode verdict in the same cycle           a job whose decode has converged is past its
+                                                       verdict and completes with its real status
+late page of an old read of a reused tag               discarded as stale (generation mismatch), and
+                                                       after reset or a flush discarded before the
+                                                       flush marker
+last live job of the draining epoch completing while   the commit swaps once that completion is
+a commit waits                                         queued, never earlier
+abort and enable of one channel in quick succession    jobs in flight at the abort still complete
+                                                       ABORTED; new requests are accepted
+=====================================================  =============================================

@@ -1,0 +1,147 @@
+Microarchitecture
+=================
+
+Ugra-LDPC is built from eleven units that pass packed structs from ``ugr_pkg`` over valid/ready or
+valid-only interfaces. This chapter gives the rules of every unit-to-unit interface. The port lists
+are in the unit sources and ``ugr_top`` connects them by name. Unit internals are described in the
+chapter of each unit.
+
+Units
+-----
+
+==============  ==========================================================================
+Unit            Role
+==============  ==========================================================================
+ugr_regs        APB4 registers, RETRY and LLR tables (shadow and three slots), commit and
+                epochs, live counts per slot, interrupts, error counters
+ugr_intake      request ports, 64-entry tag table, admission with plane reservation,
+                channel enable, quiesce, abort and flush
+ugr_seq         job contexts, escalation, age order, read issue and cancel, decoder
+                dispatch, completion records
+ugr_track       read-level history and valley estimator (not built yet)
+ugr_sbuf        sense buffer, segment free list, line assembly, strobe merge
+ugr_llr         hard read path with bit counts and erased detection, region to LLR mapping
+ugr_code        CODE shadow, compile into slots, column and layer lists
+ugr_bf          bit-flipping decoder: one load engine and two decode engines
+ugr_ms          layered min-sum decoder (not built yet)
+ugr_verify      syndrome recheck, CRC-32C, output slot fill
+ugr_out         AXI4 write manager and per-channel completion queues
+==============  ==========================================================================
+
+Conventions
+-----------
+
+A valid/ready interface transfers when both are high at a rising edge. valid, once high, stays high
+with its payload stable until the transfer. A valid-only interface transfers whenever valid is high,
+and the receiver must take it in that cycle. Every interface below is valid/ready unless it says
+valid-only.
+
+Ages are 7-bit admission numbers that increase by one per admission. Job a is older than job b when
+``(b - a) mod 128`` is between 1 and 63. At most 64 jobs are live, so the comparison is exact.
+
+After reset, ``top_init_done`` rises when ugr_regs, ugr_code and ugr_sbuf have finished their
+post-reset walks. Units that face a top-level port accept no transfer on it before then.
+
+Admission
+---------
+
+``intake_seq_admit_*`` (valid-only, at most one per cycle) carries a ``job_t``. A normal admission
+also pulses ``intake_regs_admit_valid`` with the captured slot, so the slot's live count rises in the
+same cycle, and ``intake_sbuf_reserve_valid`` with ``segs = ceil(C / 8)`` for the C of the active slot.
+``sbuf_intake_free_segs`` is a register that already reflects a reservation in the cycle after it, so
+ugr_intake can admit on consecutive cycles by comparing against it. A job that was aborted before
+admission is passed with ``aborted`` set, without a reservation and without a live count, and ugr_seq
+completes it ABORTED with the epoch active at that time.
+
+``intake_abort_vec`` holds one bit per tag. A bit is set by an abort of the tag's channel while the tag
+is in flight and cleared when the tag is freed. ``intake_seq_flush`` is a one-cycle pulse per channel
+when firmware asks for a flush.
+
+Reads and sense pages
+---------------------
+
+ugr_seq issues at most one read per cycle over the four ``rd`` ports and, in the same cycle as the
+``rd`` handshake, pulses ``seq_sbuf_read_*`` (valid-only) with the read id, the channel, the strobe
+count and the number of columns C. ugr_sbuf must accept the first beat of that read's first page in the
+next cycle.
+
+ugr_sbuf reports the end of every read with ``sbuf_seq_read_end_*`` (valid-only, at most one per
+channel per cycle). The end of a read is the end (tlast) of the page with strobe index N - 1, or a
+cancel marker. The result is READ_OK when every page had the expected strobe index and exactly C x 4
+beats, READ_CANCELLED for a marker, and READ_MALFORMED otherwise. READ_OK is reported only after the
+last line of the read has been written, so a decoder read issued after the event returns the new data.
+Beats of a page whose tag has its abort bit set are discarded, and the read still ends as above.
+
+A page whose read id does not match the tag's outstanding read, or whose tag has no read outstanding,
+is accepted and discarded, and ``sbuf_regs_stale`` pulses once for that page.
+
+``seq_sbuf_flush`` (valid-only pulse per channel) makes ugr_sbuf forget every outstanding read of the
+channel without a read-end event and discard every beat of the channel up to and including the next
+flush marker. ``sbuf_seq_flush_done`` pulses when that marker arrives. ugr_seq treats the channel's
+reads as ended at the flush, sends a FLUSH request on the channel's ``rd`` port, and issues no read on
+the channel until ``flush_done``. ugr_seq does this on its own for every channel when
+``top_init_done`` first rises.
+
+``seq_sbuf_release_*`` (valid-only) frees every segment and soft slot of a tag. ugr_sbuf frees them
+once the tag's queued line writes have drained. ugr_seq releases a tag when it sends the job's
+completion command, after its last read has ended and its last decode has finished.
+
+Hard plane reads
+----------------
+
+The ugr_bf load engine requests column pairs of a tag's plane with ``bf_sbuf_rd_*`` in order from pair
+0 with ``first`` set to the last pair with ``last`` set, and ``cols_valid`` marking the columns below C.
+ugr_sbuf returns the lines on ``sbuf_llr_rd_*`` (valid-only) in request order after a variable delay,
+and ugr_llr passes them to ``llr_bf_pair_*`` (valid-only) after a fixed delay. ugr_llr counts the ones
+of the valid columns and, after the last pair and before the next page's first pair, gives
+``llr_bf_count_*`` (valid-only) with the ones count and the erased flag (zero count at or below
+``regs_llr_erased_thresh``).
+
+Decoders
+--------
+
+``seq_bf_req_*`` starts a hard decode of the tag's plane with the code of ``slot``. ``erase_check`` is
+set in stage H. ``bf_seq_result_*`` returns one ``dec_result_t`` per request, in any order across
+requests. A result that is converged and neither erased nor aborted is followed by a drain of the
+decoded codeword on the engine's ``bf_verify_dec_*`` stream, pair 0 to the last pair, with ``last`` on
+the last pair. ugr_seq then waits for the verifier's verdict for that tag.
+
+ugr_bf drops a job whose abort bit is set at its next pass boundary and reports it aborted.
+
+Column lists
+------------
+
+Each consumer has its own read port into ugr_code. A request (valid-only) with a slot and a pair index
+returns the lists of columns 2 x pair and 2 x pair + 1 exactly ``CODE_LIST_LATENCY`` cycles later.
+Entries of columns at or beyond C are invalid. ``code_slot_cfg`` holds the settings of each slot. It
+changes only for the slot being compiled, which never has a live job.
+
+``regs_code_shadow_*`` carries decoded shadow reads and writes from ugr_regs. A read returns
+``code_regs_shadow_rdata`` with ``rvalid`` a few cycles after the request transfer, and only one access
+is outstanding at a time. ``regs_code_compile_valid`` (valid-only pulse) starts a compile into a slot,
+and ``code_regs_compile_done`` (valid-only pulse) ends it within 8,000 cycles with an error cause,
+CODE_ERR_NONE on success.
+
+Verification and output
+-----------------------
+
+ugr_verify takes one codeword at a time from the decode streams. Between codewords it picks, among
+streams whose first pair is waiting, the one with the oldest age. Before taking the first pair it
+claims a free output slot (``verify_out_alloc_*``, valid-only, from the slots marked in
+``out_verify_slot_free``), writes the information columns into it with ``verify_out_wr_*``
+(valid-only), and then gives ``verify_seq_verdict_*`` with the slot.
+
+``seq_out_cmd_*`` hands a finished job to ugr_out. With ``write_data`` set, ugr_out writes the slot to
+DRAM, frees the slot after its last W beat, and queues the completion on the job's channel after the
+job's last write response. With ``slot_valid`` set and ``write_data`` clear, the slot is freed at once.
+Without data the completion is queued at once. When a completion is queued for an admitted job,
+``out_regs_live_dec_*`` (valid-only) names the job's slot. At the completion handshake,
+``out_intake_tag_free_*`` (valid-only) frees the tag.
+
+Tables and events
+-----------------
+
+``seq_regs_retry_*`` (valid-only) reads row ``row`` of the RETRY table of a slot and page type, and
+``regs_seq_retry_offsets`` holds the offsets ``RETRY_RD_LATENCY`` cycles later. The row counts, soft
+settings and timeouts are static outputs of ugr_regs. The error and status inputs of ugr_regs are
+one-cycle pulses per event, one bit per channel where they are vectors.
