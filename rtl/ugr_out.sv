@@ -1,0 +1,602 @@
+module ugr_out
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic top_init_done,
+
+    // output slots
+    output logic      [OUT_SLOTS-1:0] out_verify_slot_free,
+    input  logic                      verify_out_alloc_valid,
+    input  out_slot_t                 verify_out_alloc_slot,
+    input  logic                      verify_out_wr_valid,
+    input  out_wr_t                   verify_out_wr,
+
+    // completion commands
+    input  logic                      seq_out_cmd_valid,
+    input  out_cmd_t                  seq_out_cmd,
+    output logic                      out_seq_cmd_ready,
+    input  logic     [AXI_ADDR_W-1:0] regs_out_data_base,
+    input  logic     [AXI_ADDR_W-1:0] regs_out_meta_base,
+
+    // axi4 write manager
+    output logic [  AXI_ID_W-1:0] axi_awid,
+    output logic [AXI_ADDR_W-1:0] axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] axi_awlen,
+    output logic [           2:0] axi_awsize,
+    output logic [           1:0] axi_awburst,
+    output logic                  axi_awlock,
+    output logic [           3:0] axi_awcache,
+    output logic [           2:0] axi_awprot,
+    output logic [           3:0] axi_awqos,
+    output logic                  axi_awvalid,
+    input  logic                  axi_awready,
+    output logic [AXI_DATA_W-1:0] axi_wdata,
+    output logic [AXI_STRB_W-1:0] axi_wstrb,
+    output logic                  axi_wlast,
+    output logic                  axi_wvalid,
+    input  logic                  axi_wready,
+    input  logic [  AXI_ID_W-1:0] axi_bid,
+    input  logic [           1:0] axi_bresp,
+    input  logic                  axi_bvalid,
+    output logic                  axi_bready,
+
+    // completion ports
+    output logic [NUM_CHANS-1:0] cpl_valid,
+    input  logic [NUM_CHANS-1:0] cpl_ready,
+    output cpl_t [NUM_CHANS-1:0] cpl_data,
+
+    // live count, tag release and errors
+    output logic     out_regs_live_dec_valid,
+    output slot_t    out_regs_live_dec_slot,
+    output logic     out_regs_xfer_error,
+    output tag_vec_t out_intake_tag_free
+);
+
+  localparam int unsigned SLOT_PAIRS = (INFO_COLS + 1) / 2;
+  localparam int unsigned SLOT_DEPTH = OUT_SLOTS * SLOT_PAIRS;
+  localparam int unsigned SLOT_ADDR_W = $clog2(SLOT_DEPTH);
+  localparam int unsigned JOBS = 8;
+  localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned BURSTS = DATA_STRIDE / (AXI_BURST_BEATS * AXI_STRB_W) + 1;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+  localparam int unsigned BEAT_W = $clog2(AXI_BURST_BEATS);
+  localparam int unsigned OUTSTANDING_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam int unsigned WFIFO_DEPTH = 4;
+  localparam int unsigned WFIFO_W = $clog2(WFIFO_DEPTH);
+  localparam int unsigned WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1);
+  localparam int unsigned CFIFO_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam logic [2:0] AXI_SIZE_LINE = 3'($clog2(AXI_STRB_W));
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam int unsigned META_BURST = BURSTS - 1;
+  localparam int unsigned META_COL = INFO_COLS - 1;
+
+  typedef struct packed {
+    tag_t      tag;
+    chan_t     chan;
+    slot_t     epoch_slot;
+    logic      admitted;
+    out_slot_t out_slot;
+  } job_entry_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } wbeat_t;
+
+  // command acceptance
+  logic           cmd_with_data;
+  logic           cmd_no_data_take;
+  logic           cmd_data_take;
+  logic [JOB_W:0] job_count;
+  logic           job_full;
+
+  assign cmd_with_data     = seq_out_cmd.write_data;
+  assign job_full          = job_count == (JOB_W + 1)'(JOBS);
+  assign out_seq_cmd_ready = top_init_done & (cmd_with_data ? !job_full : 1'b1);
+  assign cmd_no_data_take  = seq_out_cmd_valid & out_seq_cmd_ready & !cmd_with_data;
+  assign cmd_data_take     = seq_out_cmd_valid & out_seq_cmd_ready & cmd_with_data;
+
+  // write job queue: one entry per job, with aw, w and b pointers walking it in order
+  job_entry_t [ JOBS-1:0] job_q;
+  logic       [JOB_W-1:0] tail_q;
+  logic       [JOB_W-1:0] aw_ptr_q;
+  logic       [JOB_W-1:0] w_ptr_q;
+  logic       [JOB_W-1:0] b_ptr_q;
+  logic       [  JOB_W:0] aw_jobs_q;
+
+  logic                   tail_en;
+  assign tail_en = cmd_data_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tail_q <= '0;
+    else if (tail_en) tail_q <= tail_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (tail_en) begin
+      job_q[tail_q] <= '{
+          tag: seq_out_cmd.cpl.tag,
+          chan: seq_out_cmd.chan,
+          epoch_slot: seq_out_cmd.epoch_slot,
+          admitted: seq_out_cmd.admitted,
+          out_slot: seq_out_cmd.out_slot
+      };
+    end
+  end
+
+  // address channel
+  logic [      BURST_W-1:0] aw_burst_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic                     aw_pending;
+  logic                     aw_load;
+  logic                     aw_fire;
+  logic                     aw_job_last;
+  logic [   AXI_ADDR_W-1:0] aw_next_addr;
+  logic                     aw_next_meta;
+  tag_t                     aw_tag;
+
+  assign aw_tag       = job_q[aw_ptr_q].tag;
+  assign aw_pending   = aw_jobs_q != '0;
+  assign aw_fire      = axi_awvalid & axi_awready;
+  assign aw_next_meta = aw_burst_q == BURST_W'(META_BURST);
+  assign aw_job_last  = aw_next_meta;
+
+  always_comb begin
+    if (aw_next_meta) begin
+      aw_next_addr = {regs_out_meta_base[AXI_ADDR_W-1:5], 5'd0} +
+          (AXI_ADDR_W'(aw_tag) << $clog2(META_STRIDE));
+    end else begin
+      aw_next_addr = {regs_out_data_base[AXI_ADDR_W-1:12], 12'd0} +
+          (AXI_ADDR_W'(aw_tag) << $clog2(DATA_STRIDE)) +
+          (AXI_ADDR_W'(aw_burst_q) << $clog2(AXI_BURST_BEATS * AXI_STRB_W));
+    end
+  end
+
+  // one address ahead of the outstanding limit, counted when loaded
+  assign aw_load = aw_pending & (!axi_awvalid | axi_awready)
+      & (outstanding_q < OUTSTANDING_W'(AXI_OUTSTANDING));
+
+  logic axi_awvalid_en;
+  assign axi_awvalid_en = aw_load | aw_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_awvalid <= 1'b0;
+      axi_awaddr  <= '0;
+      axi_awlen   <= '0;
+    end else if (axi_awvalid_en) begin
+      axi_awvalid <= aw_load;
+      axi_awaddr  <= aw_next_addr;
+      axi_awlen   <= aw_next_meta ? '0 : AXI_LEN_W'(AXI_BURST_BEATS - 1);
+    end
+  end
+
+  logic aw_burst_en;
+  assign aw_burst_en = aw_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_burst_q <= '0;
+      aw_ptr_q   <= '0;
+    end else if (aw_burst_en) begin
+      aw_burst_q <= aw_job_last ? '0 : aw_burst_q + 1'b1;
+      aw_ptr_q   <= aw_job_last ? aw_ptr_q + 1'b1 : aw_ptr_q;
+    end
+  end
+
+  assign axi_awid    = '0;
+  assign axi_awsize  = AXI_SIZE_LINE;
+  assign axi_awburst = AXI_BURST_INCR;
+  assign axi_awlock  = 1'b0;
+  assign axi_awcache = AXI_CACHE_NORMAL;
+  assign axi_awprot  = '0;
+  assign axi_awqos   = '0;
+
+  // jobs waiting for their first address, and bursts addressed but not yet read for w
+  logic                   b_fire;
+  logic                   b_expected;
+  logic                   b_job_done;
+  logic [    BURST_W-1:0] b_count_q;
+  logic [OUTSTANDING_W:0] w_bursts_q;
+  logic                   w_burst_start;
+  logic                   w_read;
+  logic                   w_read_last_beat;
+  logic                   w_read_job_last;
+
+  logic                   aw_jobs_en;
+  assign aw_jobs_en = tail_en | (aw_burst_en & aw_job_last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) aw_jobs_q <= '0;
+    else if (aw_jobs_en)
+      aw_jobs_q <= aw_jobs_q + (JOB_W + 1)'(tail_en) - (JOB_W + 1)'(aw_burst_en & aw_job_last);
+  end
+
+  logic outstanding_en;
+  assign outstanding_en = aw_load | (b_fire & b_expected);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= '0;
+    else if (outstanding_en)
+      outstanding_q <= outstanding_q + OUTSTANDING_W'(aw_load) - OUTSTANDING_W'(b_fire & b_expected);
+  end
+
+  logic w_bursts_en;
+  assign w_bursts_en = aw_fire | (w_read & w_read_last_beat);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) w_bursts_q <= '0;
+    else if (w_bursts_en)
+      w_bursts_q <= w_bursts_q + (OUTSTANDING_W + 1)'(aw_fire)
+          - (OUTSTANDING_W + 1)'(w_read & w_read_last_beat);
+  end
+
+  // write data: slot reads into a small fifo in front of the w channel
+  logic      [      BURST_W-1:0] w_burst_q;
+  logic      [       BEAT_W-1:0] w_beat_q;
+  logic      [        COL_W-1:0] w_col;
+  out_slot_t                     w_slot;
+  wbeat_t    [  WFIFO_DEPTH-1:0] wfifo_q;
+  logic      [      WFIFO_W-1:0] wfifo_rd_q;
+  logic      [      WFIFO_W-1:0] wfifo_wr_q;
+  logic      [WFIFO_COUNT_W-1:0] wfifo_count_q;
+  logic                          w_read_q;
+  logic                          w_read_last_q;
+  logic                          w_read_bank_q;
+  logic                          w_fire;
+  logic                          wfifo_push;
+  logic      [WFIFO_COUNT_W-1:0] wfifo_used;
+
+  assign w_slot = job_q[w_ptr_q].out_slot;
+  assign w_read_job_last = w_burst_q == BURST_W'(META_BURST);
+  assign w_read_last_beat = w_read_job_last | (w_beat_q == BEAT_W'(AXI_BURST_BEATS - 1));
+  assign w_col = w_read_job_last ? COL_W'(META_COL) : COL_W'({w_burst_q[BURST_W-2:0], w_beat_q});
+  assign wfifo_used = wfifo_count_q + WFIFO_COUNT_W'(w_read_q);
+  assign w_burst_start = w_bursts_q != '0;
+  assign w_read = w_burst_start & (wfifo_used < WFIFO_COUNT_W'(WFIFO_DEPTH - 1));
+  assign w_fire = axi_wvalid & axi_wready;
+  assign wfifo_push = w_read_q;
+
+  logic w_pos_en;
+  assign w_pos_en = w_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_burst_q <= '0;
+      w_beat_q  <= '0;
+      w_ptr_q   <= '0;
+    end else if (w_pos_en) begin
+      w_beat_q  <= w_read_last_beat ? '0 : w_beat_q + 1'b1;
+      w_burst_q <= !w_read_last_beat ? w_burst_q : (w_read_job_last ? '0 : w_burst_q + 1'b1);
+      w_ptr_q   <= (w_read_last_beat & w_read_job_last) ? w_ptr_q + 1'b1 : w_ptr_q;
+    end
+  end
+
+  logic w_read_pipe_en;
+  assign w_read_pipe_en = w_read | w_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_read_q      <= 1'b0;
+      w_read_last_q <= 1'b0;
+      w_read_bank_q <= 1'b0;
+    end else if (w_read_pipe_en) begin
+      w_read_q      <= w_read;
+      w_read_last_q <= w_read_last_beat;
+      w_read_bank_q <= w_col[0];
+    end
+  end
+
+  // slot storage, even and odd columns in separate rams so a pair is written in one cycle
+  logic  [SLOT_ADDR_W-1:0] slot_wr_addr;
+  logic  [SLOT_ADDR_W-1:0] slot_rd_addr;
+  line_t                   slot_rd_even;
+  line_t                   slot_rd_odd;
+
+  function automatic logic [SLOT_ADDR_W-1:0] slot_addr(out_slot_t slot, pair_t pair);
+    return SLOT_ADDR_W'(slot) * SLOT_ADDR_W'(SLOT_PAIRS) + SLOT_ADDR_W'(pair);
+  endfunction
+
+  assign slot_wr_addr = slot_addr(verify_out_wr.slot, verify_out_wr.pair);
+  assign slot_rd_addr = slot_addr(w_slot, pair_t'(w_col >> 1));
+
+  ugr_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(SLOT_DEPTH)
+  ) u_slot_even (
+      .clk    (clk),
+      .rd_en  (w_read & !w_col[0]),
+      .rd_addr(slot_rd_addr),
+      .rd_data(slot_rd_even),
+      .wr_en  (verify_out_wr_valid & verify_out_wr.cols_valid[0]),
+      .wr_addr(slot_wr_addr),
+      .wr_data(verify_out_wr.data[0])
+  );
+
+  ugr_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(SLOT_DEPTH)
+  ) u_slot_odd (
+      .clk    (clk),
+      .rd_en  (w_read & w_col[0]),
+      .rd_addr(slot_rd_addr),
+      .rd_data(slot_rd_odd),
+      .wr_en  (verify_out_wr_valid & verify_out_wr.cols_valid[1]),
+      .wr_addr(slot_wr_addr),
+      .wr_data(verify_out_wr.data[1])
+  );
+
+  always_ff @(posedge clk) begin
+    if (wfifo_push) begin
+      wfifo_q[wfifo_wr_q] <= '{
+          data: w_read_bank_q ? slot_rd_odd : slot_rd_even,
+          last: w_read_last_q
+      };
+    end
+  end
+
+  logic wfifo_ptr_en;
+  assign wfifo_ptr_en = wfifo_push | w_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wfifo_wr_q    <= '0;
+      wfifo_rd_q    <= '0;
+      wfifo_count_q <= '0;
+    end else if (wfifo_ptr_en) begin
+      wfifo_wr_q    <= wfifo_wr_q + WFIFO_W'(wfifo_push);
+      wfifo_rd_q    <= wfifo_rd_q + WFIFO_W'(w_fire);
+      wfifo_count_q <= wfifo_count_q + WFIFO_COUNT_W'(wfifo_push) - WFIFO_COUNT_W'(w_fire);
+    end
+  end
+
+  assign axi_wvalid = wfifo_count_q != '0;
+  assign axi_wdata  = wfifo_q[wfifo_rd_q].data;
+  assign axi_wlast  = wfifo_q[wfifo_rd_q].last;
+  assign axi_wstrb  = '1;
+
+  // slot ownership: claimed by ugr_verify, released after the last column is read or by a command
+  logic [OUT_SLOTS-1:0] slot_free_q;
+  logic [OUT_SLOTS-1:0] slot_claim;
+  logic [OUT_SLOTS-1:0] slot_release;
+
+  always_comb begin
+    slot_claim   = '0;
+    slot_release = '0;
+    if (verify_out_alloc_valid) slot_claim[verify_out_alloc_slot] = 1'b1;
+    if (w_read & w_read_job_last) slot_release[w_slot] = 1'b1;
+    if (cmd_no_data_take & seq_out_cmd.slot_valid) slot_release[seq_out_cmd.out_slot] = 1'b1;
+  end
+
+  logic slot_free_en;
+  assign slot_free_en = |{slot_claim, slot_release};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_free_q <= '1;
+    else if (slot_free_en) slot_free_q <= (slot_free_q & ~slot_claim) | slot_release;
+  end
+
+  assign out_verify_slot_free = slot_free_q;
+
+  // responses arrive in address order on the single id
+  tag_t  b_tag;
+  chan_t b_chan;
+  logic  b_admitted;
+  slot_t b_epoch_slot;
+  logic  b_err;
+
+  assign b_tag        = job_q[b_ptr_q].tag;
+  assign b_chan       = job_q[b_ptr_q].chan;
+  assign b_admitted   = job_q[b_ptr_q].admitted;
+  assign b_epoch_slot = job_q[b_ptr_q].epoch_slot;
+  assign b_expected   = outstanding_q != '0;
+  assign axi_bready   = top_init_done & !(seq_out_cmd_valid & !cmd_with_data);
+  assign b_fire       = axi_bvalid & axi_bready;
+  assign b_err        = axi_bresp != AXI_RESP_OKAY;
+  assign b_job_done   = b_fire & b_expected & (b_count_q == BURST_W'(META_BURST));
+
+  logic b_count_en;
+  assign b_count_en = b_fire & b_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_count_q <= '0;
+      b_ptr_q   <= '0;
+    end else if (b_count_en) begin
+      b_count_q <= b_job_done ? '0 : b_count_q + 1'b1;
+      b_ptr_q   <= b_job_done ? b_ptr_q + 1'b1 : b_ptr_q;
+    end
+  end
+
+  logic job_count_en;
+  assign job_count_en = tail_en | b_job_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_count <= '0;
+    else if (job_count_en)
+      job_count <= job_count + (JOB_W + 1)'(tail_en) - (JOB_W + 1)'(b_job_done);
+  end
+
+  assign out_regs_xfer_error = b_count_en & b_err;
+
+  // transfer errors per tag, merged into the record when it is presented
+  tag_vec_t xfer_err_q;
+  tag_vec_t xfer_err_set;
+  tag_vec_t xfer_err_clear;
+
+  always_comb begin
+    xfer_err_set   = '0;
+    xfer_err_clear = '0;
+    if (b_count_en & b_err) xfer_err_set[b_tag] = 1'b1;
+    if (seq_out_cmd_valid & out_seq_cmd_ready) xfer_err_clear[seq_out_cmd.cpl.tag] = 1'b1;
+  end
+
+  logic xfer_err_en;
+  assign xfer_err_en = |{xfer_err_set, xfer_err_clear};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xfer_err_q <= '0;
+    else if (xfer_err_en) xfer_err_q <= (xfer_err_q & ~xfer_err_clear) | xfer_err_set;
+  end
+
+  // completion queueing: a finished write job or a command without data, never both in one cycle
+  logic  queue_valid;
+  tag_t  queue_tag;
+  chan_t queue_chan;
+  logic  queue_admitted;
+  slot_t queue_slot;
+
+  always_comb begin
+    queue_valid    = b_job_done | cmd_no_data_take;
+    queue_tag      = b_tag;
+    queue_chan     = b_chan;
+    queue_admitted = b_admitted;
+    queue_slot     = b_epoch_slot;
+    if (cmd_no_data_take) begin
+      queue_tag      = seq_out_cmd.cpl.tag;
+      queue_chan     = seq_out_cmd.chan;
+      queue_admitted = seq_out_cmd.admitted;
+      queue_slot     = seq_out_cmd.epoch_slot;
+    end
+  end
+
+  assign out_regs_live_dec_valid = queue_valid & queue_admitted;
+  assign out_regs_live_dec_slot  = queue_slot;
+
+  // completion records by tag, written when the command is taken
+  tag_t rec_rd_tag;
+  logic rec_rd_en;
+  cpl_t rec_rd_data;
+  tag_t rec_rd_tag_q;
+
+  ugr_ram_1r1w #(
+      .WIDTH($bits(cpl_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_records (
+      .clk    (clk),
+      .rd_en  (rec_rd_en),
+      .rd_addr(rec_rd_tag),
+      .rd_data(rec_rd_data),
+      .wr_en  (seq_out_cmd_valid & out_seq_cmd_ready),
+      .wr_addr(seq_out_cmd.cpl.tag),
+      .wr_data(seq_out_cmd.cpl)
+  );
+
+  logic [NUM_CHANS-1:0] cfifo_push;
+  logic [NUM_CHANS-1:0] cfifo_pop;
+  tag_t [NUM_CHANS-1:0] cfifo_head;
+  logic [NUM_CHANS-1:0] cpl_load_q;
+  logic [NUM_CHANS-1:0] cpl_want;
+  logic [NUM_CHANS-1:0] cpl_grant;
+  logic [   CHAN_W-1:0] cpl_rr_q;
+  logic [NUM_CHANS-1:0] cpl_fire;
+  cpl_t                 cpl_next;
+
+  assign cpl_fire = cpl_valid & cpl_ready;
+
+  always_comb begin
+    cfifo_push = '0;
+    if (queue_valid) cfifo_push[queue_chan] = 1'b1;
+  end
+
+  always_comb begin
+    cpl_next = rec_rd_data;
+    cpl_next.flags.xfer_error = rec_rd_data.flags.xfer_error | xfer_err_q[rec_rd_tag_q];
+  end
+
+  // every tag can sit in one channel's queue, so each queue holds all 64
+  for (genvar ch = 0; ch < NUM_CHANS; ch++) begin : g_chan
+    tag_t [     NUM_TAGS-1:0] cfifo_q;
+    logic [        TAG_W-1:0] cfifo_wr_q;
+    logic [        TAG_W-1:0] cfifo_rd_q;
+    logic [CFIFO_COUNT_W-1:0] cfifo_count_q;
+    logic                     cfifo_mem_en;
+    logic                     cfifo_ptr_en;
+    logic                     cpl_out_en;
+
+    assign cfifo_mem_en = cfifo_push[ch];
+
+    always_ff @(posedge clk) begin
+      if (cfifo_mem_en) cfifo_q[cfifo_wr_q] <= queue_tag;
+    end
+
+    assign cfifo_ptr_en   = cfifo_push[ch] | cfifo_pop[ch];
+    assign cfifo_head[ch] = cfifo_q[cfifo_rd_q];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cfifo_wr_q    <= '0;
+        cfifo_rd_q    <= '0;
+        cfifo_count_q <= '0;
+      end else if (cfifo_ptr_en) begin
+        cfifo_wr_q <= cfifo_wr_q + TAG_W'(cfifo_push[ch]);
+        cfifo_rd_q <= cfifo_rd_q + TAG_W'(cfifo_pop[ch]);
+        cfifo_count_q <= cfifo_count_q + CFIFO_COUNT_W'(cfifo_push[ch])
+            - CFIFO_COUNT_W'(cfifo_pop[ch]);
+      end
+    end
+
+    // a channel asks for its next record once its output register will be free
+    assign cpl_want[ch] = (cfifo_count_q != '0) & !cpl_load_q[ch]
+        & (!cpl_valid[ch] | cpl_ready[ch]);
+
+    assign cpl_out_en = cpl_load_q[ch] | cpl_fire[ch];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cpl_valid[ch] <= 1'b0;
+        cpl_data[ch]  <= '0;
+      end else if (cpl_out_en) begin
+        cpl_valid[ch] <= cpl_load_q[ch];
+        cpl_data[ch]  <= cpl_load_q[ch] ? cpl_next : cpl_data[ch];
+      end
+    end
+  end
+
+  // one record read per cycle, round-robin over the channels
+  always_comb begin
+    cpl_grant = '0;
+    for (int unsigned step = 0; step < NUM_CHANS; step++) begin
+      chan_t ch;
+      ch = cpl_rr_q + CHAN_W'(step);
+      if (cpl_grant == '0 && cpl_want[ch]) cpl_grant[ch] = 1'b1;
+    end
+  end
+
+  assign cfifo_pop = cpl_grant;
+  assign rec_rd_en = |cpl_grant;
+
+  always_comb begin
+    rec_rd_tag = '0;
+    for (int unsigned ch = 0; ch < NUM_CHANS; ch++) begin
+      if (cpl_grant[ch]) rec_rd_tag = cfifo_head[ch];
+    end
+  end
+
+  logic cpl_rr_en;
+  assign cpl_rr_en = rec_rd_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_rr_q     <= '0;
+      cpl_load_q   <= '0;
+      rec_rd_tag_q <= '0;
+    end else if (cpl_rr_en | (cpl_load_q != '0)) begin
+      cpl_rr_q     <= cpl_rr_en ? cpl_rr_q + 1'b1 : cpl_rr_q;
+      cpl_load_q   <= cpl_grant;
+      rec_rd_tag_q <= rec_rd_tag;
+    end
+  end
+
+  // the tag is free in the cycle of its completion handshake
+  always_comb begin
+    out_intake_tag_free = '0;
+    for (int unsigned ch = 0; ch < NUM_CHANS; ch++) begin
+      if (cpl_fire[ch]) out_intake_tag_free[cpl_data[ch].tag] = 1'b1;
+    end
+  end
+
+endmodule
