@@ -1,0 +1,838 @@
+`timescale 1ns / 1ps
+
+module tb_sbuf;
+  import ugr_pkg::*;
+
+  localparam int COLS = 149;
+  localparam int SEGS = (COLS + SEG_LINES - 1) / SEG_LINES;
+  localparam int BEATS = COLS * BEATS_PER_LINE;
+  localparam int PAIRS = (COLS + 1) / 2;
+  localparam int RATED_PCT = 67;
+  localparam int ERASED_THRESH = 256;
+  localparam int TIMEOUT_CYCLES = 400000;
+  localparam int READ_TIME = 600;
+
+  typedef enum int {
+    DATA_RANDOM,
+    DATA_ONES
+  } data_kind_e;
+
+  typedef struct {
+    read_id_t    id;
+    sense_kind_e kind;
+    int          strobe;
+    int          beats;
+    int          serial;
+    data_kind_e  data;
+    int          abort_at;
+    int          flush_at;
+  } packet_t;
+
+  typedef struct {
+    int         tag;
+    int         pair;
+    logic [1:0] cols_valid;
+  } rd_expect_t;
+
+  logic                                              clk = 1'b0;
+  logic                                              rst_n = 1'b0;
+  logic                                              top_init_done;
+
+  // sense ports
+  logic          [  NUM_CHANS-1:0]                   sense_tvalid = '0;
+  logic          [  NUM_CHANS-1:0]                   sense_tready;
+  logic          [  NUM_CHANS-1:0][SENSE_DATA_W-1:0] sense_tdata = '0;
+  read_id_t      [  NUM_CHANS-1:0]                   sense_tid = '0;
+  sense_user_t   [  NUM_CHANS-1:0]                   sense_tuser = '0;
+  logic          [  NUM_CHANS-1:0]                   sense_tlast = '0;
+
+  // control
+  logic          [SEG_COUNT_W-1:0]                   free_segs;
+  logic                                              reserve_valid = 1'b0;
+  sbuf_reserve_t                                     reserve = '0;
+  tag_vec_t                                          abort_vec = '0;
+  logic                                              read_valid = 1'b0;
+  sbuf_read_t                                        read = '0;
+  logic          [  NUM_CHANS-1:0]                   flush = '0;
+  logic          [  NUM_CHANS-1:0]                   read_end_valid;
+  read_end_t     [  NUM_CHANS-1:0]                   read_end;
+  logic          [  NUM_CHANS-1:0]                   flush_done;
+  logic                                              release_valid = 1'b0;
+  tag_t                                              release_tag = '0;
+  logic                                              rd_valid = 1'b0;
+  sbuf_rd_req_t                                      rd_req = '0;
+  logic                                              rd_ready;
+  logic                                              rsp_valid;
+  sbuf_rd_rsp_t                                      rsp;
+  logic          [  NUM_CHANS-1:0]                   stale;
+  logic          [  NUM_CHANS-1:0]                   malformed;
+  logic                                              sbuf_init_done;
+  logic                                              pair_valid;
+  hard_pair_t                                        pair;
+  logic                                              count_valid;
+  hard_count_t                                       count;
+
+  // testbench state
+  logic                                              rd_accepted;
+  bit                                                in_reset_seen = 1'b0;
+  bit                                                landing = 1'b0;
+  packet_t                                           port_queue           [NUM_CHANS] [   $];
+  int                                                port_rate            [NUM_CHANS];
+  logic          [  NUM_CHANS-1:0]                   taken;
+  logic          [     LINE_W-1:0]                   model_plane          [ NUM_TAGS] [COLS];
+  bit                                                model_known          [ NUM_TAGS];
+  int                                                model_ones           [ NUM_TAGS];
+  int                                                tag_gen              [ NUM_TAGS];
+  int                                                serial = 1;
+  read_end_t                                         end_queue            [NUM_CHANS] [   $];
+  int                                                stale_count          [NUM_CHANS];
+  int                                                malformed_count      [NUM_CHANS];
+  int                                                flush_done_count     [NUM_CHANS];
+  longint                                            stall_cycles         [NUM_CHANS];
+  longint                                            valid_cycles         [NUM_CHANS];
+  rd_expect_t                                        rd_expect            [        $];
+  int                                                count_expect         [        $];
+  int                                                errors = 0;
+  int                                                checks = 0;
+  int                                                expected_free;
+  longint                                            cycle = 0;
+
+  always #1 clk = ~clk;
+
+  assign top_init_done = sbuf_init_done;
+
+  ugr_sbuf u_dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .top_init_done            (top_init_done),
+      .sbuf_init_done           (sbuf_init_done),
+      .sense_tvalid             (sense_tvalid),
+      .sense_tready             (sense_tready),
+      .sense_tdata              (sense_tdata),
+      .sense_tid                (sense_tid),
+      .sense_tuser              (sense_tuser),
+      .sense_tlast              (sense_tlast),
+      .sbuf_intake_free_segs    (free_segs),
+      .intake_sbuf_reserve_valid(reserve_valid),
+      .intake_sbuf_reserve      (reserve),
+      .intake_abort_vec         (abort_vec),
+      .seq_sbuf_read_valid      (read_valid),
+      .seq_sbuf_read            (read),
+      .seq_sbuf_flush           (flush),
+      .sbuf_seq_read_end_valid  (read_end_valid),
+      .sbuf_seq_read_end        (read_end),
+      .sbuf_seq_flush_done      (flush_done),
+      .seq_sbuf_release_valid   (release_valid),
+      .seq_sbuf_release_tag     (release_tag),
+      .bf_sbuf_rd_valid         (rd_valid),
+      .bf_sbuf_rd_req           (rd_req),
+      .sbuf_bf_rd_ready         (rd_ready),
+      .sbuf_llr_rd_valid        (rsp_valid),
+      .sbuf_llr_rd_rsp          (rsp),
+      .sbuf_regs_stale          (stale),
+      .sbuf_regs_malformed      (malformed)
+  );
+
+  ugr_llr u_llr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sbuf_llr_rd_valid     (rsp_valid),
+      .sbuf_llr_rd_rsp       (rsp),
+      .regs_llr_erased_thresh(BIT_COUNT_W'(ERASED_THRESH)),
+      .llr_bf_pair_valid     (pair_valid),
+      .llr_bf_pair           (pair),
+      .llr_bf_count_valid    (count_valid),
+      .llr_bf_count          (count)
+  );
+
+  // sense data, independent of the design
+  function automatic logic [63:0] mix64(logic [63:0] value);
+    logic [63:0] z;
+    z = value + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic logic [63:0] beat_word(packet_t packet, int beat);
+    if (packet.data == DATA_ONES) begin
+      return '1;
+    end
+    return mix64({packet.serial[31:0], beat[31:0]});
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_word(packet_t packet, int col);
+    logic [LINE_W-1:0] line;
+    for (int part = 0; part < BEATS_PER_LINE; part++) begin
+      line[part*SENSE_DATA_W+:SENSE_DATA_W] = beat_word(packet, col * BEATS_PER_LINE + part);
+    end
+    return line;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endtask
+
+  // monitors
+  always @(posedge clk) begin
+    rd_accepted <= rd_valid && rd_ready;
+    cycle <= cycle + 1;
+    taken <= sense_tvalid & sense_tready;
+    for (int port = 0; port < NUM_CHANS && in_reset_seen; port++) begin
+      if (read_end_valid[port]) begin
+        end_queue[port].push_back(read_end[port]);
+      end
+      if (stale[port]) begin
+        stale_count[port]++;
+      end
+      if (malformed[port]) begin
+        malformed_count[port]++;
+      end
+      if (flush_done[port]) begin
+        flush_done_count[port]++;
+      end
+      if (sense_tvalid[port]) begin
+        valid_cycles[port]++;
+        if (!sense_tready[port]) begin
+          stall_cycles[port]++;
+        end
+      end
+      if (!rst_n || !top_init_done) begin
+        if (sense_tready[port]) begin
+          fail($sformatf("port %0d ready before initialization", port));
+        end
+      end
+    end
+  end
+
+  // plane read responses against the model
+  always @(posedge clk) begin
+    if (rsp_valid && in_reset_seen) begin
+      if (rd_expect.size() == 0) begin
+        fail("plane read response without a request");
+      end else begin
+        automatic rd_expect_t expect_entry = rd_expect.pop_front();
+        checks++;
+        if (rsp.tag != TAG_W'(expect_entry.tag) || rsp.pair != PAIR_W'(expect_entry.pair) ||
+            rsp.cols_valid != expect_entry.cols_valid) begin
+          fail($sformatf(
+               "response tag %0d pair %0d, expected tag %0d pair %0d",
+               rsp.tag,
+               rsp.pair,
+               expect_entry.tag,
+               expect_entry.pair
+               ));
+        end
+        for (int line = 0; line < 2; line++) begin
+          automatic int col = 2 * expect_entry.pair + line;
+          if (expect_entry.cols_valid[line] &&
+              rsp.data[line] != model_plane[expect_entry.tag][col]) begin
+            fail($sformatf("tag %0d column %0d differs from what was written", expect_entry.tag, col
+                 ));
+          end
+        end
+      end
+    end
+    if (count_valid && in_reset_seen) begin
+      if (count_expect.size() == 0) begin
+        fail("ones count without a plane read");
+      end else begin
+        automatic int tag = count_expect.pop_front();
+        automatic int zeros = COLS * LINE_W - model_ones[tag];
+        checks++;
+        if (count.tag != TAG_W'(tag) || count.ones != BIT_COUNT_W'(model_ones[tag]) ||
+            count.erased != (zeros <= ERASED_THRESH)) begin
+          fail($sformatf(
+               "count of tag %0d: %0d ones erased %0d, expected %0d ones",
+               tag,
+               count.ones,
+               count.erased,
+               model_ones[tag]
+               ));
+        end
+      end
+    end
+  end
+
+  // sense port driver
+  task automatic drive_port(int port);
+    forever begin
+      packet_t packet;
+      while (port_queue[port].size() == 0) begin
+        @(negedge clk);
+      end
+      packet = port_queue[port].pop_front();
+      for (int beat = 0; beat < packet.beats; beat++) begin
+        while ($urandom_range(
+            99
+        ) >= port_rate[port]) begin
+          sense_tvalid[port] = 1'b0;
+          @(negedge clk);
+        end
+        if (packet.flush_at == beat) begin
+          sense_tvalid[port] = 1'b0;
+          flush[port] = 1'b1;
+          @(negedge clk);
+          flush[port] = 1'b0;
+        end
+        sense_tvalid[port] = 1'b1;
+        sense_tdata[port] = beat_word(packet, beat);
+        sense_tid[port] = packet.id;
+        sense_tuser[port] = '{kind: packet.kind, strobe: STROBE_W'(packet.strobe)};
+        sense_tlast[port] = beat == packet.beats - 1;
+        do begin
+          @(negedge clk);
+        end while (!taken[port]);
+        if (packet.abort_at == beat) begin
+          abort_vec[packet.id.tag] = 1'b1;
+        end
+      end
+      sense_tvalid[port] = 1'b0;
+    end
+  endtask
+
+  function automatic packet_t make_packet(int tag, int gen, sense_kind_e kind, int strobe,
+                                          int beats);
+    packet_t packet;
+    packet.id = '{gen: GEN_W'(gen), tag: TAG_W'(tag)};
+    packet.kind = kind;
+    packet.strobe = strobe;
+    packet.beats = beats;
+    packet.serial = serial++;
+    packet.data = DATA_RANDOM;
+    packet.abort_at = -1;
+    packet.flush_at = -1;
+    return packet;
+  endfunction
+
+  function automatic int chan_of(int tag);
+    return tag % NUM_CHANS;
+  endfunction
+
+  // control tasks, driven at the falling edge
+  task automatic reserve_tag(int tag, bit settled = 1'b1);
+    int free_before;
+    @(negedge clk);
+    while (int'(free_segs) < SEGS) @(negedge clk);
+    free_before = int'(free_segs);
+    reserve_valid = 1'b1;
+    reserve = '{tag: TAG_W'(tag), segs: PLANE_SEGS_W'(SEGS)};
+    @(negedge clk);
+    reserve_valid = 1'b0;
+    expected_free -= SEGS;
+    if (settled) begin
+      check(int'(free_segs) == expected_free, $sformatf(
+            "free count %0d after reserving tag %0d, expected %0d", free_segs, tag, expected_free));
+    end else begin
+      check(int'(free_segs) <= free_before - SEGS + 1, "reservation not taken at once");
+    end
+  endtask
+
+  task automatic release_tags(int tags[$]);
+    foreach (tags[index]) begin
+      @(negedge clk);
+      release_valid = 1'b1;
+      release_tag = TAG_W'(tags[index]);
+      abort_vec[tags[index]] = 1'b0;
+    end
+    @(negedge clk);
+    release_valid = 1'b0;
+  endtask
+
+  // issue a read; returns its generation
+  task automatic issue_read(int tag, int strobes, output int gen);
+    @(negedge clk);
+    tag_gen[tag] = (tag_gen[tag] + 1) % (1 << GEN_W);
+    gen = tag_gen[tag];
+    read_valid = 1'b1;
+    read = '{
+        id: '{gen: GEN_W'(gen), tag: TAG_W'(tag)},
+        chan: CHAN_W'(chan_of(tag)),
+        strobes: STROBE_W'(strobes),
+        cols: COL_W'(COLS),
+        to_soft: 1'b0,
+        soft_slot: '0
+    };
+    @(negedge clk);
+    read_valid = 1'b0;
+  endtask
+
+  task automatic model_page(int tag, packet_t packet);
+    model_known[tag] = 1'b1;
+    model_ones[tag]  = 0;
+    for (int col = 0; col < COLS; col++) begin
+      model_plane[tag][col] = line_word(packet, col);
+      model_ones[tag] += $countones(model_plane[tag][col]);
+    end
+  endtask
+
+  task automatic wait_cycles(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_ports_idle();
+    int waited = 0;
+    while (port_queue[0].size() + port_queue[1].size() + port_queue[2].size() +
+           port_queue[3].size() != 0 || sense_tvalid != '0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail("sense ports never drained");
+        return;
+      end
+    end
+  endtask
+
+  task automatic expect_end(int tag, read_end_e result);
+    int port = chan_of(tag);
+    int waited = 0;
+    while (end_queue[port].size() == 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail($sformatf("no read end for tag %0d", tag));
+        return;
+      end
+    end
+    begin
+      read_end_t event_seen = end_queue[port].pop_front();
+      check(event_seen.tag == TAG_W'(tag) && event_seen.result == result, $sformatf(
+            "read end tag %0d result %0d, expected tag %0d result %0d",
+            event_seen.tag,
+            event_seen.result,
+            tag,
+            result
+            ));
+    end
+  endtask
+
+  task automatic expect_no_ends();
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      check(end_queue[port].size() == 0, $sformatf("unexpected read end on port %0d", port));
+      end_queue[port].delete();
+    end
+  endtask
+
+  task automatic read_plane(int tag, int gap_pct);
+    for (int pair_index = 0; pair_index < PAIRS; pair_index++) begin
+      rd_expect_t expect_entry;
+      while ($urandom_range(
+          99
+      ) < gap_pct) begin
+        rd_valid = 1'b0;
+        @(negedge clk);
+      end
+      expect_entry.tag = tag;
+      expect_entry.pair = pair_index;
+      expect_entry.cols_valid = {2 * pair_index + 1 < COLS, 1'b1};
+      rd_valid = 1'b1;
+      rd_req = '{
+          tag: TAG_W'(tag),
+          pair: PAIR_W'(pair_index),
+          cols_valid: expect_entry.cols_valid,
+          first: pair_index == 0,
+          last: pair_index == PAIRS - 1
+      };
+      rd_expect.push_back(expect_entry);
+      do begin
+        @(negedge clk);
+      end while (!rd_accepted);
+    end
+    rd_valid = 1'b0;
+    count_expect.push_back(tag);
+  endtask
+
+  task automatic wait_reads_done();
+    int waited = 0;
+    while (rd_expect.size() != 0 || count_expect.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail("plane reads never returned");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_free(int expected);
+    int waited = 0;
+    while (int'(free_segs) != expected) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail($sformatf("free count stuck at %0d, expected %0d", free_segs, expected));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // land one good page per tag and check its read end
+  task automatic land_tags(int tags[$], int rate_pct, bit do_reserve, int read_time = READ_TIME);
+    int gens[NUM_TAGS];
+    packet_t pages[NUM_TAGS];
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_rate[port] = rate_pct;
+    end
+    if (do_reserve) begin
+      foreach (tags[index]) begin
+        reserve_tag(tags[index]);
+      end
+    end
+    foreach (tags[index]) begin
+      int tag = tags[index];
+      issue_read(tag, 1, gens[tag]);
+      pages[tag] = make_packet(tag, gens[tag], SENSE_PAGE, 0, BEATS);
+    end
+    wait_cycles(read_time);
+    foreach (tags[index]) begin
+      port_queue[chan_of(tags[index])].push_back(pages[tags[index]]);
+    end
+    foreach (tags[index]) begin
+      expect_end(tags[index], READ_OK);
+      model_page(tags[index], pages[tags[index]]);
+    end
+  endtask
+
+  function automatic longint total_stalls();
+    longint sum = 0;
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      sum += stall_cycles[port];
+    end
+    return sum;
+  endfunction
+
+  function automatic longint total_valid();
+    longint sum = 0;
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      sum += valid_cycles[port];
+    end
+    return sum;
+  endfunction
+
+  task automatic clear_counts();
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      stall_cycles[port] = 0;
+      valid_cycles[port] = 0;
+    end
+  endtask
+
+  // tests
+  task automatic test_flush_after_reset();
+    packet_t junk;
+    @(negedge clk);
+    flush = '1;
+    @(negedge clk);
+    flush = '0;
+    junk  = make_packet(1, 0, SENSE_PAGE, 0, 40);
+    port_queue[1].push_back(junk);
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_queue[port].push_back(make_packet(0, 0, SENSE_FLUSH, 0, 1));
+    end
+    wait_ports_idle();
+    wait_cycles(8);
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      check(flush_done_count[port] == 1, $sformatf(
+            "port %0d flush done %0d times", port, flush_done_count[port]));
+      check(stale_count[port] == 0, "stale pulse during a flush");
+    end
+    expect_no_ends();
+  endtask
+
+  task automatic test_rated_load(output longint stalls, output longint valid);
+    int first_half [$];
+    int second_half[$];
+    for (int tag = 0; tag < 20; tag++) first_half.push_back(tag);
+    for (int tag = 20; tag < 40; tag++) second_half.push_back(tag);
+
+    clear_counts();
+    land_tags(first_half, RATED_PCT, 1'b1);
+
+    // the second half lands while the first half is read back at full rate, over and over
+    landing = 1'b1;
+    fork
+      begin
+        land_tags(second_half, RATED_PCT, 1'b1);
+        landing = 1'b0;
+      end
+      begin
+        int rounds = 0;
+        while (landing || rounds == 0) begin
+          foreach (first_half[index]) begin
+            read_plane(first_half[index], 0);
+          end
+          rounds++;
+        end
+        check(rounds > 1, "plane reads did not overlap the landing");
+      end
+    join
+    wait_reads_done();
+    stalls = total_stalls();
+    valid  = total_valid();
+
+    foreach (second_half[index]) begin
+      read_plane(second_half[index], 30);
+    end
+    wait_reads_done();
+  endtask
+
+  task automatic test_stale();
+    int stale_before = stale_count[chan_of(3)];
+    packet_t page;
+    page = make_packet(3, (tag_gen[3] + 3) % 4, SENSE_PAGE, 0, BEATS);
+    port_queue[chan_of(3)].push_back(page);
+    page = make_packet(55, 0, SENSE_PAGE, 0, BEATS);
+    port_queue[chan_of(55)].push_back(page);
+    page = make_packet(3, tag_gen[3], SENSE_CANCEL, 0, 1);
+    port_queue[chan_of(3)].push_back(page);
+    wait_ports_idle();
+    wait_cycles(10);
+    check(stale_count[chan_of(3)] - stale_before == 3, $sformatf(
+          "%0d stale pulses, expected 3", stale_count[chan_of(3)] - stale_before));
+    expect_no_ends();
+    read_plane(3, 0);
+    wait_reads_done();
+  endtask
+
+  task automatic test_malformed();
+    int gen;
+    int bad_before[NUM_CHANS];
+    packet_t page;
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      bad_before[port] = malformed_count[port];
+      port_rate[port]  = 100;
+    end
+
+    // short page
+    issue_read(5, 1, gen);
+    port_queue[chan_of(5)].push_back(make_packet(5, gen, SENSE_PAGE, 0, 101));
+    expect_end(5, READ_MALFORMED);
+
+    // long page
+    issue_read(6, 1, gen);
+    port_queue[chan_of(6)].push_back(make_packet(6, gen, SENSE_PAGE, 0, BEATS + 9));
+    expect_end(6, READ_MALFORMED);
+
+    // last strobe arriving first
+    issue_read(7, 2, gen);
+    port_queue[chan_of(7)].push_back(make_packet(7, gen, SENSE_PAGE, 1, BEATS));
+    expect_end(7, READ_MALFORMED);
+
+    // an unexpected strobe index moves the expected index past it, so strobe 0 is now
+    // unexpected as well and nothing of either page lands
+    issue_read(8, 1, gen);
+    port_queue[chan_of(8)].push_back(make_packet(8, gen, SENSE_PAGE, 3, BEATS));
+    port_queue[chan_of(8)].push_back(make_packet(8, gen, SENSE_PAGE, 0, BEATS));
+    expect_end(8, READ_MALFORMED);
+
+    // a one-beat page
+    issue_read(13, 1, gen);
+    port_queue[chan_of(13)].push_back(make_packet(13, gen, SENSE_PAGE, 0, 1));
+    expect_end(13, READ_MALFORMED);
+
+    wait_cycles(4);
+    check(malformed_count[chan_of(5)] - bad_before[chan_of(5)] == 2, "malformed pulses, port 1");
+    check(malformed_count[chan_of(6)] - bad_before[chan_of(6)] == 1, "malformed pulses, port 2");
+    check(malformed_count[chan_of(7)] - bad_before[chan_of(7)] == 1, "malformed pulses, port 3");
+    check(malformed_count[chan_of(8)] - bad_before[chan_of(8)] == 2, "malformed pulses, port 0");
+    expect_no_ends();
+
+    // a good read after a malformed one, and the two-strobe read done right
+    land_tags({5}, 100, 1'b0);
+    issue_read(7, 2, gen);
+    port_queue[chan_of(7)].push_back(make_packet(7, gen, SENSE_PAGE, 0, BEATS));
+    page = make_packet(7, gen, SENSE_PAGE, 1, BEATS);
+    port_queue[chan_of(7)].push_back(page);
+    expect_end(7, READ_OK);
+    model_page(7, page);
+    read_plane(5, 10);
+    read_plane(7, 10);
+    read_plane(8, 10);
+    wait_reads_done();
+  endtask
+
+  task automatic test_cancel_and_abort();
+    int gen;
+    packet_t page;
+    packet_t old_page;
+    logic [LINE_W-1:0] old_plane[COLS];
+
+    // cancel marker before any page
+    issue_read(9, 1, gen);
+    port_queue[chan_of(9)].push_back(make_packet(9, gen, SENSE_CANCEL, 0, 1));
+    expect_end(9, READ_CANCELLED);
+
+    // abort half-way: lines completed after the abort keep their old data
+    for (int col = 0; col < COLS; col++) old_plane[col] = model_plane[11][col];
+    issue_read(11, 1, gen);
+    page = make_packet(11, gen, SENSE_PAGE, 0, BEATS);
+    page.abort_at = 250;
+    port_queue[chan_of(11)].push_back(page);
+    expect_end(11, READ_OK);
+    for (int col = 0; col < COLS; col++) begin
+      model_plane[11][col] = (col * BEATS_PER_LINE + 3 <= page.abort_at) ? line_word(page, col) :
+          old_plane[col];
+    end
+    model_ones[11] = 0;
+    for (int col = 0; col < COLS; col++) model_ones[11] += $countones(model_plane[11][col]);
+    read_plane(11, 0);
+    wait_reads_done();
+    abort_vec[11] = 1'b0;
+
+    // an erased page
+    issue_read(12, 1, gen);
+    page = make_packet(12, gen, SENSE_PAGE, 0, BEATS);
+    page.data = DATA_ONES;
+    port_queue[chan_of(12)].push_back(page);
+    expect_end(12, READ_OK);
+    model_page(12, page);
+    read_plane(12, 0);
+    wait_reads_done();
+  endtask
+
+  task automatic test_flush();
+    int gen14;
+    int gen18;
+    int gen15;
+    packet_t page;
+
+    // flush before the pages: everything up to the marker is dropped
+    issue_read(14, 1, gen14);
+    issue_read(18, 1, gen18);
+    @(negedge clk);
+    flush[2] = 1'b1;
+    @(negedge clk);
+    flush[2] = 1'b0;
+    port_queue[2].push_back(make_packet(14, gen14, SENSE_PAGE, 0, BEATS));
+    port_queue[2].push_back(make_packet(18, gen18, SENSE_PAGE, 0, 200));
+    port_queue[2].push_back(make_packet(0, 0, SENSE_FLUSH, 0, 1));
+
+    // flush in the middle of a page on another channel
+    issue_read(15, 1, gen15);
+    page = make_packet(15, gen15, SENSE_PAGE, 0, BEATS);
+    page.flush_at = 300;
+    port_queue[3].push_back(page);
+    port_queue[3].push_back(make_packet(0, 0, SENSE_FLUSH, 0, 1));
+
+    wait_ports_idle();
+    wait_cycles(10);
+    check(flush_done_count[2] == 2 && flush_done_count[3] == 2, "flush done after a flush");
+    expect_no_ends();
+    model_known[15] = 1'b0;
+
+    // the channel works again after its flush
+    land_tags({14}, 100, 1'b0);
+    read_plane(14, 0);
+    read_plane(18, 0);
+    wait_reads_done();
+  endtask
+
+  task automatic test_release_and_reuse();
+    int tags[$];
+    for (int tag = 1; tag < 40; tag++) tags.push_back(tag);
+    tags.push_back(0);
+    release_tags(tags);
+    expected_free += 40 * SEGS;
+
+    // tag 0 comes back while its release still waits behind the others
+    reserve_tag(0, 1'b0);
+    land_tags({0}, 100, 1'b0, 0);
+    read_plane(0, 0);
+    wait_reads_done();
+    release_tags({0});
+    expected_free += SEGS;
+    wait_free(expected_free);
+    check(int'(free_segs) == NUM_SEGS, $sformatf(
+          "free count %0d after releasing everything", free_segs));
+  endtask
+
+  task automatic test_full_rate(output longint stalls, output longint valid);
+    int tags[$];
+    for (int tag = 20; tag < 60; tag++) tags.push_back(tag);
+    clear_counts();
+    land_tags(tags, 100, 1'b1);
+    stalls = total_stalls();
+    valid  = total_valid();
+    foreach (tags[index]) begin
+      if (index % 8 == 0) begin
+        read_plane(tags[index], 0);
+      end
+    end
+    wait_reads_done();
+    release_tags(tags);
+    expected_free += 40 * SEGS;
+    wait_free(expected_free);
+  endtask
+
+  initial begin
+    longint rated_stalls;
+    longint rated_valid;
+    longint full_stalls;
+    longint full_valid;
+
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_rate[port] = 100;
+      stall_cycles[port] = 0;
+      valid_cycles[port] = 0;
+      stale_count[port] = 0;
+      malformed_count[port] = 0;
+      flush_done_count[port] = 0;
+    end
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      tag_gen[tag] = 0;
+      model_known[tag] = 1'b0;
+    end
+    expected_free = NUM_SEGS;
+
+    repeat (2) @(negedge clk);
+    in_reset_seen = 1'b1;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      drive_port(0);
+      drive_port(1);
+      drive_port(2);
+      drive_port(3);
+    join_none
+
+    while (!sbuf_init_done) @(negedge clk);
+    check(int'(free_segs) == NUM_SEGS, $sformatf("free count %0d after reset", free_segs));
+
+    test_flush_after_reset();
+    test_rated_load(rated_stalls, rated_valid);
+    test_stale();
+    test_malformed();
+    test_cancel_and_abort();
+    test_flush();
+    test_release_and_reuse();
+    test_full_rate(full_stalls, full_valid);
+
+    $display(
+        "tready low at rated load (0.67 beat per cycle per port, decoder reading): %0d of %0d valid cycles",
+        rated_stalls, rated_valid);
+    $display("tready low at full rate (1 beat per cycle per port): %0d of %0d valid cycles",
+             full_stalls, full_valid);
+    check(rated_stalls == 0, "tready went low at rated load");
+    if (errors == 0) begin
+      $display("PASS tb_sbuf: %0d checks", checks);
+    end else begin
+      $display("FAIL tb_sbuf: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+  initial begin
+    #(2.0 * TIMEOUT_CYCLES * 4);
+    $display("FAIL tb_sbuf: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,149 @@
+module ugr_llr
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                           sbuf_llr_rd_valid,
+    input sbuf_rd_rsp_t                   sbuf_llr_rd_rsp,
+    input logic         [BIT_COUNT_W-1:0] regs_llr_erased_thresh,
+
+    output logic        llr_bf_pair_valid,
+    output hard_pair_t  llr_bf_pair,
+    output logic        llr_bf_count_valid,
+    output hard_count_t llr_bf_count
+);
+
+  localparam int unsigned PAIR_BITS = 2 * LINE_W;
+  localparam int unsigned CHUNK_BITS = 16;
+  localparam int unsigned CHUNKS = PAIR_BITS / CHUNK_BITS;
+  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_BITS + 1);
+  localparam int unsigned GROUP_CHUNKS = 8;
+  localparam int unsigned GROUPS = CHUNKS / GROUP_CHUNKS;
+  localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_CHUNKS * CHUNK_BITS + 1);
+  localparam int unsigned PAIR_COUNT_W = $clog2(PAIR_BITS + 1);
+  localparam int unsigned PAIR_COLS_W = 2;
+  localparam int unsigned LANE_SHIFT = $clog2(LIFT);
+  localparam int unsigned STAGES = 4;
+
+  typedef struct packed {
+    tag_t                   tag;
+    logic                   first;
+    logic                   last;
+    logic [PAIR_COLS_W-1:0] cols;
+  } count_meta_t;
+
+  logic                                              meta_valid  [STAGES];
+  count_meta_t                                       meta        [STAGES];
+
+  logic        [   PAIR_BITS-1:0]                    pair_bits;
+  logic        [      CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count;
+  logic        [      GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic        [PAIR_COUNT_W-1:0]                    pair_count;
+  logic        [ BIT_COUNT_W-1:0]                    ones_total;
+  logic        [       COL_W-1:0]                    cols_total;
+  logic        [ BIT_COUNT_W-1:0]                    zeros_total;
+
+  // pass-through stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_bf_pair_valid <= 1'b0;
+    end else if (sbuf_llr_rd_valid || llr_bf_pair_valid) begin
+      llr_bf_pair_valid <= sbuf_llr_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sbuf_llr_rd_valid) begin
+      llr_bf_pair <= sbuf_llr_rd_rsp;
+    end
+  end
+
+  // count metadata follows the pairs through the popcount stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) begin
+        meta_valid[stage] <= 1'b0;
+        meta[stage] <= '0;
+      end
+    end else if (llr_bf_pair_valid || meta_valid[0] || meta_valid[1] || meta_valid[2] ||
+                 meta_valid[3]) begin
+      meta_valid[0] <= llr_bf_pair_valid;
+      meta[0] <= '{
+          tag: llr_bf_pair.tag,
+          first: llr_bf_pair.first,
+          last: llr_bf_pair.last,
+          cols: PAIR_COLS_W'(llr_bf_pair.cols_valid[0]) + PAIR_COLS_W'(llr_bf_pair.cols_valid[1])
+      };
+      for (int stage = 1; stage < STAGES; stage++) begin
+        meta_valid[stage] <= meta_valid[stage-1];
+        meta[stage] <= meta[stage-1];
+      end
+    end
+  end
+
+  // stage 1: sixteen-bit chunks of the valid columns
+  assign pair_bits = {
+    llr_bf_pair.data[1] & {LINE_W{llr_bf_pair.cols_valid[1]}},
+    llr_bf_pair.data[0] & {LINE_W{llr_bf_pair.cols_valid[0]}}
+  };
+
+  always_ff @(posedge clk) begin
+    if (llr_bf_pair_valid) begin
+      for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+        chunk_count[chunk] <= CHUNK_COUNT_W'($countones(pair_bits[chunk*CHUNK_BITS+:CHUNK_BITS]));
+      end
+    end
+  end
+
+  // stage 2: groups of eight chunks
+  always_ff @(posedge clk) begin
+    if (meta_valid[0]) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        logic [GROUP_COUNT_W-1:0] sum;
+        sum = '0;
+        for (int chunk = 0; chunk < GROUP_CHUNKS; chunk++) begin
+          sum = sum + GROUP_COUNT_W'(chunk_count[group*GROUP_CHUNKS+chunk]);
+        end
+        group_count[group] <= sum;
+      end
+    end
+  end
+
+  // stage 3: the pair
+  always_ff @(posedge clk) begin
+    if (meta_valid[1]) begin
+      pair_count <= PAIR_COUNT_W'(group_count[0]) + PAIR_COUNT_W'(group_count[1]) +
+          PAIR_COUNT_W'(group_count[2]) + PAIR_COUNT_W'(group_count[3]);
+    end
+  end
+
+  // stage 4: the page, restarted by its first pair
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ones_total <= '0;
+      cols_total <= '0;
+    end else if (meta_valid[2]) begin
+      ones_total <= (meta[2].first ? '0 : ones_total) + BIT_COUNT_W'(pair_count);
+      cols_total <= (meta[2].first ? '0 : cols_total) + COL_W'(meta[2].cols);
+    end
+  end
+
+  // result after the last pair
+  assign zeros_total = {cols_total, LANE_SHIFT'(0)} - ones_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_bf_count_valid <= 1'b0;
+      llr_bf_count <= '0;
+    end else if ((meta_valid[3] && meta[3].last) || llr_bf_count_valid) begin
+      llr_bf_count_valid <= meta_valid[3] && meta[3].last;
+      llr_bf_count <= '{
+          tag: meta[3].tag,
+          ones: ones_total,
+          erased: zeros_total <= regs_llr_erased_thresh
+      };
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ugr_llr_chk.sv

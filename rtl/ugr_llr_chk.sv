@@ -1,0 +1,46 @@
+module ugr_llr_chk
+  import ugr_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sbuf_llr_rd_valid,
+    input sbuf_rd_rsp_t sbuf_llr_rd_rsp,
+    input logic         llr_bf_pair_valid,
+    input hard_pair_t   llr_bf_pair,
+    input logic         llr_bf_count_valid
+);
+
+  localparam int unsigned COUNT_LATENCY = 5;
+
+  ugr_llr_pair_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sbuf_llr_rd_valid |=> llr_bf_pair_valid && llr_bf_pair == $past(
+      sbuf_llr_rd_rsp
+  ));
+
+  ugr_llr_pair_only_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_bf_pair_valid |-> $past(
+      sbuf_llr_rd_valid
+  ));
+
+  // the count of a page follows its last pair after a fixed number of cycles
+  ugr_llr_count_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_bf_pair_valid && llr_bf_pair.last |-> ##COUNT_LATENCY llr_bf_count_valid);
+
+  ugr_llr_count_only_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_bf_count_valid |-> $past(
+      llr_bf_pair_valid && llr_bf_pair.last, COUNT_LATENCY
+  ));
+
+endmodule
+
+bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sbuf_llr_rd_valid (sbuf_llr_rd_valid),
+    .sbuf_llr_rd_rsp   (sbuf_llr_rd_rsp),
+    .llr_bf_pair_valid (llr_bf_pair_valid),
+    .llr_bf_pair       (llr_bf_pair),
+    .llr_bf_count_valid(llr_bf_count_valid)
+);

@@ -1,0 +1,11 @@
+rtl/ugr_pkg.sv
+rtl/ugr_ram_sp.sv
+rtl/ugr_ram_sp_macro.sv
+rtl/ugr_ram_1r1w.sv
+rtl/ugr_ram_1r1w_macro.sv
+rtl/ugr_sbuf_fifo.sv
+rtl/ugr_sbuf_freelist.sv
+rtl/ugr_sbuf_segs.sv
+rtl/ugr_sbuf_port.sv
+rtl/ugr_sbuf_rd.sv
+rtl/ugr_sbuf.sv

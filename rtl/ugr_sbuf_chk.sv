@@ -1,0 +1,114 @@
+module ugr_sbuf_chk
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic top_init_done,
+
+    input logic        [NUM_CHANS-1:0]                   sense_tvalid,
+    input logic        [NUM_CHANS-1:0]                   sense_tready,
+    input logic        [NUM_CHANS-1:0][SENSE_DATA_W-1:0] sense_tdata,
+    input read_id_t    [NUM_CHANS-1:0]                   sense_tid,
+    input sense_user_t [NUM_CHANS-1:0]                   sense_tuser,
+    input logic        [NUM_CHANS-1:0]                   sense_tlast,
+
+    input logic [ SEG_COUNT_W-1:0] sbuf_intake_free_segs,
+    input logic                    intake_sbuf_reserve_valid,
+    input logic [PLANE_SEGS_W-1:0] intake_sbuf_reserve_segs,
+
+    input logic         bf_sbuf_rd_valid,
+    input sbuf_rd_req_t bf_sbuf_rd_req,
+    input logic         sbuf_bf_rd_ready,
+    input logic         sbuf_llr_rd_valid,
+
+    input logic [NUM_CHANS-1:0] lane_gnt,
+    input logic [NUM_CHANS-1:0] line_req,
+    input logic                 write_valid,
+    input logic [GEN_BANKS-1:0] rd_bank_en,
+    input logic [GEN_BANKS-1:0] bank_write_en
+);
+
+  localparam int unsigned RD_COUNT_W = 8;
+
+  logic [RD_COUNT_W-1:0] rd_in_flight;
+
+  // sense ports
+  for (genvar port = 0; port < NUM_CHANS; port++) begin : g_port
+    ugr_sbuf_sense_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sense_tvalid[port] && !sense_tready[port] |=> sense_tvalid[port] &&
+        $stable(
+        {sense_tdata[port], sense_tid[port], sense_tuser[port], sense_tlast[port]}
+    ));
+
+    ugr_sbuf_sense_closed_in_init :
+    assert property (@(posedge clk) !top_init_done |-> !sense_tready[port]);
+  end
+
+  // reservations
+  ugr_sbuf_reserve_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    intake_sbuf_reserve_valid |-> intake_sbuf_reserve_segs != 0 &&
+      32'(intake_sbuf_reserve_segs) <= PLANE_SEGS_MAX &&
+      SEG_COUNT_W'(intake_sbuf_reserve_segs) <= sbuf_intake_free_segs);
+
+  // plane reads
+  ugr_sbuf_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bf_sbuf_rd_valid && !sbuf_bf_rd_ready |=> bf_sbuf_rd_valid && $stable(
+      bf_sbuf_rd_req
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_in_flight <= '0;
+    end else if ((bf_sbuf_rd_valid && sbuf_bf_rd_ready) || sbuf_llr_rd_valid) begin
+      rd_in_flight <= rd_in_flight + RD_COUNT_W'(bf_sbuf_rd_valid && sbuf_bf_rd_ready) -
+          RD_COUNT_W'(sbuf_llr_rd_valid);
+    end
+  end
+
+  ugr_sbuf_rd_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) sbuf_llr_rd_valid |-> rd_in_flight != 0);
+
+  // write lane and banks
+  ugr_sbuf_lane_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_gnt));
+
+  ugr_sbuf_lane_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_gnt & ~line_req) == '0);
+
+  ugr_sbuf_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_write_en));
+
+  ugr_sbuf_write_has_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> bank_write_en != '0);
+
+  ugr_sbuf_bank_single_access :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_bank_en & bank_write_en) == '0);
+
+endmodule
+
+bind ugr_sbuf ugr_sbuf_chk u_ugr_sbuf_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .top_init_done            (top_init_done),
+    .sense_tvalid             (sense_tvalid),
+    .sense_tready             (sense_tready),
+    .sense_tdata              (sense_tdata),
+    .sense_tid                (sense_tid),
+    .sense_tuser              (sense_tuser),
+    .sense_tlast              (sense_tlast),
+    .sbuf_intake_free_segs    (sbuf_intake_free_segs),
+    .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
+    .intake_sbuf_reserve_segs (intake_sbuf_reserve.segs),
+    .bf_sbuf_rd_valid         (bf_sbuf_rd_valid),
+    .bf_sbuf_rd_req           (bf_sbuf_rd_req),
+    .sbuf_bf_rd_ready         (sbuf_bf_rd_ready),
+    .sbuf_llr_rd_valid        (sbuf_llr_rd_valid),
+    .lane_gnt                 (lane_gnt),
+    .line_req                 (line_req),
+    .write_valid              (write_valid),
+    .rd_bank_en               (rd_bank_en),
+    .bank_write_en            (bank_write_en)
+);
