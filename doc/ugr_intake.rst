@@ -1,0 +1,121 @@
+ugr_intake
+==========
+
+``ugr_intake`` takes requests from the four channel ports into the 64-entry tag table, admits them
+towards ``ugr_seq`` with a sense-buffer reservation, and keeps the enable, quiesce and abort state of
+every channel.
+
+Structure
+---------
+
+================  ===============================================================================
+Part              Function
+================  ===============================================================================
+acceptance        round-robin over the ports whose channel accepts, at most one request per cycle
+lookup stage      the accepted request is registered, its tag looked up and, unless it is a
+                  duplicate, written into the tag table and the queues
+tag table         per tag: in flight, admitted, abort, channel (flops); request fields (RAM)
+channel queues    one queue of tags per channel in acceptance order (``ugr_intake_queue``)
+acceptance order  one channel id per waiting job in acceptance order over all channels
+admission         decision from registered state, outputs registered one cycle later
+================  ===============================================================================
+
+===============  ===================  ========  =============================================
+Storage          Wrapper              Size      Contents
+===============  ===================  ========  =============================================
+request fields   ugr_ram_1r1w         64 x 34   die, plane, block, page, ptype and bucket of
+                                                each tag
+channel queues   ugr_ram_1r1w, 4      64 x 6    tags; the head is read ahead every cycle
+acceptance       flops                64 x 3    valid and channel per waiting job, a shift
+order                                           list with the oldest job at position 0
+tag state        flops                64 x 5    in flight, admitted, abort, channel
+===============  ===================  ========  =============================================
+
+Timing
+------
+
+=============  ==================================================================================
+Cycle          Step
+=============  ==================================================================================
+t              request handshake on ``req_*``
+t + 1          tag lookup; ``intake_regs_dup_tag`` pulses for a duplicate, otherwise the tag is
+               in flight from the next cycle and the job joins its channel queue
+t + 2          earliest admission decision for the job
+decision + 1   ``intake_seq_admit_*``, ``intake_regs_admit_*`` and ``intake_sbuf_reserve_*``
+=============  ==================================================================================
+
+The epoch reported with an admission is ``regs_epoch_active`` in the cycle of the decision, and the
+live count goes to the slot of that epoch. A tag that is freed on ``out_intake_tag_free`` in the cycle
+of an acceptance with the same tag still counts as in flight, so that request is a duplicate. A
+request accepted in any later cycle takes the tag as new.
+
+A port is not ready in the cycle in which a quiesce or abort command for its channel arrives, so no
+request of a channel is accepted in the cycle of its abort or later, until the channel is enabled. ``intake_seq_flush`` repeats the flush command
+one cycle later.
+
+Admission
+---------
+
+A job is admitted normally when the active epoch is valid and the general pool holds ceil(C / 8)
+segments for the C of the active slot. Normal admissions follow the acceptance order over all four
+channels exactly. The free count from ``ugr_sbuf`` is compared one cycle ahead for each slot, and it
+shows a reservation only three cycles after its decision, so a normal decision blocks the next two
+decisions. Normal admissions therefore come at most once every three cycles. A normal admission
+reserves the plane and counts a live job of the captured slot.
+
+A waiting job whose abort bit is set leaves at once as an aborted admission, without an epoch,
+without room in the pool, without a reservation and without a live count. Aborted jobs take
+precedence over normal ones, the lowest channel first, one per cycle. Because an abort marks every
+waiting job of its channel, the aborted jobs are always the oldest entries of that channel queue,
+and a count per channel marks the queue head as aborted.
+
+An abort leaves holes in the acceptance order where the aborted jobs were. Every cycle without a
+normal admission closes the first hole, so the list never holds more than 64 entries. A hole at the
+head delays the next normal admission by one cycle.
+
+Channel state
+-------------
+
+==============  =========  ==========  =========
+Command         enabled    quiescing   aborting
+==============  =========  ==========  =========
+reset           0          0           0
+CHAN_ENABLE     1          0           0
+CHAN_QUIESCE    0          1           unchanged
+CHAN_ABORT      0          1           1
+==============  =========  ==========  =========
+
+A channel accepts requests only while enabled. It is idle when no tag of the channel is in flight and
+no request of the channel is in the lookup stage. An abort sets, at the edge of the command cycle,
+the abort bit of every tag of the channel in flight, including a request of the channel in the lookup
+stage. An abort bit clears when its tag is freed.
+
+Checker
+-------
+
+``ugr_intake_chk`` is bound to ``ugr_intake``. It checks at most one acceptance and one admission per
+cycle, ready only with valid, held requests on the ports, a tag allocated only when it is not in
+flight, an admission only of a waiting tag that was not admitted before, frees only of admitted tags
+in flight, abort and admitted bits only on tags in flight, room and a valid epoch for every
+reservation, the reservation, live count and admission outputs agreeing, bounded queues and
+acceptance order, the aborted count within its queue, queue heads that are waiting tags whose abort
+bit matches the aborted count, and normal admissions only of a non-aborted head.
+
+Verification
+------------
+
+The unit testbench ``dv/intake`` (``ugr_intake_tb``) runs 30,000 cycles of random requests with
+frequent duplicate tags, random frees of admitted tags, channel commands, epoch changes and a small
+sense-buffer pool, against its own model of the tag table. It checks the round-robin acceptance
+cycle by cycle, duplicate reports, abort bits, channel state and idle, the flush pulse, aborted
+admissions cycle by cycle, the order and fields of every admission, the captured epoch, the
+reservation size, and that a normal admission that may go is never held more than 66 cycles.
+
+=============  =====  ==========================================
+Run            Seeds  Result
+=============  =====  ==========================================
+ugr_intake_tb  1 2 3  pass (about 2,900 admissions each)
+=============  =====  ==========================================
+
+The unit has not been run at the top level yet, and the SymbiYosys proof of the tag table has not
+been written.

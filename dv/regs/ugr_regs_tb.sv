@@ -1,0 +1,923 @@
+module ugr_regs_tb
+  import ugr_pkg::*;
+;
+
+  localparam int unsigned CODE_INIT_CYCLES = 300;
+  localparam int unsigned WAIT_LIMIT = 20000;
+  localparam int unsigned ERR_REGS = 6;
+  localparam logic [15:0] ERR_ADDRS[ERR_REGS] = '{
+      UGR_REG_ERR_DUP_TAG,
+      UGR_REG_ERR_STALE,
+      UGR_REG_ERR_MALFORMED,
+      UGR_REG_ERR_SENSE_TIMEOUT,
+      UGR_REG_ERR_CANCEL_TIMEOUT,
+      UGR_REG_ERR_XFER
+  };
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // reset is asserted by an edge so that every flop leaves its random initial value
+  initial #1 rst_n = 1'b0;
+
+  // dut ports
+  logic top_init_done;
+  logic regs_init_done;
+  logic [APB_ADDR_W-1:0] apb_paddr = '0;
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [APB_DATA_W-1:0] apb_pwdata = '0;
+  logic [APB_STRB_W-1:0] apb_pstrb = '1;
+  logic [2:0] apb_pprot = '0;
+  logic apb_pready;
+  logic [APB_DATA_W-1:0] apb_prdata;
+  logic apb_pslverr;
+  logic irq;
+  chan_cmd_t regs_intake_chan_cmd;
+  epoch_t regs_epoch_active;
+  logic regs_epoch_valid;
+  logic intake_regs_admit_valid = 1'b0;
+  slot_t intake_regs_admit_slot = '0;
+  chan_state_vec_t intake_regs_chan_state;
+  logic intake_regs_dup_tag = 1'b0;
+  logic out_regs_live_dec_valid = 1'b0;
+  slot_t out_regs_live_dec_slot = '0;
+  logic out_regs_xfer_error = 1'b0;
+  logic seq_regs_retry_valid = 1'b0;
+  retry_rd_req_t seq_regs_retry_req = '0;
+  offsets_t regs_seq_retry_offsets;
+  retry_rows_t regs_seq_retry_rows;
+  soft_cfg_vec_t regs_seq_soft_cfg;
+  timeout_t regs_seq_sense_timeout;
+  timeout_t regs_seq_cancel_timeout;
+  logic seq_regs_sense_timeout = 1'b0;
+  logic [NUM_CHANS-1:0] seq_regs_cancel_timeout = '0;
+  logic [NUM_CHANS-1:0] seq_regs_chan_synced = '0;
+  logic [NUM_CHANS-1:0] seq_regs_flush_done = '0;
+  logic [NUM_CHANS-1:0] sbuf_regs_stale = '0;
+  logic [NUM_CHANS-1:0] sbuf_regs_malformed = '0;
+  logic regs_code_shadow_valid;
+  code_shadow_req_t regs_code_shadow_req;
+  logic code_regs_shadow_ready = 1'b0;
+  logic code_regs_shadow_rvalid = 1'b0;
+  logic [APB_DATA_W-1:0] code_regs_shadow_rdata = '0;
+  logic regs_code_compile_valid;
+  slot_t regs_code_compile_slot;
+  logic code_regs_compile_done = 1'b0;
+  code_err_e code_regs_compile_error = CODE_ERR_NONE;
+  logic llr_regs_table_valid = 1'b0;
+  llr_rd_req_t llr_regs_table_req = '0;
+  llr_row_t regs_llr_table_row;
+  logic [BIT_COUNT_W-1:0] regs_llr_erased_thresh;
+  logic [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift;
+  est_cfg_vec_t regs_track_est_cfg;
+  logic [AXI_ADDR_W-1:0] regs_out_data_base;
+  logic [AXI_ADDR_W-1:0] regs_out_meta_base;
+
+  logic [NUM_CHANS-1:0] chan_enabled = '0;
+  logic [NUM_CHANS-1:0] chan_quiescing = '0;
+  logic [NUM_CHANS-1:0] chan_aborting = '0;
+  logic [NUM_CHANS-1:0] chan_idle = '1;
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan_state
+    assign intake_regs_chan_state[chan] = '{
+            enabled: chan_enabled[chan],
+            quiescing: chan_quiescing[chan],
+            aborting: chan_aborting[chan],
+            idle: chan_idle[chan]
+        };
+  end
+
+  ugr_regs u_dut (.*);
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("ugr_regs_tb: ERROR at %0t: %s", $time, what);
+    end
+  endtask
+
+  // behavioural ugr_code: shadow store, random ready and read delay, timed compile
+  int unsigned code_init_count = 0;
+  logic [APB_DATA_W-1:0] code_store[string];
+  int unsigned code_writes = 0;
+  int unsigned code_read_delay = 0;
+  logic [APB_DATA_W-1:0] code_read_data;
+  int unsigned compile_delay = 0;
+  int unsigned compile_cycles = 200;
+  code_err_e compile_result = CODE_ERR_NONE;
+  int unsigned compiles = 0;
+  slot_t compile_slot;
+  bit compiling = 1'b0;
+  code_shadow_req_t last_code_req;
+
+  assign top_init_done = regs_init_done && (code_init_count >= CODE_INIT_CYCLES);
+
+  function automatic string code_key(input code_shadow_req_t req);
+    return $sformatf("%0d/%0d/%0d/%0d", req.sel, req.bf_thresh, req.row, req.col);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_init_count <= 0;
+    end else if (code_init_count < CODE_INIT_CYCLES) begin
+      code_init_count <= code_init_count + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && regs_code_shadow_valid && code_regs_shadow_ready) begin
+      last_code_req = regs_code_shadow_req;
+      if (regs_code_shadow_req.write) begin
+        code_store[code_key(regs_code_shadow_req)] = regs_code_shadow_req.wdata;
+        code_writes++;
+        check(!compiling, "code shadow written during a compile");
+      end else begin
+        code_read_data = code_store.exists(code_key(regs_code_shadow_req)) ?
+            code_store[code_key(regs_code_shadow_req)] :
+            32'hC0DE_0000 ^ 32'({regs_code_shadow_req.row, regs_code_shadow_req.col});
+        code_read_delay = 1 + $urandom_range(0, 4);
+      end
+    end
+    if (rst_n && regs_code_compile_valid) begin
+      check(!compiling, "compile started while one runs");
+      compiling = 1'b1;
+      compile_slot = regs_code_compile_slot;
+      compile_delay = compile_cycles;
+      compiles++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      compiling = 1'b0;
+      code_read_delay = 0;
+    end
+    code_regs_shadow_ready  = ($urandom_range(0, 3) != 0);
+    code_regs_shadow_rvalid = 1'b0;
+    if (code_read_delay != 0) begin
+      code_read_delay--;
+      if (code_read_delay == 0) begin
+        code_regs_shadow_rvalid = 1'b1;
+        code_regs_shadow_rdata  = code_read_data;
+      end
+    end
+    code_regs_compile_done = 1'b0;
+    if (compiling) begin
+      if (compile_delay == 0) begin
+        code_regs_compile_done = 1'b1;
+        code_regs_compile_error = compile_result;
+        compiling = 1'b0;
+      end else begin
+        compile_delay--;
+      end
+    end
+  end
+
+  // apb manager
+  int unsigned last_waits;
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit slverr);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    last_waits  = 0;
+    #1;
+    while (!apb_pready) begin
+      @(negedge clk);
+      #1;
+      last_waits++;
+      if (last_waits > WAIT_LIMIT) $fatal(1, "ugr_regs_tb FAIL: apb access to %h hangs", addr);
+    end
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    @(posedge clk);
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit slverr;
+    apb(1'b1, addr, wdata, rdata, slverr);
+    check(!slverr, $sformatf("write %h got PSLVERR", addr));
+  endtask
+
+  task automatic write_refused(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit slverr;
+    apb(1'b1, addr, wdata, rdata, slverr);
+    check(slverr, $sformatf("write %h was not refused", addr));
+    check(last_waits == 0, $sformatf("refused write %h took %0d wait states", addr, last_waits));
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] rdata);
+    bit slverr;
+    apb(1'b0, addr, '0, rdata, slverr);
+    check(!slverr, $sformatf("read %h got PSLVERR", addr));
+  endtask
+
+  task automatic read_expect(input logic [15:0] addr, input logic [31:0] expected);
+    logic [31:0] rdata;
+    read(addr, rdata);
+    check(rdata == expected, $sformatf("read %h = %h, expected %h", addr, rdata, expected));
+  endtask
+
+  task automatic read_refused(input logic [15:0] addr);
+    logic [31:0] rdata;
+    bit slverr;
+    apb(1'b0, addr, '0, rdata, slverr);
+    check(slverr, $sformatf("read %h was not refused", addr));
+  endtask
+
+  task automatic cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // shadow model
+  logic [31:0] retry_model[NUM_PTYPES][RETRY_ROWS_MAX];
+  logic [LLR_W-1:0] llr_model[NUM_PTYPES][NUM_BUCKETS][NUM_REGIONS];
+  logic [31:0] retry_cfg_model[NUM_PTYPES];
+  logic [31:0] llr_cfg_model[NUM_PTYPES];
+
+  typedef struct {
+    logic [31:0] retry[NUM_PTYPES][RETRY_ROWS_MAX];
+    logic [LLR_W-1:0] llr[NUM_PTYPES][NUM_BUCKETS][NUM_REGIONS];
+    logic [31:0] retry_cfg[NUM_PTYPES];
+    logic [31:0] llr_cfg[NUM_PTYPES];
+  } snapshot_t;
+
+  snapshot_t slot_model[NUM_SLOTS];
+  snapshot_t pending_snapshot;
+
+  function automatic logic [15:0] retry_addr(input int ptype, input int row);
+    return UGR_WIN_RETRY + 16'(ptype * UGR_WIN_RETRY_PTYPE_STRIDE + row * UGR_WIN_RETRY_ROW_STRIDE);
+  endfunction
+
+  function automatic logic [15:0] llr_addr(input int ptype, input int bucket, input int half);
+    return UGR_WIN_LLR + 16'(ptype * UGR_WIN_LLR_PTYPE_STRIDE + bucket * UGR_WIN_LLR_BUCKET_STRIDE
+                             + half * 4);
+  endfunction
+
+  function automatic logic [31:0] llr_word(input int ptype, input int bucket, input int half);
+    logic [31:0] word = '0;
+    for (int region = 0; region < 4; region++) begin
+      word[region*8+:LLR_W] = llr_model[ptype][bucket][half*4+region];
+    end
+    return word;
+  endfunction
+
+  task automatic reset_model();
+    foreach (retry_model[ptype, row]) retry_model[ptype][row] = '0;
+    foreach (llr_model[ptype, bucket, region]) llr_model[ptype][bucket][region] = '0;
+    foreach (retry_cfg_model[ptype]) retry_cfg_model[ptype] = '0;
+    foreach (llr_cfg_model[ptype]) llr_cfg_model[ptype] = 32'h1;
+  endtask
+
+  task automatic write_retry(input int ptype, input int row, input logic [31:0] value);
+    write_ok(retry_addr(ptype, row), value);
+    retry_model[ptype][row] = value;
+  endtask
+
+  task automatic write_llr(input int ptype, input int bucket, input int half,
+                           input logic [31:0] value);
+    write_ok(llr_addr(ptype, bucket, half), value);
+    for (int region = 0; region < 4; region++) begin
+      llr_model[ptype][bucket][half*4+region] = value[region*8+:LLR_W];
+    end
+  endtask
+
+  task automatic fill_shadow(input int entries);
+    for (int index = 0; index < entries; index++) begin
+      int ptype = $urandom_range(0, NUM_PTYPES - 1);
+      write_retry(ptype, $urandom_range(0, RETRY_ROWS_MAX - 1), $urandom());
+      write_llr(ptype, $urandom_range(0, NUM_BUCKETS - 1), $urandom_range(0, 1), $urandom());
+    end
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      logic [31:0] retry_cfg = {
+        8'h0,
+        8'($urandom()),
+        4'($urandom()),
+        4'($urandom()),
+        2'b0,
+        6'($urandom_range(0, RETRY_ROWS_MAX))
+      };
+      logic [31:0] llr_cfg = {16'h0, 8'($urandom()), 6'h0, 2'($urandom_range(1, 3))};
+      write_ok(UGR_WIN_RETRY_CFG + 16'(4 * ptype), retry_cfg);
+      write_ok(UGR_WIN_LLR_CFG + 16'(4 * ptype), llr_cfg);
+      retry_cfg_model[ptype] = retry_cfg;
+      llr_cfg_model[ptype]   = llr_cfg;
+    end
+  endtask
+
+  task automatic check_shadow();
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      for (int row = 0; row < RETRY_ROWS_MAX; row++) begin
+        read_expect(retry_addr(ptype, row), retry_model[ptype][row]);
+      end
+      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        for (int half = 0; half < 2; half++) begin
+          read_expect(llr_addr(ptype, bucket, half), llr_word(ptype, bucket, half));
+        end
+      end
+      read_expect(UGR_WIN_RETRY_CFG + 16'(4 * ptype), retry_cfg_model[ptype]);
+      read_expect(UGR_WIN_LLR_CFG + 16'(4 * ptype), llr_cfg_model[ptype]);
+    end
+  endtask
+
+  function automatic snapshot_t take_snapshot();
+    snapshot_t snap;
+    snap.retry = retry_model;
+    snap.llr = llr_model;
+    snap.retry_cfg = retry_cfg_model;
+    snap.llr_cfg = llr_cfg_model;
+    return snap;
+  endfunction
+
+  // slot contents through the ugr_seq and ugr_llr read ports
+  task automatic check_slot(input int slot);
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      check(regs_seq_retry_rows[slot][ptype] == slot_model[slot].retry_cfg[ptype][5:0], $sformatf(
+            "slot %0d ptype %0d row count", slot, ptype));
+      check(
+          regs_track_est_cfg[slot][ptype] == {slot_model[slot].retry_cfg[ptype][11:8],
+            slot_model[slot].retry_cfg[ptype][15:12], slot_model[slot].retry_cfg[ptype][23:16]},
+          $sformatf("slot %0d ptype %0d estimator settings", slot, ptype));
+      check(
+          regs_seq_soft_cfg[slot][ptype] == {
+            slot_model[slot].llr_cfg[ptype][1:0], slot_model[slot].llr_cfg[ptype][15:8]},
+          $sformatf("slot %0d ptype %0d soft settings", slot, ptype));
+      for (int row = 0; row < RETRY_ROWS_MAX; row++) begin
+        @(negedge clk);
+        seq_regs_retry_valid = 1'b1;
+        seq_regs_retry_req   = '{slot: slot_t'(slot), ptype: 2'(ptype), row: 5'(row)};
+        @(negedge clk);
+        seq_regs_retry_valid = 1'b0;
+        seq_regs_retry_req   = '0;
+        @(negedge clk);
+        check(regs_seq_retry_offsets == slot_model[slot].retry[ptype][row], $sformatf(
+              "slot %0d retry %0d/%0d = %h, expected %h",
+              slot,
+              ptype,
+              row,
+              regs_seq_retry_offsets,
+              slot_model[slot].retry[ptype][row]
+              ));
+      end
+      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        llr_row_t expected;
+        for (int region = 0; region < NUM_REGIONS; region++) begin
+          expected[region] = slot_model[slot].llr[ptype][bucket][region];
+        end
+        @(negedge clk);
+        llr_regs_table_valid = 1'b1;
+        llr_regs_table_req   = '{slot: slot_t'(slot), ptype: 2'(ptype), bucket: 3'(bucket)};
+        @(negedge clk);
+        llr_regs_table_valid = 1'b0;
+        @(negedge clk);
+        check(regs_llr_table_row == expected, $sformatf(
+              "slot %0d llr %0d/%0d = %h, expected %h",
+              slot,
+              ptype,
+              bucket,
+              regs_llr_table_row,
+              expected
+              ));
+      end
+    end
+  endtask
+
+  // live jobs, kept per epoch number
+  int unsigned live_by_epoch[int unsigned];
+  int unsigned job_epoch[$];
+  slot_t job_slot[$];
+  bit traffic = 1'b0;
+  bit release_all = 1'b0;
+  int unsigned admit_percent = 30;
+  int unsigned finish_percent = 20;
+  int unsigned hold_epoch = 32'hFFFF_FFFF;
+  int unsigned swaps_seen = 0;
+  int unsigned epoch_seen = 0;
+  int unsigned drain_seen = 32'hFFFF_FFFF;
+
+  always @(negedge clk) begin
+    intake_regs_admit_valid = 1'b0;
+    out_regs_live_dec_valid = 1'b0;
+    if (rst_n && release_all && (job_epoch.size() != 0)) begin
+      out_regs_live_dec_valid = 1'b1;
+      out_regs_live_dec_slot  = job_slot[0];
+      live_by_epoch[job_epoch[0]]--;
+      job_epoch.delete(0);
+      job_slot.delete(0);
+    end else if (rst_n && traffic) begin
+      if (regs_epoch_valid && (job_epoch.size() < NUM_TAGS) && ($urandom_range(
+              0, 99
+          ) < admit_percent)) begin
+        intake_regs_admit_valid = 1'b1;
+        intake_regs_admit_slot  = regs_epoch_active.slot;
+        job_epoch.push_back(32'(regs_epoch_active.number));
+        job_slot.push_back(regs_epoch_active.slot);
+        if (!live_by_epoch.exists(32'(regs_epoch_active.number))) begin
+          live_by_epoch[32'(regs_epoch_active.number)] = 0;
+        end
+        live_by_epoch[32'(regs_epoch_active.number)]++;
+      end
+      if (job_epoch.size() != 0 && ($urandom_range(0, 99) < finish_percent)) begin
+        automatic int pick = $urandom_range(0, job_epoch.size() - 1);
+        if (job_epoch[pick] != hold_epoch) begin
+          out_regs_live_dec_valid = 1'b1;
+          out_regs_live_dec_slot  = job_slot[pick];
+          live_by_epoch[job_epoch[pick]]--;
+          job_epoch.delete(pick);
+          job_slot.delete(pick);
+        end
+      end
+    end
+  end
+
+  // The swap rule: the epoch moves only once the draining epoch has no live job, counting
+  // completions queued before the edge of the swap.
+  always @(posedge clk) begin
+    if (rst_n && regs_epoch_valid && (32'(regs_epoch_active.number) != epoch_seen)) begin
+      swaps_seen++;
+      check(32'(regs_epoch_active.number) == ((epoch_seen + 1) % 65536),
+            "epoch did not step by one");
+      if (drain_seen != 32'hFFFF_FFFF && live_by_epoch.exists(drain_seen)) begin
+        check(live_by_epoch[drain_seen] == 0, $sformatf(
+              "swap to epoch %0d while epoch %0d had %0d live jobs",
+              regs_epoch_active.number,
+              drain_seen,
+              live_by_epoch[drain_seen]
+              ));
+      end
+      drain_seen = epoch_seen;
+      epoch_seen = 32'(regs_epoch_active.number);
+    end
+  end
+
+  task automatic wait_commit(output logic [31:0] status);
+    int unsigned polls = 0;
+    do begin
+      read(UGR_REG_COMMIT_STATUS, status);
+      polls++;
+      if (polls > WAIT_LIMIT) begin
+        $fatal(1, "ugr_regs_tb FAIL: commit never ends, status %h, epoch %0d, %0d jobs", status,
+               epoch_seen, job_epoch.size());
+      end
+    end while (status[UGR_COMMIT_STATUS_BUSY_LSB]);
+  endtask
+
+  function automatic bit retired_expected(input logic [15:0] epoch_number,
+                                          input logic [15:0] active);
+    logic [15:0] distance = active - epoch_number;
+    if (distance == 0 || distance[15]) return 1'b0;
+    if (live_by_epoch.exists(32'(epoch_number)) && live_by_epoch[32'(epoch_number)] != 0) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_retired(input logic [15:0] active);
+    logic [15:0] probes[6];
+    probes = '{
+        active,
+        active - 16'd1,
+        active - 16'd2,
+        active + 16'd1,
+        active - 16'd32767,
+        active - 16'd32768
+    };
+    foreach (probes[index]) begin
+      write_ok(UGR_REG_RETIRED, {16'h0, probes[index]});
+      read_expect(UGR_REG_RETIRED, {15'h0, retired_expected(probes[index], active), probes[index]});
+    end
+  endtask
+
+  // successful commit: shadow snapshot lands in the new active slot
+  task automatic commit_ok(output int new_slot);
+    logic [31:0] status;
+    logic [31:0] epoch_before;
+    logic [31:0] epoch_after;
+    read(UGR_REG_EPOCH, epoch_before);
+    pending_snapshot = take_snapshot();
+    compile_result   = CODE_ERR_NONE;
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    wait_commit(status);
+    check(!status[UGR_COMMIT_STATUS_ERROR_LSB], "commit reported an error");
+    read(UGR_REG_EPOCH, epoch_after);
+    check(epoch_after[15:0] == epoch_before[15:0] + 16'd1, "commit did not step the epoch");
+    check(epoch_after[UGR_EPOCH_VALID_LSB], "epoch not valid after a commit");
+    check(epoch_after[17:16] != epoch_before[17:16] || !epoch_before[UGR_EPOCH_VALID_LSB],
+          "commit kept the active slot");
+    check(32'(epoch_after[17:16]) < NUM_SLOTS, "active slot out of range");
+    check(compile_slot == epoch_after[17:16], "compile went to another slot than the new active");
+    new_slot = int'(epoch_after[17:16]);
+    slot_model[new_slot] = pending_snapshot;
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    logic [31:0] status;
+    bit slverr;
+    int slot;
+    int slots_seen[NUM_SLOTS];
+
+    reset_model();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // held until the post-reset walk ends
+    apb(1'b0, UGR_REG_STATUS, '0, rdata, slverr);
+    check(last_waits >= CODE_INIT_CYCLES - 5, $sformatf("first access took %0d waits", last_waits));
+    check(rdata == 32'h1, $sformatf("STATUS after init %h", rdata));
+
+    // reset values and zero wait states
+    read_expect(UGR_REG_ID, UGR_ID_VALUE);
+    check(last_waits == 0, "register read with wait states");
+    read_expect(UGR_REG_EPOCH, 32'h0);
+    read_expect(UGR_REG_COMMIT_STATUS, 32'h0);
+    read_expect(UGR_REG_DRAIN, 32'h0);
+    read_expect(UGR_REG_ERASED_THRESH, 32'd256);
+    read_expect(UGR_REG_CHAN_STATUS, 32'h0808_0808);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+    read_expect(UGR_REG_COMMIT, 32'h0);
+    read_expect(UGR_REG_CHAN_ENABLE, 32'h0);
+    check(!irq, "irq after reset");
+    check_shadow();
+
+    // read/write registers
+    begin
+      automatic
+      logic [15:0]
+      addrs[9] = '{
+          UGR_REG_DATA_BASE_LO,
+          UGR_REG_DATA_BASE_HI,
+          UGR_REG_META_BASE_LO,
+          UGR_REG_META_BASE_HI,
+          UGR_REG_SENSE_TIMEOUT,
+          UGR_REG_CANCEL_TIMEOUT,
+          UGR_REG_ERASED_THRESH,
+          UGR_REG_HIST_CFG,
+          UGR_REG_IRQ_ENABLE
+      };
+      automatic
+      logic [31:0]
+      masks[9] = '{
+          32'hFFFF_FFFF,
+          32'hFF,
+          32'hFFFF_FFFF,
+          32'hFF,
+          32'hFFFF,
+          32'hFFFF,
+          32'hFFFF,
+          32'hF,
+          32'h1FF
+      };
+      logic [31:0] values[9];
+      foreach (addrs[index]) begin
+        values[index] = $urandom();
+        write_ok(addrs[index], values[index]);
+        check(last_waits == 0, "register write with wait states");
+      end
+      foreach (addrs[index]) read_expect(addrs[index], values[index] & masks[index]);
+      check(regs_out_data_base == {values[1][7:0], values[0][31:12], 12'h0}, "data base output");
+      check(regs_out_meta_base == {values[3][7:0], values[2][31:5], 5'h0}, "meta base output");
+      check(regs_seq_sense_timeout == values[4][15:0], "sense timeout output");
+      check(regs_seq_cancel_timeout == values[5][15:0], "cancel timeout output");
+      check(regs_llr_erased_thresh == values[6][15:0], "erased threshold output");
+      check(regs_track_group_shift == values[7][3:0], "history group output");
+      write_ok(UGR_REG_IRQ_ENABLE, 32'h0);
+    end
+
+    // refused accesses
+    begin
+      automatic
+      logic [15:0]
+      unmapped[10] = '{
+          16'h0008,
+          16'h0024,
+          16'h0098,
+          16'h1210,
+          16'h1510,
+          16'h1610,
+          16'h2000,
+          16'h8000 + 16'd20 * 16'h400,
+          16'h8000 + 16'd149 * 4,
+          16'hFFFC
+      };
+      automatic
+      logic [15:0]
+      read_only[6] = '{
+          UGR_REG_ID,
+          UGR_REG_STATUS,
+          UGR_REG_COMMIT_STATUS,
+          UGR_REG_EPOCH,
+          UGR_REG_DRAIN,
+          UGR_REG_CHAN_STATUS
+      };
+      foreach (unmapped[index]) begin
+        read_refused(unmapped[index]);
+        write_refused(unmapped[index], $urandom());
+      end
+      foreach (read_only[index]) write_refused(read_only[index], '1);
+      read_expect(UGR_REG_ID, UGR_ID_VALUE);
+      read_expect(UGR_REG_EPOCH, 32'h0);
+      write_refused(UGR_WIN_RETRY_CFG, 32'd33);
+      write_refused(UGR_WIN_LLR_CFG + 16'd4, 32'h0000_1200);
+      read_expect(UGR_WIN_RETRY_CFG, 32'h0);
+      read_expect(UGR_WIN_LLR_CFG + 16'd4, 32'h1);
+      write_ok(UGR_WIN_RETRY_CFG, 32'd32);
+      retry_cfg_model[0] = 32'd32;
+      read_expect(UGR_WIN_RETRY_CFG, 32'd32);
+    end
+
+    // shadow tables
+    fill_shadow(200);
+    check_shadow();
+
+    // code window and settings go to ugr_code
+    begin
+      automatic logic [31:0] value = $urandom();
+      write_ok(16'h8000 + 16'd3 * 16'h400 + 16'd100 * 4, value);
+      check(
+          last_code_req.write && last_code_req.sel == CODE_SHADOW_MATRIX &&
+                last_code_req.row == 3 && last_code_req.col == 100 && last_code_req.wdata == value,
+          "code entry write request");
+      read_expect(16'h8000 + 16'd3 * 16'h400 + 16'd100 * 4, value);
+      write_ok(UGR_REG_CODE_DIM, 32'd18);
+      check(last_code_req.sel == CODE_SHADOW_DIM, "CODE_DIM request");
+      write_ok(UGR_REG_CODE_BF_THRESH, 32'h00AB_CDEF);
+      check(last_code_req.sel == CODE_SHADOW_BF && last_code_req.bf_thresh,
+            "CODE_BF_THRESH request");
+      write_ok(UGR_REG_CODE_BF, 32'h10A);
+      check(last_code_req.sel == CODE_SHADOW_BF && !last_code_req.bf_thresh, "CODE_BF request");
+      write_ok(UGR_REG_CODE_MS, 32'h1_010A);
+      check(last_code_req.sel == CODE_SHADOW_MS, "CODE_MS request");
+      read_expect(UGR_REG_CODE_DIM, 32'd18);
+      read_expect(UGR_REG_CODE_BF_THRESH, 32'h00AB_CDEF);
+      read_expect(16'h8000 + 16'd19 * 16'h400 + 16'd148 * 4, 32'hC0DE_0000 ^ 32'({5'd19, 8'd148}));
+    end
+
+    // first commit, with refusals while it copies
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h1FF);
+    pending_snapshot = take_snapshot();
+    compile_cycles   = 600;
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    read(UGR_REG_COMMIT_STATUS, status);
+    check(status[2:0] == 3'b011, $sformatf("COMMIT_STATUS while copying %h", status));
+    write_refused(retry_addr(1, 5), 32'hDEAD_BEEF);
+    write_refused(llr_addr(2, 3, 1), 32'h0101_0101);
+    write_refused(UGR_WIN_RETRY_CFG + 16'd8, 32'd3);
+    write_refused(UGR_WIN_LLR_CFG, 32'd2);
+    write_refused(UGR_REG_COMMIT, 32'h1);
+    write_refused(UGR_REG_CODE_DIM, 32'd17);
+    write_refused(16'h8000, 32'h1FF);
+    write_ok(UGR_REG_COMMIT, 32'h0);
+    cycles(300);
+    read(UGR_REG_COMMIT_STATUS, status);
+    check(status[2:0] == 3'b011, "copying ended before the compile");
+    write_refused(retry_addr(0, 0), 32'h1);
+    wait_commit(status);
+    check(status == 32'h0, $sformatf("COMMIT_STATUS after the first commit %h", status));
+    read(UGR_REG_EPOCH, rdata);
+    check(rdata[15:0] == 16'd1 && rdata[UGR_EPOCH_VALID_LSB], "first commit makes epoch 1");
+    slot = int'(rdata[17:16]);
+    slot_model[slot] = pending_snapshot;
+    read_expect(UGR_REG_STATUS, 32'h3);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h1);
+    check(irq, "irq with COMMIT_DONE enabled");
+    write_ok(UGR_REG_IRQ_STATUS, 32'h1);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+    check(!irq, "irq after clear");
+    check_shadow();
+    check_slot(slot);
+    compile_cycles = 150;
+
+    // commits under traffic rotate the slots and follow the swap rule
+    traffic = 1'b1;
+    foreach (slots_seen[index]) slots_seen[index] = 0;
+    for (int round = 0; round < 12; round++) begin
+      fill_shadow(20);
+      if (round % 3 == 1) begin
+        // hold the oldest live epoch so that the commit waits for it
+        hold_epoch = epoch_seen;
+        pending_snapshot = take_snapshot();
+        compile_result = CODE_ERR_NONE;
+        write_ok(UGR_REG_COMMIT, 32'h1);
+        cycles(400);
+        hold_epoch = 32'hFFFF_FFFF;
+        wait_commit(status);
+        check(!status[UGR_COMMIT_STATUS_ERROR_LSB], "held commit failed");
+        read(UGR_REG_EPOCH, rdata);
+        slot = int'(rdata[17:16]);
+        slot_model[slot] = pending_snapshot;
+      end else begin
+        commit_ok(slot);
+      end
+      slots_seen[slot]++;
+    end
+    foreach (slots_seen[index]) check(slots_seen[index] == 4, "slots did not rotate evenly");
+
+    // a commit that waits for the draining epoch, with traffic stopped to read the counts
+    hold_epoch = epoch_seen;
+    cycles(50);
+    commit_ok(slot);
+    traffic = 1'b0;
+    cycles(5);
+    pending_snapshot = take_snapshot();
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    cycles(400);
+    read(UGR_REG_COMMIT_STATUS, status);
+    if (live_by_epoch.exists(drain_seen) && live_by_epoch[drain_seen] != 0) begin
+      check(status[2:0] == 3'b101, $sformatf("commit not waiting: %h", status));
+      read(UGR_REG_DRAIN, rdata);
+      check(
+          rdata[15:0] == drain_seen[15:0] && rdata[16] &&
+                32'(rdata[30:24]) == live_by_epoch[drain_seen],
+          $sformatf(
+          "DRAIN %h, epoch %0d with %0d live", rdata, drain_seen, live_by_epoch[drain_seen]));
+      check_retired(16'(epoch_seen));
+      write_refused(UGR_REG_COMMIT, 32'h1);
+      write_retry(0, 0, $urandom());
+    end else begin
+      check(1'b0, "the held epoch had no live job");
+    end
+
+    // release the held jobs one by one; the swap follows the last
+    hold_epoch  = 32'hFFFF_FFFF;
+    release_all = 1'b1;
+    wait (job_epoch.size() == 0);
+    release_all = 1'b0;
+    wait_commit(status);
+    read(UGR_REG_EPOCH, rdata);
+    slot = int'(rdata[17:16]);
+    slot_model[slot] = pending_snapshot;
+    read_expect(UGR_REG_DRAIN, {16'h0, rdata[15:0] - 16'd1});
+    check_retired(rdata[15:0]);
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      if (index != int'(u_dut.epoch_slot_staging)) check_slot(index);
+    end
+
+    // compile error leaves the epoch alone
+    read(UGR_REG_EPOCH, rdata);
+    compile_result = CODE_ERR_LAYER_WEIGHT;
+    write_ok(UGR_REG_IRQ_STATUS, 32'h1FF);
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    wait_commit(status);
+    check(status == {25'h0, 3'(CODE_ERR_LAYER_WEIGHT), 4'b1000}, $sformatf(
+          "COMMIT_STATUS after a compile error %h", status));
+    read_expect(UGR_REG_EPOCH, rdata);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h2);
+    compile_result = CODE_ERR_NONE;
+    commit_ok(slot);
+    read(UGR_REG_COMMIT_STATUS, status);
+    check(status == 32'h0, "error not cleared by the next commit");
+
+    // error counters and interrupts
+    write_ok(UGR_REG_IRQ_STATUS, 32'h1FF);
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h0);
+    foreach (ERR_ADDRS[index]) write_ok(ERR_ADDRS[index], 32'h0);
+    @(negedge clk);
+    sbuf_regs_stale = 4'b1011;
+    sbuf_regs_malformed = 4'b0110;
+    seq_regs_cancel_timeout = 4'b1111;
+    intake_regs_dup_tag = 1'b1;
+    seq_regs_sense_timeout = 1'b1;
+    out_regs_xfer_error = 1'b1;
+    @(negedge clk);
+    sbuf_regs_stale = 4'b0001;
+    sbuf_regs_malformed = '0;
+    seq_regs_cancel_timeout = '0;
+    intake_regs_dup_tag = 1'b0;
+    seq_regs_sense_timeout = 1'b0;
+    out_regs_xfer_error = 1'b0;
+    @(negedge clk);
+    sbuf_regs_stale = '0;
+    read_expect(UGR_REG_ERR_DUP_TAG, 32'd1);
+    read_expect(UGR_REG_ERR_STALE, 32'd4);
+    read_expect(UGR_REG_ERR_MALFORMED, 32'd2);
+    read_expect(UGR_REG_ERR_SENSE_TIMEOUT, 32'd1);
+    read_expect(UGR_REG_ERR_CANCEL_TIMEOUT, 32'd4);
+    read_expect(UGR_REG_ERR_XFER, 32'd1);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h13C);
+    check(!irq, "irq while disabled");
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h20);
+    check(irq, "irq with XFER_ERROR enabled");
+    write_ok(UGR_REG_IRQ_STATUS, 32'h20);
+    check(!irq, "irq after XFER_ERROR clear");
+    read_expect(UGR_REG_IRQ_STATUS, 32'h11C);
+    read_expect(UGR_REG_CHAN_STATUS, 32'h2828_2828);
+    write_ok(UGR_REG_ERR_STALE, 32'h0);
+    read_expect(UGR_REG_ERR_STALE, 32'd0);
+    read_expect(UGR_REG_ERR_MALFORMED, 32'd2);
+
+    // saturation
+    @(negedge clk);
+    sbuf_regs_stale = 4'b1111;
+    repeat (16400) @(negedge clk);
+    sbuf_regs_stale = '0;
+    read_expect(UGR_REG_ERR_STALE, 32'hFFFF);
+    write_ok(UGR_REG_ERR_STALE, 32'h0);
+    read_expect(UGR_REG_ERR_STALE, 32'd0);
+
+    // channel commands, status and causes
+    begin
+      automatic chan_cmd_t cmd_seen = '0;
+      int unsigned pulse_cycles;
+      fork
+        begin
+          repeat (8) begin
+            @(negedge clk);
+            cmd_seen = cmd_seen | regs_intake_chan_cmd;
+          end
+        end
+        write_ok(UGR_REG_CHAN_ENABLE, 32'h5);
+      join
+      check(cmd_seen == '{enable: 4'h5, quiesce: 4'h0, abort_jobs: 4'h0, flush: 4'h0},
+            "enable command pulse");
+      cmd_seen = '0;
+      pulse_cycles = 0;
+      fork
+        begin
+          repeat (8) begin
+            @(negedge clk);
+            if (regs_intake_chan_cmd != '0) pulse_cycles++;
+            cmd_seen = cmd_seen | regs_intake_chan_cmd;
+          end
+        end
+        write_ok(UGR_REG_CHAN_ABORT, 32'h2);
+      join
+      check(cmd_seen == '{enable: 4'h0, quiesce: 4'h0, abort_jobs: 4'h2, flush: 4'h0},
+            "abort command pulse");
+      check(pulse_cycles == 1, "abort command longer than one cycle");
+      write_ok(UGR_REG_IRQ_STATUS, 32'h1FF);
+      @(negedge clk);
+      chan_enabled = 4'b0101;
+      chan_quiescing = 4'b0010;
+      chan_aborting = 4'b0010;
+      chan_idle = 4'b1101;
+      seq_regs_chan_synced = 4'b0011;
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      @(negedge clk);
+      chan_idle = 4'b1111;
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      read_expect(UGR_REG_CHAN_STATUS, 32'h2829_3E39);
+      write_ok(UGR_REG_CHAN_FLUSH, 32'h4);
+      read_expect(UGR_REG_CHAN_STATUS, 32'h2809_3E39);
+      @(negedge clk);
+      seq_regs_flush_done = 4'b0100;
+      @(negedge clk);
+      seq_regs_flush_done = 4'b0000;
+      read_expect(UGR_REG_IRQ_STATUS, 32'hC0);
+    end
+
+    // reset during a commit, then an access right after it
+    traffic = 1'b0;
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    cycles(20);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_model();
+    cycles(3);
+    rst_n = 1'b1;
+    epoch_seen = 0;
+    drain_seen = 32'hFFFF_FFFF;
+    live_by_epoch.delete();
+    job_epoch.delete();
+    job_slot.delete();
+    apb(1'b0, UGR_REG_EPOCH, '0, rdata, slverr);
+    check(!slverr && rdata == 32'h0, "EPOCH after a reset in a commit");
+    read_expect(UGR_REG_COMMIT_STATUS, 32'h0);
+    read_expect(UGR_REG_ERR_MALFORMED, 32'd0);
+    check_shadow();
+    commit_ok(slot);
+
+    if (errors != 0) begin
+      $display("ugr_regs_tb: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "ugr_regs_tb FAIL");
+    end
+    $display("ugr_regs_tb PASS, %0d checks, %0d commits, %0d swaps", checks, compiles, swaps_seen);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "ugr_regs_tb FAIL: time-out");
+  end
+
+endmodule

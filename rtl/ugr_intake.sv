@@ -1,0 +1,515 @@
+module ugr_intake
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic top_init_done,
+
+    // request ports
+    input  logic [NUM_CHANS-1:0] req_valid,
+    output logic [NUM_CHANS-1:0] req_ready,
+    input  req_t [NUM_CHANS-1:0] req_data,
+
+    // control and epochs
+    input  chan_cmd_t       regs_intake_chan_cmd,
+    input  epoch_t          regs_epoch_active,
+    input  logic            regs_epoch_valid,
+    input  code_cfg_vec_t   code_slot_cfg,
+    output logic            intake_regs_admit_valid,
+    output slot_t           intake_regs_admit_slot,
+    output chan_state_vec_t intake_regs_chan_state,
+    output logic            intake_regs_dup_tag,
+
+    // sense-buffer reservation
+    input  logic          [SEG_COUNT_W-1:0] sbuf_intake_free_segs,
+    output logic                            intake_sbuf_reserve_valid,
+    output sbuf_reserve_t                   intake_sbuf_reserve,
+
+    // admission and flush to ugr_seq
+    output logic                 intake_seq_admit_valid,
+    output job_t                 intake_seq_admit_job,
+    output logic [NUM_CHANS-1:0] intake_seq_flush,
+
+    // per-tag abort, seen by every unit that holds a job
+    output tag_vec_t intake_abort_vec,
+
+    // tag release at the completion handshake
+    input tag_vec_t out_intake_tag_free
+);
+
+  localparam int unsigned SEG_ROUND = SEG_LINES - 1;
+  localparam int unsigned SEG_SHIFT = $clog2(SEG_LINES);
+  localparam int unsigned NEED_SUM_W = COL_W + 1;
+
+  localparam int unsigned FIELDS_W = $bits(req_t) - TAG_W;
+
+  // channel state
+  logic [NUM_CHANS-1:0] enabled_q;
+  logic [NUM_CHANS-1:0] quiescing_q;
+  logic [NUM_CHANS-1:0] aborting_q;
+  logic [NUM_CHANS-1:0] chan_state_en;
+  logic [NUM_CHANS-1:0] chan_busy;
+  logic [NUM_CHANS-1:0] flush_q;
+  logic flush_en;
+
+  // acceptance
+  logic [NUM_CHANS-1:0] accepting;
+  logic [NUM_CHANS-1:0] candidate;
+  logic [NUM_CHANS-1:0] grant;
+  logic accept;
+  chan_t accept_chan;
+  chan_t rr_q;
+  logic s1_valid;
+  req_t s1_req;
+  chan_t s1_chan;
+  logic s1_en;
+  logic dup;
+  logic insert;
+
+  // tag table
+  tag_vec_t inflight_q;
+  tag_vec_t admitted_q;
+  tag_vec_t abort_q;
+  tag_vec_t free_q;
+  logic free_en;
+  chan_t [NUM_TAGS-1:0] tag_chan_q;
+  tag_vec_t admit_tag;
+  logic [FIELDS_W-1:0] fields_rdata;
+
+  // channel queues of tags
+  logic [NUM_CHANS-1:0] push;
+  logic [NUM_CHANS-1:0] pop;
+  logic [NUM_CHANS-1:0] head_valid;
+  tag_t [NUM_CHANS-1:0] head;
+  logic [NUM_CHANS-1:0][LIVE_W-1:0] count;
+  logic [NUM_CHANS-1:0][LIVE_W-1:0] aborted_q;
+  logic [NUM_CHANS-1:0] head_aborted;
+
+  // acceptance order
+  logic [NUM_TAGS-1:0] order_valid_q;
+  chan_t [NUM_TAGS-1:0] order_chan_q;
+  logic [TAG_W:0] order_count_q;
+  logic [NUM_TAGS-1:0] order_kept;
+  logic [NUM_TAGS-1:0] order_hole;
+  logic [NUM_TAGS-1:0] order_hole_seen;
+  logic order_head_valid;
+  chan_t order_head_chan;
+  logic order_push;
+  logic [TAG_W:0] order_push_at;
+  logic order_pop;
+  logic order_close;
+
+  // admission decision
+  logic [NUM_SLOTS-1:0][PLANE_SEGS_W-1:0] need_q;
+  logic [PLANE_SEGS_W-1:0] need_active;
+  logic [NUM_SLOTS-1:0] room_q;
+  logic room_active;
+  logic [1:0] normal_recent_q;
+  logic normal_recent_en;
+  logic room;
+  logic [NUM_CHANS-1:0] aborted_heads;
+  chan_t aborted_chan;
+  logic normal;
+  logic admit;
+  logic admit_aborted;
+  chan_t admit_chan;
+  tag_t admit_tag_id;
+
+  // admission outputs, one cycle after the decision
+  logic out_valid_q;
+  logic out_aborted_q;
+  tag_t out_tag_q;
+  chan_t out_chan_q;
+  epoch_t out_epoch_q;
+  logic [PLANE_SEGS_W-1:0] out_segs_q;
+  age_t age_q;
+  logic out_en;
+
+  // acceptance, round-robin from the port after the last one taken
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_accepting
+    assign accepting[chan] = top_init_done && enabled_q[chan] &&
+        !regs_intake_chan_cmd.quiesce[chan] && !regs_intake_chan_cmd.abort_jobs[chan];
+  end
+
+  assign candidate = req_valid & accepting;
+
+  always_comb begin
+    grant = '0;
+    accept_chan = '0;
+    for (int step = 1; step <= NUM_CHANS; step++) begin
+      chan_t chan;
+      chan = rr_q + chan_t'(step);
+      if (candidate[chan] && (grant == '0)) begin
+        grant[chan] = 1'b1;
+        accept_chan = chan;
+      end
+    end
+  end
+
+  assign accept = grant != '0;
+  assign req_ready = grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q <= '0;
+    end else if (accept) begin
+      rr_q <= accept_chan;
+    end
+  end
+
+  // the tag is looked up in the cycle after acceptance
+  assign s1_en = accept || s1_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_req   <= '0;
+      s1_chan  <= '0;
+    end else if (s1_en) begin
+      s1_valid <= accept;
+      s1_req   <= req_data[accept_chan];
+      s1_chan  <= accept_chan;
+    end
+  end
+
+  // A tag freed in the cycle of the acceptance still counts as in flight.
+  assign free_en = (out_intake_tag_free != '0) || (free_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= '0;
+    end else if (free_en) begin
+      free_q <= out_intake_tag_free;
+    end
+  end
+
+  assign dup = inflight_q[s1_req.tag] || free_q[s1_req.tag];
+  assign insert = s1_valid && !dup;
+  assign intake_regs_dup_tag = s1_valid && dup;
+
+  // tag table
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
+    logic alloc;
+    logic abort_hit;
+    logic entry_en;
+
+    assign alloc = insert && (s1_req.tag == tag_t'(tag));
+    assign abort_hit = (inflight_q[tag] && regs_intake_chan_cmd.abort_jobs[tag_chan_q[tag]]) ||
+        (alloc && regs_intake_chan_cmd.abort_jobs[s1_chan]);
+    assign entry_en = alloc || abort_hit || admit_tag[tag] || out_intake_tag_free[tag];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inflight_q[tag] <= 1'b0;
+        admitted_q[tag] <= 1'b0;
+        abort_q[tag]    <= 1'b0;
+      end else if (entry_en) begin
+        inflight_q[tag] <= alloc || (inflight_q[tag] && !out_intake_tag_free[tag]);
+        admitted_q[tag] <= !out_intake_tag_free[tag] && (admitted_q[tag] || admit_tag[tag]);
+        abort_q[tag]    <= !out_intake_tag_free[tag] && (abort_q[tag] || abort_hit);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_chan_q[tag] <= '0;
+      end else if (alloc) begin
+        tag_chan_q[tag] <= s1_chan;
+      end
+    end
+  end
+
+  assign intake_abort_vec = abort_q;
+
+  // request fields by tag, read at the admission decision
+  ugr_ram_1r1w #(
+      .WIDTH(FIELDS_W),
+      .DEPTH(NUM_TAGS)
+  ) u_fields (
+      .clk    (clk),
+      .rd_en  (admit),
+      .rd_addr(admit_tag_id),
+      .rd_data(fields_rdata),
+      .wr_en  (insert),
+      .wr_addr(s1_req.tag),
+      .wr_data(s1_req[FIELDS_W-1:0])
+  );
+
+  // channel queues keep acceptance order
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_queue
+    logic [LIVE_W-1:0] count_next;
+    logic              aborted_en;
+
+    assign push[chan] = insert && (s1_chan == chan_t'(chan));
+
+    ugr_intake_queue #(
+        .WIDTH(TAG_W)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (push[chan]),
+        .push_data (s1_req.tag),
+        .pop       (pop[chan]),
+        .head_valid(head_valid[chan]),
+        .head_data (head[chan]),
+        .count     (count[chan])
+    );
+
+    // Waiting jobs of an aborted channel are the oldest entries of its queue, so a count of
+    // them marks the head as aborted without a tag lookup.
+    assign count_next = count[chan] + LIVE_W'(push[chan]) - LIVE_W'(pop[chan]);
+    assign aborted_en = regs_intake_chan_cmd.abort_jobs[chan] || (pop[chan] && head_aborted[chan]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aborted_q[chan] <= '0;
+      end else if (aborted_en) begin
+        if (regs_intake_chan_cmd.abort_jobs[chan]) begin
+          aborted_q[chan] <= count_next;
+        end else begin
+          aborted_q[chan] <= aborted_q[chan] - LIVE_W'(1);
+        end
+      end
+    end
+
+    assign head_aborted[chan] = aborted_q[chan] != '0;
+  end
+
+  // planes per slot, settled long before a slot becomes active
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_need
+    logic [  NEED_SUM_W-1:0] sum;
+    logic [PLANE_SEGS_W-1:0] need;
+
+    assign sum  = NEED_SUM_W'(code_slot_cfg[slot].cols) + NEED_SUM_W'(SEG_ROUND);
+    assign need = PLANE_SEGS_W'(sum >> SEG_SHIFT);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        need_q[slot] <= '0;
+      end else if (need != need_q[slot]) begin
+        need_q[slot] <= need;
+      end
+    end
+  end
+
+  always_comb begin
+    need_active = need_q[0];
+    room_active = room_q[0];
+    for (int slot = 1; slot < NUM_SLOTS; slot++) begin
+      if (regs_epoch_active.slot == slot_t'(slot)) begin
+        need_active = need_q[slot];
+        room_active = room_q[slot];
+      end
+    end
+  end
+
+  // Room is compared a cycle ahead for every slot. The free count then shows a reservation
+  // three cycles after its decision, so a normal admission blocks the next two decisions.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_room
+    logic room_next;
+
+    assign room_next = sbuf_intake_free_segs >= SEG_COUNT_W'(need_q[slot]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room_q[slot] <= 1'b0;
+      end else if (room_next != room_q[slot]) begin
+        room_q[slot] <= room_next;
+      end
+    end
+  end
+
+  assign normal_recent_en = order_pop || (normal_recent_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_recent_q <= '0;
+    end else if (normal_recent_en) begin
+      normal_recent_q <= {normal_recent_q[0], order_pop};
+    end
+  end
+
+  assign room = regs_epoch_valid && room_active && (normal_recent_q == '0);
+
+  // Acceptance order over all channels, one channel id per waiting job, oldest at position 0.
+  // An abort turns the entries of its channel into holes. Each cycle without a normal admission
+  // closes the first hole, so holes never hold the list above one entry per tag.
+  assign order_head_valid = order_valid_q[0];
+  assign order_head_chan = order_chan_q[0];
+
+  for (genvar entry = 0; entry < NUM_TAGS; entry++) begin : g_order_hole
+    assign order_kept[entry] = order_valid_q[entry] &&
+        !regs_intake_chan_cmd.abort_jobs[order_chan_q[entry]];
+    assign order_hole[entry] = (TAG_W + 1)'(entry) < order_count_q && !order_valid_q[entry];
+  end
+
+  // prefix or in log depth: entry i sees a hole at or below i
+  always_comb begin
+    order_hole_seen = order_hole;
+    for (int step = 1; step < NUM_TAGS; step = step * 2) begin
+      order_hole_seen = order_hole_seen | (order_hole_seen << step);
+    end
+  end
+
+  assign order_pop = normal && !admit_aborted;
+  assign order_close = !order_pop && order_hole_seen[NUM_TAGS-1];
+  assign order_push = insert;
+  assign order_push_at = order_count_q - (TAG_W + 1)'(order_pop || order_close);
+
+  for (genvar entry = 0; entry < NUM_TAGS; entry++) begin : g_order
+    logic  shift;
+    logic  write;
+    logic  next_valid;
+    chan_t next_chan;
+    logic  entry_en;
+
+    assign shift = order_pop || (order_close && order_hole_seen[entry]);
+    assign write = order_push && (order_push_at == (TAG_W + 1)'(entry));
+
+    if (entry == NUM_TAGS - 1) begin : g_last
+      assign next_valid = write ? !regs_intake_chan_cmd.abort_jobs[s1_chan] :
+          !shift && order_kept[entry];
+      assign next_chan = write ? s1_chan : order_chan_q[entry];
+    end else begin : g_inner
+      assign next_valid = write ? !regs_intake_chan_cmd.abort_jobs[s1_chan] :
+          shift ? order_kept[entry+1] : order_kept[entry];
+      assign next_chan = write ? s1_chan : shift ? order_chan_q[entry+1] : order_chan_q[entry];
+    end
+
+    assign entry_en = write || shift || (order_valid_q[entry] && !order_kept[entry]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_valid_q[entry] <= 1'b0;
+        order_chan_q[entry]  <= '0;
+      end else if (entry_en) begin
+        order_valid_q[entry] <= next_valid;
+        order_chan_q[entry]  <= next_chan;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_count_q <= '0;
+    end else if (order_push || order_pop || order_close) begin
+      order_count_q <= order_push_at + (TAG_W + 1)'(order_push);
+    end
+  end
+
+  // aborted heads go first and need neither room nor an epoch; normal jobs go oldest first
+  assign aborted_heads = head_valid & head_aborted;
+
+  always_comb begin
+    aborted_chan = '0;
+    for (int chan = NUM_CHANS - 1; chan >= 0; chan--) begin
+      if (aborted_heads[chan]) aborted_chan = chan_t'(chan);
+    end
+  end
+
+  assign normal = order_head_valid && head_valid[order_head_chan] &&
+      !head_aborted[order_head_chan] && room;
+  assign admit_aborted = aborted_heads != '0;
+  assign admit = admit_aborted || normal;
+  assign admit_chan = admit_aborted ? aborted_chan : order_head_chan;
+  assign admit_tag_id = head[admit_chan];
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_pop
+    assign pop[chan] = admit && (admit_chan == chan_t'(chan));
+  end
+
+  always_comb begin
+    admit_tag = '0;
+    admit_tag[admit_tag_id] = admit;
+  end
+
+  // admission outputs are registered; the epoch is the one active at the decision
+  assign out_en = admit || out_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q   <= 1'b0;
+      out_aborted_q <= 1'b0;
+      out_tag_q     <= '0;
+      out_chan_q    <= '0;
+      out_epoch_q   <= '0;
+      out_segs_q    <= '0;
+    end else if (out_en) begin
+      out_valid_q   <= admit;
+      out_aborted_q <= admit_aborted;
+      out_tag_q     <= admit_tag_id;
+      out_chan_q    <= admit_chan;
+      out_epoch_q   <= regs_epoch_active;
+      out_segs_q    <= need_active;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (out_valid_q) begin
+      age_q <= age_q + AGE_W'(1);
+    end
+  end
+
+  assign intake_seq_admit_valid = out_valid_q;
+  assign intake_seq_admit_job = '{
+          req: {out_tag_q, fields_rdata},
+          chan: out_chan_q,
+          epoch: out_epoch_q,
+          age: age_q,
+          aborted: out_aborted_q
+      };
+  assign intake_regs_admit_valid = out_valid_q && !out_aborted_q;
+  assign intake_regs_admit_slot = out_epoch_q.slot;
+  assign intake_sbuf_reserve_valid = out_valid_q && !out_aborted_q;
+  assign intake_sbuf_reserve = '{tag: out_tag_q, segs: out_segs_q};
+
+  // channel state; abort implies quiesce, enable clears both
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
+    logic [NUM_TAGS-1:0] mine;
+
+    assign chan_state_en[chan] = regs_intake_chan_cmd.enable[chan] ||
+        regs_intake_chan_cmd.quiesce[chan] || regs_intake_chan_cmd.abort_jobs[chan];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enabled_q[chan]   <= 1'b0;
+        quiescing_q[chan] <= 1'b0;
+        aborting_q[chan]  <= 1'b0;
+      end else if (chan_state_en[chan]) begin
+        enabled_q[chan] <= regs_intake_chan_cmd.enable[chan];
+        quiescing_q[chan] <= !regs_intake_chan_cmd.enable[chan];
+        aborting_q[chan]  <= !regs_intake_chan_cmd.enable[chan] &&
+            (regs_intake_chan_cmd.abort_jobs[chan] || aborting_q[chan]);
+      end
+    end
+
+    for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_mine
+      assign mine[tag] = inflight_q[tag] && (tag_chan_q[tag] == chan_t'(chan));
+    end
+
+    assign chan_busy[chan] = (mine != '0) || (s1_valid && (s1_chan == chan_t'(chan)));
+
+    assign intake_regs_chan_state[chan] = '{
+            enabled: enabled_q[chan],
+            quiescing: quiescing_q[chan],
+            aborting: aborting_q[chan],
+            idle: !chan_busy[chan]
+        };
+  end
+
+  // flush goes straight on to the sequencer
+  assign flush_en = (regs_intake_chan_cmd.flush != '0) || (flush_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= '0;
+    end else if (flush_en) begin
+      flush_q <= regs_intake_chan_cmd.flush;
+    end
+  end
+
+  assign intake_seq_flush = flush_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ugr_intake_chk.sv

@@ -1,0 +1,1 @@
+rtl/ugr_regs_chk.sv

@@ -1,0 +1,178 @@
+module ugr_regs_chk
+  import ugr_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          top_init_done,
+    input logic             [APB_ADDR_W-1:0]             apb_paddr,
+    input logic                                          apb_psel,
+    input logic                                          apb_penable,
+    input logic                                          apb_pwrite,
+    input logic             [APB_DATA_W-1:0]             apb_pwdata,
+    input logic                                          apb_pready,
+    input logic                                          apb_pslverr,
+    input logic                                          regs_code_shadow_valid,
+    input code_shadow_req_t                              regs_code_shadow_req,
+    input logic                                          code_regs_shadow_ready,
+    input logic                                          seq_regs_retry_valid,
+    input slot_t                                         seq_regs_retry_slot,
+    input logic                                          llr_regs_table_valid,
+    input slot_t                                         llr_regs_table_slot,
+    input logic                                          intake_regs_admit_valid,
+    input slot_t                                         intake_regs_admit_slot,
+    input logic                                          wr_commit,
+    input logic                                          apb_tables_retry_write,
+    input logic                                          apb_tables_llr_write,
+    input logic                                          apb_tables_retry_cfg_write,
+    input logic                                          apb_tables_llr_cfg_write,
+    input logic                                          epoch_copying,
+    input logic                                          epoch_waiting,
+    input logic                                          epoch_swap,
+    input epoch_t                                        epoch_active,
+    input logic                                          epoch_valid,
+    input slot_t                                         epoch_slot_draining,
+    input slot_t                                         epoch_slot_staging,
+    input logic             [ NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live
+);
+
+  logic checking_q;
+
+  // checks start in the first cycle after reset so that $past never looks into reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else if (!checking_q) begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!checking_q);
+
+  // apb manager rules, checked on the inputs
+  ugr_regs_apb_setup_then_access :
+  assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  ugr_regs_apb_enable_needs_select :
+  assert property (apb_penable |-> apb_psel);
+
+  ugr_regs_apb_hold :
+  assert property (apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable && $stable(
+      {apb_paddr, apb_pwrite, apb_pwdata}
+  ));
+
+  // apb subordinate rules
+  ugr_regs_apb_ready_in_access :
+  assert property (apb_pready |-> apb_psel && apb_penable);
+
+  ugr_regs_apb_error_with_ready :
+  assert property (apb_pslverr |-> apb_pready);
+
+  ugr_regs_apb_held_in_init :
+  assert property (!top_init_done |-> !apb_pready);
+
+  ugr_regs_code_hold :
+  assert property (regs_code_shadow_valid && !code_regs_shadow_ready |=> regs_code_shadow_valid &&
+      $stable(
+      regs_code_shadow_req
+  ));
+
+  // shadows are never written while a commit copies them
+  ugr_regs_no_shadow_write_in_copy :
+  assert property ((apb_tables_retry_write || apb_tables_llr_write || apb_tables_retry_cfg_write ||
+                    apb_tables_llr_cfg_write || (regs_code_shadow_valid &&
+                    regs_code_shadow_req.write)) |-> !epoch_copying);
+
+  // slot roles
+  ugr_regs_roles_distinct :
+  assert property ((epoch_active.slot != epoch_slot_draining) &&
+                   (epoch_active.slot != epoch_slot_staging) &&
+                   (epoch_slot_draining != epoch_slot_staging));
+
+  ugr_regs_roles_in_range :
+  assert property (32'(epoch_active.slot) < NUM_SLOTS && 32'(epoch_slot_draining) < NUM_SLOTS &&
+                   32'(epoch_slot_staging) < NUM_SLOTS);
+
+  ugr_regs_staging_has_no_jobs :
+  assert property (epoch_live[epoch_slot_staging] == '0);
+
+  ugr_regs_retry_read_slot :
+  assert property (seq_regs_retry_valid |-> 32'(seq_regs_retry_slot) < NUM_SLOTS);
+
+  ugr_regs_llr_read_slot :
+  assert property (llr_regs_table_valid |-> 32'(llr_regs_table_slot) < NUM_SLOTS);
+
+  ugr_regs_admit_to_active :
+  assert property (intake_regs_admit_valid |-> epoch_valid &&
+      (intake_regs_admit_slot == epoch_active.slot));
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_live
+    ugr_regs_live_bounded :
+    assert property (32'(epoch_live[slot]) <= NUM_TAGS);
+
+    ugr_regs_live_no_underflow :
+    assert property ($past(epoch_live[slot]) == '0 |-> epoch_live[slot] != '1);
+  end
+
+  // swaps and epoch numbers
+  ugr_regs_swap_when_waiting :
+  assert property (epoch_swap |-> epoch_waiting);
+
+  ugr_regs_epoch_step :
+  assert property (epoch_swap |=> epoch_valid && (epoch_active.number == $past(
+      epoch_active.number
+  ) + EPOCH_W'(1)));
+
+  ugr_regs_epoch_stable :
+  assert property (!epoch_swap |=> $stable(epoch_active) && $stable(epoch_valid));
+
+  logic swapped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swapped_q <= 1'b0;
+    end else if (wr_commit || epoch_swap) begin
+      swapped_q <= epoch_swap;
+    end
+  end
+
+  ugr_regs_one_swap_per_commit :
+  assert property (epoch_swap |-> !swapped_q);
+
+endmodule
+
+bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .top_init_done             (top_init_done),
+    .apb_paddr                 (apb_paddr),
+    .apb_psel                  (apb_psel),
+    .apb_penable               (apb_penable),
+    .apb_pwrite                (apb_pwrite),
+    .apb_pwdata                (apb_pwdata),
+    .apb_pready                (apb_pready),
+    .apb_pslverr               (apb_pslverr),
+    .regs_code_shadow_valid    (regs_code_shadow_valid),
+    .regs_code_shadow_req      (regs_code_shadow_req),
+    .code_regs_shadow_ready    (code_regs_shadow_ready),
+    .seq_regs_retry_valid      (seq_regs_retry_valid),
+    .seq_regs_retry_slot       (seq_regs_retry_req.slot),
+    .llr_regs_table_valid      (llr_regs_table_valid),
+    .llr_regs_table_slot       (llr_regs_table_req.slot),
+    .intake_regs_admit_valid   (intake_regs_admit_valid),
+    .intake_regs_admit_slot    (intake_regs_admit_slot),
+    .wr_commit                 (wr_commit),
+    .apb_tables_retry_write    (apb_tables_retry_write),
+    .apb_tables_llr_write      (apb_tables_llr_write),
+    .apb_tables_retry_cfg_write(apb_tables_retry_cfg_write),
+    .apb_tables_llr_cfg_write  (apb_tables_llr_cfg_write),
+    .epoch_copying             (epoch_copying),
+    .epoch_waiting             (epoch_waiting),
+    .epoch_swap                (epoch_swap),
+    .epoch_active              (epoch_active),
+    .epoch_valid               (epoch_valid),
+    .epoch_slot_draining       (epoch_slot_draining),
+    .epoch_slot_staging        (epoch_slot_staging),
+    .epoch_live                (epoch_live)
+);
