@@ -1,0 +1,598 @@
+module ugr_seq
+  import ugr_pkg::*;
+  import ugr_seq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic top_init_done,
+
+    // admission, abort and flush
+    input logic                     intake_seq_admit_valid,
+    input job_t                     intake_seq_admit_job,
+    input logic     [NUM_CHANS-1:0] intake_seq_flush,
+    input tag_vec_t                 intake_abort_vec,
+
+    // tables and settings
+    input  epoch_t                        regs_epoch_active,
+    input  code_cfg_vec_t                 code_slot_cfg,
+    output logic                          seq_regs_retry_valid,
+    output retry_rd_req_t                 seq_regs_retry_req,
+    input  offsets_t                      regs_seq_retry_offsets,
+    input  retry_rows_t                   regs_seq_retry_rows,
+    input  soft_cfg_vec_t                 regs_seq_soft_cfg,
+    input  timeout_t                      regs_seq_sense_timeout,
+    input  timeout_t                      regs_seq_cancel_timeout,
+    output logic                          seq_regs_sense_timeout,
+    output logic          [NUM_CHANS-1:0] seq_regs_cancel_timeout,
+    output logic          [NUM_CHANS-1:0] seq_regs_chan_synced,
+    output logic          [NUM_CHANS-1:0] seq_regs_flush_done,
+
+    // read ports to the channel sequencers
+    output logic     [NUM_CHANS-1:0] rd_valid,
+    input  logic     [NUM_CHANS-1:0] rd_ready,
+    output rd_req_t  [NUM_CHANS-1:0] rd_data,
+    output logic     [NUM_CHANS-1:0] rd_cancel_valid,
+    input  logic     [NUM_CHANS-1:0] rd_cancel_ready,
+    output read_id_t [NUM_CHANS-1:0] rd_cancel_id,
+
+    // sense buffer
+    output logic                       seq_sbuf_read_valid,
+    output sbuf_read_t                 seq_sbuf_read,
+    output logic       [NUM_CHANS-1:0] seq_sbuf_flush,
+    input  logic       [NUM_CHANS-1:0] sbuf_seq_read_end_valid,
+    input  read_end_t  [NUM_CHANS-1:0] sbuf_seq_read_end,
+    input  logic       [NUM_CHANS-1:0] sbuf_seq_flush_done,
+    output logic                       seq_sbuf_release_valid,
+    output tag_t                       seq_sbuf_release_tag,
+
+    // bit-flipping decoder
+    output logic        seq_bf_req_valid,
+    output bf_req_t     seq_bf_req,
+    input  logic        bf_seq_req_ready,
+    input  logic        bf_seq_result_valid,
+    input  dec_result_t bf_seq_result,
+    output logic        seq_bf_result_ready,
+
+    // verifier verdicts
+    input  logic     verify_seq_verdict_valid,
+    input  verdict_t verify_seq_verdict,
+    output logic     seq_verify_verdict_ready,
+
+    // completions
+    output logic     seq_out_cmd_valid,
+    output out_cmd_t seq_out_cmd,
+    input  logic     out_seq_cmd_ready
+);
+
+
+  // job state
+  tag_vec_t                                 in_rd_want;
+  tag_vec_t                                 in_rd_out;
+  tag_vec_t                                 in_rd_end;
+  tag_vec_t                                 in_dec_want;
+  tag_vec_t                                 in_cpl_want;
+  tag_vec_t    [NUM_CHANS-1:0]              on_chan;
+  chan_t       [ NUM_TAGS-1:0]              chan_q;
+  slot_t       [ NUM_TAGS-1:0]              slot_q;
+  logic        [ NUM_TAGS-1:0][PTYPE_W-1:0] ptype_q;
+  seq_esc_t    [ NUM_TAGS-1:0]              esc_q;
+  logic        [ NUM_TAGS-1:0][  GEN_W-1:0] gen_q;
+  logic        [ NUM_TAGS-1:0][STEPS_W-1:0] steps_q;
+  cpl_status_e [ NUM_TAGS-1:0]              status_q;
+  out_slot_t   [ NUM_TAGS-1:0]              out_slot_q;
+  seq_cancel_e [ NUM_TAGS-1:0]              cancel_q;
+  tag_vec_t                                 admitted_q;
+  tag_vec_t                                 issued_q;
+  tag_vec_t                                 iss_bank_q;
+  tag_vec_t                                 decoded_q;
+  tag_vec_t                                 dec_bank_q;
+  tag_vec_t                                 clean_q;
+  tag_vec_t                                 sense_error_q;
+  tag_vec_t                                 slot_valid_q;
+  tag_vec_t                                 write_data_q;
+  tag_vec_t                                 end_ok_q;
+  tag_vec_t                                 timed_out_q;
+  tag_vec_t                                 restart_q;
+  tag_vec_t                                 expired_q;
+
+  // initial flush of every channel
+  logic                                     init_seen_q;
+  logic                                     init_flush;
+  logic        [NUM_CHANS-1:0]              flush_now;
+
+  assign init_flush = top_init_done && !init_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+    end else if (init_flush) begin
+      init_seen_q <= 1'b1;
+    end
+  end
+
+  assign flush_now      = intake_seq_flush | {NUM_CHANS{init_flush}};
+  assign seq_sbuf_flush = flush_now;
+
+  // admission
+  job_t      admit_job;
+  tag_t      admit_tag;
+  logic      admit_real;
+  seq_addr_t admit_addr;
+
+  assign admit_job        = intake_seq_admit_job;
+  assign admit_tag        = admit_job.req.tag;
+  assign admit_real       = intake_seq_admit_valid && !admit_job.aborted;
+  assign admit_addr.die   = admit_job.req.die;
+  assign admit_addr.plane = admit_job.req.plane;
+  assign admit_addr.block = admit_job.req.block;
+  assign admit_addr.page  = admit_job.req.page;
+
+  // age order, shared by the read, decode and completion arbiters
+  tag_vec_t [NUM_TAGS-1:0] elders;
+
+  ugr_seq_age u_age (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .admit_valid(intake_seq_admit_valid),
+      .admit_tag  (admit_tag),
+      .elders     (elders)
+  );
+
+  // reads
+  tag_vec_t               read_grant_hit;
+  logic                   read_fire_valid;
+  tag_t                   read_fire_tag;
+  tag_vec_t               read_fire_hit;
+  tag_vec_t               read_kill_hit;
+  logic     [  GEN_W-1:0] read_fire_gen;
+  logic     [STEPS_W-1:0] read_fire_steps;
+  logic                   read_fire_bank;
+  offsets_t               read_fire_offsets;
+  tag_vec_t               accept_hit;
+  tag_vec_t               end_hit;
+  tag_vec_t               end_ok;
+  tag_vec_t               cancel_queue_hit;
+  tag_vec_t               cancel_sent_hit;
+
+  ugr_seq_read u_read (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .flush_now              (flush_now),
+      .elders                 (elders),
+      .intake_abort_vec       (intake_abort_vec),
+      .code_slot_cfg          (code_slot_cfg),
+      .in_rd_want             (in_rd_want),
+      .in_rd_out              (in_rd_out),
+      .on_chan                (on_chan),
+      .chan_q                 (chan_q),
+      .slot_q                 (slot_q),
+      .ptype_q                (ptype_q),
+      .esc_q                  (esc_q),
+      .gen_q                  (gen_q),
+      .steps_q                (steps_q),
+      .dec_bank_q             (dec_bank_q),
+      .timed_out_q            (timed_out_q),
+      .cancel_q               (cancel_q),
+      .admit_real             (admit_real),
+      .admit_tag              (admit_tag),
+      .admit_addr             (admit_addr),
+      .seq_regs_retry_valid   (seq_regs_retry_valid),
+      .seq_regs_retry_req     (seq_regs_retry_req),
+      .regs_seq_retry_offsets (regs_seq_retry_offsets),
+      .grant_hit              (read_grant_hit),
+      .fire_valid             (read_fire_valid),
+      .fire_tag               (read_fire_tag),
+      .fire_hit               (read_fire_hit),
+      .kill_hit               (read_kill_hit),
+      .fire_gen               (read_fire_gen),
+      .fire_steps             (read_fire_steps),
+      .fire_bank              (read_fire_bank),
+      .fire_offsets           (read_fire_offsets),
+      .accept_hit             (accept_hit),
+      .end_hit                (end_hit),
+      .end_ok                 (end_ok),
+      .cancel_queue_hit       (cancel_queue_hit),
+      .cancel_sent_hit        (cancel_sent_hit),
+      .seq_sbuf_read_valid    (seq_sbuf_read_valid),
+      .seq_sbuf_read          (seq_sbuf_read),
+      .sbuf_seq_read_end_valid(sbuf_seq_read_end_valid),
+      .sbuf_seq_read_end      (sbuf_seq_read_end),
+      .sbuf_seq_flush_done    (sbuf_seq_flush_done),
+      .seq_regs_flush_done    (seq_regs_flush_done),
+      .seq_regs_chan_synced   (seq_regs_chan_synced),
+      .rd_valid               (rd_valid),
+      .rd_ready               (rd_ready),
+      .rd_data                (rd_data),
+      .rd_cancel_valid        (rd_cancel_valid),
+      .rd_cancel_ready        (rd_cancel_ready),
+      .rd_cancel_id           (rd_cancel_id)
+  );
+
+  // sense and cancel timeouts
+  tag_vec_t sense_armed;
+  tag_vec_t cancel_armed;
+  logic     sweep_valid;
+  tag_t     sweep_tag;
+  logic     sweep_restart;
+  logic     fire_sense;
+  logic     fire_cancel;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      sense_armed[t]  = cancel_q[t] == CANCEL_NONE && !timed_out_q[t];
+      cancel_armed[t] = cancel_q[t] == CANCEL_SENT && !expired_q[t];
+    end
+  end
+
+  ugr_seq_timer u_timer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (init_seen_q),
+      .reading       (in_rd_out),
+      .restart       (restart_q),
+      .sense_armed   (sense_armed),
+      .cancel_armed  (cancel_armed),
+      .sense_timeout (regs_seq_sense_timeout),
+      .cancel_timeout(regs_seq_cancel_timeout),
+      .sweep_valid   (sweep_valid),
+      .sweep_tag     (sweep_tag),
+      .sweep_restart (sweep_restart),
+      .fire_sense    (fire_sense),
+      .fire_cancel   (fire_cancel)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_regs_sense_timeout  <= 1'b0;
+      seq_regs_cancel_timeout <= '0;
+    end else if (sweep_valid) begin
+      seq_regs_sense_timeout  <= fire_sense;
+      seq_regs_cancel_timeout <= fire_cancel ? NUM_CHANS'(1) << chan_q[sweep_tag] : '0;
+    end
+  end
+
+  // read ends, one per cycle
+  tag_vec_t      e_pick_hit;
+  logic          e1_valid_q;
+  tag_t          e1_tag_q;
+  logic          e1_ok_q;
+  seq_esc_step_t e1_step;
+  logic          e1_abort;
+  tag_vec_t      e1_hit;
+  seq_phase_e    e1_phase;
+  cpl_status_e   e1_status;
+  logic          e1_esc_we;
+  logic          e1_sense_error;
+
+  assign e_pick_hit = first_set(in_rd_end);
+
+  // a read that timed out fails even when its last page made it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_valid_q <= 1'b0;
+      e1_tag_q   <= '0;
+      e1_ok_q    <= 1'b0;
+    end else if (e1_valid_q || e_pick_hit != '0) begin
+      e1_valid_q <= e_pick_hit != '0;
+      e1_tag_q   <= tag_of(e_pick_hit);
+      e1_ok_q    <= |(e_pick_hit & end_ok_q & ~timed_out_q);
+    end
+  end
+
+  assign e1_step = escalate(
+      esc_q[e1_tag_q], regs_seq_retry_rows[slot_q[e1_tag_q]][ptype_q[e1_tag_q]]
+  );
+  assign e1_abort = intake_abort_vec[e1_tag_q];
+  assign e1_hit = tag_bit(e1_valid_q, e1_tag_q);
+  assign e1_sense_error = !e1_ok_q && (!e1_abort || timed_out_q[e1_tag_q]);
+
+  // a failed read counts as a failed decode of its stage
+  always_comb begin
+    e1_esc_we = 1'b0;
+    e1_status = CPL_UNCORRECTABLE;
+    if (e1_abort) begin
+      e1_phase  = PH_CPL_WANT;
+      e1_status = CPL_ABORTED;
+    end else if (e1_ok_q) begin
+      e1_phase = PH_DEC_WANT;
+    end else if (e1_step.more) begin
+      e1_phase  = PH_RD_WANT;
+      e1_esc_we = 1'b1;
+    end else begin
+      e1_phase = PH_CPL_WANT;
+    end
+  end
+
+  // decode dispatch, oldest job first
+  tag_vec_t dec_req_vec;
+  logic     dec_pick_valid;
+  tag_vec_t dec_pick;
+  tag_t     dec_pick_tag;
+  logic     dispatch_idle;
+  tag_vec_t dispatch_hit;
+  logic     d1_valid_q;
+  tag_t     d1_tag_q;
+  logic     d2_valid_q;
+  tag_t     d2_tag_q;
+  age_t     d2_age;
+  logic     bf_valid_q;
+  bf_req_t  bf_req_q;
+  logic     bf_fire;
+  tag_vec_t bf_fire_hit;
+
+  assign dec_req_vec = in_dec_want & ~intake_abort_vec;
+
+  ugr_seq_pick u_pick_dec (
+      .req        (dec_req_vec),
+      .elders     (elders),
+      .grant_valid(dec_pick_valid),
+      .grant      (dec_pick),
+      .grant_tag  (dec_pick_tag)
+  );
+
+  // the load engine takes a codeword in tens of cycles, so one dispatch at a time keeps up
+  assign dispatch_idle = !d1_valid_q && !d2_valid_q && !bf_valid_q;
+  assign dispatch_hit  = dispatch_idle ? dec_pick : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d1_valid_q <= 1'b0;
+      d1_tag_q   <= '0;
+      d2_valid_q <= 1'b0;
+      d2_tag_q   <= '0;
+    end else if (d1_valid_q || d2_valid_q || (dispatch_idle && dec_pick_valid)) begin
+      d1_valid_q <= dispatch_idle && dec_pick_valid;
+      d1_tag_q   <= dec_pick_tag;
+      d2_valid_q <= d1_valid_q;
+      d2_tag_q   <= d1_tag_q;
+    end
+  end
+
+  ugr_ram_1r1w #(
+      .WIDTH(AGE_W),
+      .DEPTH(NUM_TAGS)
+  ) u_age_ram (
+      .clk    (clk),
+      .rd_en  (d1_valid_q),
+      .rd_addr(d1_tag_q),
+      .rd_data(d2_age),
+      .wr_en  (admit_real),
+      .wr_addr(admit_tag),
+      .wr_data(admit_job.age)
+  );
+
+  assign bf_fire     = bf_valid_q && bf_seq_req_ready;
+  assign bf_fire_hit = tag_bit(bf_fire, bf_req_q.tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bf_valid_q <= 1'b0;
+      bf_req_q   <= '0;
+    end else if (d2_valid_q || bf_fire) begin
+      bf_valid_q           <= d2_valid_q;
+      bf_req_q.tag         <= d2_tag_q;
+      bf_req_q.chan        <= chan_q[d2_tag_q];
+      bf_req_q.slot        <= slot_q[d2_tag_q];
+      bf_req_q.age         <= d2_age;
+      bf_req_q.erase_check <= esc_q[d2_tag_q].stage == STAGE_H;
+    end
+  end
+
+  assign seq_bf_req_valid = bf_valid_q;
+  assign seq_bf_req       = bf_req_q;
+
+  // decode results
+  logic           r1_valid_q;
+  dec_result_t    r1_q;
+  tag_t           r1_tag;
+  seq_esc_step_t  r1_step;
+  logic           r1_abort;
+  logic           r1_decoded;
+  tag_vec_t       r1_hit;
+  seq_phase_e     r1_phase;
+  cpl_status_e    r1_status;
+  logic           r1_esc_we;
+  seq_dec_stats_t r1_stats;
+
+  assign seq_bf_result_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+      r1_q       <= '0;
+    end else if (r1_valid_q || bf_seq_result_valid) begin
+      r1_valid_q <= bf_seq_result_valid;
+      r1_q       <= bf_seq_result;
+    end
+  end
+
+  assign r1_tag = r1_q.tag;
+  assign r1_step = escalate(esc_q[r1_tag], regs_seq_retry_rows[slot_q[r1_tag]][ptype_q[r1_tag]]);
+  assign r1_abort = intake_abort_vec[r1_tag];
+  assign r1_decoded = r1_valid_q && !r1_q.aborted;
+  assign r1_hit = tag_bit(r1_valid_q, r1_tag);
+  // an erased page reports no decode figures
+  assign r1_stats.iterations = r1_q.erased ? '0 : r1_q.iterations;
+  assign r1_stats.corrected_bits = r1_q.erased ? '0 : r1_q.corrected_bits;
+
+  // a converged decode is past its verdict and ignores a later abort
+  always_comb begin
+    r1_esc_we = 1'b0;
+    r1_phase  = PH_CPL_WANT;
+    r1_status = CPL_UNCORRECTABLE;
+    if (r1_q.aborted) begin
+      r1_status = CPL_ABORTED;
+    end else if (r1_q.erased) begin
+      r1_status = CPL_ERASED;
+    end else if (r1_q.converged) begin
+      r1_phase = PH_VERDICT;
+    end else if (r1_abort) begin
+      r1_status = CPL_ABORTED;
+    end else if (r1_step.more) begin
+      r1_phase  = PH_RD_WANT;
+      r1_esc_we = 1'b1;
+    end
+  end
+
+  // verdicts
+  logic        v1_valid_q;
+  verdict_t    v1_q;
+  tag_t        v1_tag;
+  logic        v1_pass;
+  tag_vec_t    v1_hit;
+  cpl_status_e v1_status;
+
+  assign seq_verify_verdict_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1_valid_q <= 1'b0;
+      v1_q       <= '0;
+    end else if (v1_valid_q || verify_seq_verdict_valid) begin
+      v1_valid_q <= verify_seq_verdict_valid;
+      v1_q       <= verify_seq_verdict;
+    end
+  end
+
+  assign v1_tag  = v1_q.tag;
+  assign v1_pass = v1_q.syndrome_ok && v1_q.crc_ok;
+  assign v1_hit  = tag_bit(v1_valid_q, v1_tag);
+
+  // a miscorrection ends the job at once
+  always_comb begin
+    if (!v1_pass) begin
+      v1_status = CPL_UNCORRECTABLE;
+    end else if (esc_q[v1_tag].stage != STAGE_H) begin
+      v1_status = CPL_RETRY;
+    end else if (clean_q[v1_tag]) begin
+      v1_status = CPL_CLEAN;
+    end else begin
+      v1_status = CPL_HARD;
+    end
+  end
+
+  // completions
+  tag_vec_t cpl_grant_hit;
+  tag_vec_t out_fire_hit;
+
+  ugr_seq_cpl u_cpl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .elders                (elders),
+      .intake_abort_vec      (intake_abort_vec),
+      .regs_epoch_active     (regs_epoch_active),
+      .in_rd_want            (in_rd_want),
+      .in_dec_want           (in_dec_want),
+      .in_cpl_want           (in_cpl_want),
+      .status_q              (status_q),
+      .chan_q                (chan_q),
+      .slot_q                (slot_q),
+      .steps_q               (steps_q),
+      .out_slot_q            (out_slot_q),
+      .admitted_q            (admitted_q),
+      .issued_q              (issued_q),
+      .iss_bank_q            (iss_bank_q),
+      .decoded_q             (decoded_q),
+      .dec_bank_q            (dec_bank_q),
+      .sense_error_q         (sense_error_q),
+      .slot_valid_q          (slot_valid_q),
+      .write_data_q          (write_data_q),
+      .admit_real            (admit_real),
+      .admit_tag             (admit_tag),
+      .admit_epoch           (admit_job.epoch.number),
+      .read_fire_valid       (read_fire_valid),
+      .read_fire_tag         (read_fire_tag),
+      .read_fire_bank        (read_fire_bank),
+      .read_fire_offsets     (read_fire_offsets),
+      .stats_valid           (r1_decoded),
+      .stats_tag             (r1_tag),
+      .stats                 (r1_stats),
+      .grant_hit             (cpl_grant_hit),
+      .out_fire_hit          (out_fire_hit),
+      .seq_out_cmd_valid     (seq_out_cmd_valid),
+      .seq_out_cmd           (seq_out_cmd),
+      .out_seq_cmd_ready     (out_seq_cmd_ready),
+      .seq_sbuf_release_valid(seq_sbuf_release_valid),
+      .seq_sbuf_release_tag  (seq_sbuf_release_tag)
+  );
+
+  ugr_seq_ctx u_ctx (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .admit_valid      (intake_seq_admit_valid),
+      .admit_tag        (admit_tag),
+      .admit_aborted    (admit_job.aborted),
+      .admit_chan       (admit_job.chan),
+      .admit_slot       (admit_job.epoch.slot),
+      .admit_ptype      (admit_job.req.ptype),
+      .read_grant_hit   (read_grant_hit),
+      .read_fire_hit    (read_fire_hit),
+      .read_kill_hit    (read_kill_hit),
+      .read_fire_gen    (read_fire_gen),
+      .read_fire_steps  (read_fire_steps),
+      .read_fire_bank   (read_fire_bank),
+      .accept_hit       (accept_hit),
+      .end_hit          (end_hit),
+      .end_ok           (end_ok),
+      .cancel_queue_hit (cancel_queue_hit),
+      .cancel_sent_hit  (cancel_sent_hit),
+      .restart_clear_hit(tag_bit(sweep_restart, sweep_tag)),
+      .timed_out_hit    (tag_bit(fire_sense, sweep_tag)),
+      .expired_hit      (tag_bit(fire_cancel, sweep_tag)),
+      .e_pick_hit       (e_pick_hit),
+      .e1_hit           (e1_hit),
+      .e1_phase         (e1_phase),
+      .e1_status        (e1_status),
+      .e1_esc_we        (e1_esc_we),
+      .e1_esc           (e1_step.next),
+      .e1_sense_error   (e1_sense_error),
+      .dispatch_hit     (dispatch_hit),
+      .bf_fire_hit      (bf_fire_hit),
+      .r1_hit           (r1_hit),
+      .r1_phase         (r1_phase),
+      .r1_status        (r1_status),
+      .r1_esc_we        (r1_esc_we),
+      .r1_esc           (r1_step.next),
+      .r1_decoded       (r1_decoded),
+      .r1_clean         (r1_q.clean),
+      .v1_hit           (v1_hit),
+      .v1_status        (v1_status),
+      .v1_pass          (v1_pass),
+      .v1_out_slot      (v1_q.out_slot),
+      .cpl_grant_hit    (cpl_grant_hit),
+      .out_fire_hit     (out_fire_hit),
+      .in_rd_want       (in_rd_want),
+      .in_rd_out        (in_rd_out),
+      .in_rd_end        (in_rd_end),
+      .in_dec_want      (in_dec_want),
+      .in_cpl_want      (in_cpl_want),
+      .on_chan          (on_chan),
+      .chan_q           (chan_q),
+      .slot_q           (slot_q),
+      .ptype_q          (ptype_q),
+      .esc_q            (esc_q),
+      .gen_q            (gen_q),
+      .steps_q          (steps_q),
+      .status_q         (status_q),
+      .out_slot_q       (out_slot_q),
+      .cancel_q         (cancel_q),
+      .admitted_q       (admitted_q),
+      .issued_q         (issued_q),
+      .iss_bank_q       (iss_bank_q),
+      .decoded_q        (decoded_q),
+      .dec_bank_q       (dec_bank_q),
+      .clean_q          (clean_q),
+      .sense_error_q    (sense_error_q),
+      .slot_valid_q     (slot_valid_q),
+      .write_data_q     (write_data_q),
+      .end_ok_q         (end_ok_q),
+      .timed_out_q      (timed_out_q),
+      .restart_q        (restart_q),
+      .expired_q        (expired_q)
+  );
+
+  // inputs kept for the soft path and level tracking
+  logic unused_inputs;
+  assign unused_inputs = ^{regs_seq_soft_cfg, admit_job.req.bucket, r1_q.syndrome_weight, r1_q.ones};
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ugr_seq_chk.sv

@@ -1,0 +1,326 @@
+module ugr_seq_chk
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic top_init_done,
+
+    input logic                 intake_seq_admit_valid,
+    input job_t                 intake_seq_admit_job,
+    input logic [NUM_CHANS-1:0] flush_now,
+
+    input logic     [NUM_CHANS-1:0] rd_valid,
+    input logic     [NUM_CHANS-1:0] rd_ready,
+    input rd_req_t  [NUM_CHANS-1:0] rd_data,
+    input logic     [NUM_CHANS-1:0] rd_cancel_valid,
+    input logic     [NUM_CHANS-1:0] rd_cancel_ready,
+    input read_id_t [NUM_CHANS-1:0] rd_cancel_id,
+
+    input logic                       seq_sbuf_read_valid,
+    input sbuf_read_t                 seq_sbuf_read,
+    input logic       [NUM_CHANS-1:0] sbuf_seq_read_end_valid,
+    input read_end_t  [NUM_CHANS-1:0] sbuf_seq_read_end,
+    input logic                       seq_sbuf_release_valid,
+    input tag_t                       seq_sbuf_release_tag,
+
+    input logic        seq_bf_req_valid,
+    input bf_req_t     seq_bf_req,
+    input logic        bf_seq_req_ready,
+    input logic        bf_seq_result_valid,
+    input dec_result_t bf_seq_result,
+    input logic        seq_bf_result_ready,
+
+    input logic     verify_seq_verdict_valid,
+    input verdict_t verify_seq_verdict,
+    input logic     seq_verify_verdict_ready,
+
+    input logic     seq_out_cmd_valid,
+    input out_cmd_t seq_out_cmd,
+    input logic     out_seq_cmd_ready
+);
+
+  // reference state of every tag, kept from the ports alone
+  tag_vec_t                            live_q;
+  tag_vec_t                            real_q;
+  slot_t    [ NUM_TAGS-1:0]            slot_q;
+  tag_vec_t                            reading_q;
+  chan_t    [ NUM_TAGS-1:0]            read_chan_q;
+  tag_vec_t                            gen_seen_q;
+  logic     [ NUM_TAGS-1:0][GEN_W-1:0] gen_q;
+  tag_vec_t                            decoding_q;
+  tag_vec_t                            verdict_due_q;
+  logic     [NUM_CHANS-1:0]            port_flushed_q;
+  tag_vec_t                            noticed_q;
+  logic                                release_due_q;
+  tag_t                                release_tag_q;
+
+  logic     [NUM_CHANS-1:0]            read_fire;
+  logic     [NUM_CHANS-1:0]            cancel_fire;
+  logic                                bf_fire;
+  logic                                result_fire;
+  logic                                verdict_fire;
+  logic                                out_fire;
+  tag_t                                admit_tag;
+  tag_t                                out_tag;
+  logic                                result_converged;
+
+  assign admit_tag = intake_seq_admit_job.req.tag;
+  assign out_tag = seq_out_cmd.cpl.tag;
+  assign bf_fire = seq_bf_req_valid && bf_seq_req_ready;
+  assign result_fire = bf_seq_result_valid && seq_bf_result_ready;
+  assign verdict_fire = verify_seq_verdict_valid && seq_verify_verdict_ready;
+  assign out_fire = seq_out_cmd_valid && out_seq_cmd_ready;
+  assign result_converged = bf_seq_result.converged && !bf_seq_result.erased &&
+      !bf_seq_result.aborted;
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_fire
+    assign read_fire[c]   = rd_valid[c] && rd_ready[c] && rd_data[c].cmd == RD_READ;
+    assign cancel_fire[c] = rd_cancel_valid[c] && rd_cancel_ready[c];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q        <= '0;
+      real_q        <= '0;
+      slot_q        <= '0;
+      decoding_q    <= '0;
+      verdict_due_q <= '0;
+      release_due_q <= 1'b0;
+      release_tag_q <= '0;
+    end else begin
+      if (intake_seq_admit_valid) begin
+        live_q[admit_tag] <= 1'b1;
+        real_q[admit_tag] <= !intake_seq_admit_job.aborted;
+        slot_q[admit_tag] <= intake_seq_admit_job.epoch.slot;
+      end
+      if (bf_fire) begin
+        decoding_q[seq_bf_req.tag] <= 1'b1;
+      end
+      if (result_fire) begin
+        decoding_q[bf_seq_result.tag]    <= 1'b0;
+        verdict_due_q[bf_seq_result.tag] <= result_converged;
+      end
+      if (verdict_fire) begin
+        verdict_due_q[verify_seq_verdict.tag] <= 1'b0;
+      end
+      if (out_fire) begin
+        live_q[out_tag] <= 1'b0;
+      end
+      release_due_q <= out_fire && seq_out_cmd.admitted;
+      release_tag_q <= out_tag;
+    end
+  end
+
+  // reads outstanding as the sequencer sees them
+  tag_vec_t read_set;
+  tag_vec_t read_clear;
+
+  always_comb begin
+    read_set   = '0;
+    read_clear = '0;
+    for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+      if (read_fire[c] && !port_flushed_q[c]) begin
+        read_set[rd_data[c].id.tag] = 1'b1;
+      end
+      if (sbuf_seq_read_end_valid[c]) begin
+        read_clear[sbuf_seq_read_end[c].tag] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if (flush_now[read_chan_q[t]] && reading_q[t]) begin
+        read_clear[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_q      <= '0;
+      read_chan_q    <= '0;
+      gen_seen_q     <= '0;
+      gen_q          <= '0;
+      port_flushed_q <= '0;
+      noticed_q      <= '0;
+    end else begin
+      if (seq_sbuf_read_valid) begin
+        noticed_q[seq_sbuf_read.id.tag] <= 1'b1;
+      end
+      for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+        if (read_fire[c]) begin
+          read_chan_q[rd_data[c].id.tag] <= CHAN_W'(c);
+          gen_seen_q[rd_data[c].id.tag]  <= 1'b1;
+          gen_q[rd_data[c].id.tag]       <= rd_data[c].id.gen;
+          port_flushed_q[c]              <= 1'b0;
+          noticed_q[rd_data[c].id.tag]   <= 1'b0;
+        end else if (flush_now[c] && rd_valid[c] && rd_data[c].cmd == RD_READ) begin
+          port_flushed_q[c] <= 1'b1;
+        end
+      end
+      // a read taken in the cycle of a flush of its channel is ended by that flush
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (read_set[t] && !flush_now[read_chan_of(t)]) begin
+          reading_q[t] <= 1'b1;
+        end else if (read_clear[t]) begin
+          reading_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic chan_t read_chan_of(input int unsigned tag);
+    chan_t chan;
+    chan = read_chan_q[tag];
+    for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+      if (read_fire[c] && rd_data[c].id.tag == TAG_W'(tag)) begin
+        chan = CHAN_W'(c);
+      end
+    end
+    return chan;
+  endfunction
+
+  logic checking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else if (!checking_q) begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!checking_q);
+
+  // ports stay closed until initialization ends
+  ugr_seq_chk_closed_before_init :
+  assert property (!top_init_done |-> rd_valid == '0 && rd_cancel_valid == '0);
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_port
+    ugr_seq_chk_rd_stable :
+    assert property (rd_valid[c] && !rd_ready[c] |=> rd_valid[c] && $stable(rd_data[c]));
+
+    ugr_seq_chk_cancel_stable :
+    assert property (rd_cancel_valid[c] && !rd_cancel_ready[c] |=> rd_cancel_valid[c] && $stable(
+        rd_cancel_id[c]
+    ));
+
+    // one read outstanding per tag, and only for a live admitted job
+    ugr_seq_chk_one_read :
+    assert property (        read_fire[c] |-> !reading_q[rd_data[c].id.tag] && live_q[rd_data[c].id.tag] &&
+        real_q[rd_data[c].id.tag]);
+
+    // ugr_sbuf has heard of every read before the sequencer takes it
+    ugr_seq_chk_read_noticed :
+    assert property (read_fire[c] |-> noticed_q[rd_data[c].id.tag]);
+
+    ugr_seq_chk_gen_advances :
+    assert property (        read_fire[c] && gen_seen_q[rd_data[c].id.tag] |->
+        rd_data[c].id.gen == gen_q[rd_data[c].id.tag] + GEN_W'(1));
+
+    ugr_seq_chk_flush_fields :
+    assert property (rd_valid[c] && rd_data[c].cmd == RD_FLUSH |-> rd_data[c][$bits(
+        rd_req_t
+    )-2:0] == '0);
+
+    ugr_seq_chk_cancel_live :
+    assert property (cancel_fire[c] |-> live_q[rd_cancel_id[c].tag]);
+  end
+
+  // the sense buffer hears of a read as it is placed at its port
+  ugr_seq_chk_read_notice :
+  assert property (seq_sbuf_read_valid |=> rd_valid[$past(
+      seq_sbuf_read.chan
+  )] && rd_data[$past(
+      seq_sbuf_read.chan
+  )].cmd == RD_READ && rd_data[$past(
+      seq_sbuf_read.chan
+  )].id == $past(
+      seq_sbuf_read.id
+  ));
+
+  ugr_seq_chk_read_notice_live :
+  assert property (      seq_sbuf_read_valid |-> live_q[seq_sbuf_read.id.tag] && real_q[seq_sbuf_read.id.tag] &&
+      !reading_q[seq_sbuf_read.id.tag] && !noticed_q[seq_sbuf_read.id.tag]);
+
+  // every admitted job completes exactly once
+  ugr_seq_chk_admit_free :
+  assert property (intake_seq_admit_valid |-> !live_q[admit_tag]);
+
+  ugr_seq_chk_cmd_live :
+  assert property (out_fire |-> live_q[out_tag] && seq_out_cmd.admitted == real_q[out_tag]);
+
+  ugr_seq_chk_cmd_quiet :
+  assert property (      out_fire |-> !reading_q[out_tag] && !decoding_q[out_tag] && !verdict_due_q[out_tag]);
+
+  ugr_seq_chk_cmd_stable :
+  assert property (seq_out_cmd_valid && !out_seq_cmd_ready |=> seq_out_cmd_valid && $stable(
+      seq_out_cmd
+  ));
+
+  ugr_seq_chk_cmd_data :
+  assert property (      seq_out_cmd_valid && seq_out_cmd.write_data |-> seq_out_cmd.slot_valid &&
+      seq_out_cmd.cpl.status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT});
+
+  ugr_seq_chk_release :
+  assert property (      seq_sbuf_release_valid |-> release_due_q && seq_sbuf_release_tag == release_tag_q);
+
+  ugr_seq_chk_release_due :
+  assert property (release_due_q |-> seq_sbuf_release_valid);
+
+  // a job keeps the slot it captured
+  ugr_seq_chk_cmd_slot :
+  assert property (out_fire && seq_out_cmd.admitted |-> seq_out_cmd.epoch_slot == slot_q[out_tag]);
+
+  ugr_seq_chk_dec_slot :
+  assert property (      bf_fire |-> seq_bf_req.slot == slot_q[seq_bf_req.tag] && live_q[seq_bf_req.tag] &&
+      real_q[seq_bf_req.tag] && !decoding_q[seq_bf_req.tag] && !reading_q[seq_bf_req.tag]);
+
+  ugr_seq_chk_dec_stable :
+  assert property (seq_bf_req_valid && !bf_seq_req_ready |=> seq_bf_req_valid && $stable(
+      seq_bf_req
+  ));
+
+  ugr_seq_chk_result_expected :
+  assert property (result_fire |-> decoding_q[bf_seq_result.tag]);
+
+  ugr_seq_chk_verdict_expected :
+  assert property (verdict_fire |-> verdict_due_q[verify_seq_verdict.tag]);
+
+  logic unused;
+  assign unused = ^{seq_sbuf_read, intake_seq_admit_job, bf_seq_result, verify_seq_verdict};
+
+endmodule
+
+bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .top_init_done           (top_init_done),
+    .intake_seq_admit_valid  (intake_seq_admit_valid),
+    .intake_seq_admit_job    (intake_seq_admit_job),
+    .flush_now               (flush_now),
+    .rd_valid                (rd_valid),
+    .rd_ready                (rd_ready),
+    .rd_data                 (rd_data),
+    .rd_cancel_valid         (rd_cancel_valid),
+    .rd_cancel_ready         (rd_cancel_ready),
+    .rd_cancel_id            (rd_cancel_id),
+    .seq_sbuf_read_valid     (seq_sbuf_read_valid),
+    .seq_sbuf_read           (seq_sbuf_read),
+    .sbuf_seq_read_end_valid (sbuf_seq_read_end_valid),
+    .sbuf_seq_read_end       (sbuf_seq_read_end),
+    .seq_sbuf_release_valid  (seq_sbuf_release_valid),
+    .seq_sbuf_release_tag    (seq_sbuf_release_tag),
+    .seq_bf_req_valid        (seq_bf_req_valid),
+    .seq_bf_req              (seq_bf_req),
+    .bf_seq_req_ready        (bf_seq_req_ready),
+    .bf_seq_result_valid     (bf_seq_result_valid),
+    .bf_seq_result           (bf_seq_result),
+    .seq_bf_result_ready     (seq_bf_result_ready),
+    .verify_seq_verdict_valid(verify_seq_verdict_valid),
+    .verify_seq_verdict      (verify_seq_verdict),
+    .seq_verify_verdict_ready(seq_verify_verdict_ready),
+    .seq_out_cmd_valid       (seq_out_cmd_valid),
+    .seq_out_cmd             (seq_out_cmd),
+    .out_seq_cmd_ready       (out_seq_cmd_ready)
+);
