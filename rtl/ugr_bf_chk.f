@@ -1,0 +1,1 @@
+rtl/ugr_bf_chk.sv
