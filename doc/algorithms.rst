@@ -61,7 +61,8 @@ reaches L x P the decode stops at the iteration limit. The waiting flips are the
 decode has converged when the resulting syndrome is zero. The iteration count is L.
 
 Abort. A decode also stops, before a slot t that starts a pass (t mod P = 0), when the abort bit of its
-tag is set. The result is aborted and nothing else in it is meaningful.
+tag is set. Convergence and the iteration limit take precedence over an abort at the same boundary.
+The result of an aborted decode reports zero iterations and zero corrected bits.
 
 Result. The result carries converged, clean, erased, aborted, the iteration count, the corrected bits
 (the number of ones in x XOR y), the load syndrome weight and the ones count. Only a converged decode
@@ -102,8 +103,8 @@ stage T fails, it is repeated at the same offsets up to T_READ_TRIES times in al
 completes UNCORRECTABLE.
 
 The completion reports the offsets and the iterations and corrected bits of the read and decode that
-decided the outcome. For an UNCORRECTABLE job that ran out of stages they are those of its last decode
-(zero when no decode ran). steps counts the reads issued after stage H, each try included. An ERASED
+decided the outcome. For an UNCORRECTABLE job that ran out of stages they are those of its last decode and
+of the read that fed it, even when later reads failed (zero when no decode ran). steps counts the reads issued after stage H, each try included. An ERASED
 job reports the stage-H offsets. An ABORTED job reports zero iterations and corrected bits, the steps
 taken so far and the offsets of its last read issued (zero before the first).
 

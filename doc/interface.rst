@@ -93,7 +93,9 @@ from the acceptance of its request until the handshake of its completion.
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
 round-robin over the ports that have one. A request whose tag is already in flight is accepted and
 dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
-is not touched. A request on a disabled or quiescing channel waits with ``req_ready`` low. Up to 64
+is not touched. A tag becomes free in the cycle of its completion handshake, so a request that reuses
+it is accepted from the next cycle on. A request on a disabled or quiescing channel waits with
+``req_ready`` low. Up to 64
 jobs are in flight whatever the state of the sense buffer.
 
 Completions
@@ -126,7 +128,8 @@ Reads
 -----
 
 ``rd_req_t`` holds: cmd (READ or FLUSH), id {generation 2 bits, tag 6 bits}, die, plane, block, page,
-ptype, four signed offsets (level 3 in the most significant byte), strobes (1, 2, 4 or 6) and step. The
+ptype, cols (the number of block columns C of the job's code, which sets the page length), four
+signed offsets (level 3 in the most significant byte), strobes (1, 2, 4 or 6) and step. The
 block keeps at most one read outstanding per tag, and the generation advances with every read of a
 tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
 
@@ -165,6 +168,10 @@ beats arriving on a channel between a flush and its    discarded
 flush marker
 =====================================================  =============================================
 
+After a page with an unexpected strobe index, the next expected index is that page's index plus one,
+so one skipped strobe costs one malformed page. A cancel marker for a read that is not outstanding
+counts as a stale page. A flush marker with no flush pending is dropped without a count.
+
 A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
 states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
 (T + 1) x 1,024 cycles after the read was issued or the cancel was sent.
@@ -185,11 +192,13 @@ taken as zero.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Register accesses complete without wait states. Reads
-of the table windows may insert wait states. An access to an unmapped address, a write to a read-only
-register, a shadow table write while a commit is copying, a commit request while one is pending and a
-write of an out-of-range value listed blow end w ith ``apb_pslverr`` and have no effect. Reads of
-write-only registers return zero.
+Registers are 32 bits wide at word addresses. Register accesses complete without wait states, except
+the CODE registers (0x1600 to 0x160C), which are held in ugr_code and may insert wait states like the
+table windows. An access to an unmapped address, a write to a read-only register, a shadow table write
+while a commit is copying, a commit request while one is pending and a write of an out-of-range value
+listed below end with ``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no
+error. Reads of write-only registers return zero. An interrupt cause raised in the same cycle as a
+write that clears it stays set, and a counter cleared in the cycle of an event keeps that event.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
@@ -238,7 +247,7 @@ Offset      Name                 Type  Reset       Fields
 
 CHAN_STATUS resets to 0 for every channel except the idle bits, which are 1. The CODE registers are
 part of the CODE shadow. Their reset values are the package defaults: a limit of 10 with W = 1 and
-thresholds 4, 4, 4, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of 10 with offset 1 for the
+thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of 10 with offset 1 for the
 min-sum decoder.
 
 =====  ===============  ==========================================================================
@@ -275,7 +284,8 @@ Address                                     Contents
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step
-0x2000 + die x 0x40 + counter x 4           per-die statistics, read only (not built yet)
+0x2000 + die x 0x40 + counter x 4           per-die statistics, not built yet: accesses end with
+                                            PSLVERR
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148: [7:0] shift, [8] valid; other rows and columns are
                                             unmapped

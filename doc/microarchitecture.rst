@@ -48,8 +48,9 @@ Admission
 ``intake_seq_admit_*`` (valid-only, at most one per cycle) carries a ``job_t``. A normal admission
 also pulses ``intake_regs_admit_valid`` with the captured slot, so the slot's live count rises in the
 same cycle, and ``intake_sbuf_reserve_valid`` with ``segs = ceil(C / 8)`` for the C of the active slot.
-``sbuf_intake_free_segs`` is a register that already reflects a reservation in the cycle after it, so
-ugr_intake can admit on consecutive cycles by comparing against it. A job that was aborted before
+``sbuf_intake_free_segs`` is a register that already reflects a reservation in the cycle after it.
+ugr_intake admits a normal job at most once every three cycles, which keeps its decision path short and
+is far above the hard-path rate of one job per 218 cycles. A job that was aborted before
 admission is passed with ``aborted`` set, without a reservation and without a live count, and ugr_seq
 completes it ABORTED with the epoch active at that time.
 
@@ -60,10 +61,10 @@ when firmware asks for a flush.
 Reads and sense pages
 ---------------------
 
-ugr_seq issues at most one read per cycle over the four ``rd`` ports and, in the same cycle as the
-``rd`` handshake, pulses ``seq_sbuf_read_*`` (valid-only) with the read id, the channel, the strobe
-count and the number of columns C. ugr_sbuf must accept the first beat of that read's first page in the
-next cycle.
+ugr_seq places at most one read per cycle into the four ``rd`` port registers and, when it places a
+read, pulses ``seq_sbuf_read_*`` (valid-only) with the read id, the channel, the strobe count and the
+number of columns C. The pulse comes no later than the ``rd`` handshake, so ugr_sbuf knows every read
+before its first beat can arrive.
 
 ugr_sbuf reports the end of every read with ``sbuf_seq_read_end_*`` (valid-only, at most one per
 channel per cycle). The end of a read is the end (tlast) of the page with strobe index N - 1, or a
@@ -106,7 +107,10 @@ requests. A result that is converged and neither erased nor aborted is followed 
 decoded codeword on the engine's ``bf_verify_dec_*`` stream, pair 0 to the last pair, with ``last`` on
 the last pair. ugr_seq then waits for the verifier's verdict for that tag.
 
-ugr_bf drops a job whose abort bit is set at its next pass boundary and reports it aborted.
+ugr_bf drops a job whose abort bit is set at its next pass boundary and reports it aborted, with zero
+iterations and corrected bits. An erased result has converged clear and still carries the load
+syndrome weight and the ones count. A drain starts only after its result has been taken, and a clean
+codeword, which needs no decode engine, drains on whichever stream is idle.
 
 Column lists
 ------------
@@ -136,7 +140,8 @@ DRAM, frees the slot after its last W beat, and queues the completion on the job
 job's last write response. With ``slot_valid`` set and ``write_data`` clear, the slot is freed at once.
 Without data the completion is queued at once. When a completion is queued for an admitted job,
 ``out_regs_live_dec_*`` (valid-only) names the job's slot. At the completion handshake,
-``out_intake_tag_free_*`` (valid-only) frees the tag.
+``out_intake_tag_free`` (valid-only, one bit per tag) frees the tag in the same cycle, so a new request
+with that tag is accepted in the next cycle.
 
 Tables and events
 -----------------
@@ -144,4 +149,5 @@ Tables and events
 ``seq_regs_retry_*`` (valid-only) reads row ``row`` of the RETRY table of a slot and page type, and
 ``regs_seq_retry_offsets`` holds the offsets ``RETRY_RD_LATENCY`` cycles later. The row counts, soft
 settings and timeouts are static outputs of ugr_regs. The error and status inputs of ugr_regs are
-one-cycle pulses per event, one bit per channel where they are vectors.
+one-cycle pulses per event, one bit per channel where they are vectors, except
+``seq_regs_chan_synced``, which is a level per channel.

@@ -56,6 +56,7 @@ package ugr_pkg;
   localparam int unsigned T_READ_TRIES = 2;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_UNIT_CYCLES = 1024;
+  localparam int unsigned ERASED_THRESH_DEFAULT = 256;
 
   // sense buffer
   localparam int unsigned SENSE_DATA_W = 64;
@@ -84,7 +85,7 @@ package ugr_pkg;
   localparam int unsigned BF_ITER_LIMIT_DEFAULT = 10;
   localparam int unsigned BF_WEIGHT_DEFAULT = 1;
   localparam logic [BF_THRESHOLDS*BF_THRESH_W-1:0] BF_THRESH_DEFAULT = {
-    3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd4, 3'd4
+    3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd3, 3'd4, 3'd5
   };
 
   // min-sum decoder and llr
@@ -192,12 +193,17 @@ package ugr_pkg;
   localparam int unsigned UGR_COMMIT_STATUS_CAUSE_LSB = 4;
   localparam int unsigned UGR_COMMIT_STATUS_CAUSE_W = 3;
   localparam int unsigned UGR_EPOCH_NUMBER_LSB = 0;
+  localparam int unsigned UGR_EPOCH_NUMBER_W = 16;
   localparam int unsigned UGR_EPOCH_SLOT_LSB = 16;
+  localparam int unsigned UGR_EPOCH_SLOT_W = 2;
   localparam int unsigned UGR_EPOCH_VALID_LSB = 18;
   localparam int unsigned UGR_DRAIN_NUMBER_LSB = 0;
+  localparam int unsigned UGR_DRAIN_NUMBER_W = 16;
   localparam int unsigned UGR_DRAIN_VALID_LSB = 16;
   localparam int unsigned UGR_DRAIN_LIVE_LSB = 24;
+  localparam int unsigned UGR_DRAIN_LIVE_W = 7;
   localparam int unsigned UGR_RETIRED_NUMBER_LSB = 0;
+  localparam int unsigned UGR_RETIRED_NUMBER_W = 16;
   localparam int unsigned UGR_RETIRED_FLAG_LSB = 16;
   localparam int unsigned UGR_CHAN_STATUS_STRIDE = 8;
   localparam int unsigned UGR_CHAN_STATUS_ENABLED_LSB = 0;
@@ -220,17 +226,28 @@ package ugr_pkg;
   localparam int unsigned UGR_RETRY_CFG_ROWS_LSB = 0;
   localparam int unsigned UGR_RETRY_CFG_ROWS_W = 6;
   localparam int unsigned UGR_RETRY_CFG_GAIN_ONES_LSB = 8;
+  localparam int unsigned UGR_RETRY_CFG_GAIN_ONES_W = 4;
   localparam int unsigned UGR_RETRY_CFG_GAIN_SYN_LSB = 12;
+  localparam int unsigned UGR_RETRY_CFG_GAIN_SYN_W = 4;
   localparam int unsigned UGR_RETRY_CFG_LIMIT_LSB = 16;
+  localparam int unsigned UGR_RETRY_CFG_LIMIT_W = 8;
   localparam int unsigned UGR_LLR_CFG_PAIRS_LSB = 0;
+  localparam int unsigned UGR_LLR_CFG_PAIRS_W = 2;
   localparam int unsigned UGR_LLR_CFG_STEP_LSB = 8;
+  localparam int unsigned UGR_LLR_CFG_STEP_W = 8;
   localparam int unsigned UGR_CODE_DIM_ROWS_LSB = 0;
+  localparam int unsigned UGR_CODE_DIM_ROWS_W = 5;
   localparam int unsigned UGR_CODE_BF_ITER_LSB = 0;
+  localparam int unsigned UGR_CODE_BF_ITER_W = 6;
   localparam int unsigned UGR_CODE_BF_WEIGHT_LSB = 8;
+  localparam int unsigned UGR_CODE_BF_WEIGHT_W = 2;
   localparam int unsigned UGR_CODE_MS_ITER_LSB = 0;
+  localparam int unsigned UGR_CODE_MS_ITER_W = 6;
   localparam int unsigned UGR_CODE_MS_OFFSET_LSB = 8;
+  localparam int unsigned UGR_CODE_MS_OFFSET_W = 3;
   localparam int unsigned UGR_CODE_MS_FIXED_LSB = 16;
   localparam int unsigned UGR_CODE_ENTRY_SHIFT_LSB = 0;
+  localparam int unsigned UGR_CODE_ENTRY_SHIFT_W = 8;
   localparam int unsigned UGR_CODE_ENTRY_VALID_LSB = 8;
 
   // basic types
@@ -309,6 +326,7 @@ package ugr_pkg;
     logic [BLOCK_W-1:0]       block;
     logic [PAGE_W-1:0]        page;
     logic [PTYPE_W-1:0]       ptype;
+    logic [COL_W-1:0]         cols;
     offsets_t                 offsets;
     logic [STROBE_W-1:0]      strobes;
     logic [STROBE_STEP_W-1:0] step;

@@ -80,7 +80,7 @@ module ugr_regs
   localparam int unsigned META_BASE_ZERO_W = $clog2(META_STRIDE);
   localparam int unsigned HIST_CFG_W = HIST_GROUP_SHIFT_W;
   localparam int unsigned NUM_ERRS = 6;
-  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(256);
+  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(ERASED_THRESH_DEFAULT);
 
   // window geometry
   localparam int unsigned RETRY_PTYPE_LSB = $clog2(UGR_WIN_RETRY_PTYPE_STRIDE);

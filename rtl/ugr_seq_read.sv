@@ -196,6 +196,7 @@ module ugr_seq_read
     fire_rd.page    = fire_addr.page;
     fire_rd.ptype   = ptype_q[fire_tag];
     fire_rd.offsets = fire_offsets;
+    fire_rd.cols    = code_slot_cfg[slot_q[fire_tag]].cols;
     fire_rd.strobes = STROBE_W'(1);
   end
 
@@ -205,7 +206,7 @@ module ugr_seq_read
     seq_sbuf_read.id      = fire_rd.id;
     seq_sbuf_read.chan    = last.chan;
     seq_sbuf_read.strobes = fire_rd.strobes;
-    seq_sbuf_read.cols    = code_slot_cfg[slot_q[fire_tag]].cols;
+    seq_sbuf_read.cols    = fire_rd.cols;
   end
 
   assign seq_sbuf_read_valid = fire_valid;
