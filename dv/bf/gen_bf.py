@@ -65,7 +65,7 @@ def stop_slot(matrix, y, settings, lookback=3):
         if len(pending) == 4:
             for c, flip in pending.pop(0)[1]:
                 for r, s in matrix.columns[c]:
-                    syn[r] ^= flip[matrix.lane_index(s)]
+                    syn[r] ^= flip[(np.arange(LIFT) + s) % LIFT]
         t += 1
     return t
 

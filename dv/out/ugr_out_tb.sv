@@ -171,9 +171,9 @@ module ugr_out_tb;
   // error responses are tied to the job by address when they are sent
   function automatic tag_t tag_of(input logic [AXI_ADDR_W-1:0] addr);
     if (addr >= META_BASE && addr < META_BASE + NUM_TAGS * META_STRIDE) begin
-      return tag_t'((addr - META_BASE) / META_STRIDE);
+      return tag_t'((addr - META_BASE) / AXI_ADDR_W'(META_STRIDE));
     end
-    return tag_t'((addr - DATA_BASE) / DATA_STRIDE);
+    return tag_t'((addr - DATA_BASE) / AXI_ADDR_W'(DATA_STRIDE));
   endfunction
 
   logic [AXI_ADDR_W-1:0] b_addr_queue[$];

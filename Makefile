@@ -1,0 +1,104 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# lint runs: build:top[:NAME=value,...] over rtl/<build>.f and rtl/<build>_chk.f
+# A list in rtl/ that no run names is linted with the top named after it.
+LINT_RUNS ?= \
+  ugr_ram:ugr_ram_sp \
+  ugr_ram:ugr_ram_sp:WIDTH=72,DEPTH=300 \
+  ugr_ram:ugr_ram_sp:WIDTH=256,DEPTH=512 \
+  ugr_ram:ugr_ram_1r1w \
+  ugr_ram:ugr_ram_1r1w:WIDTH=100,DEPTH=200 \
+  ugr_ram:ugr_reset_sync
+
+# elaboration: one file list, tops as top[:NAME=value,...], the whole design once it has a list
+ELAB_WRAPPERS := \
+  ugr_ram_sp \
+  ugr_ram_sp:WIDTH=72,DEPTH=300 \
+  ugr_ram_sp:WIDTH=256,DEPTH=512 \
+  ugr_ram_1r1w \
+  ugr_ram_1r1w:WIDTH=100,DEPTH=200 \
+  ugr_reset_sync
+ELAB_F ?= $(firstword $(wildcard rtl/ugr_top.f) rtl/ugr_ram.f)
+ELAB_TOPS ?= $(if $(filter rtl/ugr_top.f,$(ELAB_F)),ugr_top,$(ELAB_WRAPPERS))
+
+# synthesis and layout of one unit
+UNIT ?= ugr_bf
+SYN_F ?= $(firstword $(wildcard rtl/$(UNIT).f rtl/ugr_top.f) rtl/ugr_ram.f)
+SYN_PARAMS ?=
+
+# Simulation tests. Each dv/<bench>/tests.mk adds its bench:
+#   TESTS += <bench>
+#   <bench>_TOP := top module
+#   <bench>_SEEDS := 1 2 3
+#   <bench>_F := file list (default dv/<bench>/tb.f)
+#   <bench>_FLAGS := extra Verilator flags, <bench>_ARGS := plusargs
+#   (each seed runs in its own folder, so paths in plusargs start from $(CURDIR))
+#   <bench>_WAIVE := Verilator warnings turned off, each with its reason
+#   <bench>_TIMEOUT := seconds per run (default 600)
+# A run passes when it exits 0, prints a line with PASS and no error or FAIL line.
+TESTS :=
+include $(sort $(wildcard dv/*/tests.mk))
+
+PYTEST_FILES := $(sort $(shell find . \( -path ./build -o -path ./.git \) -prune -o \
+  -name 'test_*.py' -print | sed 's|^\./||'))
+
+test_file_list = $(or $($(1)_F),dv/$(1)/tb.f)
+test_seeds = $(or $($(1)_SEEDS),1)
+TEST_NAMES := \
+  $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed))) \
+  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none)
+
+.PHONY: help lint format test test-run elab synth pnr mutants clean
+
+help:
+	@echo "make lint      Verilator -Wall, slang and Verible format check"
+	@echo "make format    apply verible-verilog-format to rtl/ and dv/"
+	@echo "make test      simulation tests and pytest, summary in build/test"
+	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
+	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_bf)"
+	@echo "make pnr       OpenROAD flow of UNIT through routing"
+	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
+	@echo "make clean     remove build/"
+
+lint:
+	dv/scripts/lint.sh $(LINT_RUNS)
+
+format:
+	find rtl dv -name '*.sv' -print0 | xargs -0 -r verible-verilog-format --inplace
+
+test:
+	rm -rf $(BUILD)/test
+	$(MAKE) --no-print-directory -j$(JOBS) -k test-run || true
+	dv/scripts/summary.sh $(BUILD)/test dv/known_failing.txt $(TEST_NAMES)
+
+test-run: $(addprefix test-bench-,$(TESTS)) $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none)
+
+test-bench-%:
+	dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
+	  "$(or $($*_TIMEOUT),600)" "$($*_FLAGS)" "$($*_WAIVE)" "$($*_ARGS)" $(call test_seeds,$*)
+
+test-pytest/none:
+	dv/scripts/pytest.sh $(BUILD)/test/pytest/none
+
+test-pytest/%:
+	dv/scripts/pytest.sh $(BUILD)/test/pytest/$* $*
+
+elab:
+	dv/scripts/elab.sh $(BUILD)/elab $(ELAB_F) $(ELAB_TOPS)
+
+synth:
+	syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
+
+pnr:
+	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
+
+mutants:
+	dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

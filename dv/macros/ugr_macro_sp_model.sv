@@ -1,0 +1,25 @@
+module ugr_macro_sp_model #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 256
+) (
+    input  logic                     clk,
+    input  logic                     ce_in,
+    input  logic                     we_in,
+    input  logic [$clog2(DEPTH)-1:0] addr_in,
+    input  logic [        WIDTH-1:0] wd_in,
+    output logic [        WIDTH-1:0] rd_out
+);
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // a write cycle also reads the old word onto rd_out
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,144 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
+out=build/mutants
+jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
+
+if [[ ! -f $table ]]; then
+  echo "mutants: $table is missing"
+  exit 1
+fi
+mapfile -t rows < <(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
+if ((${#rows[@]} == 0)); then
+  echo "mutants: $table has no rows"
+  exit 1
+fi
+
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z $id || $id == \#* ]] && continue
+    if [[ -z ${reason// /} ]]; then
+      echo "mutants: waiver of $id has no reason"
+      exit 1
+    fi
+    waived[$id]=$reason
+  done <"$waivers"
+fi
+if ((${#waived[@]} > 2)); then
+  echo "mutants: ${#waived[@]} waivers, at most two are allowed"
+  exit 1
+fi
+
+rm -rf "$out"
+mkdir -p "$out"
+
+copy() {
+  mkdir -p "$1"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# outcome of one test target in a tree: pass, fail, build or timeout
+outcome() {
+  local tree=$1 test=$2 timeout=$3
+  if ! make -C "$tree" --no-print-directory "test-bench-$test" "${test}_TIMEOUT=$timeout" \
+    >"$tree/mutant.log" 2>&1; then
+    echo "error"
+    return
+  fi
+  local results
+  results=$(cat "$tree/build/test/$test"/*/result 2>/dev/null || true)
+  if [[ -z $results ]]; then
+    echo "error"
+  elif grep -q 'build error' <<<"$results"; then
+    echo "build"
+  elif grep -v 'time-out' <<<"$results" | grep -q '^FAIL'; then
+    echo "fail"
+  elif grep -q 'time-out' <<<"$results"; then
+    echo "timeout"
+  else
+    echo "pass"
+  fi
+}
+
+# every test target must pass unmutated first, which also sets its time-out
+declare -A limit=()
+for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
+  tree=$out/base_$test
+  copy "$tree"
+  start=$SECONDS
+  verdict=$(outcome "$tree" "$test" 1800)
+  if [[ $verdict != pass ]]; then
+    echo "mutants: test $test does not pass unmutated ($verdict), see $tree/mutant.log"
+    exit 1
+  fi
+  limit[$test]=$((3 * (SECONDS - start) + 60))
+done
+
+run_row() {
+  local id file line class operator old new test
+  IFS=$'\t' read -r id file line class operator old new test <<<"$1"
+  local tree=$out/$id
+  copy "$tree"
+  local current
+  current=$(sed -n "${line}p" "$tree/$file" | sed -e 's|//.*$||' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  if [[ $current != "$old" ]]; then
+    echo "$id unapplied"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$tree/$file" | sed -E 's/^([[:space:]]*).*/\1/')
+  NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
+    "$tree/$file" >"$tree/$file.mutant"
+  mv "$tree/$file.mutant" "$tree/$file"
+  echo "$id $(outcome "$tree" "$test" "$2")"
+}
+
+export -f copy outcome run_row
+export out
+verdicts=$(for row in "${rows[@]}"; do
+  test=$(cut -f8 <<<"$row")
+  printf '%s\0%s\0' "$row" "${limit[$test]}"
+done | xargs -0 -n 2 -P "$jobs" bash -c 'run_row "$0" "$1"')
+
+killed=0
+failed=0
+printf '%-6s %-28s %-8s %-12s %-12s %s\n' id line class operator test result
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line class operator old new test <<<"$row"
+  verdict=$(awk -v id="$id" '$1 == id { print $2 }' <<<"$verdicts")
+  case $verdict in
+    fail)
+      result=killed
+      killed=$((killed + 1))
+      ;;
+    pass | timeout)
+      result=survived
+      [[ $verdict == timeout ]] && result="survived (time-out)"
+      if [[ -n ${waived[$id]:-} ]]; then
+        result="$result, waived: ${waived[$id]}"
+      else
+        failed=1
+      fi
+      ;;
+    build)
+      result="does not build"
+      failed=1
+      ;;
+    unapplied)
+      result="line changed, cannot apply"
+      failed=1
+      ;;
+    *)
+      result="not run"
+      failed=1
+      ;;
+  esac
+  printf '%-6s %-28s %-8s %-12s %-12s %s\n' "$id" "$file:$line" "$class" "$operator" "$test" "$result"
+done
+echo "mutants: $killed of ${#rows[@]} killed"
+exit "$failed"

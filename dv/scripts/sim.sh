@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# usage: sim.sh out_dir file_list top timeout "verilator flags" "waived warnings" "plusargs" seed...
+set -uo pipefail
+
+out=$1
+list=$2
+top=$3
+timeout_s=$4
+flags=$5
+waived=$6
+plusargs=$7
+shift 7
+seeds=("$@")
+
+rm -rf "$out"
+mkdir -p "$out"
+
+result() {
+  mkdir -p "$out/$1"
+  echo "$2" >"$out/$1/result"
+}
+
+if ((${#seeds[@]} == 0)); then
+  result none "FAIL no seed listed"
+  exit 0
+fi
+
+if [[ -z $top || ! -f $list ]]; then
+  for seed in "${seeds[@]}"; do
+    result "$seed" "FAIL missing top module or file list $list"
+  done
+  exit 0
+fi
+
+waive_flags=()
+for warning in $waived; do
+  waive_flags+=("-Wno-$warning")
+done
+
+# shellcheck disable=SC2086
+if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps --build-jobs 2 --Mdir "$out/obj" -o sim \
+  rtl/lint/verilator.vlt -f "$list" --top-module "$top" "${waive_flags[@]}" $flags \
+  >"$out/build.log" 2>&1; then
+  for seed in "${seeds[@]}"; do
+    result "$seed" "FAIL build error, see $out/build.log"
+  done
+  exit 0
+fi
+
+for seed in "${seeds[@]}"; do
+  mkdir -p "$out/$seed"
+  log=$out/$seed/run.log
+  # shellcheck disable=SC2086
+  (cd "$out/$seed" && timeout "$timeout_s" ../obj/sim +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 $plusargs </dev/null) >"$log" 2>&1
+  status=$?
+  if ((status == 124)); then
+    result "$seed" "FAIL time-out after ${timeout_s} s"
+  elif ((status != 0)); then
+    result "$seed" "FAIL exit status $status"
+  elif grep -qE '%Error|\bFAIL(ED|URE)?\b' "$log"; then
+    result "$seed" "FAIL error line in log"
+  elif ! grep -qE '\bPASS(ED)?\b' "$log"; then
+    result "$seed" "FAIL no PASS line"
+  else
+    result "$seed" "PASS"
+  fi
+done

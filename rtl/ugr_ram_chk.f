@@ -1,0 +1,3 @@
+rtl/ugr_ram_sp_chk.sv
+rtl/ugr_ram_1r1w_chk.sv
+rtl/ugr_reset_sync_chk.sv

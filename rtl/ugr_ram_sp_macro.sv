@@ -1,0 +1,98 @@
+module ugr_ram_sp_macro #(
+    parameter int unsigned MACRO_DEPTH = 256,
+    parameter int unsigned MACRO_WIDTH = 256
+) (
+    input  logic                           clk,
+    input  logic                           en,
+    input  logic                           we,
+    input  logic [$clog2(MACRO_DEPTH)-1:0] addr,
+    input  logic [        MACRO_WIDTH-1:0] wdata,
+    output logic [        MACRO_WIDTH-1:0] rdata
+);
+
+  if (MACRO_DEPTH == 256 && MACRO_WIDTH == 256) begin : g_256x256
+    fakeram7_256x256 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 64 && MACRO_WIDTH == 256) begin : g_64x256
+    fakeram7_64x256 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 128 && MACRO_WIDTH == 64) begin : g_128x64
+    fakeram7_128x64 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
+    fakeram7_256x32 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 34) begin : g_256x34
+    fakeram7_256x34 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 2048 && MACRO_WIDTH == 39) begin : g_2048x39
+    fakeram7_2048x39 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 64 && MACRO_WIDTH == 28) begin : g_64x28
+    fakeram7_64x28 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 64 && MACRO_WIDTH == 25) begin : g_64x25
+    fakeram7_64x25 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else if (MACRO_DEPTH == 64 && MACRO_WIDTH == 21) begin : g_64x21
+    fakeram7_64x21 u_sram (
+        .clk    (clk),
+        .ce_in  (en),
+        .we_in  (we),
+        .addr_in(addr),
+        .wd_in  (wdata),
+        .rd_out (rdata)
+    );
+  end else begin : g_no_macro
+    $error("no single-port macro of %0d x %0d bits", MACRO_DEPTH, MACRO_WIDTH);
+  end
+
+endmodule

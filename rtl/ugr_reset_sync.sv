@@ -1,0 +1,22 @@
+module ugr_reset_sync (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [STAGES-1:0] sync_q;
+
+  // The stages shift on every edge, so they carry no enable.
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_out = sync_q[STAGES-1];
+
+endmodule

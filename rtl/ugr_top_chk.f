@@ -1,0 +1,15 @@
+rtl/ugr_regs_chk.sv
+rtl/ugr_intake_chk.sv
+rtl/ugr_seq_chk.sv
+rtl/ugr_ram_sp_chk.sv
+rtl/ugr_ram_1r1w_chk.sv
+rtl/ugr_sbuf_freelist_chk.sv
+rtl/ugr_sbuf_segs_chk.sv
+rtl/ugr_sbuf_port_chk.sv
+rtl/ugr_sbuf_chk.sv
+rtl/ugr_llr_chk.sv
+rtl/ugr_code_chk.sv
+rtl/ugr_bf_chk.sv
+rtl/ugr_verify_chk.sv
+rtl/ugr_out_chk.sv
+rtl/ugr_reset_sync_chk.sv

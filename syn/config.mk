@@ -1,0 +1,30 @@
+export PLATFORM = asap7
+
+export DESIGN_NAME = $(UGR_UNIT)
+export DESIGN_NICKNAME = $(UGR_UNIT)
+export VERILOG_FILES = $(UGR_VERILOG_FILES)
+export VERILOG_TOP_PARAMS = $(UGR_TOP_PARAMS)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# slow corner for synthesis, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# every fakeram7 and fakeregfile macro the RAM wrappers can pick
+UGR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_2048x39 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(UGR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UGR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export NUM_CORES ?= $(shell nproc)

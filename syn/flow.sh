@@ -1,0 +1,122 @@
+#!/usr/bin/env bash
+# usage: flow.sh synth|pnr out_dir unit file_list [NAME=value ...]
+set -euo pipefail
+
+stage=$1
+out=$2
+unit=$3
+list=$4
+shift 4
+
+if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
+  echo "flow: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+if [[ ! -f $list ]]; then
+  echo "flow: no file list $list"
+  exit 1
+fi
+
+# expand the file list into absolute paths
+expand() {
+  local line
+  while read -r line || [[ -n $line ]]; do
+    line=${line%%//*}
+    line=${line%%#*}
+    read -ra words <<<"$line"
+    ((${#words[@]} == 0)) && continue
+    if [[ ${words[0]} == -f ]]; then
+      expand "${words[1]}"
+    elif [[ ${words[0]} == *.sv || ${words[0]} == *.v ]]; then
+      realpath "${words[0]}"
+    else
+      echo "flow: cannot use '$line' from $1" >&2
+      return 1
+    fi
+  done <"$1"
+}
+files=$(expand "$list" | awk '!seen[$0]++' | tr '\n' ' ')
+
+params=""
+for pair in "$@"; do
+  params+="${pair%%=*} ${pair#*=} "
+done
+
+mkdir -p "$out"
+out=$(realpath "$out")
+config=$(realpath syn/config.mk)
+export UGR_UNIT=$unit
+export UGR_VERILOG_FILES=$files
+export UGR_TOP_PARAMS=$params
+export TMPDIR=/tmp
+
+orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$config" "WORK_HOME=$out")
+logs=$out/logs/asap7/$unit/base
+reports=$out/reports/asap7/$unit/base
+results=$out/results/asap7/$unit/base
+
+sta() {
+  UGR_STA_STAGE=$1 UGR_STA_DESIGN=$2 UGR_STA_SDC=$3 UGR_STA_CORNERS=$4 \
+    "${orfs[@]}" RUN_SCRIPT="$(realpath syn/sta.tcl)" RUN_LOG_NAME_STEM="ugr_${1}_sta" run \
+    >"$out/ugr_${1}_sta.log" 2>&1
+  local report=$reports/ugr_$1_timing.rpt
+  if [[ ! -s $report ]] || ! grep -q '^ugr setup_slack' "$report"; then
+    echo "flow: timing report $report is missing"
+    exit 1
+  fi
+  grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
+}
+
+echo "flow: synthesis of $unit, log in $logs"
+"${orfs[@]}" synth >"$out/synth.log" 2>&1 || {
+  tail -20 "$out/synth.log"
+  echo "flow: synthesis failed"
+  exit 1
+}
+for file in "$results/1_synth.odb" "$results/1_synth.sdc" "$reports/synth_stat.txt"; do
+  if [[ ! -s $file ]]; then
+    echo "flow: $file is missing"
+    exit 1
+  fi
+done
+grep -E 'Chip area|cells$|fake' "$reports/synth_stat.txt" | sed -E 's/^ +/flow: /'
+sta synth 1_synth.odb 1_synth.sdc WC
+
+if [[ $stage == synth ]]; then
+  exit 0
+fi
+
+echo "flow: place and route of $unit"
+"${orfs[@]}" route >"$out/pnr.log" 2>&1 || {
+  tail -20 "$out/pnr.log"
+  echo "flow: place and route failed"
+  exit 1
+}
+"${orfs[@]}" finish >>"$out/pnr.log" 2>&1 || {
+  tail -20 "$out/pnr.log"
+  echo "flow: finish failed"
+  exit 1
+}
+for file in "$results/5_route.odb" "$results/6_final.odb" "$reports/5_route_drc.rpt"; do
+  if [[ ! -e $file ]]; then
+    echo "flow: $file is missing"
+    exit 1
+  fi
+done
+sta pnr 6_final.odb 6_final.sdc "WC BC"
+
+failed=0
+violations=$(grep 'Number of violations' "$logs/5_2_route.log" | tail -n 1 | sed -nE 's/.*= *([0-9]+).*/\1/p')
+echo "flow: ${violations:-unknown number of} router DRC violations"
+if [[ -z $violations || $violations != 0 || -s $reports/5_route_drc.rpt ]]; then
+  failed=1
+fi
+if ! grep -qE '^ugr unrouted_nets 0$' "$reports/ugr_pnr_timing.rpt"; then
+  echo "flow: not every net is routed"
+  failed=1
+fi
+if grep -qE '^ugr (setup|hold)_slack \S+ -' "$reports/ugr_pnr_timing.rpt"; then
+  echo "flow: negative slack"
+  failed=1
+fi
+exit "$failed"
