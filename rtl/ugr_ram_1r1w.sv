@@ -33,18 +33,27 @@ module ugr_ram_1r1w #(
     endcase
   endfunction
 
-  // Take the macro that wastes the fewest bits, then the one needing the fewest tiles.
+  // liberty cell area in thousandths of a square micron
+  function automatic int unsigned macro_area(int unsigned kind);
+    case (kind)
+      0: return 275188;
+      1: return 229324;
+      default: return 82413;
+    endcase
+  endfunction
+
+  // Take the macro kind whose tiling has the least area, then the one with the fewest tiles.
   function automatic int unsigned pick_macro();
-    int unsigned best_waste = '1;
+    int unsigned best_area = '1;
     int unsigned best_tiles = '1;
     int unsigned best_kind = 0;
     for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
       int unsigned columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
       int unsigned banks = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
       int unsigned tiles = columns * banks;
-      int unsigned waste = tiles * macro_depth(kind) * macro_width(kind) - WIDTH * DEPTH;
-      if (waste < best_waste || (waste == best_waste && tiles < best_tiles)) begin
-        best_waste = waste;
+      int unsigned area = tiles * macro_area(kind);
+      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
+        best_area  = area;
         best_tiles = tiles;
         best_kind  = kind;
       end
