@@ -316,6 +316,11 @@ Cause  Name                   Rule broken
 5      CODE_ERR_THRESH        a threshold T[k] not greater than W
 =====  =====================  ============================================================
 
+When several rules are broken, the cause reported is the first in the order 1, 4, 2, 3, 5 (a code over
+768 circulants is reported as such even though it also has a column over weight 5). The compile reads
+only the shadow entries inside the R x C of CODE_DIM and ignores the rest. An iteration limit of 0 is
+accepted and runs no pass, so only a codeword with a zero load syndrome succeeds.
+
 After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
 completed, which makes epoch 1 active. A job captures the active epoch when it is admitted. A job is
 live from admission until its completion is queued on its channel, which is after its last write

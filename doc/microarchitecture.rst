@@ -117,12 +117,14 @@ Column lists
 
 Each consumer has its own read port into ugr_code. A request (valid-only) with a slot and a pair index
 returns the lists of columns 2 x pair and 2 x pair + 1 exactly ``CODE_LIST_LATENCY`` cycles later.
-Entries of columns at or beyond C are invalid. ``code_slot_cfg`` holds the settings of each slot. It
+A column's list holds its circulants in increasing row order from entry 0 up, followed by invalid
+(all-zero) entries. Entries of columns at or beyond C are invalid. ``code_slot_cfg`` holds the settings of each slot. It
 changes only for the slot being compiled, which never has a live job.
 
 ``regs_code_shadow_*`` carries decoded shadow reads and writes from ugr_regs. A read returns
-``code_regs_shadow_rdata`` with ``rvalid`` a few cycles after the request transfer, and only one access
-is outstanding at a time. ``regs_code_compile_valid`` (valid-only pulse) starts a compile into a slot,
+``code_regs_shadow_rdata`` with ``rvalid`` one cycle after the request transfer for a settings register
+and two cycles after it for a matrix entry, and only one access is outstanding at a time. A compile
+request that arrives during a shadow access waits until the access ends. ``regs_code_compile_valid`` (valid-only pulse) starts a compile into a slot,
 and ``code_regs_compile_done`` (valid-only pulse) ends it within 8,000 cycles with an error cause,
 CODE_ERR_NONE on success.
 
@@ -133,7 +135,9 @@ ugr_verify takes one codeword at a time from the decode streams. Between codewor
 streams whose first pair is waiting, the one with the oldest age. Before taking the first pair it
 claims a free output slot (``verify_out_alloc_*``, valid-only, from the slots marked in
 ``out_verify_slot_free``), writes the information columns into it with ``verify_out_wr_*``
-(valid-only), and then gives ``verify_seq_verdict_*`` with the slot.
+(valid-only), and then gives ``verify_seq_verdict_*`` with the slot. The claim comes in the cycle
+before the first pair is taken, the verdict six cycles after the last pair, and at most two verdicts
+are owed at a time.
 
 ``seq_out_cmd_*`` hands a finished job to ugr_out. With ``write_data`` set, ugr_out writes the slot to
 DRAM, frees the slot after its last W beat, and queues the completion on the job's channel after the

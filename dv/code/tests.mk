@@ -1,0 +1,5 @@
+TESTS += code
+
+code_TOP := tb_code
+code_SEEDS := 1 2 3
+code_ARGS := +cases=$(CURDIR)/dv/tests/cases

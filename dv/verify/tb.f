@@ -1,0 +1,3 @@
+-f rtl/ugr_verify.f
+-f rtl/ugr_verify_chk.f
+dv/verify/tb_verify.sv

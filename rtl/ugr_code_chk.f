@@ -1,0 +1,1 @@
+rtl/ugr_code_chk.sv

@@ -1,0 +1,156 @@
+module ugr_code_chk
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic code_init_done,
+
+    input logic             regs_code_shadow_valid,
+    input code_shadow_req_t regs_code_shadow_req,
+    input logic             code_regs_shadow_ready,
+    input logic             code_regs_shadow_rvalid,
+    input logic             regs_code_compile_valid,
+    input slot_t            regs_code_compile_slot,
+    input logic             code_regs_compile_done,
+    input code_err_e        code_regs_compile_error,
+    input code_cfg_vec_t    code_slot_cfg,
+
+    input logic                           bf_code_load_valid,
+    input code_col_req_t                  bf_code_load_req,
+    input logic          [BF_ENGINES-1:0] bf_code_dec_valid,
+    input code_col_req_t [BF_ENGINES-1:0] bf_code_dec_req,
+    input logic                           verify_code_valid,
+    input code_col_req_t                  verify_code_req
+);
+
+  localparam int unsigned COMPILE_CYCLES_MAX = 8000;
+  localparam int unsigned READERS = BF_ENGINES + 2;
+
+  // compile outstanding from request to done
+  logic         compile_busy_q;
+  slot_t        compile_slot_q;
+  logic  [15:0] compile_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compile_busy_q   <= 1'b0;
+      compile_slot_q   <= '0;
+      compile_cycles_q <= '0;
+    end else begin
+      if (regs_code_compile_valid) begin
+        compile_busy_q   <= 1'b1;
+        compile_slot_q   <= regs_code_compile_slot;
+        compile_cycles_q <= '0;
+      end else if (code_regs_compile_done) begin
+        compile_busy_q <= 1'b0;
+      end else if (compile_busy_q) begin
+        compile_cycles_q <= compile_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  ugr_code_compile_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_code_compile_valid |-> !compile_busy_q);
+
+  ugr_code_compile_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) code_regs_compile_done |-> compile_busy_q);
+
+  ugr_code_compile_in_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compile_busy_q |-> 32'(compile_cycles_q) < COMPILE_CYCLES_MAX);
+
+  ugr_code_compile_error_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_regs_compile_done |-> code_regs_compile_error inside {
+        CODE_ERR_NONE,
+        CODE_ERR_ROWS,
+        CODE_ERR_COL_WEIGHT,
+        CODE_ERR_LAYER_WEIGHT,
+        CODE_ERR_CIRCS,
+        CODE_ERR_THRESH
+      });
+
+  // slot settings change only for the compiled slot, and only on success
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_cfg
+    ugr_code_cfg_written_on_success :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        code_slot_cfg[slot]
+    ) |-> code_regs_compile_done && code_regs_compile_error == CODE_ERR_NONE &&
+        compile_slot_q == SLOT_W'(slot));
+  end
+
+  // shadow port
+  logic shadow_take;
+  logic read_pending_q;
+
+  assign shadow_take = regs_code_shadow_valid && code_regs_shadow_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_pending_q <= 1'b0;
+    else if (shadow_take && !regs_code_shadow_req.write) read_pending_q <= 1'b1;
+    else if (code_regs_shadow_rvalid) read_pending_q <= 1'b0;
+  end
+
+  ugr_code_shadow_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_code_shadow_valid && !code_regs_shadow_ready |=>
+      regs_code_shadow_valid && $stable(
+      regs_code_shadow_req
+  ));
+
+  ugr_code_shadow_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_take |-> !read_pending_q);
+
+  ugr_code_shadow_rvalid_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) code_regs_shadow_rvalid |-> read_pending_q);
+
+  ugr_code_shadow_closed_while_compiling :
+  assert property (@(posedge clk) disable iff (!rst_n) compile_busy_q && !code_regs_compile_done |-> !code_regs_shadow_ready);
+
+  ugr_code_shadow_closed_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !code_init_done |-> !code_regs_shadow_ready);
+
+  ugr_code_shadow_entry_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_code_shadow_valid && regs_code_shadow_req.sel == CODE_SHADOW_MATRIX |->
+      32'(regs_code_shadow_req.row) < ROWS_MAX && 32'(regs_code_shadow_req.col) < COLS_MAX);
+
+  ugr_code_init_done_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) code_init_done |=> code_init_done);
+
+  // list reads
+  logic          [READERS-1:0] list_valid;
+  code_col_req_t [READERS-1:0] list_req;
+
+  assign list_valid = {verify_code_valid, bf_code_dec_valid, bf_code_load_valid};
+  assign list_req   = {verify_code_req, bf_code_dec_req, bf_code_load_req};
+
+  for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
+    ugr_code_list_request_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        list_valid[reader] |->
+        32'(list_req[reader].slot) < NUM_SLOTS && 32'(list_req[reader].pair) < PAIRS_MAX);
+  end
+
+endmodule
+
+bind ugr_code ugr_code_chk u_ugr_code_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .code_init_done         (code_init_done),
+    .regs_code_shadow_valid (regs_code_shadow_valid),
+    .regs_code_shadow_req   (regs_code_shadow_req),
+    .code_regs_shadow_ready (code_regs_shadow_ready),
+    .code_regs_shadow_rvalid(code_regs_shadow_rvalid),
+    .regs_code_compile_valid(regs_code_compile_valid),
+    .regs_code_compile_slot (regs_code_compile_slot),
+    .code_regs_compile_done (code_regs_compile_done),
+    .code_regs_compile_error(code_regs_compile_error),
+    .code_slot_cfg          (code_slot_cfg),
+    .bf_code_load_valid     (bf_code_load_valid),
+    .bf_code_load_req       (bf_code_load_req),
+    .bf_code_dec_valid      (bf_code_dec_valid),
+    .bf_code_dec_req        (bf_code_dec_req),
+    .verify_code_valid      (verify_code_valid),
+    .verify_code_req        (verify_code_req)
+);

@@ -1,0 +1,4 @@
+rtl/ugr_pkg.sv
+rtl/ugr_verify_crc.sv
+rtl/ugr_verify_syndrome.sv
+rtl/ugr_verify.sv

@@ -1,0 +1,312 @@
+module ugr_verify
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // decoded codewords
+    input  logic      [BF_ENGINES-1:0] bf_verify_dec_valid,
+    input  dec_pair_t [BF_ENGINES-1:0] bf_verify_dec,
+    output logic      [BF_ENGINES-1:0] verify_bf_dec_ready,
+
+    // code
+    input  code_cfg_vec_t code_slot_cfg,
+    output logic          verify_code_valid,
+    output code_col_req_t verify_code_req,
+    input  pair_list_t    code_verify_list,
+
+    // output slots
+    input  logic      [OUT_SLOTS-1:0] out_verify_slot_free,
+    output logic                      verify_out_alloc_valid,
+    output out_slot_t                 verify_out_alloc_slot,
+    output logic                      verify_out_wr_valid,
+    output out_wr_t                   verify_out_wr,
+
+    // verdicts
+    output logic     verify_seq_verdict_valid,
+    output verdict_t verify_seq_verdict,
+    input  logic     seq_verify_verdict_ready
+);
+
+  // the min-sum drain joins as one more input
+  localparam int unsigned INPUTS = BF_ENGINES;
+  localparam int unsigned INPUT_W = $clog2(INPUTS);
+  localparam int unsigned INFO_LAST_PAIR = (INFO_COLS - 1) / 2;
+  localparam int unsigned VERDICTS = 2;
+  localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICTS + 1);
+  localparam int unsigned QUEUE_PTR_W = $clog2(VERDICTS);
+  localparam int unsigned AGE_WINDOW = NUM_TAGS;
+  localparam int unsigned LIST_STAGE = 2;
+
+  if (CODE_LIST_LATENCY != LIST_STAGE) begin : g_bad_latency
+    $error("ugr_verify expects its column lists in stage %0d", LIST_STAGE);
+  end
+
+  logic      [INPUTS-1:0] in_valid;
+  dec_pair_t [INPUTS-1:0] in_pair;
+  logic      [INPUTS-1:0] in_ready;
+
+  assign in_valid            = bf_verify_dec_valid;
+  assign in_pair             = bf_verify_dec;
+  assign verify_bf_dec_ready = in_ready;
+
+  // job a is older than job b when b - a is 1 to 63 modulo 128
+  function automatic logic older(age_t a, age_t b);
+    age_t distance;
+    distance = b - a;
+    return distance != '0 && distance < AGE_W'(AGE_WINDOW);
+  endfunction
+
+  // oldest waiting codeword, lower input on a tie
+  logic [ INPUTS-1:0] wins;
+  logic [INPUT_W-1:0] pick;
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      wins[i] = in_valid[i];
+      for (int j = 0; j < INPUTS; j++) begin
+        if (j != i && in_valid[j]) begin
+          if (j < i) wins[i] &= older(in_pair[i].age, in_pair[j].age);
+          else wins[i] &= !older(in_pair[j].age, in_pair[i].age);
+        end
+      end
+    end
+    pick = '0;
+    for (int i = INPUTS - 1; i >= 0; i--) begin
+      if (wins[i]) pick = INPUT_W'(i);
+    end
+  end
+
+  // lowest free output slot
+  logic      slot_found;
+  out_slot_t slot_pick;
+
+  always_comb begin
+    slot_found = |out_verify_slot_free;
+    slot_pick  = '0;
+    for (int slot = OUT_SLOTS - 1; slot >= 0; slot--) begin
+      if (out_verify_slot_free[slot]) slot_pick = OUT_SLOT_W'(slot);
+    end
+  end
+
+  // codeword start: claim a slot, then stream from the picked input
+  logic                            active_q;
+  logic      [        INPUT_W-1:0] source_q;
+  out_slot_t                       out_slot_q;
+  logic      [VERDICT_COUNT_W-1:0] outstanding_q;
+  logic                            start;
+  logic                            take;
+  pair_t                           beat_pair;
+  logic                            beat_last;
+  logic                            take_last;
+  logic                            active_en;
+
+  assign start = !active_q && |wins && slot_found && outstanding_q < VERDICT_COUNT_W'(VERDICTS);
+  assign beat_pair = in_pair[source_q].pair;
+  assign beat_last = in_pair[source_q].last;
+  assign take = active_q && in_valid[source_q];
+  assign take_last = take && beat_last;
+  assign active_en = start || take_last;
+
+  always_comb begin
+    for (int i = 0; i < INPUTS; i++) begin
+      in_ready[i] = active_q && source_q == INPUT_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else if (active_en) active_q <= start;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_q   <= '0;
+      out_slot_q <= '0;
+    end else if (start) begin
+      source_q   <= pick;
+      out_slot_q <= slot_pick;
+    end
+  end
+
+  assign verify_out_alloc_valid = start;
+  assign verify_out_alloc_slot = slot_pick;
+
+  // column lists arrive with s2
+  assign verify_code_valid = take;
+  assign verify_code_req = '{slot: in_pair[source_q].slot, pair: beat_pair};
+
+  // s1: pair taken
+  logic        s1_valid_q;
+  logic        s1_first_q;
+  logic        s1_last_q;
+  pair_t       s1_pair_q;
+  pair_valid_t s1_cols_valid_q;
+  pair_data_t  s1_data_q;
+  tag_t        s1_tag_q;
+  out_slot_t   s1_out_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_first_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= take;
+      s1_first_q <= take && beat_pair == '0;
+      s1_last_q  <= take_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_pair_q       <= beat_pair;
+      s1_cols_valid_q <= in_pair[source_q].cols_valid;
+      s1_data_q       <= in_pair[source_q].data;
+      s1_tag_q        <= in_pair[source_q].tag;
+      s1_out_slot_q   <= out_slot_q;
+    end
+  end
+
+  // information columns to the output slot
+  logic s1_info;
+  logic s1_crc_final;
+
+  assign s1_info = s1_pair_q <= PAIR_W'(INFO_LAST_PAIR);
+  assign s1_crc_final = s1_pair_q == PAIR_W'(INFO_LAST_PAIR);
+  assign verify_out_wr_valid = s1_valid_q && s1_info;
+  assign verify_out_wr = '{
+          slot: s1_out_slot_q,
+          pair: s1_pair_q,
+          cols_valid: {s1_pair_q < PAIR_W'(INFO_LAST_PAIR), 1'b1},
+          data: s1_data_q
+      };
+
+  // crc of the information bytes
+  logic crc_ok;
+
+  ugr_verify_crc u_crc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(s1_valid_q && s1_info),
+      .in_first(s1_first_q),
+      .in_final(s1_crc_final),
+      .in_data (s1_data_q),
+      .crc_ok  (crc_ok)
+  );
+
+  // s2: syndrome recheck
+  logic        s2_valid_q;
+  logic        s2_first_q;
+  logic        s2_last_q;
+  pair_valid_t s2_cols_valid_q;
+  pair_data_t  s2_data_q;
+  logic        syndrome_done;
+  logic        syndrome_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_last_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_first_q <= s1_first_q;
+      s2_last_q  <= s1_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_cols_valid_q <= s1_cols_valid_q;
+      s2_data_q       <= s1_data_q;
+    end
+  end
+
+  ugr_verify_syndrome u_syndrome (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (s2_valid_q),
+      .in_first     (s2_first_q),
+      .in_last      (s2_last_q),
+      .in_cols_valid(s2_cols_valid_q),
+      .in_data      (s2_data_q),
+      .in_list      (code_verify_list),
+      .done         (syndrome_done),
+      .syndrome_ok  (syndrome_ok)
+  );
+
+  // codeword identity for the verdict, held until the syndrome is known
+  tag_t      verdict_tag_q;
+  out_slot_t verdict_slot_q;
+  logic      verdict_id_en;
+
+  assign verdict_id_en = s1_valid_q && s1_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_tag_q  <= '0;
+      verdict_slot_q <= '0;
+    end else if (verdict_id_en) begin
+      verdict_tag_q  <= s1_tag_q;
+      verdict_slot_q <= s1_out_slot_q;
+    end
+  end
+
+  // verdict queue, sized with the start credit so it never overflows
+  verdict_t [       VERDICTS-1:0] queue_q;
+  logic     [    QUEUE_PTR_W-1:0] queue_wr_q;
+  logic     [    QUEUE_PTR_W-1:0] queue_rd_q;
+  logic     [VERDICT_COUNT_W-1:0] queue_count_q;
+  logic                           push;
+  logic                           pop;
+  verdict_t                       verdict;
+
+  assign push = syndrome_done;
+  assign pop = verify_seq_verdict_valid && seq_verify_verdict_ready;
+  assign verdict = '{
+          tag: verdict_tag_q,
+          syndrome_ok: syndrome_ok,
+          crc_ok: crc_ok,
+          out_slot: verdict_slot_q
+      };
+
+  always_ff @(posedge clk) begin
+    if (push) queue_q[queue_wr_q] <= verdict;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_wr_q <= '0;
+    else if (push) queue_wr_q <= queue_wr_q + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_rd_q <= '0;
+    else if (pop) queue_rd_q <= queue_rd_q + 1'b1;
+  end
+
+  logic queue_count_en;
+  assign queue_count_en = push || pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_count_q <= '0;
+    else if (queue_count_en) begin
+      queue_count_q <= queue_count_q + VERDICT_COUNT_W'(push) - VERDICT_COUNT_W'(pop);
+    end
+  end
+
+  assign verify_seq_verdict_valid = queue_count_q != '0;
+  assign verify_seq_verdict       = queue_q[queue_rd_q];
+
+  // one credit per codeword from its start to its verdict handshake
+  logic outstanding_en;
+  assign outstanding_en = start || pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= '0;
+    else if (outstanding_en) begin
+      outstanding_q <= outstanding_q + VERDICT_COUNT_W'(start) - VERDICT_COUNT_W'(pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ugr_verify_chk.sv

@@ -1,0 +1,209 @@
+module ugr_verify_chk
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic      [BF_ENGINES-1:0] bf_verify_dec_valid,
+    input dec_pair_t [BF_ENGINES-1:0] bf_verify_dec,
+    input logic      [BF_ENGINES-1:0] verify_bf_dec_ready,
+
+    input code_cfg_vec_t code_slot_cfg,
+    input logic          verify_code_valid,
+    input code_col_req_t verify_code_req,
+
+    input logic      [OUT_SLOTS-1:0] out_verify_slot_free,
+    input logic                      verify_out_alloc_valid,
+    input out_slot_t                 verify_out_alloc_slot,
+    input logic                      verify_out_wr_valid,
+    input out_wr_t                   verify_out_wr,
+
+    input logic     verify_seq_verdict_valid,
+    input verdict_t verify_seq_verdict,
+    input logic     seq_verify_verdict_ready
+);
+
+  localparam int unsigned AGE_WINDOW = NUM_TAGS;
+  localparam int unsigned PENDING_MAX = 2;
+
+  logic [BF_ENGINES-1:0] take;
+  assign take = bf_verify_dec_valid & verify_bf_dec_ready;
+
+  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_input
+    ugr_verify_input_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bf_verify_dec_valid[engine] && !verify_bf_dec_ready[engine] |=>
+        bf_verify_dec_valid[engine] && $stable(
+        bf_verify_dec[engine]
+    ));
+  end
+
+  ugr_verify_one_input_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+
+  // pairs of a codeword in order, from one input, ending at the slot's last pair
+  logic            streaming_q;
+  logic      [1:0] source_q;
+  pair_t           next_pair_q;
+  dec_pair_t       taken;
+  logic      [1:0] taken_source;
+
+  always_comb begin
+    taken = '0;
+    taken_source = '0;
+    for (int engine = 0; engine < BF_ENGINES; engine++) begin
+      if (take[engine]) begin
+        taken = bf_verify_dec[engine];
+        taken_source = 2'(engine);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming_q <= 1'b0;
+      source_q    <= '0;
+      next_pair_q <= '0;
+    end else if (|take) begin
+      streaming_q <= !taken.last;
+      source_q    <= taken_source;
+      next_pair_q <= taken.last ? '0 : taken.pair + 1'b1;
+    end
+  end
+
+  ugr_verify_pairs_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |take |-> taken.pair == next_pair_q && (!streaming_q || taken_source == source_q));
+
+  ugr_verify_last_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |take |-> taken.last == (32'(taken.pair) ==
+        (32'(code_slot_cfg[taken.slot].cols) + 1) / 2 - 1));
+
+  ugr_verify_list_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_code_valid |-> |take && verify_code_req.pair == taken.pair &&
+        verify_code_req.slot == taken.slot);
+
+  // the oldest waiting codeword goes first
+  function automatic logic older(age_t a, age_t b);
+    age_t distance;
+    distance = b - a;
+    return distance != '0 && 32'(distance) < AGE_WINDOW;
+  endfunction
+
+  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_age
+    for (genvar other = 0; other < BF_ENGINES; other++) begin : g_other
+      if (other != engine) begin : g_pair
+        ugr_verify_oldest_first :
+        assert property (@(posedge clk) disable iff (!rst_n) take[engine] && !streaming_q && $past(
+            bf_verify_dec_valid[other]
+        ) && $past(
+            bf_verify_dec_valid[engine]
+        ) |-> !older(
+            $past(bf_verify_dec[other].age), $past(bf_verify_dec[engine].age)
+        ));
+      end
+    end
+  end
+
+  // output slot claimed before the first pair and written only while held
+  logic      claimed_q;
+  out_slot_t claimed_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_q      <= 1'b0;
+      claimed_slot_q <= '0;
+    end else if (verify_out_alloc_valid) begin
+      claimed_q      <= 1'b1;
+      claimed_slot_q <= verify_out_alloc_slot;
+    end
+  end
+
+  ugr_verify_claim_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_out_alloc_valid |-> out_verify_slot_free[verify_out_alloc_slot]);
+
+  logic claim_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) claim_fresh_q <= 1'b0;
+    else if (verify_out_alloc_valid) claim_fresh_q <= 1'b1;
+    else if (|take) claim_fresh_q <= 1'b0;
+  end
+
+  ugr_verify_claim_before_first_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) |take && !streaming_q |-> claim_fresh_q);
+
+  ugr_verify_no_claim_while_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_out_alloc_valid |-> !streaming_q && !(|take));
+
+  ugr_verify_write_claimed_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_out_wr_valid |-> claimed_q && verify_out_wr.slot == claimed_slot_q &&
+        32'(verify_out_wr.pair) <= (INFO_COLS - 1) / 2);
+
+  // one verdict per codeword, in order
+  tag_t [PENDING_MAX-1:0] pending_tag_q;
+  logic [            1:0] pending_count_q;
+  logic                   finish;
+  logic                   verdict_take;
+
+  assign finish       = |take && taken.last;
+  assign verdict_take = verify_seq_verdict_valid && seq_verify_verdict_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_tag_q   <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (verdict_take) begin
+        pending_tag_q[0] <= pending_tag_q[1];
+      end
+      if (finish) begin
+        pending_tag_q[pending_count_q-2'(verdict_take)] <= taken.tag;
+      end
+      pending_count_q <= pending_count_q + 2'(finish) - 2'(verdict_take);
+    end
+  end
+
+  ugr_verify_verdict_per_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verdict_take |-> pending_count_q != '0 && verify_seq_verdict.tag == pending_tag_q[0]);
+
+  ugr_verify_pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count_q) <= PENDING_MAX);
+
+  ugr_verify_verdict_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_seq_verdict_valid && !seq_verify_verdict_ready |=>
+      verify_seq_verdict_valid && $stable(
+      verify_seq_verdict
+  ));
+
+  logic unused;
+  assign unused = ^{verify_out_wr.data, verify_out_wr.cols_valid, taken.data, taken.cols_valid,
+                    taken.age};
+
+endmodule
+
+bind ugr_verify ugr_verify_chk u_ugr_verify_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .bf_verify_dec_valid     (bf_verify_dec_valid),
+    .bf_verify_dec           (bf_verify_dec),
+    .verify_bf_dec_ready     (verify_bf_dec_ready),
+    .code_slot_cfg           (code_slot_cfg),
+    .verify_code_valid       (verify_code_valid),
+    .verify_code_req         (verify_code_req),
+    .out_verify_slot_free    (out_verify_slot_free),
+    .verify_out_alloc_valid  (verify_out_alloc_valid),
+    .verify_out_alloc_slot   (verify_out_alloc_slot),
+    .verify_out_wr_valid     (verify_out_wr_valid),
+    .verify_out_wr           (verify_out_wr),
+    .verify_seq_verdict_valid(verify_seq_verdict_valid),
+    .verify_seq_verdict      (verify_seq_verdict),
+    .seq_verify_verdict_ready(seq_verify_verdict_ready)
+);
