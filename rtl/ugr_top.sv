@@ -1,0 +1,493 @@
+module ugr_top
+  import ugr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // apb4 configuration
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_STRB_W-1:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic                  apb_pready,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pslverr,
+    output logic                  irq,
+
+    // channel controller requests and completions
+    input  logic [NUM_CHANS-1:0] req_valid,
+    output logic [NUM_CHANS-1:0] req_ready,
+    input  req_t [NUM_CHANS-1:0] req_data,
+    output logic [NUM_CHANS-1:0] cpl_valid,
+    input  logic [NUM_CHANS-1:0] cpl_ready,
+    output cpl_t [NUM_CHANS-1:0] cpl_data,
+
+    // channel sequencer reads and cancels
+    output logic     [NUM_CHANS-1:0] rd_valid,
+    input  logic     [NUM_CHANS-1:0] rd_ready,
+    output rd_req_t  [NUM_CHANS-1:0] rd_data,
+    output logic     [NUM_CHANS-1:0] rd_cancel_valid,
+    input  logic     [NUM_CHANS-1:0] rd_cancel_ready,
+    output read_id_t [NUM_CHANS-1:0] rd_cancel_id,
+
+    // sense pages, axi4-stream
+    input  logic        [NUM_CHANS-1:0]                   sense_tvalid,
+    output logic        [NUM_CHANS-1:0]                   sense_tready,
+    input  logic        [NUM_CHANS-1:0][SENSE_DATA_W-1:0] sense_tdata,
+    input  read_id_t    [NUM_CHANS-1:0]                   sense_tid,
+    input  sense_user_t [NUM_CHANS-1:0]                   sense_tuser,
+    input  logic        [NUM_CHANS-1:0]                   sense_tlast,
+
+    // axi4 write manager to dram
+    output logic [  AXI_ID_W-1:0] axi_awid,
+    output logic [AXI_ADDR_W-1:0] axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] axi_awlen,
+    output logic [           2:0] axi_awsize,
+    output logic [           1:0] axi_awburst,
+    output logic                  axi_awlock,
+    output logic [           3:0] axi_awcache,
+    output logic [           2:0] axi_awprot,
+    output logic [           3:0] axi_awqos,
+    output logic                  axi_awvalid,
+    input  logic                  axi_awready,
+    output logic [AXI_DATA_W-1:0] axi_wdata,
+    output logic [AXI_STRB_W-1:0] axi_wstrb,
+    output logic                  axi_wlast,
+    output logic                  axi_wvalid,
+    input  logic                  axi_wready,
+    input  logic [  AXI_ID_W-1:0] axi_bid,
+    input  logic [           1:0] axi_bresp,
+    input  logic                  axi_bvalid,
+    output logic                  axi_bready
+);
+
+  // reset and initialization
+  logic                                      sync_rst_n;
+  logic                                      regs_init_done;
+  logic                                      code_init_done;
+  logic                                      sbuf_init_done;
+  logic                                      top_init_done;
+
+  // ugr_regs
+  chan_cmd_t                                 regs_intake_chan_cmd;
+  epoch_t                                    regs_epoch_active;
+  logic                                      regs_epoch_valid;
+  offsets_t                                  regs_seq_retry_offsets;
+  retry_rows_t                               regs_seq_retry_rows;
+  soft_cfg_vec_t                             regs_seq_soft_cfg;
+  timeout_t                                  regs_seq_sense_timeout;
+  timeout_t                                  regs_seq_cancel_timeout;
+  logic                                      regs_code_shadow_valid;
+  code_shadow_req_t                          regs_code_shadow_req;
+  logic                                      regs_code_compile_valid;
+  slot_t                                     regs_code_compile_slot;
+  llr_row_t                                  regs_llr_table_row;
+  logic             [       BIT_COUNT_W-1:0] regs_llr_erased_thresh;
+  logic             [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift;
+  est_cfg_vec_t                              regs_track_est_cfg;
+  logic             [        AXI_ADDR_W-1:0] regs_out_data_base;
+  logic             [        AXI_ADDR_W-1:0] regs_out_meta_base;
+
+  // ugr_intake
+  logic                                      intake_regs_admit_valid;
+  slot_t                                     intake_regs_admit_slot;
+  chan_state_vec_t                           intake_regs_chan_state;
+  logic                                      intake_regs_dup_tag;
+  logic                                      intake_sbuf_reserve_valid;
+  sbuf_reserve_t                             intake_sbuf_reserve;
+  logic                                      intake_seq_admit_valid;
+  job_t                                      intake_seq_admit_job;
+  logic             [         NUM_CHANS-1:0] intake_seq_flush;
+  tag_vec_t                                  intake_abort_vec;
+
+  // ugr_seq
+  logic                                      seq_regs_retry_valid;
+  retry_rd_req_t                             seq_regs_retry_req;
+  logic                                      seq_regs_sense_timeout;
+  logic             [         NUM_CHANS-1:0] seq_regs_cancel_timeout;
+  logic             [         NUM_CHANS-1:0] seq_regs_chan_synced;
+  logic             [         NUM_CHANS-1:0] seq_regs_flush_done;
+  logic                                      seq_sbuf_read_valid;
+  sbuf_read_t                                seq_sbuf_read;
+  logic             [         NUM_CHANS-1:0] seq_sbuf_flush;
+  logic                                      seq_sbuf_release_valid;
+  tag_t                                      seq_sbuf_release_tag;
+  logic                                      seq_bf_req_valid;
+  bf_req_t                                   seq_bf_req;
+  logic                                      seq_bf_result_ready;
+  logic                                      seq_verify_verdict_ready;
+  logic                                      seq_out_cmd_valid;
+  out_cmd_t                                  seq_out_cmd;
+
+  // ugr_sbuf
+  logic             [       SEG_COUNT_W-1:0] sbuf_intake_free_segs;
+  logic             [         NUM_CHANS-1:0] sbuf_seq_read_end_valid;
+  read_end_t        [         NUM_CHANS-1:0] sbuf_seq_read_end;
+  logic             [         NUM_CHANS-1:0] sbuf_seq_flush_done;
+  logic                                      sbuf_bf_rd_ready;
+  logic                                      sbuf_llr_rd_valid;
+  sbuf_rd_rsp_t                              sbuf_llr_rd_rsp;
+  logic             [         NUM_CHANS-1:0] sbuf_regs_stale;
+  logic             [         NUM_CHANS-1:0] sbuf_regs_malformed;
+
+  // ugr_llr
+  logic                                      llr_regs_table_valid;
+  llr_rd_req_t                               llr_regs_table_req;
+  logic                                      llr_bf_pair_valid;
+  hard_pair_t                                llr_bf_pair;
+  logic                                      llr_bf_count_valid;
+  hard_count_t                               llr_bf_count;
+
+  // ugr_code
+  logic                                      code_regs_shadow_ready;
+  logic                                      code_regs_shadow_rvalid;
+  logic             [        APB_DATA_W-1:0] code_regs_shadow_rdata;
+  logic                                      code_regs_compile_done;
+  code_err_e                                 code_regs_compile_error;
+  code_cfg_vec_t                             code_slot_cfg;
+  pair_list_t                                code_bf_load_list;
+  pair_list_t       [        BF_ENGINES-1:0] code_bf_dec_list;
+  pair_list_t                                code_verify_list;
+
+  // ugr_bf
+  logic                                      bf_seq_req_ready;
+  logic                                      bf_seq_result_valid;
+  dec_result_t                               bf_seq_result;
+  logic                                      bf_sbuf_rd_valid;
+  sbuf_rd_req_t                              bf_sbuf_rd_req;
+  logic                                      bf_code_load_valid;
+  code_col_req_t                             bf_code_load_req;
+  logic             [        BF_ENGINES-1:0] bf_code_dec_valid;
+  code_col_req_t    [        BF_ENGINES-1:0] bf_code_dec_req;
+  logic             [        BF_ENGINES-1:0] bf_verify_dec_valid;
+  dec_pair_t        [        BF_ENGINES-1:0] bf_verify_dec;
+
+  // ugr_verify
+  logic             [        BF_ENGINES-1:0] verify_bf_dec_ready;
+  logic                                      verify_code_valid;
+  code_col_req_t                             verify_code_req;
+  logic                                      verify_out_alloc_valid;
+  out_slot_t                                 verify_out_alloc_slot;
+  logic                                      verify_out_wr_valid;
+  out_wr_t                                   verify_out_wr;
+  logic                                      verify_seq_verdict_valid;
+  verdict_t                                  verify_seq_verdict;
+
+  // ugr_out
+  logic             [         OUT_SLOTS-1:0] out_verify_slot_free;
+  logic                                      out_seq_cmd_ready;
+  logic                                      out_regs_live_dec_valid;
+  slot_t                                     out_regs_live_dec_slot;
+  logic                                      out_regs_xfer_error;
+  tag_vec_t                                  out_intake_tag_free;
+
+  ugr_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(sync_rst_n)
+  );
+
+  // ports open only once every unit has finished its post-reset walk
+  assign top_init_done = regs_init_done & code_init_done & sbuf_init_done;
+
+  // the soft path is not built yet, so nothing reads the llr table
+  assign llr_regs_table_valid = 1'b0;
+  assign llr_regs_table_req = '0;
+
+  ugr_regs u_regs (
+      .clk                    (clk),
+      .rst_n                  (sync_rst_n),
+      .top_init_done          (top_init_done),
+      .regs_init_done         (regs_init_done),
+      .apb_paddr              (apb_paddr),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .irq                    (irq),
+      .regs_intake_chan_cmd   (regs_intake_chan_cmd),
+      .regs_epoch_active      (regs_epoch_active),
+      .regs_epoch_valid       (regs_epoch_valid),
+      .intake_regs_admit_valid(intake_regs_admit_valid),
+      .intake_regs_admit_slot (intake_regs_admit_slot),
+      .intake_regs_chan_state (intake_regs_chan_state),
+      .intake_regs_dup_tag    (intake_regs_dup_tag),
+      .out_regs_live_dec_valid(out_regs_live_dec_valid),
+      .out_regs_live_dec_slot (out_regs_live_dec_slot),
+      .out_regs_xfer_error    (out_regs_xfer_error),
+      .seq_regs_retry_valid   (seq_regs_retry_valid),
+      .seq_regs_retry_req     (seq_regs_retry_req),
+      .regs_seq_retry_offsets (regs_seq_retry_offsets),
+      .regs_seq_retry_rows    (regs_seq_retry_rows),
+      .regs_seq_soft_cfg      (regs_seq_soft_cfg),
+      .regs_seq_sense_timeout (regs_seq_sense_timeout),
+      .regs_seq_cancel_timeout(regs_seq_cancel_timeout),
+      .seq_regs_sense_timeout (seq_regs_sense_timeout),
+      .seq_regs_cancel_timeout(seq_regs_cancel_timeout),
+      .seq_regs_chan_synced   (seq_regs_chan_synced),
+      .seq_regs_flush_done    (seq_regs_flush_done),
+      .sbuf_regs_stale        (sbuf_regs_stale),
+      .sbuf_regs_malformed    (sbuf_regs_malformed),
+      .regs_code_shadow_valid (regs_code_shadow_valid),
+      .regs_code_shadow_req   (regs_code_shadow_req),
+      .code_regs_shadow_ready (code_regs_shadow_ready),
+      .code_regs_shadow_rvalid(code_regs_shadow_rvalid),
+      .code_regs_shadow_rdata (code_regs_shadow_rdata),
+      .regs_code_compile_valid(regs_code_compile_valid),
+      .regs_code_compile_slot (regs_code_compile_slot),
+      .code_regs_compile_done (code_regs_compile_done),
+      .code_regs_compile_error(code_regs_compile_error),
+      .llr_regs_table_valid   (llr_regs_table_valid),
+      .llr_regs_table_req     (llr_regs_table_req),
+      .regs_llr_table_row     (regs_llr_table_row),
+      .regs_llr_erased_thresh (regs_llr_erased_thresh),
+      .regs_track_group_shift (regs_track_group_shift),
+      .regs_track_est_cfg     (regs_track_est_cfg),
+      .regs_out_data_base     (regs_out_data_base),
+      .regs_out_meta_base     (regs_out_meta_base)
+  );
+
+  ugr_intake u_intake (
+      .clk                      (clk),
+      .rst_n                    (sync_rst_n),
+      .top_init_done            (top_init_done),
+      .req_valid                (req_valid),
+      .req_ready                (req_ready),
+      .req_data                 (req_data),
+      .regs_intake_chan_cmd     (regs_intake_chan_cmd),
+      .regs_epoch_active        (regs_epoch_active),
+      .regs_epoch_valid         (regs_epoch_valid),
+      .code_slot_cfg            (code_slot_cfg),
+      .intake_regs_admit_valid  (intake_regs_admit_valid),
+      .intake_regs_admit_slot   (intake_regs_admit_slot),
+      .intake_regs_chan_state   (intake_regs_chan_state),
+      .intake_regs_dup_tag      (intake_regs_dup_tag),
+      .sbuf_intake_free_segs    (sbuf_intake_free_segs),
+      .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
+      .intake_sbuf_reserve      (intake_sbuf_reserve),
+      .intake_seq_admit_valid   (intake_seq_admit_valid),
+      .intake_seq_admit_job     (intake_seq_admit_job),
+      .intake_seq_flush         (intake_seq_flush),
+      .intake_abort_vec         (intake_abort_vec),
+      .out_intake_tag_free      (out_intake_tag_free)
+  );
+
+  ugr_seq u_seq (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .top_init_done           (top_init_done),
+      .intake_seq_admit_valid  (intake_seq_admit_valid),
+      .intake_seq_admit_job    (intake_seq_admit_job),
+      .intake_seq_flush        (intake_seq_flush),
+      .intake_abort_vec        (intake_abort_vec),
+      .regs_epoch_active       (regs_epoch_active),
+      .code_slot_cfg           (code_slot_cfg),
+      .seq_regs_retry_valid    (seq_regs_retry_valid),
+      .seq_regs_retry_req      (seq_regs_retry_req),
+      .regs_seq_retry_offsets  (regs_seq_retry_offsets),
+      .regs_seq_retry_rows     (regs_seq_retry_rows),
+      .regs_seq_soft_cfg       (regs_seq_soft_cfg),
+      .regs_seq_sense_timeout  (regs_seq_sense_timeout),
+      .regs_seq_cancel_timeout (regs_seq_cancel_timeout),
+      .seq_regs_sense_timeout  (seq_regs_sense_timeout),
+      .seq_regs_cancel_timeout (seq_regs_cancel_timeout),
+      .seq_regs_chan_synced    (seq_regs_chan_synced),
+      .seq_regs_flush_done     (seq_regs_flush_done),
+      .rd_valid                (rd_valid),
+      .rd_ready                (rd_ready),
+      .rd_data                 (rd_data),
+      .rd_cancel_valid         (rd_cancel_valid),
+      .rd_cancel_ready         (rd_cancel_ready),
+      .rd_cancel_id            (rd_cancel_id),
+      .seq_sbuf_read_valid     (seq_sbuf_read_valid),
+      .seq_sbuf_read           (seq_sbuf_read),
+      .seq_sbuf_flush          (seq_sbuf_flush),
+      .sbuf_seq_read_end_valid (sbuf_seq_read_end_valid),
+      .sbuf_seq_read_end       (sbuf_seq_read_end),
+      .sbuf_seq_flush_done     (sbuf_seq_flush_done),
+      .seq_sbuf_release_valid  (seq_sbuf_release_valid),
+      .seq_sbuf_release_tag    (seq_sbuf_release_tag),
+      .seq_bf_req_valid        (seq_bf_req_valid),
+      .seq_bf_req              (seq_bf_req),
+      .bf_seq_req_ready        (bf_seq_req_ready),
+      .bf_seq_result_valid     (bf_seq_result_valid),
+      .bf_seq_result           (bf_seq_result),
+      .seq_bf_result_ready     (seq_bf_result_ready),
+      .verify_seq_verdict_valid(verify_seq_verdict_valid),
+      .verify_seq_verdict      (verify_seq_verdict),
+      .seq_verify_verdict_ready(seq_verify_verdict_ready),
+      .seq_out_cmd_valid       (seq_out_cmd_valid),
+      .seq_out_cmd             (seq_out_cmd),
+      .out_seq_cmd_ready       (out_seq_cmd_ready)
+  );
+
+  ugr_sbuf u_sbuf (
+      .clk                      (clk),
+      .rst_n                    (sync_rst_n),
+      .top_init_done            (top_init_done),
+      .sbuf_init_done           (sbuf_init_done),
+      .sense_tvalid             (sense_tvalid),
+      .sense_tready             (sense_tready),
+      .sense_tdata              (sense_tdata),
+      .sense_tid                (sense_tid),
+      .sense_tuser              (sense_tuser),
+      .sense_tlast              (sense_tlast),
+      .sbuf_intake_free_segs    (sbuf_intake_free_segs),
+      .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
+      .intake_sbuf_reserve      (intake_sbuf_reserve),
+      .intake_abort_vec         (intake_abort_vec),
+      .seq_sbuf_read_valid      (seq_sbuf_read_valid),
+      .seq_sbuf_read            (seq_sbuf_read),
+      .seq_sbuf_flush           (seq_sbuf_flush),
+      .sbuf_seq_read_end_valid  (sbuf_seq_read_end_valid),
+      .sbuf_seq_read_end        (sbuf_seq_read_end),
+      .sbuf_seq_flush_done      (sbuf_seq_flush_done),
+      .seq_sbuf_release_valid   (seq_sbuf_release_valid),
+      .seq_sbuf_release_tag     (seq_sbuf_release_tag),
+      .bf_sbuf_rd_valid         (bf_sbuf_rd_valid),
+      .bf_sbuf_rd_req           (bf_sbuf_rd_req),
+      .sbuf_bf_rd_ready         (sbuf_bf_rd_ready),
+      .sbuf_llr_rd_valid        (sbuf_llr_rd_valid),
+      .sbuf_llr_rd_rsp          (sbuf_llr_rd_rsp),
+      .sbuf_regs_stale          (sbuf_regs_stale),
+      .sbuf_regs_malformed      (sbuf_regs_malformed)
+  );
+
+  ugr_llr u_llr (
+      .clk                   (clk),
+      .rst_n                 (sync_rst_n),
+      .sbuf_llr_rd_valid     (sbuf_llr_rd_valid),
+      .sbuf_llr_rd_rsp       (sbuf_llr_rd_rsp),
+      .regs_llr_erased_thresh(regs_llr_erased_thresh),
+      .llr_bf_pair_valid     (llr_bf_pair_valid),
+      .llr_bf_pair           (llr_bf_pair),
+      .llr_bf_count_valid    (llr_bf_count_valid),
+      .llr_bf_count          (llr_bf_count)
+  );
+
+  ugr_code u_code (
+      .clk                    (clk),
+      .rst_n                  (sync_rst_n),
+      .code_init_done         (code_init_done),
+      .regs_code_shadow_valid (regs_code_shadow_valid),
+      .regs_code_shadow_req   (regs_code_shadow_req),
+      .code_regs_shadow_ready (code_regs_shadow_ready),
+      .code_regs_shadow_rvalid(code_regs_shadow_rvalid),
+      .code_regs_shadow_rdata (code_regs_shadow_rdata),
+      .regs_code_compile_valid(regs_code_compile_valid),
+      .regs_code_compile_slot (regs_code_compile_slot),
+      .code_regs_compile_done (code_regs_compile_done),
+      .code_regs_compile_error(code_regs_compile_error),
+      .code_slot_cfg          (code_slot_cfg),
+      .bf_code_load_valid     (bf_code_load_valid),
+      .bf_code_load_req       (bf_code_load_req),
+      .code_bf_load_list      (code_bf_load_list),
+      .bf_code_dec_valid      (bf_code_dec_valid),
+      .bf_code_dec_req        (bf_code_dec_req),
+      .code_bf_dec_list       (code_bf_dec_list),
+      .verify_code_valid      (verify_code_valid),
+      .verify_code_req        (verify_code_req),
+      .code_verify_list       (code_verify_list)
+  );
+
+  ugr_bf u_bf (
+      .clk                (clk),
+      .rst_n              (sync_rst_n),
+      .seq_bf_req_valid   (seq_bf_req_valid),
+      .seq_bf_req         (seq_bf_req),
+      .bf_seq_req_ready   (bf_seq_req_ready),
+      .bf_seq_result_valid(bf_seq_result_valid),
+      .bf_seq_result      (bf_seq_result),
+      .seq_bf_result_ready(seq_bf_result_ready),
+      .intake_abort_vec   (intake_abort_vec),
+      .bf_sbuf_rd_valid   (bf_sbuf_rd_valid),
+      .bf_sbuf_rd_req     (bf_sbuf_rd_req),
+      .sbuf_bf_rd_ready   (sbuf_bf_rd_ready),
+      .llr_bf_pair_valid  (llr_bf_pair_valid),
+      .llr_bf_pair        (llr_bf_pair),
+      .llr_bf_count_valid (llr_bf_count_valid),
+      .llr_bf_count       (llr_bf_count),
+      .code_slot_cfg      (code_slot_cfg),
+      .bf_code_load_valid (bf_code_load_valid),
+      .bf_code_load_req   (bf_code_load_req),
+      .code_bf_load_list  (code_bf_load_list),
+      .bf_code_dec_valid  (bf_code_dec_valid),
+      .bf_code_dec_req    (bf_code_dec_req),
+      .code_bf_dec_list   (code_bf_dec_list),
+      .bf_verify_dec_valid(bf_verify_dec_valid),
+      .bf_verify_dec      (bf_verify_dec),
+      .verify_bf_dec_ready(verify_bf_dec_ready)
+  );
+
+  ugr_verify u_verify (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .bf_verify_dec_valid     (bf_verify_dec_valid),
+      .bf_verify_dec           (bf_verify_dec),
+      .verify_bf_dec_ready     (verify_bf_dec_ready),
+      .code_slot_cfg           (code_slot_cfg),
+      .verify_code_valid       (verify_code_valid),
+      .verify_code_req         (verify_code_req),
+      .code_verify_list        (code_verify_list),
+      .out_verify_slot_free    (out_verify_slot_free),
+      .verify_out_alloc_valid  (verify_out_alloc_valid),
+      .verify_out_alloc_slot   (verify_out_alloc_slot),
+      .verify_out_wr_valid     (verify_out_wr_valid),
+      .verify_out_wr           (verify_out_wr),
+      .verify_seq_verdict_valid(verify_seq_verdict_valid),
+      .verify_seq_verdict      (verify_seq_verdict),
+      .seq_verify_verdict_ready(seq_verify_verdict_ready)
+  );
+
+  ugr_out u_out (
+      .clk                    (clk),
+      .rst_n                  (sync_rst_n),
+      .top_init_done          (top_init_done),
+      .out_verify_slot_free   (out_verify_slot_free),
+      .verify_out_alloc_valid (verify_out_alloc_valid),
+      .verify_out_alloc_slot  (verify_out_alloc_slot),
+      .verify_out_wr_valid    (verify_out_wr_valid),
+      .verify_out_wr          (verify_out_wr),
+      .seq_out_cmd_valid      (seq_out_cmd_valid),
+      .seq_out_cmd            (seq_out_cmd),
+      .out_seq_cmd_ready      (out_seq_cmd_ready),
+      .regs_out_data_base     (regs_out_data_base),
+      .regs_out_meta_base     (regs_out_meta_base),
+      .axi_awid               (axi_awid),
+      .axi_awaddr             (axi_awaddr),
+      .axi_awlen              (axi_awlen),
+      .axi_awsize             (axi_awsize),
+      .axi_awburst            (axi_awburst),
+      .axi_awlock             (axi_awlock),
+      .axi_awcache            (axi_awcache),
+      .axi_awprot             (axi_awprot),
+      .axi_awqos              (axi_awqos),
+      .axi_awvalid            (axi_awvalid),
+      .axi_awready            (axi_awready),
+      .axi_wdata              (axi_wdata),
+      .axi_wstrb              (axi_wstrb),
+      .axi_wlast              (axi_wlast),
+      .axi_wvalid             (axi_wvalid),
+      .axi_wready             (axi_wready),
+      .axi_bid                (axi_bid),
+      .axi_bresp              (axi_bresp),
+      .axi_bvalid             (axi_bvalid),
+      .axi_bready             (axi_bready),
+      .cpl_valid              (cpl_valid),
+      .cpl_ready              (cpl_ready),
+      .cpl_data               (cpl_data),
+      .out_regs_live_dec_valid(out_regs_live_dec_valid),
+      .out_regs_live_dec_slot (out_regs_live_dec_slot),
+      .out_regs_xfer_error    (out_regs_xfer_error),
+      .out_intake_tag_free    (out_intake_tag_free)
+  );
+
+endmodule
