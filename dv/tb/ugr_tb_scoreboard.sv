@@ -1,0 +1,352 @@
+module ugr_tb_scoreboard
+  import ugr_pkg::*;
+  import ugr_tb_pkg::*;
+(
+    input logic clk,
+    input logic block_rst_n,
+
+    input  logic [NUM_CHANS-1:0] cpl_valid,
+    output logic [NUM_CHANS-1:0] cpl_ready,
+    input  cpl_t [NUM_CHANS-1:0] cpl_data
+);
+
+  // settings
+  int cpl_ready_pct = 100;
+
+  // expected results
+  cpl_expect_t expects[NUM_CHANS][int][$];
+  logic [AXI_DATA_W-1:0] images[int];
+
+  logic [NUM_CHANS-1:0] ready_random;
+  logic [NUM_CHANS-1:0] valid_before;
+  logic [NUM_CHANS-1:0] taken_before;
+  longint valid_since[NUM_CHANS] = '{default: 0};
+
+  // results
+  int completions = 0;
+  int status_count[8] = '{default: 0};
+  int mismatches = 0;
+  int hard_latency_count = 0;
+  longint hard_latency_sum = 0;
+  longint hard_latency_max = 0;
+  longint latency_of_tag[NUM_TAGS] = '{default: 0};
+
+  assign cpl_ready = ready_random & ~cpl_hold_mask();
+
+  function automatic logic [NUM_CHANS-1:0] cpl_hold_mask();
+    logic [NUM_CHANS-1:0] mask;
+    for (int c = 0; c < NUM_CHANS; c++) mask[c] = cpl_valid[c] && cpl_hold[cpl_data[c].tag];
+    return mask;
+  endfunction
+
+  task automatic load(string dir);
+    string path;
+    int fd;
+    int code;
+    int line;
+    logic [31:0] f[15];
+    cpl_expect_t item;
+
+    path = $sformatf("%s/cpl.txt", dir);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    line = 0;
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14]
+      );
+      if (code <= 0) break;
+      line++;
+      if (code != 15) begin
+        tb_error($sformatf("%s line %0d: %0d fields", path, line, code));
+        break;
+      end
+      item.chan = f[0][1:0];
+      item.index = int'(f[1]);
+      item.tag = tag_t'(f[2]);
+      item.status = cpl_status_e'(f[3][2:0]);
+      item.corrected_bits = int'(f[4]);
+      item.iterations = int'(f[5]);
+      item.steps = int'(f[6]);
+      item.offsets = {f[10][7:0], f[9][7:0], f[8][7:0], f[7][7:0]};
+      item.epoch = int'(f[11]);
+      item.flags = f[12][1:0];
+      item.image = f[13];
+      item.care = f[14][7:0];
+      expects[item.chan][item.index].push_back(item);
+    end
+    $fclose(fd);
+
+    path = $sformatf("%s/dram.hex", dir);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    $fclose(fd);
+    images.delete();
+    $readmemh(path, images);
+  endtask
+
+  // lines the model expects to end with a status, as channel and line index pairs
+  function automatic void find_lines(cpl_status_e status, int min_steps, ref int chans[$],
+                                     ref int lines[$]);
+    chans.delete();
+    lines.delete();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (expects[c][index]) begin
+        if (expects[c][index].size() == 1 && expects[c][index][0].status == status &&
+            expects[c][index][0].steps >= min_steps) begin
+          chans.push_back(c);
+          lines.push_back(index);
+        end
+      end
+    end
+  endfunction
+
+  // A read that fails counts as a failed decode of its stage. For a job whose stage-H decode
+  // fails anyway, failing its stage-H read changes only the sense_error flag.
+  function automatic void expect_sense_error(int c, int index);
+    foreach (expects[c][index][i]) begin
+      if (expects[c][index][i].status != CPL_RETRY || expects[c][index][i].steps < 1)
+        tb_error($sformatf(
+                 "channel %0d line %0d: the model gives %s, so a failed stage-H read changes more than a flag",
+                 c,
+                 index + 1,
+                 status_name(
+                     expects[c][index][i].status
+                 )
+                 ));
+      expects[c][index][i].flags[0] = 1'b1;
+    end
+  endfunction
+
+  function automatic void retag(int c, int index, tag_t tag);
+    foreach (expects[c][index][i]) expects[c][index][i].tag = tag;
+  endfunction
+
+  function automatic string describe(int c, int index);
+    return $sformatf(
+        "channel %0d line %0d (tag %0d, die %0d block %0d page %0d)",
+        c,
+        index + 1,
+        req_lines[c][index].tag,
+        req_lines[c][index].req.die,
+        req_lines[c][index].req.block,
+        req_lines[c][index].req.page
+    );
+  endfunction
+
+  function automatic void field_mismatch(string job, string field, string seen, string expected);
+    mismatches++;
+    tb_error($sformatf("%s: %s is %s, expected %s", job, field, seen, expected));
+  endfunction
+
+  function automatic void check_data(string job, int t, cpl_expect_t exp);
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] seen;
+    logic [AXI_DATA_W-1:0] expected;
+    int bad = 0;
+
+    if (exp.image == NO_IMAGE) begin
+      if (words_written[t] != '0) field_mismatch(job, "DRAM writes", "present", "none");
+      return;
+    end
+    if (words_written[t] != '1)
+      field_mismatch(job, "DRAM words written", $sformatf("%0d", $countones(words_written[t])),
+                     $sformatf("%0d", IMAGE_WORDS));
+    if (word_rewrites[t] != 0)
+      field_mismatch(job, "DRAM words written twice", $sformatf("%0d", word_rewrites[t]), "0");
+    for (int w = 0; w < IMAGE_WORDS; w++) begin
+      if (w < USER_WORDS)
+        addr = {data_base[AXI_ADDR_W-1:12], 12'h0} + AXI_ADDR_W'(t * DATA_STRIDE + w * 32);
+      else addr = {meta_base[AXI_ADDR_W-1:5], 5'h0} + AXI_ADDR_W'(t * META_STRIDE);
+      seen = dram_mem.exists(addr >> WORD_SHIFT) ? dram_mem[addr>>WORD_SHIFT] : 'x;
+      expected = images.exists(int'(exp.image) * IMAGE_WORDS + w) ?
+          images[int'(exp.image)*IMAGE_WORDS+w] : 'x;
+      if (seen !== expected) begin
+        if (bad < 4)
+          tb_error($sformatf(
+                   "%s: DRAM word %0d at %h is %h, image %0d has %h",
+                   job,
+                   w,
+                   addr,
+                   seen,
+                   exp.image,
+                   expected
+                   ));
+        bad++;
+      end
+    end
+    if (bad > 0) field_mismatch(job, "DRAM words differing", $sformatf("%0d", bad), "0");
+  endfunction
+
+  // every field the model cares about, on the first cycle the completion is presented
+  function automatic void check(int c, cpl_t cpl);
+    int t = int'(cpl.tag);
+    int index;
+    string job;
+    cpl_expect_t exp;
+    int choice = -1;
+    logic [1:0] flags_expected;
+
+    if (!tag_live[t]) begin
+      tb_error($sformatf("channel %0d: completion of tag %0d, which is not in flight", c, t));
+      return;
+    end
+    if (job_chan[t] != c) begin
+      tb_error($sformatf(
+               "channel %0d: completion of tag %0d, whose job is on channel %0d", c, t, job_chan[t]
+               ));
+      return;
+    end
+    index = job_index[t];
+    job   = describe(c, index);
+    if (!expects[c].exists(index) || expects[c][index].size() == 0) begin
+      tb_error($sformatf("%s: no expected completion", job));
+      return;
+    end
+    foreach (expects[c][index][i]) begin
+      if (expects[c][index].size() == 1 || expects[c][index][i].epoch == int'(cpl.epoch))
+        choice = i;
+    end
+    if (choice < 0) begin
+      field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), "one of the expected lines");
+      return;
+    end
+    exp = expects[c][index][choice];
+
+    if (exp.tag != cpl.tag) tb_error($sformatf("%s: cpl.txt names tag %0d", job, exp.tag));
+    if (exp.care[CARE_STATUS] && cpl.status != exp.status)
+      field_mismatch(job, "status", status_name(cpl.status), status_name(exp.status));
+    if (exp.care[CARE_CORRECTED] && int'(cpl.corrected_bits) != exp.corrected_bits)
+      field_mismatch(job, "corrected_bits", $sformatf("%0d", cpl.corrected_bits), $sformatf(
+                     "%0d", exp.corrected_bits));
+    if (exp.care[CARE_ITERATIONS] && int'(cpl.iterations) != exp.iterations)
+      field_mismatch(job, "iterations", $sformatf("%0d", cpl.iterations), $sformatf(
+                     "%0d", exp.iterations));
+    if (exp.care[CARE_STEPS] && int'(cpl.steps) != exp.steps)
+      field_mismatch(job, "steps", $sformatf("%0d", cpl.steps), $sformatf("%0d", exp.steps));
+    if (exp.care[CARE_OFFSETS] && cpl.final_offsets != exp.offsets)
+      field_mismatch(job, "final_offsets", offsets_text(cpl.final_offsets), offsets_text(exp.offsets
+                     ));
+    if (exp.care[CARE_EPOCH] && int'(cpl.epoch) != exp.epoch)
+      field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), $sformatf("%0d", exp.epoch));
+    flags_expected = exp.flags;
+    if (xfer_error_sent[t]) flags_expected[1] = 1'b1;
+    if ((exp.care[CARE_FLAGS] || xfer_error_sent[t]) && cpl.flags != flags_expected)
+      field_mismatch(job, "flags {xfer_error, sense_error}", $sformatf("%b", cpl.flags), $sformatf(
+                     "%b", flags_expected));
+
+    // the job's writes and reads have all ended before its completion
+    if (bursts_open[t] != 0)
+      tb_error($sformatf(
+               "%s: completion presented with %0d write bursts unanswered", job, bursts_open[t]));
+    if (read_busy[t])
+      tb_error($sformatf(
+               "%s: completion presented while read %0d.%0d is owed on channel %0d",
+               job,
+               read_busy_id[t].gen,
+               t,
+               read_busy_chan[t]
+               ));
+    if (exp.care[CARE_DATA]) check_data(job, t, exp);
+
+    // latency of codewords decided by their stage-H read
+    if ((cpl.status == CPL_CLEAN || cpl.status == CPL_HARD) && reads_done[t] == 1) begin
+      latency_of_tag[t] = valid_since[c] - first_read_end[t];
+      hard_latency_count++;
+      hard_latency_sum += latency_of_tag[t];
+      if (latency_of_tag[t] > hard_latency_max) hard_latency_max = latency_of_tag[t];
+    end
+  endfunction
+
+  function automatic void retire(int c, cpl_t cpl);
+    int t = int'(cpl.tag);
+    completions++;
+    cpl_count++;
+    status_count[cpl.status]++;
+    if (!tag_live[t] || job_chan[t] != c) return;
+    line_state[c][job_index[t]] = LINE_DONE;
+    tag_live[t] = 0;
+    tag_claimed[t] = 0;
+    in_flight--;
+  endfunction
+
+  // every line presented and every job completed exactly once
+  function automatic void final_check();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (line_state[c][i]) begin
+        case (line_state[c][i])
+          LINE_DONE: ;
+          LINE_DROPPED: ;
+          LINE_LIVE: tb_error($sformatf("%s: accepted and never completed", describe(c, i)));
+          default: tb_error($sformatf("%s: never accepted", describe(c, i)));
+        endcase
+      end
+    end
+  endfunction
+
+  function automatic longint average_latency();
+    return (hard_latency_count > 0) ? hard_latency_sum / longint'(hard_latency_count) : 0;
+  endfunction
+
+  function automatic string latency_report();
+    return $sformatf(
+        "hard latency: codewords %0d average %0d maximum %0d cycles",
+        hard_latency_count,
+        average_latency(),
+        hard_latency_max
+    );
+  endfunction
+
+  initial begin
+    logic taken;
+    ready_random = '0;
+    valid_before = '0;
+    taken_before = '0;
+
+    forever begin
+      @(posedge clk);
+      if (!block_rst_n) begin
+        valid_before = '0;
+        taken_before = '0;
+        ready_random <= '0;
+        continue;
+      end
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        if (cpl_valid[c] && (!valid_before[c] || taken_before[c])) begin
+          valid_since[c] = cycle;
+          check(c, cpl_data[c]);
+        end
+        taken = cpl_valid[c] && cpl_ready[c];
+        if (taken) retire(c, cpl_data[c]);
+        valid_before[c] = cpl_valid[c];
+        taken_before[c] = taken;
+        ready_random[c] <= ($urandom_range(99) < cpl_ready_pct);
+      end
+    end
+  end
+
+endmodule

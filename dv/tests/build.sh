@@ -1,0 +1,18 @@
+#!/usr/bin/env bash
+# usage: build.sh out_dir file_list top_module
+# Builds one simulation binary and writes out_dir/status (PASS or a FAIL line).
+set -uo pipefail
+
+out=$1
+list=$2
+top=$3
+
+mkdir -p "$out"
+rm -f "$out/status"
+if verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps --build-jobs 0 --Mdir "$out/obj" -o sim \
+  rtl/lint/verilator.vlt -f "$list" --top-module "$top" >"$out/build.log" 2>&1; then
+  echo PASS >"$out/status"
+else
+  echo "FAIL build error, see $out/build.log" >"$out/status"
+fi

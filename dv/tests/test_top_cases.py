@@ -1,0 +1,90 @@
+import collections
+import pathlib
+import sys
+import tomllib
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+from ugr_model import bf  # noqa: E402
+from ugr_model.pkg import const  # noqa: E402
+from ugr_model.case import Case  # noqa: E402
+from ugr_model.escalation import run_job  # noqa: E402
+
+CASES = pathlib.Path(__file__).resolve().parent / "cases"
+FLIP_DELAY = const("BF_FLIP_DELAY")
+
+
+def load(name):
+    with open(CASES / f"{name}.toml", "rb") as handle:
+        return Case(tomllib.load(handle))
+
+
+def syndrome(matrix, x):
+    syn = np.zeros((matrix.rows, x.shape[1]), dtype=np.uint8)
+    for c in range(matrix.cols):
+        for r, s in matrix.columns[c]:
+            syn[r] ^= np.roll(x[c], -s)
+    return syn
+
+
+def slots_with_pending_flips(matrix, y, settings):
+    """Slots before which the syndrome is zero while a decided flip has not reached it yet."""
+    x = y.copy()
+    syn = syndrome(matrix, y)
+    pass_slots = (matrix.cols + 1) // 2
+    waiting = collections.deque()
+    found = []
+    for t in range(settings.iter_limit * pass_slots):
+        pending = any(flips.any() for _, decided in waiting for _, flips in decided)
+        if not syn.any():
+            if not pending:
+                break
+            found.append(t)
+        threshold = settings.thresholds[min(t // pass_slots, len(settings.thresholds) - 1)]
+        decided = []
+        for c in (2 * (t % pass_slots), 2 * (t % pass_slots) + 1):
+            if c >= matrix.cols:
+                continue
+            unsatisfied = sum(np.roll(syn[r], s).astype(np.int64) for r, s in matrix.columns[c])
+            flips = (unsatisfied + settings.weight * (x[c] != y[c]) >= threshold).astype(np.uint8)
+            x[c] ^= flips
+            decided.append((c, flips))
+        waiting.append((t, decided))
+        if len(waiting) == FLIP_DELAY:
+            for c, flips in waiting.popleft()[1]:
+                for r, s in matrix.columns[c]:
+                    syn[r] ^= np.roll(flips, -s)
+    return found
+
+
+def test_pending_flip_case_has_a_zero_syndrome_with_flips_in_flight():
+    case = load("top_bf_pending_flip")
+    hits = [job for job in case.jobs
+            if slots_with_pending_flips(case.matrix, case.read_page(job)((0, 0, 0, 0)), case.bf)]
+    assert len(hits) >= 2
+
+
+def test_latency_case_starts_with_a_decode_at_the_iteration_limit():
+    case = load("top_latency")
+    first = case.jobs[0]
+    result = bf.decode(case.matrix, case.read_page(first)((0, 0, 0, 0)), case.bf).item()
+    assert not result.converged and result.iterations == case.bf.iter_limit
+    for job in case.jobs[1:]:
+        completion = run_job(job.request, case.epoch, case.read_page(job), case.erased_threshold)
+        assert completion.status.name == "HARD"
+
+
+@pytest.mark.parametrize("name,status,steps", [("top_retry_one", "RETRY", 1),
+                                               ("top_retry_many", "RETRY", 5),
+                                               ("top_uncorrectable", "UNCORRECTABLE", 3),
+                                               ("top_malformed", "RETRY", 1),
+                                               ("top_sense_timeout", "RETRY", 1)])
+def test_escalation_cases_reach_their_stage(name, status, steps):
+    case = load(name)
+    reached = [run_job(job.request, case.epoch, case.read_page(job), case.erased_threshold)
+               for job in case.jobs if job.kind in ("retry", "hopeless")]
+    assert reached and all(item.status.name == status for item in reached)
+    assert max(item.steps for item in reached) == steps

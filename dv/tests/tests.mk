@@ -1,0 +1,46 @@
+# Top-level tests share one build of ugr_top_test. Each runs one case of dv/tests/cases through
+# the reference model and one scenario of the test module, named by +test.
+TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pending_flip \
+  dup_tag malformed stale sense_timeout axi_error full_buffer reset_traffic reset_first_cycle \
+  random throughput throughput_short_tr latency stale_after_reset
+TOP_LONG_TESTS := throughput_long
+
+# case, scenario and time limit where they differ from the test name and 300 s
+top_throughput_short_tr_CASE := throughput
+top_throughput_long_SCENARIO := throughput
+top_throughput_long_TIMEOUT := 1800
+
+TOP_BUILD := $(BUILD)/top
+TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
+
+TESTS += $(addprefix top_,$(TOP_TESTS)) tb_selftest
+tb_selftest_SEEDS := 1
+
+.PHONY: top-build tb-selftest-build test-long
+
+top-build:
+	dv/tests/build.sh $(TOP_BUILD) dv/tests/top.f ugr_top_test
+
+tb-selftest-build:
+	dv/tests/build.sh $(BUILD)/tb_selftest dv/tb/selftest.f ugr_tb_selftest
+
+test-bench-top_%: top-build
+	dv/tests/run.sh $(BUILD)/test/top_$* $(TOP_BUILD) \
+	  "$(TOP_MODEL) dv/tests/cases/top_$(or $(top_$*_CASE),$*).toml" "$(or $(top_$*_TIMEOUT),300)" \
+	  "+test=$(or $(top_$*_SCENARIO),$*)" $(call test_seeds,top_$*)
+
+test-bench-tb_selftest: tb-selftest-build
+	dv/tests/run.sh $(BUILD)/test/tb_selftest $(BUILD)/tb_selftest \
+	  "python3 dv/tb/selftest_case.py" 120 "" $(tb_selftest_SEEDS)
+
+test-long:
+	rm -rf $(BUILD)/test-long
+	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD) \
+	  $(addprefix test-long-top_,$(TOP_LONG_TESTS)) || true
+	dv/scripts/summary.sh $(BUILD)/test-long dv/known_failing.txt \
+	  $(addsuffix /1,$(addprefix top_,$(TOP_LONG_TESTS)))
+
+test-long-top_%: top-build
+	dv/tests/run.sh $(BUILD)/test-long/top_$* $(TOP_BUILD) \
+	  "$(TOP_MODEL) dv/tests/cases/top_$(or $(top_$*_CASE),$*).toml" "$(or $(top_$*_TIMEOUT),300)" \
+	  "+test=$(or $(top_$*_SCENARIO),$*)" 1
