@@ -1,0 +1,113 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had only the requirements and the plan, and a
+second set of cases was worked through the plan later. Each row gives the failing case, its severity,
+the fix taken into the design (or the reason for none), and the test or run that covers it. A row
+whose fix belongs to a part that is not built yet says so, and its case stands in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One bit-flipping decode engine needs 219 cycles per codeword at three iterations against one
+       arrival per 217.5 cycles, so the input queue grows without bound, and a codeword at the
+       iteration limit delays every codeword behind it past 1,500 cycles.
+     - critical
+     - ugr_bf has one load engine and two decode engines, each two block columns per cycle, and a
+       loaded codeword goes to whichever engine is free.
+     - top_throughput, top_latency
+   * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
+       every second commit at one commit per 20 us and locks table writes for a whole job lifetime.
+     - critical
+     - Three table slots rotate through active, draining and staging. The copy and compile go into
+       the staging slot at the request, the shadow is locked only during the copy, and the swap
+       waits for the draining epoch to retire.
+     - commit under traffic is not tested yet
+   * - Reserving a hard plane when a request enters the tag table caps the block at 45 jobs, so 64 in
+       flight is never reached.
+     - critical
+     - A request is accepted into the tag table on a free tag and admitted later, oldest first, when
+       a plane is free. The epoch is captured at admission.
+     - top_full_buffer
+   * - The 2-bit read generation wraps after four aborts or timeouts of one tag, so a late page of an
+       old read lands in a reused tag's plane and completes CLEAN with another page's data.
+     - critical
+     - Each read port has a cancel channel, every accepted read ends exactly once (last page or
+       cancel marker), a tag keeps one read outstanding and is not freed before its read has ended,
+       and a flush ends every read of a channel.
+     - top_sense_timeout, top_reset_traffic
+   * - Planes and soft slots freed only at a decode verdict leak on ERASED, a failed strobe read, a
+       timeout or an abort, and quiesce never reports idle.
+     - critical
+     - Every terminal transition releases the job's segments after its queued line writes drain.
+       Free plus held segments equal 768 as an asserted invariant.
+     - tb_sbuf, and the segment assertion in every top-level test
+   * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
+       soft load is slow and four ports merging strobes overload a bank.
+     - major
+     - Four soft slots get eight banks of their own, with the d bits of a column as one 512-bit word.
+     - not built yet (soft path)
+   * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
+       draining at one column per cycle, put the fourth codeword past 1,500 cycles.
+     - major
+     - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
+       a function of the iteration limit.
+     - top_latency
+   * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
+       and a pass takes twice as long.
+     - major
+     - ugr_code writes one copy of the column list per consumer, in parallel.
+     - tb_code, top_throughput
+   * - Holding a soft slot for the whole min-sum decode limits soft throughput when tR is long.
+     - major
+     - The soft slot is freed once the ugr_ms load has read it, and the hard plane is kept until the
+       drain.
+     - not built yet (soft path)
+   * - Live counts that end at the completion handshake let one stalled completion port hold up every
+       commit.
+     - major
+     - A job stops being live when its completion is queued, after its last write response.
+     - tb_out (live decrements while a channel is stalled)
+   * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
+       A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
+       completes CLEAN with another page's data.
+     - critical
+     - The read port carries a FLUSH request that the sequencer answers with a flush marker after
+       everything older. The block flushes every channel when its initialization ends and after a
+       firmware flush, and issues no read on a channel until the marker has returned.
+     - top_stale_after_reset
+   * - The bit-flipping decoder stops on a zero syndrome while a flip is still on its way to the
+       syndrome, so it hands a wrong codeword to the verifier, which calls it a miscorrection and
+       ends a correctable job UNCORRECTABLE.
+     - major
+     - The stop rule requires a zero syndrome with no flip still pending, and the model states the
+       same rule.
+     - test_bf.py::test_stop_waits_for_flips_in_flight, tb_bf, top_bf_pending_flip
+   * - A stage-T read that fails leaves a shifted or stale hard plane, and stage S then uses it as the
+       sign reference, so a recoverable page ends UNCORRECTABLE.
+     - major
+     - A failed stage-T read is repeated at the same offsets, up to two tries in all, and stage S
+       starts only with a complete stage-T page.
+     - not built yet (stage T and the soft path); rule in the Algorithms chapter
+   * - A tag freed one cycle after its completion handshake makes a request that reuses it in the
+       next cycle look like a duplicate, and it is dropped.
+     - major
+     - ugr_out frees tags with a per-tag vector in the handshake cycle itself.
+     - tb_out
+   * - A malformed strobe page that ended its read at once would let the tag's next read start while
+       the sequencer still sends the remaining strobes of the old read.
+     - major
+     - A read ends only at the end of its last strobe page or at a cancel marker. A bad page marks the
+       read failed.
+     - tb_sbuf, top_malformed
+   * - An abort whose waiting jobs queue behind another channel's oldest job, which is waiting for a
+       plane, would not complete them at once.
+     - minor
+     - ugr_intake keeps one acceptance-order list and lets aborted jobs leave it first, since they
+       need no plane.
+     - ugr_intake_tb
