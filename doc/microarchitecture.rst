@@ -66,6 +66,11 @@ read, pulses ``seq_sbuf_read_*`` (valid-only) with the read id, the channel, the
 number of columns C. The pulse comes no later than the ``rd`` handshake, so ugr_sbuf knows every read
 before its first beat can arrive.
 
+``sbuf_seq_plane_ready`` (a level, one bit per tag) is set once the segment map of the tag's
+reservation has been filled, and is cleared in the cycle after ``seq_sbuf_release`` for the tag.
+ugr_seq issues a read only for a tag whose bit is set, so every page lands on a filled map and the
+sense ports never wait for a fill, whatever the tR. The bit is clear at every reservation.
+
 ugr_sbuf reports the end of every read with ``sbuf_seq_read_end_*`` (valid-only, at most one per
 channel per cycle). The end of a read is the end (tlast) of the page with strobe index N - 1, or a
 cancel marker. The result is READ_OK when every page had the expected strobe index and exactly C x 4

@@ -229,7 +229,7 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - test-long
    * - sense stall cycles, tR 500 to 3,000, 160 codewords
      - 0
-     - 132 on port 1
+     - 0 on every port, latency average 678, maximum 834
      - test-bench-top_throughput_short_tr
    * - hard latency behind a decode at the iteration limit
      - at most 1,500 cycles
@@ -239,10 +239,6 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - at most 4,096 cycles
      - 2,982
      - test-bench-top_reset_first_cycle
-
-The stall in top_throughput_short_tr falls at cycles 3,850 to 3,981, 16 beats into the first page
-of channel 1, when 40 jobs have just been admitted together after the first commit and their pages
-start landing 500 cycles later.
 
 Not covered
 -----------

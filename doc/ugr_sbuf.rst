@@ -60,7 +60,10 @@ Reservation, fill and release
 A reservation subtracts its segments from the free count at once and queues {tag, segs}. The fill
 engine pops one id per cycle into the map row of the head tag and rewrites the whole row in both map
 copies at every step, because the register files have no write mask. A tag's map is ready when its
-fill has finished and no release of the tag is waiting.
+fill has finished and no release of the tag is waiting. ``sbuf_seq_plane_ready`` is a register copy of
+this state, so its bit rises one cycle after the last id of the fill is written. A release clears the
+bit in the next cycle. A plane of 19 segments is therefore ready 22 cycles after its reservation when
+no other fill is queued, and queued fills finish one plane every segment count plus one cycles.
 
 A release is queued only when the tag has a reservation that is not yet released (a job aborted before
 admission has none). The walk of the head release starts when the tag's map is filled and no resolved
@@ -108,7 +111,8 @@ marked pending and gets its bank when the row arrives. ``sense_tready`` is low w
 full, and on the first beat of a packet while a pending line exists, so that pending lines always take
 the row of their own page. When a page lands before the fill of its tag has finished, the port
 therefore holds its data in the slots and then holds ``sense_tready`` low rather than write a line to a
-wrong segment. A flush drops pending lines and the read ends still queued.
+wrong segment. At the top level this does not happen, because ugr_seq issues a read only for a tag
+whose ``sbuf_seq_plane_ready`` bit is set. A flush drops pending lines and the read ends still queued.
 
 Write lane
 ----------
@@ -144,17 +148,19 @@ Rules for verification
 * A read end presented in the cycle of a flush pulse belongs to a read from before the flush.
 * A flush marker that arrives in the same cycle as a new flush pulse ends the old flush and raises
   ``flush_done``, and the channel keeps flushing until the next marker.
-* The segment map is ready only for a whole plane, so a port that lands a page within about 20 cycles
-  of the reservation, or while earlier fills are queued, waits for it.
+* A read is issued only for a tag whose ``sbuf_seq_plane_ready`` bit is set, the bit is clear at a
+  reservation and in the cycle after a release, and it is set only while the map is ready (all
+  asserted).
+* A page that lands for a tag whose map is not filled waits for the fill with ``sense_tready`` low.
 
 Assertions
 ----------
 
 The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk`` and
 ``ugr_sbuf_freelist_chk`` hold the segment count invariant, the free list id count, the
-handshake holds on the sense ports and the plane read port, the reservation limit, one write per
-cycle, no read and write of one bank in a cycle, line slot overflow and underflow, one read per tag
-and responses only for requests.
+handshake holds on the sense ports and the plane read port, the reservation limit, the plane ready
+rules above, one write per cycle, no read and write of one bank in a cycle, line slot overflow and
+underflow, one read per tag and responses only for requests.
 
 Verification
 ------------
@@ -162,10 +168,13 @@ Verification
 The testbench ``tb_sbuf`` (make test, bench sbuf, seeds 1 to 3) drives the four sense ports with
 random valid gaps, issues reservations, reads, flushes, aborts and releases, and reads the planes back
 through ugr_llr. Its model of the planes and of the ones counts is computed in the testbench from the
-page data. It covers landing at rated and full rate, plane reads during landing, stale pages, short,
-long, one-beat and wrongly indexed pages, a cancel marker, an abort half-way through a page, an erased
-page, flushes before and during a page, reuse of a tag before its release has been walked, and the
-segment count after filling the buffer and releasing everything.
+page data. Like ugr_seq, it issues a read only once the tag's ``sbuf_seq_plane_ready`` bit is set, and
+it checks that the bit is clear at every reservation, falls after a release and is never set without a
+live reservation. It covers landing at rated and full rate, plane reads during landing, stale pages,
+short, long, one-beat and wrongly indexed pages, a cancel marker, an abort half-way through a page, an
+erased page, flushes before and during a page, reuse of a tag before its release has been walked,
+pages that follow their reads at once behind 40 back-to-back reservations, and the segment count
+after filling the buffer and releasing everything.
 
 =====================================================  ===================================
 Measurement (seeds 1 to 3)                             Result
@@ -173,9 +182,11 @@ Measurement (seeds 1 to 3)                             Result
 tready low at 0.67 beat per cycle per port, with the   0 of 23,840 valid cycles
 load engine reading two lines per cycle
 tready low at one beat per cycle per port              0 of 23,840 valid cycles
+tready low at 0.67 beat per cycle per port, each       0 of 23,840 valid cycles
+page right after its read, 40 reservations at once
+plane ready after its reservation                      22 to 842 cycles
 free segments after every release                      768
 =====================================================  ===================================
 
-The testbench waits 600 cycles between a read and its page. With no wait, pages land before the fills
-of later tags and the ports hold ``sense_tready`` low until the maps are ready. Formal proofs, gate
-level simulation and timing of this unit have not been run.
+In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. Formal
+proofs, gate level simulation and timing of this unit have not been run.

@@ -97,8 +97,10 @@ completion          pick, RAM reads, ``seq_out_cmd`` register; one command in fl
 
 A read channel takes a grant only when its port is empty, no read for it is in the issue pipeline
 and its last flush has returned, so a channel holds at most one read that the sequencer has not
-accepted. A job aborted while waiting for a read or a decoder is masked from those arbiters and
-picked by the completion arbiter.
+accepted. A job takes part in the read arbitration only while its bit in ``sbuf_seq_plane_ready`` is
+set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
+end of the fill to the release, which covers every read of the job. A job aborted while waiting
+for a read or a decoder is masked from those arbiters and picked by the completion arbiter.
 
 Reads, flushes and cancels
 --------------------------

@@ -29,6 +29,7 @@ module ugr_sbuf
     output logic       [NUM_CHANS-1:0] sbuf_seq_flush_done,
     input  logic                       seq_sbuf_release_valid,
     input  tag_t                       seq_sbuf_release_tag,
+    output tag_vec_t                   sbuf_seq_plane_ready,
 
     // hard plane reads for the ugr_bf load engine, returned through ugr_llr
     input  logic         bf_sbuf_rd_valid,
@@ -102,7 +103,8 @@ module ugr_sbuf
       .row_data     (row_data),
       .map_rd_en    (map_rd_en),
       .map_rd_tag   (map_rd_tag),
-      .map_rd_data  (map_rd_data)
+      .map_rd_data  (map_rd_data),
+      .plane_ready  (sbuf_seq_plane_ready)
   );
 
   // sense ports

@@ -15,6 +15,13 @@ module ugr_sbuf_chk
     input logic [ SEG_COUNT_W-1:0] sbuf_intake_free_segs,
     input logic                    intake_sbuf_reserve_valid,
     input logic [PLANE_SEGS_W-1:0] intake_sbuf_reserve_segs,
+    input tag_t                    intake_sbuf_reserve_tag,
+
+    input logic     seq_sbuf_read_valid,
+    input tag_t     seq_sbuf_read_tag,
+    input logic     seq_sbuf_release_valid,
+    input tag_t     seq_sbuf_release_tag,
+    input tag_vec_t sbuf_seq_plane_ready,
 
     input logic         bf_sbuf_rd_valid,
     input sbuf_rd_req_t bf_sbuf_rd_req,
@@ -31,6 +38,8 @@ module ugr_sbuf_chk
   localparam int unsigned RD_COUNT_W = 8;
 
   logic [RD_COUNT_W-1:0] rd_in_flight;
+  logic                  released_q;
+  tag_t                  released_tag_q;
 
   // sense ports
   for (genvar port = 0; port < NUM_CHANS; port++) begin : g_port
@@ -51,6 +60,29 @@ module ugr_sbuf_chk
     intake_sbuf_reserve_valid |-> intake_sbuf_reserve_segs != 0 &&
       32'(intake_sbuf_reserve_segs) <= PLANE_SEGS_MAX &&
       SEG_COUNT_W'(intake_sbuf_reserve_segs) <= sbuf_intake_free_segs);
+
+  // plane ready
+  ugr_sbuf_read_plane_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_sbuf_read_valid |-> sbuf_seq_plane_ready[seq_sbuf_read_tag]);
+
+  ugr_sbuf_reserve_plane_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    intake_sbuf_reserve_valid |-> !sbuf_seq_plane_ready[intake_sbuf_reserve_tag]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q     <= 1'b0;
+      released_tag_q <= '0;
+    end else if (seq_sbuf_release_valid || released_q) begin
+      released_q     <= seq_sbuf_release_valid;
+      released_tag_q <= seq_sbuf_release_tag;
+    end
+  end
+
+  ugr_sbuf_release_plane_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    released_q |-> !sbuf_seq_plane_ready[released_tag_q]);
 
   // plane reads
   ugr_sbuf_rd_hold :
@@ -102,6 +134,12 @@ bind ugr_sbuf ugr_sbuf_chk u_ugr_sbuf_chk (
     .sbuf_intake_free_segs    (sbuf_intake_free_segs),
     .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
     .intake_sbuf_reserve_segs (intake_sbuf_reserve.segs),
+    .intake_sbuf_reserve_tag  (intake_sbuf_reserve.tag),
+    .seq_sbuf_read_valid      (seq_sbuf_read_valid),
+    .seq_sbuf_read_tag        (seq_sbuf_read.id.tag),
+    .seq_sbuf_release_valid   (seq_sbuf_release_valid),
+    .seq_sbuf_release_tag     (seq_sbuf_release_tag),
+    .sbuf_seq_plane_ready     (sbuf_seq_plane_ready),
     .bf_sbuf_rd_valid         (bf_sbuf_rd_valid),
     .bf_sbuf_rd_req           (bf_sbuf_rd_req),
     .sbuf_bf_rd_ready         (sbuf_bf_rd_ready),

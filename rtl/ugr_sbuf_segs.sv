@@ -28,7 +28,10 @@ module ugr_sbuf_segs
     // map rows for the decoder reads
     input  logic             map_rd_en,
     input  tag_t             map_rd_tag,
-    output logic [MAP_W-1:0] map_rd_data
+    output logic [MAP_W-1:0] map_rd_data,
+
+    // tags whose map is filled and not released
+    output tag_vec_t plane_ready
 );
 
   // Two reservations of one tag can be outstanding when a tag is reused before the release of
@@ -57,6 +60,8 @@ module ugr_sbuf_segs
   seg_index_t                      tag_segs           [NUM_TAGS];
   logic          [   NUM_TAGS-1:0] map_ready;
   logic                            release_accept;
+  tag_vec_t                        release_hit;
+  tag_vec_t                        plane_ready_next;
 
   // fill queue and engine
   sbuf_reserve_t                   fill_head;
@@ -135,6 +140,24 @@ module ugr_sbuf_segs
       release_pending_vec[tag] = release_count[tag] != 0;
     end
   endfunction
+
+  // The registered copy rises a cycle after the map and falls in the cycle after the release,
+  // so it is never set for a map that is not ready.
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      release_hit[tag] = release_accept && release_tag == TAG_W'(tag);
+    end
+  end
+
+  assign plane_ready_next = map_ready & ~release_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plane_ready <= '0;
+    end else if (plane_ready_next != plane_ready) begin
+      plane_ready <= plane_ready_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,18 +4,20 @@ module ugr_sbuf_segs_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                    init_done,
-    input logic [ SEG_COUNT_W-1:0] free_segs,
-    input logic                    reserve_valid,
-    input logic [PLANE_SEGS_W-1:0] reserve_segs,
-    input logic                    fill_step,
-    input logic                    fill_start,
-    input logic [PLANE_SEGS_W-1:0] fill_index,
-    input logic [PLANE_SEGS_W-1:0] fill_segs,
-    input logic                    free_pop_valid,
-    input logic                    free_push,
-    input logic                    release_accept,
-    input logic                    walk_last
+    input logic                        init_done,
+    input logic     [ SEG_COUNT_W-1:0] free_segs,
+    input logic                        reserve_valid,
+    input logic     [PLANE_SEGS_W-1:0] reserve_segs,
+    input logic                        fill_step,
+    input logic                        fill_start,
+    input logic     [PLANE_SEGS_W-1:0] fill_index,
+    input logic     [PLANE_SEGS_W-1:0] fill_segs,
+    input logic                        free_pop_valid,
+    input logic                        free_push,
+    input logic                        release_accept,
+    input logic                        walk_last,
+    input tag_vec_t                    map_ready,
+    input tag_vec_t                    plane_ready
 );
 
   localparam int unsigned COUNT_W = 12;
@@ -66,6 +68,9 @@ module ugr_sbuf_segs_chk
   ugr_sbuf_reserve_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> init_done);
 
+  ugr_sbuf_plane_ready_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) (plane_ready & ~map_ready) == '0);
+
   ugr_sbuf_release_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_accept |-> queued_releases < COUNT_W'(NUM_TAGS));
@@ -86,5 +91,7 @@ bind ugr_sbuf_segs ugr_sbuf_segs_chk u_ugr_sbuf_segs_chk (
     .free_pop_valid(free_pop_valid),
     .free_push     (free_push),
     .release_accept(release_accept),
-    .walk_last     (walk_last)
+    .walk_last     (walk_last),
+    .map_ready     (map_ready),
+    .plane_ready   (plane_ready)
 );

@@ -44,6 +44,7 @@ module ugr_seq
     input  logic       [NUM_CHANS-1:0] sbuf_seq_flush_done,
     output logic                       seq_sbuf_release_valid,
     output tag_t                       seq_sbuf_release_tag,
+    input  tag_vec_t                   sbuf_seq_plane_ready,
 
     // bit-flipping decoder
     output logic        seq_bf_req_valid,
@@ -198,6 +199,7 @@ module ugr_seq
       .sbuf_seq_read_end_valid(sbuf_seq_read_end_valid),
       .sbuf_seq_read_end      (sbuf_seq_read_end),
       .sbuf_seq_flush_done    (sbuf_seq_flush_done),
+      .sbuf_seq_plane_ready   (sbuf_seq_plane_ready),
       .seq_regs_flush_done    (seq_regs_flush_done),
       .seq_regs_chan_synced   (seq_regs_chan_synced),
       .rd_valid               (rd_valid),

@@ -56,6 +56,7 @@ module ugr_seq_read
     input  logic       [NUM_CHANS-1:0] sbuf_seq_read_end_valid,
     input  read_end_t  [NUM_CHANS-1:0] sbuf_seq_read_end,
     input  logic       [NUM_CHANS-1:0] sbuf_seq_flush_done,
+    input  tag_vec_t                   sbuf_seq_plane_ready,
     output logic       [NUM_CHANS-1:0] seq_regs_flush_done,
     output logic       [NUM_CHANS-1:0] seq_regs_chan_synced,
 
@@ -77,7 +78,8 @@ module ugr_seq_read
     chan_t chan;
   } issue_t;
 
-  // arbitration, oldest job on a channel whose port is free
+  // Arbitration, oldest job on a channel whose port is free. A job waits until its segment
+  // map is filled, because a page landing before it would stall the sense port.
   logic     [NUM_CHANS-1:0] port_free;
   logic     [NUM_CHANS-1:0] synced;
   logic     [NUM_CHANS-1:0] issue_busy;
@@ -92,7 +94,8 @@ module ugr_seq_read
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      req_vec[t] = in_rd_want[t] && !intake_abort_vec[t] && chan_open[chan_q[t]];
+      req_vec[t] = in_rd_want[t] && !intake_abort_vec[t] && sbuf_seq_plane_ready[t] &&
+          chan_open[chan_q[t]];
     end
   end
 

@@ -127,6 +127,7 @@ module ugr_top
   logic             [         NUM_CHANS-1:0] sbuf_seq_read_end_valid;
   read_end_t        [         NUM_CHANS-1:0] sbuf_seq_read_end;
   logic             [         NUM_CHANS-1:0] sbuf_seq_flush_done;
+  tag_vec_t                                  sbuf_seq_plane_ready;
   logic                                      sbuf_bf_rd_ready;
   logic                                      sbuf_llr_rd_valid;
   sbuf_rd_rsp_t                              sbuf_llr_rd_rsp;
@@ -315,6 +316,7 @@ module ugr_top
       .sbuf_seq_flush_done     (sbuf_seq_flush_done),
       .seq_sbuf_release_valid  (seq_sbuf_release_valid),
       .seq_sbuf_release_tag    (seq_sbuf_release_tag),
+      .sbuf_seq_plane_ready    (sbuf_seq_plane_ready),
       .seq_bf_req_valid        (seq_bf_req_valid),
       .seq_bf_req              (seq_bf_req),
       .bf_seq_req_ready        (bf_seq_req_ready),
@@ -352,6 +354,7 @@ module ugr_top
       .sbuf_seq_flush_done      (sbuf_seq_flush_done),
       .seq_sbuf_release_valid   (seq_sbuf_release_valid),
       .seq_sbuf_release_tag     (seq_sbuf_release_tag),
+      .sbuf_seq_plane_ready     (sbuf_seq_plane_ready),
       .bf_sbuf_rd_valid         (bf_sbuf_rd_valid),
       .bf_sbuf_rd_req           (bf_sbuf_rd_req),
       .sbuf_bf_rd_ready         (sbuf_bf_rd_ready),

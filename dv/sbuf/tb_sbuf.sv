@@ -66,6 +66,7 @@ module tb_sbuf;
   sbuf_rd_rsp_t                                      rsp;
   logic          [  NUM_CHANS-1:0]                   stale;
   logic          [  NUM_CHANS-1:0]                   malformed;
+  tag_vec_t                                          plane_ready;
   logic                                              sbuf_init_done;
   logic                                              pair_valid;
   hard_pair_t                                        pair;
@@ -95,6 +96,11 @@ module tb_sbuf;
   int                                                errors = 0;
   int                                                checks = 0;
   int                                                expected_free;
+  bit                                                rsv_live             [ NUM_TAGS];
+  bit                                                ready_seen           [ NUM_TAGS];
+  longint                                            reserved_at          [ NUM_TAGS];
+  longint                                            ready_delay_min = 0;
+  longint                                            ready_delay_max = 0;
   longint                                            cycle = 0;
 
   always #1 clk = ~clk;
@@ -124,6 +130,7 @@ module tb_sbuf;
       .sbuf_seq_flush_done      (flush_done),
       .seq_sbuf_release_valid   (release_valid),
       .seq_sbuf_release_tag     (release_tag),
+      .sbuf_seq_plane_ready     (plane_ready),
       .bf_sbuf_rd_valid         (rd_valid),
       .bf_sbuf_rd_req           (rd_req),
       .sbuf_bf_rd_ready         (rd_ready),
@@ -209,6 +216,39 @@ module tb_sbuf;
         if (sense_tready[port]) begin
           fail($sformatf("port %0d ready before initialization", port));
         end
+      end
+    end
+  end
+
+  // plane ready against the reservations: low at a reservation and after a release, and
+  // never falling before the release
+  always @(posedge clk) begin
+    if (rst_n && in_reset_seen) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (plane_ready[tag] && !rsv_live[tag]) begin
+          fail($sformatf("plane of tag %0d ready without a reservation", tag));
+        end
+        if (!plane_ready[tag] && ready_seen[tag]) begin
+          fail($sformatf("plane of tag %0d no longer ready before its release", tag));
+        end
+        if (plane_ready[tag] && rsv_live[tag] && !ready_seen[tag]) begin
+          automatic longint delay = cycle - reserved_at[tag];
+          if (ready_delay_min == 0 || delay < ready_delay_min) ready_delay_min = delay;
+          if (delay > ready_delay_max) ready_delay_max = delay;
+        end
+        ready_seen[tag] <= plane_ready[tag] && rsv_live[tag];
+      end
+      if (reserve_valid) begin
+        rsv_live[reserve.tag]    <= 1'b1;
+        ready_seen[reserve.tag]  <= 1'b0;
+        reserved_at[reserve.tag] <= cycle;
+        if (plane_ready[reserve.tag]) begin
+          fail($sformatf("plane of tag %0d ready at its reservation", reserve.tag));
+        end
+      end
+      if (release_valid) begin
+        rsv_live[release_tag]   <= 1'b0;
+        ready_seen[release_tag] <= 1'b0;
       end
     end
   end
@@ -347,9 +387,18 @@ module tb_sbuf;
     release_valid = 1'b0;
   endtask
 
-  // issue a read; returns its generation
+  // issue a read once the plane of the tag is ready; returns its generation
   task automatic issue_read(int tag, int strobes, output int gen);
+    int waited = 0;
     @(negedge clk);
+    while (!plane_ready[tag]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail($sformatf("plane of tag %0d never ready", tag));
+        break;
+      end
+    end
     tag_gen[tag] = (tag_gen[tag] + 1) % (1 << GEN_W);
     gen = tag_gen[tag];
     read_valid = 1'b1;
@@ -772,11 +821,54 @@ module tb_sbuf;
     wait_free(expected_free);
   endtask
 
+  // Every read follows its reservation as soon as the plane is ready and its page comes at
+  // once, which is the worst case for a short tR.
+  task automatic test_read_at_once(output longint stalls, output longint valid);
+    int tags[$];
+    for (int tag = 0; tag < 40; tag++) tags.push_back(tag);
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_rate[port] = RATED_PCT;
+    end
+    clear_counts();
+    fork
+      foreach (tags[index]) begin
+        reserve_tag(tags[index]);
+      end
+      begin
+        foreach (tags[index]) begin
+          int tag = tags[index];
+          int gen;
+          packet_t page;
+          issue_read(tag, 1, gen);
+          page = make_packet(tag, gen, SENSE_PAGE, 0, BEATS);
+          port_queue[chan_of(tag)].push_back(page);
+          model_page(tag, page);
+        end
+      end
+    join
+    foreach (tags[index]) begin
+      expect_end(tags[index], READ_OK);
+    end
+    stalls = total_stalls();
+    valid  = total_valid();
+    foreach (tags[index]) begin
+      if (index % 8 == 3) begin
+        read_plane(tags[index], 0);
+      end
+    end
+    wait_reads_done();
+    release_tags(tags);
+    expected_free += 40 * SEGS;
+    wait_free(expected_free);
+  endtask
+
   initial begin
     longint rated_stalls;
     longint rated_valid;
     longint full_stalls;
     longint full_valid;
+    longint at_once_stalls;
+    longint at_once_valid;
 
     for (int port = 0; port < NUM_CHANS; port++) begin
       port_rate[port] = 100;
@@ -789,6 +881,8 @@ module tb_sbuf;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       tag_gen[tag] = 0;
       model_known[tag] = 1'b0;
+      rsv_live[tag] = 1'b0;
+      ready_seen[tag] = 1'b0;
     end
     expected_free = NUM_SEGS;
 
@@ -814,13 +908,19 @@ module tb_sbuf;
     test_flush();
     test_release_and_reuse();
     test_full_rate(full_stalls, full_valid);
+    test_read_at_once(at_once_stalls, at_once_valid);
 
     $display(
         "tready low at rated load (0.67 beat per cycle per port, decoder reading): %0d of %0d valid cycles",
         rated_stalls, rated_valid);
     $display("tready low at full rate (1 beat per cycle per port): %0d of %0d valid cycles",
              full_stalls, full_valid);
+    $display("tready low with each page right after its read: %0d of %0d valid cycles",
+             at_once_stalls, at_once_valid);
+    $display("plane ready after its reservation: %0d to %0d cycles", ready_delay_min,
+             ready_delay_max);
     check(rated_stalls == 0, "tready went low at rated load");
+    check(at_once_stalls == 0, "tready went low with pages right after their reads");
     if (errors == 0) begin
       $display("PASS tb_sbuf: %0d checks", checks);
     end else begin
