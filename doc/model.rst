@@ -207,8 +207,12 @@ erased_threshold    ERASED_THRESH, 256 when absent
 bf                  table with thresholds, weight and iter_limit
 cells               table with sigma, sigma_erased, retention (8 values) and disturb
 retry.rows          four lists, one per page type, of retry rows of four offsets
-jobs                array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors)
-                    and row (kind retry)
+epochs              array of tables, each with retry.rows, giving the retry tables of epochs 2, 3
+                    and so on
+epoch_count         number of epochs the run may reach, 1 + the length of epochs when absent
+tag_share           four numbers of tags, one per channel, instead of the even split
+jobs                array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
+                    row (kind retry), fail_reads and abort
 ==================  =================================================================================
 
 Each job gets a word line of its own. Job n of a channel has die n mod 8, plane (n / 8) mod 4, block
@@ -219,6 +223,20 @@ configuration script checks the block identifier, sets DATA_BASE to 0x10_0000_00
 enables the channels in use and starts the request lists. A case whose code or settings a commit would
 refuse, or that has a key not listed above, is rejected.
 
+Epoch 1 takes the top-level retry rows. Epoch n from 2 on takes entry (n - 2) mod k of the k tables
+of ``epochs``, so a long run can commit often with a few tables. Every epoch shares the code and the
+decoder settings. A job gets one expected completion and one read list for every epoch from 1 to
+epoch_count, because the model cannot know which epoch a job captures when a commit falls inside
+the traffic. The row of a retry job names a row of epoch 1.
+
+``fail_reads`` lists reads of the job, counted from 0 for the stage-H read, that the testbench will
+make fail (by a timeout, a malformed page or a flush). The model treats them as the Escalation
+section of the Algorithms chapter does: the flag sense_error is set and the read counts as a failed
+decode of its stage. ``abort = true`` marks a job that a test may abort. It gets an extra ABORTED
+completion for every epoch from 0 to epoch_count, with zero iterations and corrected bits and no
+data. Its steps, offsets and flags depend on when the abort came, so their care bits are clear, and
+the testbench checks steps and offsets against the reads it saw.
+
 =====================  ==========================================================================
 Case                   Content
 =====================  ==========================================================================
@@ -228,7 +246,18 @@ Case                   Content
                        without retry rows
 ``code_r20``           the R = 20 code written to the CODE shadow before the first commit
 ``bf_limit``           decoder settings other than the defaults, with an iteration limit of 3
+``top_abort``          abortable jobs on channel 2 (a clean, a hopeless and noise pages) with an
+                       iteration limit of 60, noise traffic on the others
+``top_quiesce``        three retry jobs and noise on channel 1, noise on the others
+``top_flush``          a retry job on channel 3 whose stage-H read fails, noise on the others
+``top_commit``         three epochs whose retry tables hold the good row of the retry pages at
+                       rows 2, 1 and 0, and a row that only epoch 1 has
+``top_commit_rate``    the hard traffic of ``top_throughput`` with 12 epochs of two alternating
+                       retry tables (``top_commit_rate_long``: 200 jobs per channel, 32 epochs)
 =====================  ==========================================================================
+
+The top-level cases, named after their tests, are described in the Testbench chapter. The table
+lists those that use the keys above.
 
 Case folder
 -----------
@@ -243,6 +272,9 @@ File                          Content
 ``req<n>.txt``                request list of channel n
 ``apb.txt``                   configuration script
 ``cpl.txt``                   expected completions of every channel
+``reads.txt``                 offsets of every read of every job and epoch
+``fail.txt``                  reads that the testbench makes fail
+``epoch<n>.txt``              shadow writes of the retry tables of epoch n (2 to epoch_count)
 ``dram.hex``                  expected DRAM images of the jobs that write data
 ============================  =========================================================
 
@@ -347,7 +379,29 @@ care            8      fields checked: bit 0 status, bit 1 corrected_bits,
 ==============  =====  ==========================================================
 
 A job whose outcome depends on timing (an abort, for example) clears the care bits of the fields that
-the model cannot predict. A request with the duplicate flag has no line.
+the model cannot predict. A job that may be aborted has, for each epoch, its real line and an ABORTED
+line, and the scoreboard takes the one whose status matches. A request with the duplicate flag has
+no line.
+
+Read lists and failed reads
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``reads.txt`` holds one line per read that the model issues for a job in an epoch, the stage-H read
+first and failed reads included.
+
+======  =====  ==============================================
+Field   Width  Meaning
+======  =====  ==============================================
+chan    2      channel
+index   32     request index
+epoch   16     epoch number
+read    8      read number, 0 for stage H
+offset  8      four fields, the offsets of the read, signed
+======  =====  ==============================================
+
+``fail.txt`` holds one line {chan, index, read} per read listed in a job's ``fail_reads``. The
+``epoch<n>.txt`` files use the opcodes of the configuration script and hold only shadow writes, so
+that a test can replay one and then commit when it chooses.
 
 Expected DRAM image
 ^^^^^^^^^^^^^^^^^^^
@@ -366,6 +420,7 @@ The suite in ``dv/model/tests`` checks the code limits, the absence of 4-cycles,
 parity part, the ROM against the default matrix, the CRC check value (0xE3069283 for ``123456789``),
 a zero syndrome for encoded data of both codes, the sensing rule and the Gray code, error-free reads
 at zero noise, the directed word lines, the decoder against known patterns and against the bit-by-bit
-transcription, the stop rule with flips in flight, the escalation stages, and the case files. It runs
-in about 20 seconds. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
+transcription, the stop rule with flips in flight, the escalation stages, and the case files, including the lines
+and read lists per epoch, the cycling of the epoch tables, failed reads, the ABORTED lines and the tag
+shares. It runs in about 20 seconds. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
 part of the suite.

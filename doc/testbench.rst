@@ -83,7 +83,14 @@ APB, DRAM and request models
 
 The APB model performs one transfer at a time with a setup and an access phase. It replays
 ``apb.txt`` line by line, checks PSLVERR and read values as the script states, and starts the request
-lists at the ``G`` line. It also notes DATA_BASE, META_BASE and CODE_DIM for the other models.
+lists at the ``G`` line. It also notes DATA_BASE, META_BASE and CODE_DIM for the other models. It
+can replay a script without ending the configuration, which the commit tests use for the
+``epoch<n>.txt`` files.
+
+The APB model also times every epoch swap. A commit write opens a window, each read of COMMIT_STATUS
+that still shows busy moves its start, and the first read that shows busy clear closes it (with two
+cycles of slack on each side), unless that read shows an error. The swap to epoch n therefore lies
+inside a known window, which is narrow while a test polls.
 
 The DRAM model accepts AW and W at random ready percentages, pairs data beats with addresses in order
 (data may come first), and answers each burst after a random latency, in order, with bvalid delayed
@@ -99,17 +106,42 @@ duplicates of its own: after a chosen line is accepted, a request with the same 
 chosen channel, and the job's completion is held back until the duplicate has been taken, so the
 duplicate always meets the job in flight.
 
+A test can pause a channel's list, hold back every line from a given index on, and rewind every list
+once all jobs have completed, so that the same traffic runs a second time.
+
 Scoreboard
 ^^^^^^^^^^
 
 On the first cycle a completion is presented, the scoreboard finds the job by tag (its channel and
-request line), takes the line of ``cpl.txt`` whose epoch matches when there are several, and compares
+request line), takes the line of ``cpl.txt`` whose epoch matches when there are several (and among those the one
+whose status matches), and compares
 every field that the line's care bits select. A job with an image must have written each of its 129
 words exactly once, with the contents of the image, and a job without one must have written nothing.
 Every write burst of the job must have been answered, and the job's read must have ended. An error
 response expected from the DRAM model sets the expected xfer_error flag. Completions of a tag that is
 not in flight, or on the wrong channel, are errors. At the end every line must have been accepted and
 completed once, or taken as a duplicate.
+
+Three more checks apply to every completion.
+
+* The reads that the sequencer models accepted for the job, in order, must carry the offsets that
+  ``reads.txt`` gives for the job and the epoch it reports. For an ABORTED job they must be a prefix
+  of that list. A job that read one table of one epoch and another table of another fails here.
+* The reported epoch must have been active at some cycle between the acceptance of the job and its
+  first read, because admission falls between them and no read comes before it. For a job that
+  issued no read the window runs to its completion. The epochs' activity comes from the swap
+  windows of the APB model.
+* When epoch e + 2 has swapped in, every job of epoch e must have had its last read end and its last
+  write response before the swap window closed, because a second commit waits until the old epoch
+  retires.
+
+An ABORTED completion must report steps equal to the reads issued after stage H and the offsets of
+the last read issued (zero before the first). Whether a job may end ABORTED follows from where a
+test found it at the abort: a job with its completion presented or a DRAM word written is past its
+verdict and must keep its real result, a job with a read owed or with no read issued must end
+ABORTED, and any other job may end either way. A job that no abort found in flight must not end
+ABORTED. The scoreboard also reports a completion whose payload changes, or whose valid falls,
+before it is taken.
 
 The scoreboard also measures hard-path latency: for a job that completes CLEAN or HARD after one read,
 the cycles from the last beat of that read to the first cycle of its completion.
@@ -188,9 +220,54 @@ top_throughput_short_tr    the same at tR 500 to 3,000
 top_latency                four pages landing together behind a decode at the iteration limit
 top_stale_after_reset      an old page owed from before a reset arrives on channel 0 after the new
                            job of its tag, on channel 1, has issued its read
+top_abort                  channel 2 aborted before the first commit and under traffic (see
+                           below); the other channels keep completing
+top_quiesce                channel 1 quiesced with retry jobs in flight; idle, CHAN_IDLE and the
+                           irq edge, no acceptance until enabled again
+top_flush                  a read that answers neither page nor cancel, sense and cancel timeouts
+                           at 2, sequencer reset and CHAN_FLUSH by firmware
+top_commit                 commits of epochs 2 and 3 under traffic with differing retry tables
+top_commit_rate            the top_throughput traffic run twice, the second time with a commit
+                           every 9,000 cycles (20 us at 450 MHz)
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
+top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
 =========================  ========================================================================
+
+top_abort aborts channel 2 twice. First the channel is enabled before the first commit, so four
+accepted jobs cannot be admitted. They must end ABORTED with epoch 0, the epoch active when they
+complete, and with no read. Then, with the configuration done and channel 2 slowed to a quarter
+beat per cycle with its pages held, the abort finds one job whose completion is held at the port,
+one whose page has landed and whose decode cannot converge (it runs to the iteration limit of 60,
+so the abort, 207 cycles after its last beat, falls inside it), one whose page is half landed, two
+whose reads are held in the sequencer and two admitted while the sequencer takes no read. The
+channel must then report idle, the other three channels must have completed jobs between the abort
+and idle, no request of channel 2 may be accepted until CHAN_ENABLE, and the four later jobs of the
+channel must complete normally.
+
+top_quiesce quiesces channel 1 3,000 cycles after the first request, with eleven of its jobs in
+flight. CHAN_STATUS.idle is polled and must read 0 while the testbench sees a job of the channel in
+flight and 1 within 64 cycles after the last one has completed, CHAN_IDLE must be clear before and
+set after, and the irq edge (CHAN_IDLE alone enabled) must follow the last completion handshake
+of the channel within 64 cycles. Requests of channel 1 wait for 2,000 more cycles and are accepted
+only after CHAN_ENABLE.
+
+top_flush hangs the stage-H read of a retry job on channel 3. The cancel must come 2,048 to 3,072
+cycles after the read (16 cycles of slack) and the CANCEL_TIMEOUT interrupt as long after the cancel,
+with ERR_CANCEL_TIMEOUT at 1 and the channel's cancel-timeout bit set. The job must still be in
+flight 2,000 cycles later. Firmware then resets the sequencer model and flushes the channel while
+the read port of channel 3 is held, so CHAN_STATUS.synced must read 0 and FLUSH_DONE must be clear
+until the port is released. After the marker FLUSH_DONE must be set and the cancel-timeout bit
+clear, and the job must end as the model says for a failed stage-H read (RETRY at its retry row
+with sense_error).
+
+top_commit commits epoch 2 3,000 cycles after the first request, with 16 jobs in flight. A shadow
+write between two reads of COMMIT_STATUS that both show the copy must end with PSLVERR and leave
+the shadow unchanged, and a second commit request must be refused. Epoch 3 is requested at once.
+While COMMIT_STATUS shows it waiting (confirmed by a read after), DRAIN must name epoch 1 with live
+jobs and RETIRED must read epoch 1 not retired, and after the swap RETIRED must read it retired.
+Jobs must have completed in each of the three epochs, and at least one RETRY job of epoch 1 must
+have completed after epoch 2 had swapped in.
 
 Two expectations are derived in the testbench from a rule of the specification rather than read from
 ``cpl.txt``, because the case format cannot yet express them. In top_malformed and top_sense_timeout
@@ -239,9 +316,23 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - at most 4,096 cycles
      - 2,982
      - test-bench-top_reset_first_cycle
+   * - throughput with a commit every 9,000 cycles, 160 codewords
+     - within 2 % of the run without commits
+     - 38,122 cycles against 38,149 (ratio 1.0007), 4 commits, commit to swap at most 425 cycles
+     - test-bench-top_commit_rate
+   * - the same, 800 codewords
+     - within 2 % of the run without commits
+     - not measured, the run stops at the swap of the tenth commit (known failing test)
+     - test-long
+   * - sense and cancel timeouts at 2
+     - 2,048 to 3,072 cycles each
+     - 2,086 and 2,112
+     - test-bench-top_flush
 
 Not covered
 -----------
 
-Commits under traffic, quiesce, abort, flush by firmware, the cancel timeout, soft reads and every
-stage after R have no top-level test yet. The sequencer model supports the faults they need.
+Soft reads and every stage after R have no top-level test yet, and neither has a commit that
+changes the code or the decoder settings under traffic (the sequencer model takes C from the last
+commit). An abort with jobs in ugr_ms waits for the soft path. The abort and quiesce tests use one
+channel each, on seed 1.

@@ -58,6 +58,7 @@ module ugr_tb_apb
     apb_penable <= 1'b0;
     accesses++;
     if (write && !error) note_write(addr, wdata);
+    if (!write && !error) note_read(addr, rdata);
     busy = 0;
   endtask
 
@@ -68,9 +69,24 @@ module ugr_tb_apb
       UGR_REG_META_BASE_LO: meta_base[31:0] = data;
       UGR_REG_META_BASE_HI: meta_base[AXI_ADDR_W-1:32] = data[AXI_ADDR_W-33:0];
       UGR_REG_CODE_DIM: shadow_rows = int'(data[ROW_W-1:0]);
-      UGR_REG_COMMIT: if (data[UGR_COMMIT_REQUEST_LSB]) page_cols = shadow_rows + INFO_COLS;
+      UGR_REG_COMMIT:
+      if (data[UGR_COMMIT_REQUEST_LSB]) begin
+        page_cols   = shadow_rows + INFO_COLS;
+        commit_open = 1;
+        commit_lo   = cycle;
+      end
       default: ;
     endcase
+  endfunction
+
+  function automatic void note_read(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);
+    if (addr != UGR_REG_COMMIT_STATUS || !commit_open) return;
+    if (data[UGR_COMMIT_STATUS_BUSY_LSB]) begin
+      commit_lo = cycle;
+      return;
+    end
+    commit_open = 0;
+    if (!data[UGR_COMMIT_STATUS_ERROR_LSB]) note_swap(commit_lo, cycle);
   endfunction
 
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
@@ -175,7 +191,7 @@ module ugr_tb_apb
   endtask
 
   // configuration script of a case
-  task automatic replay(string path);
+  task automatic replay(string path, bit whole_script = 1);
     int fd;
     int code;
     int line;
@@ -187,7 +203,7 @@ module ugr_tb_apb
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error($sformatf("cannot open %s", path));
-      script_done = 1;
+      if (whole_script) script_done = 1;
       return;
     end
     line = 0;
@@ -215,7 +231,7 @@ module ugr_tb_apb
       endcase
     end
     $fclose(fd);
-    script_done = 1;
+    if (whole_script) script_done = 1;
   endtask
 
 endmodule

@@ -235,7 +235,10 @@ module ugr_tb_dram
         // responses owed from before a block reset count for nothing
         if (responses[0].era == era) begin
           outstanding--;
-          if (responses[0].tag >= 0) bursts_open[responses[0].tag]--;
+          if (responses[0].tag >= 0) begin
+            bursts_open[responses[0].tag]--;
+            job_last_event[responses[0].tag] = cycle;
+          end
         end
         if (responses[0].error && responses[0].era == era) begin
           error_count++;

@@ -268,6 +268,65 @@ package ugr_tb_pkg;
   int bursts_open[NUM_TAGS] = '{default: 0};
   bit xfer_error_sent[NUM_TAGS] = '{default: 0};
 
+  // reads of each job in issue order, and the last read end or write response of the job
+  offsets_t job_reads[NUM_TAGS][$];
+  longint job_first_read[NUM_TAGS] = '{default: -1};
+  longint job_last_event[NUM_TAGS] = '{default: 0};
+
+  // How a job of an aborted channel may end, set by the test at the abort. A job that no
+  // abort found in flight must end with its real result.
+  localparam int ABORT_NOT_IN_FLIGHT = 0;
+  localparam int ABORT_EITHER = 1;
+  localparam int ABORT_MUST = 2;
+  localparam int ABORT_PAST_VERDICT = 3;
+  int abort_class[NUM_TAGS] = '{default: ABORT_NOT_IN_FLIGHT};
+
+  // Epoch swaps seen by polling COMMIT_STATUS. The swap to an epoch happened within
+  // [lo, hi], between the last poll that read busy (or the commit write) and the first that
+  // did not.
+  typedef struct {
+    int     epoch;
+    longint lo;
+    longint hi;
+  } swap_t;
+  localparam longint SWAP_SLACK = 2;
+  swap_t swaps[$];
+  int epoch_known = 0;
+  bit commit_open = 0;
+  longint commit_lo = 0;
+
+  function automatic void note_swap(longint lo, longint hi);
+    swap_t swap;
+    epoch_known++;
+    swap.epoch = epoch_known;
+    swap.lo = lo - SWAP_SLACK;
+    swap.hi = hi + SWAP_SLACK;
+    swaps.push_back(swap);
+  endfunction
+
+  // the swap to an epoch, or 0 when none has been seen
+  function automatic bit find_swap(int epoch, output swap_t swap);
+    foreach (swaps[i]) begin
+      if (swaps[i].epoch == epoch) begin
+        swap = swaps[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // whether an epoch may have been active at some cycle of [first, last]
+  function automatic bit epoch_possible(int epoch, longint first, longint last);
+    swap_t  swap;
+    longint start = -1;
+    if (epoch > 0) begin
+      if (!find_swap(epoch, swap)) return 0;
+      start = swap.lo;
+    end
+    if (find_swap(epoch + 1, swap) && swap.hi < first) return 0;
+    return start <= last;
+  endfunction
+
   function automatic void clear_tag_writes(int tag);
     words_written[tag]   = '0;
     word_rewrites[tag]   = 0;
@@ -295,6 +354,9 @@ package ugr_tb_pkg;
   // a block reset forgets every read; pages still owed belong to the old era
   function automatic void block_reset_seen();
     era++;
+    swaps.delete();
+    epoch_known = 0;
+    commit_open = 0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       read_busy[t] = 0;
       gen_seen[t]  = 0;

@@ -13,17 +13,19 @@ module ugr_tb_req
   localparam int NUM_LINES_MAX = 1 << 20;
 
   // lines still to present, per channel, in order
-  int     pending          [NUM_CHANS]                 [$];
+  int     pending          [NUM_CHANS]                  [$];
   bit     presenting       [NUM_CHANS] = '{default: 0};
   int     presenting_line  [NUM_CHANS] = '{default: 0};
   longint last_accept      [NUM_CHANS] = '{default: 0};
   bit     was_in_reset = 0;
   bit     pause            [NUM_CHANS] = '{default: 0};
+  // lines from this index on wait, -1 lets every line go
+  int     hold_from        [NUM_CHANS] = '{default: -1};
 
   // duplicates the testbench adds: after line index of channel c is accepted, a request with its
   // tag goes to the planned channel while the job is held in flight
   int     dup_plan         [int];
-  req_t   dup_queue        [NUM_CHANS]                 [$];
+  req_t   dup_queue        [NUM_CHANS]                  [$];
   bit     presenting_dup   [NUM_CHANS] = '{default: 0};
   int     dups_planned = 0;
 
@@ -159,6 +161,10 @@ module ugr_tb_req
     job_index[t] = index;
     job_accept_cycle[t] = cycle;
     reads_done[t] = 0;
+    job_reads[t].delete();
+    job_first_read[t] = -1;
+    job_last_event[t] = cycle;
+    abort_class[t] = ABORT_NOT_IN_FLIGHT;
     clear_tag_writes(t);
     jobs_accepted++;
     in_flight++;
@@ -183,6 +189,7 @@ module ugr_tb_req
     end
     if (pending[c].size() == 0 || pause[c]) return 0;
     index = pending[c][0];
+    if (hold_from[c] >= 0 && index >= hold_from[c]) return 0;
     if (cycle < last_accept[c] + longint'(req_lines[c][index].gap)) return 0;
     t = int'(req_lines[c][index].tag);
     if (is_duplicate(c, index)) begin
@@ -201,6 +208,18 @@ module ugr_tb_req
     presenting[c] = 1;
     presenting_line[c] = index;
     return 1;
+  endfunction
+
+  // present every line again, once every job has completed
+  function automatic void rewind();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      pending[c].delete();
+      foreach (line_state[c][i]) begin
+        line_state[c][i] = LINE_WAITING;
+        pending[c].push_back(i);
+      end
+      last_accept[c] = cycle;
+    end
   endfunction
 
   // a block reset loses every job in flight, which is presented again later

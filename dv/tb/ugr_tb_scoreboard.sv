@@ -15,11 +15,13 @@ module ugr_tb_scoreboard
 
   // expected results
   cpl_expect_t expects[NUM_CHANS][int][$];
+  offsets_t model_reads[NUM_CHANS][longint][$];
   logic [AXI_DATA_W-1:0] images[int];
 
   logic [NUM_CHANS-1:0] ready_random;
   logic [NUM_CHANS-1:0] valid_before;
   logic [NUM_CHANS-1:0] taken_before;
+  cpl_t held[NUM_CHANS];
   longint valid_since[NUM_CHANS] = '{default: 0};
 
   // results
@@ -30,6 +32,15 @@ module ugr_tb_scoreboard
   longint hard_latency_sum = 0;
   longint hard_latency_max = 0;
   longint latency_of_tag[NUM_TAGS] = '{default: 0};
+  int chan_completions[NUM_CHANS] = '{default: 0};
+  longint last_cpl_cycle[NUM_CHANS] = '{default: 0};
+  int epoch_completions[int];
+  typedef struct {
+    int          epoch;
+    cpl_status_e status;
+    longint      cycle;
+  } cpl_record_t;
+  cpl_record_t cpl_log[$];
 
   assign cpl_ready = ready_random & ~cpl_hold_mask();
 
@@ -98,6 +109,8 @@ module ugr_tb_scoreboard
     end
     $fclose(fd);
 
+    load_reads(dir);
+
     path = $sformatf("%s/dram.hex", dir);
     fd   = $fopen(path, "r");
     if (fd == 0) begin
@@ -108,6 +121,90 @@ module ugr_tb_scoreboard
     images.delete();
     $readmemh(path, images);
   endtask
+
+  function automatic longint read_key(int index, int epoch);
+    return (longint'(index) << 20) | longint'(epoch);
+  endfunction
+
+  // reads.txt: chan index epoch read offsets, the model's reads of each job and epoch
+  task automatic load_reads(string dir);
+    string path;
+    int fd;
+    int code;
+    int line;
+    logic [31:0] f[8];
+    offsets_t offsets;
+
+    path = $sformatf("%s/reads.txt", dir);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    line = 0;
+    while (!$feof(
+        fd
+    )) begin
+      code =
+          $fscanf(fd, "%h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]);
+      if (code <= 0) break;
+      line++;
+      if (code != 8) begin
+        tb_error($sformatf("%s line %0d: %0d fields", path, line, code));
+        break;
+      end
+      offsets = {f[7][7:0], f[6][7:0], f[5][7:0], f[4][7:0]};
+      if (int'(f[3]) != model_reads[f[0][1:0]][read_key(int'(f[1]), int'(f[2]))].size())
+        tb_error($sformatf("%s line %0d: read %0d out of order", path, line, f[3]));
+      model_reads[f[0][1:0]][read_key(int'(f[1]), int'(f[2]))].push_back(offsets);
+    end
+    $fclose(fd);
+  endtask
+
+  // The reads of a job must be those of the model for the epoch it reports, and an aborted
+  // job's reads a prefix of them. This is what finds a job that mixed the tables of two epochs.
+  function automatic void check_reads(string job, int c, int index, int t, int epoch, bit aborted);
+    longint key = read_key(index, epoch);
+    int expected;
+    // an epoch the model ran no job in, such as epoch 0 before the first commit, has no reads
+    if (!model_reads[c].exists(key)) begin
+      if (!aborted) tb_error($sformatf("%s: reads.txt has no reads for epoch %0d", job, epoch));
+      else if (job_reads[t].size() != 0)
+        field_mismatch(job, "reads issued", $sformatf("%0d", job_reads[t].size()), $sformatf(
+                       "none in epoch %0d", epoch));
+      return;
+    end
+    expected = model_reads[c][key].size();
+    if (aborted ? job_reads[t].size() > expected : job_reads[t].size() != expected)
+      field_mismatch(job, "reads issued", $sformatf("%0d", job_reads[t].size()), $sformatf(
+                     "%s%0d for epoch %0d", aborted ? "at most " : "", expected, epoch));
+    foreach (job_reads[t][i]) begin
+      if (i >= expected) break;
+      if (job_reads[t][i] != model_reads[c][key][i])
+        field_mismatch(job, $sformatf("offsets of read %0d", i), offsets_text(job_reads[t][i]),
+                       $sformatf("%s (epoch %0d)", offsets_text(model_reads[c][key][i]), epoch));
+    end
+  endfunction
+
+  // The epoch must be one that was active between acceptance and the first read, since
+  // admission falls there, or until the completion for a job that issued no read. An epoch
+  // two later than the job's may swap in only after the job has stopped being live.
+  function automatic void check_epoch(string job, int t, int epoch);
+    longint last = (job_first_read[t] >= 0) ? job_first_read[t] : cycle;
+    swap_t  swap;
+    if (!epoch_possible(epoch, job_accept_cycle[t], last))
+      field_mismatch(job, "epoch", $sformatf("%0d", epoch), $sformatf(
+                     "an epoch active between cycles %0d and %0d", job_accept_cycle[t], last));
+    if (find_swap(epoch + 2, swap) && swap.hi < job_last_event[t])
+      tb_error($sformatf(
+               "%s: epoch %0d swapped in by cycle %0d while this job of epoch %0d was live until %0d",
+               job,
+               epoch + 2,
+               swap.hi,
+               epoch,
+               job_last_event[t]
+               ));
+  endfunction
 
   // lines the model expects to end with a status, as channel and line index pairs
   function automatic void find_lines(cpl_status_e status, int min_steps, ref int chans[$],
@@ -227,9 +324,11 @@ module ugr_tb_scoreboard
       tb_error($sformatf("%s: no expected completion", job));
       return;
     end
+    // the line of the reported epoch, and of the reported status where the model gives two
     foreach (expects[c][index][i]) begin
-      if (expects[c][index].size() == 1 || expects[c][index][i].epoch == int'(cpl.epoch))
-        choice = i;
+      if (expects[c][index].size() == 1 || expects[c][index][i].epoch == int'(cpl.epoch)) begin
+        if (choice < 0 || expects[c][index][i].status == cpl.status) choice = i;
+      end
     end
     if (choice < 0) begin
       field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), "one of the expected lines");
@@ -272,6 +371,9 @@ module ugr_tb_scoreboard
                read_busy_chan[t]
                ));
     if (exp.care[CARE_DATA]) check_data(job, t, exp);
+    check_reads(job, c, index, t, int'(cpl.epoch), cpl.status == CPL_ABORTED);
+    check_epoch(job, t, int'(cpl.epoch));
+    check_abort(job, t, cpl);
 
     // latency of codewords decided by their stage-H read
     if ((cpl.status == CPL_CLEAN || cpl.status == CPL_HARD) && reads_done[t] == 1) begin
@@ -282,9 +384,38 @@ module ugr_tb_scoreboard
     end
   endfunction
 
+  // An aborted job reports the steps taken and the offsets of its last read issued. Whether a
+  // job may end ABORTED at all follows from where the test found it at the abort.
+  function automatic void check_abort(string job, int t, cpl_t cpl);
+    offsets_t last_offsets = '0;
+    int steps = (job_reads[t].size() > 0) ? job_reads[t].size() - 1 : 0;
+    if (cpl.status == CPL_ABORTED) begin
+      if (job_reads[t].size() > 0) last_offsets = job_reads[t][$];
+      if (int'(cpl.steps) != steps)
+        field_mismatch(job, "steps of an aborted job", $sformatf("%0d", cpl.steps), $sformatf(
+                       "%0d", steps));
+      if (cpl.final_offsets != last_offsets)
+        field_mismatch(job, "offsets of an aborted job", offsets_text(cpl.final_offsets),
+                       offsets_text(last_offsets));
+      if (abort_class[t] == ABORT_NOT_IN_FLIGHT)
+        field_mismatch(job, "status", "ABORTED", "a real result, no abort found the job in flight");
+      if (abort_class[t] == ABORT_PAST_VERDICT)
+        field_mismatch(job, "status", "ABORTED", "its real result, it was past its verdict");
+    end else if (abort_class[t] == ABORT_MUST) begin
+      field_mismatch(job, "status", status_name(cpl.status),
+                     "ABORTED, it was before its verdict at the abort");
+    end
+  endfunction
+
   function automatic void retire(int c, cpl_t cpl);
     int t = int'(cpl.tag);
     completions++;
+    chan_completions[c]++;
+    last_cpl_cycle[c] = cycle;
+    if (!epoch_completions.exists(int'(cpl.epoch))) epoch_completions[int'(cpl.epoch)] = 0;
+    epoch_completions[int'(cpl.epoch)]++;
+    cpl_log.push_back('{epoch: int'(cpl.epoch), status: cpl_status_e'(cpl.status), cycle: cycle
+                      });
     cpl_count++;
     status_count[cpl.status]++;
     if (!tag_live[t] || job_chan[t] != c) return;
@@ -306,6 +437,20 @@ module ugr_tb_scoreboard
         endcase
       end
     end
+  endfunction
+
+  function automatic longint last_completion();
+    longint last = 0;
+    foreach (last_cpl_cycle[c]) if (last_cpl_cycle[c] > last) last = last_cpl_cycle[c];
+    return last;
+  endfunction
+
+  function automatic int completions_after(int epoch, cpl_status_e status, longint after);
+    int count = 0;
+    foreach (cpl_log[i])
+    if (cpl_log[i].epoch == epoch && cpl_log[i].status == status && cpl_log[i].cycle > after)
+      count++;
+    return count;
   endfunction
 
   function automatic longint average_latency();
@@ -336,6 +481,15 @@ module ugr_tb_scoreboard
         continue;
       end
       for (int c = 0; c < NUM_CHANS; c++) begin
+        if (valid_before[c] && !taken_before[c] && (!cpl_valid[c] || cpl_data[c] != held[c]))
+          tb_error($sformatf(
+                   "channel %0d: completion %h changed to %h%s before it was taken",
+                   c,
+                   held[c],
+                   cpl_data[c],
+                   cpl_valid[c] ? "" : " and valid fell"
+                   ));
+        held[c] = cpl_data[c];
         if (cpl_valid[c] && (!valid_before[c] || taken_before[c])) begin
           valid_since[c] = cycle;
           check(c, cpl_data[c]);

@@ -504,8 +504,17 @@ module ugr_tb_selftest;
     job_chan[tag] = c;
     job_index[tag] = index;
     in_flight++;
+    job_accept_cycle[tag] = cycle;
+    job_first_read[tag]   = cycle;
+    job_reads[tag].delete();
+    job_reads[tag].push_back('0);
+    job_reads[tag].push_back(exp.offsets);
+    abort_class[tag] = ABORT_NOT_IN_FLIGHT;
     u_sb.expects[c][index].delete();
     u_sb.expects[c][index].push_back(exp);
+    u_sb.model_reads[c][u_sb.read_key(index, exp.epoch)].delete();
+    u_sb.model_reads[c][u_sb.read_key(index, exp.epoch)].push_back('0);
+    u_sb.model_reads[c][u_sb.read_key(index, exp.epoch)].push_back(exp.offsets);
   endfunction
 
   task automatic check_scoreboard();
@@ -547,6 +556,9 @@ module ugr_tb_selftest;
     end
     words_written[9] = '1;
 
+    swaps.delete();
+    epoch_known = 0;
+    note_swap(cycle, cycle);
     make_job(2, 0, 9, exp);
     present(2, cpl);
     if (u_sb.mismatches != 0 || errors != 0) tb_error("a right completion was reported");
@@ -554,7 +566,7 @@ module ugr_tb_selftest;
 
     // one fault at a time, each reported once
     errors_expected = 1;
-    for (int fault = 0; fault < 9; fault++) begin
+    for (int fault = 0; fault < 11; fault++) begin
       cpl_t wrong = cpl;
       errors_provoked = 0;
       provoked = u_sb.mismatches;
@@ -568,6 +580,14 @@ module ugr_tb_selftest;
         5: wrong.epoch = 2;
         6: wrong.flags = 2'b01;
         7: dram_mem[(data_base+AXI_ADDR_W'(9*DATA_STRIDE+64*32))>>WORD_SHIFT] = '0;
+        9: job_reads[9][1][0] = 8'sd7;
+        10: begin
+          exp.epoch = 2;
+          u_sb.expects[2][1+fault].push_back(exp);
+          exp.epoch = 1;
+          wrong.epoch = 2;
+          wrong.status = CPL_ABORTED;
+        end
         default: wrong.tag = 10;
       endcase
       present(2, wrong);

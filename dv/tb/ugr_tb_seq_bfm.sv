@@ -320,6 +320,10 @@ module ugr_tb_seq_bfm
     gen_last[t] = req.id.gen;
     read_issue_cycle[t] = cycle;
     read_issue_chan[t] = CHAN;
+    if (tag_live[t]) begin
+      if (job_reads[t].size() == 0) job_first_read[t] = cycle;
+      job_reads[t].push_back(req.offsets);
+    end
 
     unit.ready_cycle = cycle + random_between(tr_min, tr_max);
     foreach (injections[i]) begin
@@ -472,6 +476,7 @@ module ugr_tb_seq_bfm
         if (unit.era == era && !unit.detached) begin
           if (reads_done[t] == 0) first_read_end[t] = cycle;
           reads_done[t]++;
+          job_last_event[t] = cycle;
         end
         release_read(unit);
 

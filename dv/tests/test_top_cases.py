@@ -88,3 +88,32 @@ def test_escalation_cases_reach_their_stage(name, status, steps):
                for job in case.jobs if job.kind in ("retry", "hopeless")]
     assert reached and all(item.status.name == status for item in reached)
     assert max(item.steps for item in reached) == steps
+
+
+def test_commit_case_gives_each_epoch_its_own_reads():
+    case = load("top_commit")
+    retry_jobs = [job for job in case.jobs if job.kind == "retry"]
+    for job in retry_jobs:
+        outcomes = [case.run(job, number, None) for number in (1, 2, 3)]
+        reads = [[offsets for _, offsets, _ in outcome.stages] for outcome in outcomes]
+        assert len({tuple(map(tuple, item)) for item in reads}) == 3
+    statuses = {case.run(job, number, None).status.name
+                for job in retry_jobs for number in (1, 2, 3)}
+    assert statuses == {"RETRY", "UNCORRECTABLE"}
+
+
+def test_abort_case_has_a_decode_that_runs_to_its_limit():
+    case = load("top_abort")
+    hopeless = [job for job in case.jobs if job.kind == "hopeless"]
+    assert len(hopeless) == 1 and hopeless[0].chan == 2 and hopeless[0].index == 5
+    result = bf.decode(case.matrix, case.read_page(hopeless[0])((0, 0, 0, 0)), case.bf).item()
+    assert not result.converged and result.iterations == case.bf.iter_limit == 60
+    assert [job.abort for job in case.jobs if job.chan == 2] == [True] * 11 + [False] * 4
+
+
+def test_flush_case_fails_the_stage_h_read_of_a_retry_job():
+    case = load("top_flush")
+    job = case.jobs[0]
+    assert (job.chan, job.index, job.kind, job.fail_reads) == (3, 0, "retry", frozenset({0}))
+    completion = case.run(job, 1, None)
+    assert (completion.status.name, completion.steps, completion.sense_error) == ("RETRY", 1, 1)

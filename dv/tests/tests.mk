@@ -2,13 +2,16 @@
 # the reference model and one scenario of the test module, named by +test.
 TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pending_flip \
   dup_tag malformed stale sense_timeout axi_error full_buffer reset_traffic reset_first_cycle \
-  random throughput throughput_short_tr latency stale_after_reset
-TOP_LONG_TESTS := throughput_long
+  random throughput throughput_short_tr latency stale_after_reset abort quiesce flush commit \
+  commit_rate
+TOP_LONG_TESTS := throughput_long commit_rate_long
 
 # case, scenario and time limit where they differ from the test name and 300 s
 top_throughput_short_tr_CASE := throughput
 top_throughput_long_SCENARIO := throughput
 top_throughput_long_TIMEOUT := 1800
+top_commit_rate_long_SCENARIO := commit_rate
+top_commit_rate_long_TIMEOUT := 3600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case

@@ -410,6 +410,533 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // port monitors of the channel-control and commit tests
+  longint irq_rise_cycle = -1;
+  logic irq_before = 1'b0;
+  longint cancel_cycle[NUM_CHANS][NUM_TAGS];
+  longint req_taken_cycle[NUM_CHANS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    if (tb.irq && !irq_before) irq_rise_cycle = cycle;
+    irq_before = tb.irq;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (tb.rd_cancel_valid[c] && tb.rd_cancel_ready[c])
+        cancel_cycle[c][tb.rd_cancel_id[c].tag] = cycle;
+      if (tb.req_valid[c] && tb.req_ready[c]) req_taken_cycle[c] = cycle;
+    end
+  end
+
+  function automatic int chan_in_flight(int c);
+    int count = 0;
+    for (int t = 0; t < NUM_TAGS; t++) if (tag_live[t] && job_chan[t] == c) count++;
+    return count;
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge tb.clk);
+  endtask
+
+  task automatic wait_line_live(int c, int index, string what);
+    longint start = cycle;
+    while (line_state[c].size() <= index || line_state[c][index] == LINE_WAITING) begin
+      @(posedge tb.clk);
+      if (cycle - start > 100_000) begin
+        tb_error($sformatf("channel %0d line %0d (%s) was never accepted", c, index + 1, what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_chan_idle(int c);
+    longint start = cycle;
+    while (chan_in_flight(
+        c
+    ) != 0) begin
+      @(posedge tb.clk);
+      if (cycle - start > 200_000) begin
+        tb_error($sformatf("channel %0d still has %0d jobs in flight", c, chan_in_flight(c)));
+        return;
+      end
+    end
+  endtask
+
+  task automatic chan_status_check(int c, int bit_index, bit value, string what);
+    logic [UGR_CHAN_STATUS_STRIDE-1:0] status;
+    tb.u_apb.chan_status(c, status);
+    if (status[bit_index] != value)
+      tb_error($sformatf("%s: CHAN_STATUS of channel %0d reads %b", what, c, status));
+  endtask
+
+  task automatic irq_status_check(int bit_index, bit value, string what);
+    logic [APB_DATA_W-1:0] data;
+    tb.u_apb.read(UGR_REG_IRQ_STATUS, data);
+    if (data[bit_index] != value) tb_error($sformatf("%s: IRQ_STATUS reads %h", what, data));
+  endtask
+
+  // completions of every channel but one, to show that the others kept running
+  function automatic void others_flowing(int skip, int done_before[NUM_CHANS], string window);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (c == skip) continue;
+      $display("FIGURE %s channel %0d completions %0d", window, c,
+               tb.u_sb.chan_completions[c] - done_before[c]);
+      if (tb.u_sb.chan_completions[c] == done_before[c])
+        tb_error($sformatf("channel %0d completed nothing %s", c, window));
+    end
+  endfunction
+
+  // Where the abort found each job of the channel, which fixes how it may end. A job with
+  // its completion presented or a DRAM write done is past its verdict, a job with a read owed
+  // or with none issued yet is before it, and the rest may be either.
+  function automatic void abort_snapshot(int c, longint abort_cycle);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      string where;
+      if (!tag_live[t] || job_chan[t] != c) continue;
+      if ((tb.cpl_valid[c] && tb.cpl_data[c].tag == tag_t'(t)) || words_written[t] != '0) begin
+        abort_class[t] = ABORT_PAST_VERDICT;
+        where = "past its verdict";
+      end else if (read_busy[t] || job_reads[t].size() == 0) begin
+        abort_class[t] = ABORT_MUST;
+        where = read_busy[t] ? "with a read owed" : "with no read issued";
+      end else begin
+        abort_class[t] = ABORT_EITHER;
+        where = $sformatf("%0d cycles after its read %0d ended", abort_cycle - job_last_event[t],
+                          reads_done[t]);
+      end
+      $display("FIGURE abort channel %0d line %0d tag %0d %s", c, job_index[t] + 1, t, where);
+    end
+  endfunction
+
+  task automatic abort_channel(int c, output longint abort_cycle);
+    tb.u_apb.chan_abort(4'(1 << c));
+    abort_cycle = cycle;
+    abort_snapshot(c, abort_cycle);
+  endtask
+
+  // Abort with jobs waiting for admission before the first commit, then under traffic with
+  // jobs past their verdict, in a decode, with a page half landed, with reads held and with
+  // reads not yet issued. Channel 2 is aborted, the others keep streaming.
+  task automatic run_abort();
+    localparam int CHAN = 2;
+    localparam int FIRST_TRAFFIC_LINE = 4;
+    localparam int LINE_PAST = 4;
+    localparam int LINE_DECODE = 5;
+    localparam int LINE_HALF = 6;
+    localparam int LINE_HELD = 7;
+    localparam int LINE_NO_READ = 9;
+    localparam int LINE_AFTER = 11;
+    localparam int BF_LIMIT = 60;
+    longint abort_cycle;
+    longint decode_end;
+    int     done_before [NUM_CHANS];
+    tag_t   past_tag;
+    tag_t   decode_tag;
+    tag_t   half_tag;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.set_order_random(0);
+    tb.set_tr(CHAN, 300, 300);
+    boot();
+
+    // waiting for admission: no epoch is valid before the first commit
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.pause[c] = (c != CHAN);
+    tb.u_req.hold_from[CHAN] = FIRST_TRAFFIC_LINE;
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    traffic_go = 1;
+    for (int i = 0; i < FIRST_TRAFFIC_LINE; i++) wait_line_live(CHAN, i, "before the first commit");
+    wait_cycles(500);
+    if (chan_in_flight(CHAN) != FIRST_TRAFFIC_LINE)
+      tb_error("a job completed before the first commit");
+    for (int t = 0; t < NUM_TAGS; t++)
+      if (tag_live[t] && job_reads[t].size() != 0)
+        tb_error($sformatf("tag %0d issued a read before the first commit", t));
+    abort_channel(CHAN, abort_cycle);
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 1, "abort before the first commit");
+    wait_chan_idle(CHAN);
+    chan_status_check(CHAN, UGR_CHAN_STATUS_IDLE_LSB, 1, "abort before the first commit");
+    traffic_go = 0;
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.pause[c] = 0;
+
+    // under traffic, channel 2 slowed to a quarter beat per cycle and its pages held
+    past_tag = line_tag(CHAN, LINE_PAST);
+    decode_tag = line_tag(CHAN, LINE_DECODE);
+    half_tag = line_tag(CHAN, LINE_HALF);
+    tb.g_seq[CHAN].u_bfm.rate_den = 4;
+    tb.set_hold(CHAN, 1);
+    tb.g_seq[CHAN].u_bfm.pass[past_tag] = 1;
+    tb.g_seq[CHAN].u_bfm.pass[decode_tag] = 1;
+    tb.g_seq[CHAN].u_bfm.pass[half_tag] = 1;
+    cpl_hold[past_tag] = 1'b1;
+    tb.u_req.hold_from[CHAN] = LINE_NO_READ;
+    start_script();
+    while (reads_done[decode_tag] == 0) @(posedge tb.clk);
+    while (!(tb.cpl_valid[CHAN] && tb.cpl_data[CHAN].tag == past_tag)) begin
+      @(posedge tb.clk);
+      if (cycle - first_read_end[decode_tag] > 1000) begin
+        tb_error("the job past its verdict has no completion presented");
+        break;
+      end
+    end
+    decode_end = first_read_end[decode_tag] + longint'(BF_LIMIT) * longint'((longint'(page_cols) + 1) / 2);
+
+    // jobs admitted while the sequencer takes no read
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 0;
+    tb.u_req.hold_from[CHAN] = LINE_AFTER;
+    wait_line_live(CHAN, LINE_NO_READ + 1, "waiting for a read");
+    wait_cycles(200);
+    if (tb.g_seq[CHAN].u_bfm.current == null || tb.g_seq[CHAN].u_bfm.current.id.tag != half_tag)
+      tb_error("the page of the half-landed job is not streaming at the abort");
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    abort_channel(CHAN, abort_cycle);
+    $display("FIGURE abort_cycle %0d", abort_cycle);
+    $display("FIGURE abort_decode cycles_after_last_beat %0d decode_cannot_end_before %0d",
+             abort_cycle - first_read_end[decode_tag], decode_end - first_read_end[decode_tag]);
+    // a decode that cannot converge runs to its iteration limit, so it is still running
+    if (abort_cycle < decode_end) abort_class[decode_tag] = ABORT_MUST;
+    else tb_error("the abort came after the failing decode could have ended");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 1, "abort under traffic");
+
+    // release the held pages, the held completion and the read port in turn
+    wait_cycles(100);
+    tb.set_hold(CHAN, 0);
+    wait_cycles(200);
+    // cpl_ready follows cpl_hold at once, so change it away from the rising edge
+    @(negedge tb.clk);
+    cpl_hold[past_tag] = 1'b0;
+    wait_cycles(300);
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 100;
+    wait_chan_idle(CHAN);
+    $display("FIGURE abort_to_idle cycles %0d", cycle - abort_cycle);
+    others_flowing(CHAN, done_before, "between the abort and idle");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_IDLE_LSB, 1, "abort under traffic");
+    if (req_taken_cycle[CHAN] > abort_cycle)
+      tb_error(
+          $sformatf(
+          "channel %0d accepted a request at cycle %0d while aborting", CHAN, req_taken_cycle[CHAN]
+          ));
+
+    // back in service
+    tb.g_seq[CHAN].u_bfm.rate_den = 1;
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 0, "enable after the abort");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ENABLED_LSB, 1, "enable after the abort");
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    if (tb.u_sb.status_count[CPL_ABORTED] == 0) tb_error("no job completed ABORTED");
+  endtask
+
+  // Quiesce channel 1 with retry jobs in flight; the others keep streaming.
+  task automatic run_quiesce();
+    localparam int CHAN = 1;
+    localparam longint IDLE_LATENCY = 64;
+    logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
+    longint                              quiesce_cycle;
+    longint                              idle_cycle = -1;
+    int                                  done_before      [NUM_CHANS];
+    bit                                  waiting_seen = 0;
+
+    boot();
+    tb.u_apb.write(UGR_REG_IRQ_ENABLE, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(3000);
+    if (chan_in_flight(CHAN) == 0) tb_error("channel 1 has no job in flight at the quiesce");
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    $display("FIGURE quiesce jobs_in_flight %0d", chan_in_flight(CHAN));
+    tb.u_apb.chan_quiesce(4'(1 << CHAN));
+    quiesce_cycle = cycle;
+    tb.u_apb.chan_status(CHAN, status);
+    if (!status[UGR_CHAN_STATUS_QUIESCING_LSB])
+      tb_error($sformatf("CHAN_STATUS of channel 1 reads %b after the quiesce", status));
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 0, "jobs still in flight");
+
+    // idle exactly when no job of the channel is in flight
+    while (idle_cycle < 0) begin
+      tb.u_apb.chan_status(CHAN, status);
+      if (status[UGR_CHAN_STATUS_IDLE_LSB]) begin
+        idle_cycle = cycle;
+        @(posedge tb.clk);
+        if (chan_in_flight(CHAN) != 0)
+          tb_error($sformatf("channel 1 reads idle with %0d jobs in flight", chan_in_flight(CHAN)));
+      end else if (chan_in_flight(
+              CHAN
+          ) == 0 && cycle - tb.u_sb.last_cpl_cycle[CHAN] > IDLE_LATENCY) begin
+        tb_error("channel 1 does not read idle with no job in flight");
+        break;
+      end
+      if (tb.req_valid[CHAN]) waiting_seen = 1;
+      if (cycle - quiesce_cycle > 200_000) begin
+        tb_error("channel 1 never became idle");
+        break;
+      end
+    end
+    $display("FIGURE quiesce_to_idle cycles %0d", idle_cycle - quiesce_cycle);
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 1, "channel 1 idle");
+    if (irq_rise_cycle < tb.u_sb.last_cpl_cycle[CHAN] ||
+        irq_rise_cycle > tb.u_sb.last_cpl_cycle[CHAN] + IDLE_LATENCY)
+      tb_error($sformatf(
+               "irq rose at cycle %0d, the last completion of channel 1 was at %0d",
+               irq_rise_cycle,
+               tb.u_sb.last_cpl_cycle[CHAN]
+               ));
+
+    // requests keep waiting while the channel stays quiesced
+    wait_cycles(2000);
+    if (tb.req_valid[CHAN]) waiting_seen = 1;
+    if (!waiting_seen) tb_error("no request of channel 1 waited during the quiesce");
+    if (req_taken_cycle[CHAN] > quiesce_cycle)
+      tb_error($sformatf(
+               "channel 1 accepted a request at cycle %0d while quiescing", req_taken_cycle[CHAN]));
+    others_flowing(CHAN, done_before, "during the quiesce");
+
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    tb.u_apb.chan_status(CHAN, status);
+    if (status[UGR_CHAN_STATUS_QUIESCING_LSB] || !status[UGR_CHAN_STATUS_ENABLED_LSB])
+      tb_error($sformatf("CHAN_STATUS of channel 1 reads %b after the enable", status));
+    finish_traffic();
+  endtask
+
+  // A read that never answers its cancel: sense timeout, cancel timeout, sequencer reset and
+  // flush by firmware, with the read port of channel 3 held so the flush marker waits.
+  task automatic run_flush();
+    localparam int CHAN = 3;
+    localparam longint TIMEOUT = 2;
+    localparam longint TIMER_SLACK = 16;
+    localparam longint TIMEOUT_MIN = TIMEOUT * TIMEOUT_UNIT_CYCLES;
+    localparam longint TIMEOUT_MAX = (TIMEOUT + 1) * TIMEOUT_UNIT_CYCLES + TIMER_SLACK;
+    tag_t                                tag = line_tag(CHAN, 0);
+    longint                              issue;
+    longint                              cancel;
+    longint                              start;
+    int                                  done_before             [NUM_CHANS];
+    logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
+
+    boot();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, APB_DATA_W'(TIMEOUT));
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(TIMEOUT));
+    tb.u_apb.write(UGR_REG_IRQ_ENABLE, 32'(1) << UGR_IRQ_CANCEL_TIMEOUT_LSB);
+    tb.inject(CHAN, tag, INJ_HANG_DEAF);
+    cancel_cycle[CHAN][tag] = -1;
+    start_script();
+    while (irq_rise_cycle < 0) begin
+      @(posedge tb.clk);
+      if (cycle > 100_000) begin
+        tb_error("no CANCEL_TIMEOUT interrupt");
+        break;
+      end
+    end
+    issue  = job_first_read[tag];
+    cancel = cancel_cycle[CHAN][tag];
+    $display("FIGURE timeouts read_to_cancel %0d cancel_to_irq %0d window %0d to %0d",
+             cancel - issue, irq_rise_cycle - cancel, TIMEOUT_MIN, TIMEOUT_MAX);
+    if (cancel < 0 || cancel - issue < TIMEOUT_MIN || cancel - issue > TIMEOUT_MAX)
+      tb_error("the sense timeout cancel is outside its window");
+    if (irq_rise_cycle - cancel < TIMEOUT_MIN || irq_rise_cycle - cancel > TIMEOUT_MAX)
+      tb_error("the cancel timeout is outside its window");
+    read_counter(UGR_REG_ERR_CANCEL_TIMEOUT, "ERR_CANCEL_TIMEOUT", 1);
+    irq_status_check(UGR_IRQ_CANCEL_TIMEOUT_LSB, 1, "cancel timeout");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_CANCEL_ERROR_LSB, 1, "cancel timeout");
+
+    // the job waits for firmware
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    wait_cycles(2000);
+    if (!tag_live[tag]) tb_error("the job of the hung read completed before the flush");
+
+    // firmware resets the sequencer and flushes the channel
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 0;
+    tb.sequencer_reset(CHAN);
+    tb.u_apb.chan_flush(4'(1 << CHAN));
+    tb.u_apb.chan_status(CHAN, status);
+    if (status[UGR_CHAN_STATUS_SYNCED_LSB])
+      tb_error($sformatf("CHAN_STATUS of channel 3 reads %b before the flush marker", status));
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 0, "flush marker owed");
+    wait_cycles(500);
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 100;
+    start = cycle;
+    tb.u_apb.poll(
+        UGR_REG_CHAN_STATUS, 32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+        32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB), "flush marker");
+    $display("FIGURE flush_to_synced cycles %0d", cycle - start);
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 1, "flush marker returned");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_CANCEL_ERROR_LSB, 0, "flush marker returned");
+    others_flowing(CHAN, done_before, "between the cancel timeout and the flush");
+    finish_traffic();
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 1);
+  endtask
+
+  // one commit of the next epoch's retry tables; refused is 1 when the block refused it
+  task automatic commit_next(int epoch, output bit refused);
+    bit error;
+    logic [APB_DATA_W-1:0] unused;
+    tb.u_apb.replay($sformatf("%s/epoch%0d.txt", case_dir, epoch), 0);
+    tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, error);
+    refused = error;
+  endtask
+
+  task automatic wait_commit_done(string what);
+    tb.u_apb.poll(UGR_REG_COMMIT_STATUS, 0, 32'(1) << UGR_COMMIT_STATUS_BUSY_LSB, what);
+  endtask
+
+  function automatic longint swap_hi(int epoch);
+    swap_t swap;
+    if (!find_swap(epoch, swap)) return -1;
+    return swap.hi;
+  endfunction
+
+  // Commits under traffic with retry tables that differ in every epoch. The second commit
+  // is requested while epoch 1 still has live jobs, so it must wait for them.
+  task automatic run_commit();
+    localparam logic [APB_ADDR_W-1:0] SHADOW_ROW = UGR_WIN_RETRY;
+    logic [APB_DATA_W-1:0] status_before;
+    logic [APB_DATA_W-1:0] status_after;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] drain;
+    logic [APB_DATA_W-1:0] shadow;
+    bit                    error;
+    bit                    refused;
+    bit                    retired;
+    bit                    waiting_seen = 0;
+    int                    live_max = 0;
+    int                    straddled = 0;
+
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(3000);
+    $display("FIGURE commit_2 jobs_in_flight %0d", in_flight);
+
+    // epoch 2, and shadow writes refused during its copy
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, status_before);
+    tb.u_apb.read(SHADOW_ROW, shadow);
+    tb.u_apb.access(1, SHADOW_ROW, ~shadow, data, error);
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, status_after);
+    if (status_before[UGR_COMMIT_STATUS_COPYING_LSB] && status_after[UGR_COMMIT_STATUS_COPYING_LSB]) begin
+      if (!error) tb_error("a shadow write during the commit copy was accepted");
+      tb.u_apb.read_check(SHADOW_ROW, shadow, '1, "shadow after a refused write");
+    end else begin
+      tb_error($sformatf(
+               "COMMIT_STATUS reads %h and %h around a write just after the commit",
+               status_before,
+               status_after
+               ));
+    end
+    tb.u_apb.write_check(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, 1);
+    wait_commit_done("commit of epoch 2");
+    $display("FIGURE commit_2 swap_by %0d", swap_hi(2));
+
+    // epoch 3 waits for epoch 1 to retire
+    commit_next(3, refused);
+    if (refused) tb_error("the commit of epoch 3 was refused");
+    tb.u_apb.write_check(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, 1);
+    forever begin
+      tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+      if (!data[UGR_COMMIT_STATUS_BUSY_LSB]) break;
+      // DRAIN and RETIRED count only when the commit still waits after they were read
+      if (data[UGR_COMMIT_STATUS_WAITING_LSB]) begin
+        tb.u_apb.read(UGR_REG_DRAIN, drain);
+        tb.u_apb.epoch_retired(1, retired);
+        tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+        if (data[UGR_COMMIT_STATUS_WAITING_LSB]) begin
+          waiting_seen = 1;
+          if (drain[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'd1 || !drain[UGR_DRAIN_VALID_LSB])
+            tb_error($sformatf("DRAIN reads %h while epoch 3 waits", drain));
+          if (int'(drain[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]) > live_max)
+            live_max = int'(drain[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]);
+          if (retired) tb_error("RETIRED reads epoch 1 retired while epoch 3 waits for it");
+        end
+      end
+      if (cycle > 400_000) begin
+        tb_error("the commit of epoch 3 never finished");
+        break;
+      end
+    end
+    $display("FIGURE commit_3 swap_by %0d drain_live_max %0d", swap_hi(3), live_max);
+    if (!waiting_seen || live_max == 0)
+      tb_error("the commit of epoch 3 never waited for live jobs of epoch 1");
+    tb.u_apb.epoch_retired(1, retired);
+    if (!retired) tb_error("RETIRED reads epoch 1 live after epoch 3 swapped in");
+    tb.u_apb.read_check(UGR_REG_EPOCH, (32'(1) << UGR_EPOCH_VALID_LSB) | 32'd3,
+                        (32'(1) << UGR_EPOCH_VALID_LSB) | 32'hffff, "epoch after two commits");
+    finish_traffic();
+
+    // jobs of epoch 1 that finished after epoch 2 came in, with retries among them
+    for (int e = 1; e <= 3; e++) begin
+      if (!tb.u_sb.epoch_completions.exists(e)) tb_error($sformatf("no job ran in epoch %0d", e));
+      else $display("FIGURE commit epoch %0d completions %0d", e, tb.u_sb.epoch_completions[e]);
+    end
+    straddled = tb.u_sb.completions_after(1, CPL_RETRY, swap_hi(2));
+    $display("FIGURE commit epoch_1_retry_jobs_completed_after_epoch_2 %0d", straddled);
+    if (straddled == 0) tb_error("no retry job of epoch 1 was live across the commit of epoch 2");
+  endtask
+
+  // Full hard traffic twice, the second time with a commit every COMMIT_PERIOD cycles.
+  task automatic run_commit_rate();
+    localparam longint COMMIT_PERIOD = 9000;
+    localparam real THROUGHPUT_MIN = 0.98;
+    longint start;
+    longint plain_cycles;
+    longint commit_cycles;
+    longint next_commit;
+    longint latency_max = 0;
+    longint request_cycle;
+    int     codewords;
+    int     commits = 0;
+    int     epoch = 1;
+    bit     refused;
+    real    ratio;
+
+    tb.set_sequencers(2000, 3000, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.set_order_random(0);
+    tb.u_dram.aw_ready_pct  = 75;
+    tb.u_dram.w_ready_pct   = 75;
+    tb.u_dram.b_latency_min = 10;
+    tb.u_dram.b_latency_max = 30;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    start = cycle;
+    tb.wait_traffic_done();
+    codewords = tb.u_sb.completions;
+    plain_cycles = tb.u_sb.last_completion() - start;
+
+    tb.u_req.rewind();
+    start = cycle;
+    next_commit = start + COMMIT_PERIOD;
+    while (!tb.traffic_done()) begin
+      @(posedge tb.clk);
+      if (cycle < next_commit) continue;
+      epoch++;
+      request_cycle = cycle;
+      commit_next(epoch, refused);
+      if (refused) tb_error($sformatf("the commit of epoch %0d was refused", epoch));
+      wait_commit_done($sformatf("commit of epoch %0d", epoch));
+      tb_note($sformatf(
+              "epoch %0d requested at %0d, swapped in by %0d with %0d jobs in flight",
+              epoch,
+              request_cycle,
+              swap_hi(
+                  epoch
+              ),
+              in_flight
+              ));
+      if (swap_hi(epoch) - request_cycle > latency_max)
+        latency_max = swap_hi(epoch) - request_cycle;
+      commits++;
+      next_commit += COMMIT_PERIOD;
+    end
+    commit_cycles = tb.u_sb.last_completion() - start;
+    ratio = real'(plain_cycles) / real'(commit_cycles);
+    $display("FIGURE commit_rate codewords %0d cycles_without %0d cycles_with %0d commits %0d",
+             codewords, plain_cycles, commit_cycles, commits);
+    $display("FIGURE commit_rate throughput_ratio %0.4f limit %0.2f commit_to_swap_max %0d", ratio,
+             THROUGHPUT_MIN, latency_max);
+    if (commits < 2) tb_error("fewer than two commits fell inside the traffic");
+    if (ratio < THROUGHPUT_MIN) tb_error("throughput with commits is more than 2 % lower");
+    finish_traffic();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -455,6 +982,11 @@ module ugr_top_test;
       "throughput_short_tr": run_throughput(500, 3000);
       "latency": run_latency();
       "stale_after_reset": run_stale_after_reset();
+      "abort": run_abort();
+      "quiesce": run_quiesce();
+      "flush": run_flush();
+      "commit": run_commit();
+      "commit_rate": run_commit_rate();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

@@ -125,3 +125,72 @@ def test_refuses_unknown_keys_and_illegal_settings():
         Case({"jobs": [{"kind": "noise", "errrors": 3}]})
     with pytest.raises(ValueError):
         Case({"bf": {"thresholds": [1, 1, 1, 1, 1, 1, 1, 1], "weight": 1}})
+
+
+EPOCHS = {
+    "seed": 5,
+    "epoch_count": 4,
+    "retry": {"rows": [[[-12, -12, -12, -12]], [], [], []]},
+    "epochs": [{"retry": {"rows": [[[20, 20, 20, 20], [-12, -12, -12, -12]], [], [], []]}},
+               {"retry": {"rows": [[], [], [], []]}}],
+    "tag_share": [4, 0, 0, 2],
+    "jobs": [{"channel": 0, "kind": "retry", "row": 0, "ptype": 0, "abort": True},
+             {"channel": 3, "kind": "retry", "row": 0, "ptype": 0, "fail_reads": [0]},
+             {"channel": 3, "kind": "clean", "count": 3}],
+}
+
+
+@pytest.fixture(scope="module")
+def epochs(tmp_path_factory):
+    out = tmp_path_factory.mktemp("epochs")
+    Case(EPOCHS).write(out)
+    return out
+
+
+def reads_of(folder):
+    reads = {}
+    for line in (folder / "reads.txt").read_text().splitlines():
+        chan, index, epoch, number, *offsets = (int(item, 16) for item in line.split())
+        sequence = reads.setdefault((chan, index, epoch), [])
+        assert number == len(sequence)
+        sequence.append(tuple(offset - 256 if offset > 127 else offset for offset in offsets))
+    return reads
+
+
+def test_one_line_per_epoch_and_cycling_tables(epochs):
+    records = [r for r in completions(epochs) if Status(r["status"]) != Status.ABORTED]
+    first = {r["epoch"]: (Status(r["status"]), r["steps"]) for r in records
+             if (r["chan"], r["index"]) == (0, 0)}
+    # epoch 4 takes the tables of epoch 2 again
+    assert first == {1: (Status.RETRY, 1), 2: (Status.RETRY, 2), 3: (Status.UNCORRECTABLE, 0),
+                     4: (Status.RETRY, 2)}
+    reads = reads_of(epochs)
+    assert reads[(0, 0, 2)] == [(0, 0, 0, 0), (20, 20, 20, 20), (-12, -12, -12, -12)]
+    assert reads[(0, 0, 3)] == [(0, 0, 0, 0)]
+    script = (epochs / "epoch2.txt").read_text().splitlines()
+    assert script[0].startswith("W 1000 14141414") and "W 1200 2 0" in script
+    assert not (epochs / "epoch5.txt").exists()
+
+
+def test_failed_read_sets_sense_error(epochs):
+    records = [r for r in completions(epochs) if (r["chan"], r["index"], r["epoch"]) == (3, 0, 1)]
+    assert [(Status(r["status"]), r["steps"], r["flags"]) for r in records] == [
+        (Status.RETRY, 1, 1)]
+    assert (epochs / "fail.txt").read_text().split() == ["3", "0", "0"]
+
+
+def test_aborted_lines_cover_epoch_zero_and_free_fields(epochs):
+    aborted = [r for r in completions(epochs) if Status(r["status"]) == Status.ABORTED]
+    assert sorted(r["epoch"] for r in aborted) == [0, 1, 2, 3, 4]
+    assert all((r["chan"], r["index"], r["image"]) == (0, 0, 0xFFFFFFFF) for r in aborted)
+    assert all(r["care"] == files.CARE_ABORTED for r in aborted)
+    assert not files.CARE_ABORTED & 0x58
+
+
+def test_tag_share():
+    tags = [(job.chan, job.request.tag) for job in Case(EPOCHS).jobs]
+    assert tags == [(0, 0), (3, 4), (3, 5), (3, 4), (3, 5)]
+    with pytest.raises(ValueError):
+        Case({**EPOCHS, "tag_share": [60, 0, 0, 10]})
+    with pytest.raises(ValueError):
+        Case({"epoch_count": 3})

@@ -8,6 +8,13 @@ AXI_BYTES = const("AXI_DATA_W") // 8
 IMAGE_WORDS = const("INFO_COLS") * const("LIFT") // 8 // AXI_BYTES
 NO_IMAGE = 0xFFFFFFFF
 CARE_ALL = 0xFF
+CARE_STATUS = 0x01
+CARE_CORRECTED = 0x02
+CARE_ITERATIONS = 0x04
+CARE_EPOCH = 0x20
+CARE_DATA = 0x80
+# steps, offsets and flags of an aborted job depend on when the abort came
+CARE_ABORTED = CARE_STATUS | CARE_CORRECTED | CARE_ITERATIONS | CARE_EPOCH | CARE_DATA
 
 _HEX16_LINES = np.frombuffer("".join(f"{value:04x}\n" for value in range(1 << 16)).encode(),
                              dtype=np.uint8).reshape(-1, 5)
@@ -50,6 +57,15 @@ def completion_line(chan, index, completion, image, care=CARE_ALL):
     return (f"{chan:x} {index:x} {completion.tag:02x} {int(completion.status):x} "
             f"{completion.corrected_bits:04x} {completion.iterations:02x} {completion.steps:02x} "
             f"{offsets} {completion.epoch:04x} {completion.flags:x} {image:08x} {care:02x}")
+
+
+def read_lines(chan, index, epoch, stages):
+    """Offsets of every read of a job, stage H first, failed reads included."""
+    lines = []
+    for number, (_, offsets, _) in enumerate(stages):
+        text = " ".join(f"{offset & 0xFF:02x}" for offset in offsets)
+        lines.append(f"{chan:x} {index:x} {epoch:04x} {number:02x} {text}")
+    return lines
 
 
 def image_lines(info):
