@@ -120,8 +120,6 @@ module ugr_intake
   logic out_aborted_q;
   tag_t out_tag_q;
   chan_t out_chan_q;
-  epoch_t out_epoch_q;
-  logic [PLANE_SEGS_W-1:0] out_segs_q;
   age_t age_q;
   logic out_en;
 
@@ -423,7 +421,10 @@ module ugr_intake
     admit_tag[admit_tag_id] = admit;
   end
 
-  // admission outputs are registered; the epoch is the one active at the decision
+  // The admission outputs are registered, and the epoch is taken when they leave, in the cycle
+  // that ugr_regs counts the job live, so a swap can never fall between the capture and the count.
+  // Every legal code needs the same number of segments, so the room found at the decision still
+  // holds for the epoch taken a cycle later.
   assign out_en = admit || out_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,15 +433,11 @@ module ugr_intake
       out_aborted_q <= 1'b0;
       out_tag_q     <= '0;
       out_chan_q    <= '0;
-      out_epoch_q   <= '0;
-      out_segs_q    <= '0;
     end else if (out_en) begin
       out_valid_q   <= admit;
       out_aborted_q <= admit_aborted;
       out_tag_q     <= admit_tag_id;
       out_chan_q    <= admit_chan;
-      out_epoch_q   <= regs_epoch_active;
-      out_segs_q    <= need_active;
     end
   end
 
@@ -456,14 +453,14 @@ module ugr_intake
   assign intake_seq_admit_job = '{
           req: {out_tag_q, fields_rdata},
           chan: out_chan_q,
-          epoch: out_epoch_q,
+          epoch: regs_epoch_active,
           age: age_q,
           aborted: out_aborted_q
       };
   assign intake_regs_admit_valid = out_valid_q && !out_aborted_q;
-  assign intake_regs_admit_slot = out_epoch_q.slot;
+  assign intake_regs_admit_slot = regs_epoch_active.slot;
   assign intake_sbuf_reserve_valid = out_valid_q && !out_aborted_q;
-  assign intake_sbuf_reserve = '{tag: out_tag_q, segs: out_segs_q};
+  assign intake_sbuf_reserve = '{tag: out_tag_q, segs: need_active};
 
   // channel state; abort implies quiesce, enable clears both
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan

@@ -209,6 +209,9 @@ module ugr_intake_tb
             pending.chan
             ));
         check(intake_seq_admit_job.aborted == pending.aborted, "aborted flag of the admission");
+        // the epoch and plane size are those of the output cycle, when the live count is taken
+        pending.epoch = regs_epoch_active;
+        pending.segs  = need_of(regs_epoch_active.slot);
         check(intake_seq_admit_job.epoch == pending.epoch, "captured epoch");
         check(
             intake_regs_admit_valid == !pending.aborted &&
