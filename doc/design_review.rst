@@ -27,7 +27,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - Three table slots rotate through active, draining and staging. The copy and compile go into
        the staging slot at the request, the shadow is locked only during the copy, and the swap
        waits for the draining epoch to retire.
-     - commit under traffic is not tested yet
+     - top_commit, top_commit_rate
    * - Reserving a hard plane when a request enters the tag table caps the block at 45 jobs, so 64 in
        flight is never reached.
      - critical
@@ -111,3 +111,10 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - ugr_intake keeps one acceptance-order list and lets aborted jobs leave it first, since they
        need no plane.
      - ugr_intake_tb
+   * - An admission decided in the cycle before a commit swap captured the old active epoch but was
+       counted live a cycle later, after the swap, so for one cycle the old epoch read as retired while
+       a job of it was being admitted.
+     - major
+     - ugr_intake takes the epoch in the cycle its admission outputs leave, which is the cycle ugr_regs
+       counts the job live, so capture and count are one event.
+     - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test

@@ -172,6 +172,10 @@ After a page with an unexpected strobe index, the next expected index is that pa
 so one skipped strobe costs one malformed page. A cancel marker for a read that is not outstanding
 counts as a stale page. A flush marker with no flush pending is dropped without a count.
 
+A page with an unexpected strobe index does not end its read, so with the sense timeout at 0 such a
+read waits until firmware flushes the channel. A cancel sent because of an abort does not set
+sense_error.
+
 A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
 states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
 (T + 1) x 1,024 cycles after the read was issued or the cancel was sent.

@@ -302,7 +302,7 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - test-bench-top_throughput
    * - sense stall cycles and hard latency, 800 codewords
      - 0, at most 1,500 cycles
-     - 0 on every port, average 812, maximum 1,101
+     - 0 on every port, average 632, maximum 748
      - test-long
    * - sense stall cycles, tR 500 to 3,000, 160 codewords
      - 0
@@ -322,7 +322,8 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - test-bench-top_commit_rate
    * - the same, 800 codewords
      - within 2 % of the run without commits
-     - not measured, the run stops at the swap of the tenth commit (known failing test)
+     - 177,413 cycles against 177,379 (ratio 0.9998), 19 commits, commit to swap at most 476
+       cycles
      - test-long
    * - sense and cancel timeouts at 2
      - 2,048 to 3,072 cycles each
