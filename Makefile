@@ -27,7 +27,7 @@ ELAB_F ?= $(firstword $(wildcard rtl/ugr_top.f) rtl/ugr_ram.f)
 ELAB_TOPS ?= $(if $(filter rtl/ugr_top.f,$(ELAB_F)),ugr_top,$(ELAB_WRAPPERS))
 
 # synthesis and layout of one unit
-UNIT ?= ugr_bf
+UNIT ?= ugr_seq
 SYN_F ?= $(firstword $(wildcard rtl/$(UNIT).f rtl/ugr_top.f) rtl/ugr_ram.f)
 SYN_PARAMS ?=
 

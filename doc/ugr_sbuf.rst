@@ -188,5 +188,6 @@ plane ready after its reservation                      22 to 842 cycles
 free segments after every release                      768
 =====================================================  ===================================
 
-In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. Formal
-proofs, gate level simulation and timing of this unit have not been run.
+In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. After
+synthesis the unit meets 450 MHz at the slow corner (Timing chapter). Formal proofs and gate-level
+simulation of this unit have not been run.

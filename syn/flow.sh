@@ -79,7 +79,10 @@ for file in "$results/1_synth.odb" "$results/1_synth.sdc" "$reports/synth_stat.t
     exit 1
   fi
 done
-grep -E 'Chip area|cells$|fake' "$reports/synth_stat.txt" | sed -E 's/^ +/flow: /'
+# a hierarchical synthesis reports every module, then the totals under its design hierarchy
+first=$(grep -n '^=== design hierarchy ===' "$reports/synth_stat.txt" | cut -d: -f1 || true)
+tail -n +"${first:-1}" "$reports/synth_stat.txt" | grep -E 'Chip area|cells$|fake' |
+  sed -E 's/^ +/flow: /'
 sta synth 1_synth.odb 1_synth.sdc WC
 
 if [[ $stage == synth ]]; then

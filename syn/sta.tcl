@@ -30,6 +30,14 @@ group_path -name reg2out -from $registers -to [all_outputs]
 group_path -name in2out -from [all_inputs] -to [all_outputs]
 group_path -name reg2reg -from $registers -to $registers
 
+# slack of every port, to estimate paths between units
+set channel [open $::env(REPORTS_DIR)/ugr_$::env(UGR_STA_STAGE)_ports.rpt w]
+foreach port [get_ports *] {
+  puts $channel "[get_property $port direction] [get_full_name $port]\
+    [get_property $port slack_max]"
+}
+close $channel
+
 set report $::env(REPORTS_DIR)/ugr_$::env(UGR_STA_STAGE)_timing.rpt
 set channel [open $report w]
 close $channel
