@@ -60,7 +60,7 @@ help:
 	@echo "make format    apply verible-verilog-format to rtl/ and dv/"
 	@echo "make test      simulation tests and pytest, summary in build/test"
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
-	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_bf)"
+	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
 	@echo "make clean     remove build/"
