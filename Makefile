@@ -62,6 +62,7 @@ help:
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
+	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
 	@echo "make clean     remove build/"
 
@@ -102,3 +103,7 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+.PHONY: formal
+formal:
+	dv/formal/run.sh $(BUILD)/formal

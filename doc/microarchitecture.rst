@@ -45,14 +45,15 @@ post-reset walks. Units that face a top-level port accept no transfer on it befo
 Admission
 ---------
 
-``intake_seq_admit_*`` (valid-only, at most one per cycle) carries a ``job_t``. A normal admission
-also pulses ``intake_regs_admit_valid`` with the captured slot, so the slot's live count rises in the
-same cycle, and ``intake_sbuf_reserve_valid`` with ``segs = ceil(C / 8)`` for the C of the active slot.
-``sbuf_intake_free_segs`` is a register that already reflects a reservation in the cycle after it.
-ugr_intake admits a normal job at most once every three cycles, which keeps its decision path short and
-is far above the hard-path rate of one job per 218 cycles. A job that was aborted before
-admission is passed with ``aborted`` set, without a reservation and without a live count, and ugr_seq
-completes it ABORTED with the epoch active at that time.
+``intake_seq_admit_*`` (valid-only, at most one per cycle) carries a ``job_t``. A normal admission also
+pulses ``intake_regs_admit_valid`` with the captured slot in the cycle the epoch is captured, which
+ugr_regs counts as a live job of that slot two cycles later, and ``intake_sbuf_reserve_valid`` with
+``segs = ceil(C / 8)`` for the C of the active slot. ``sbuf_intake_free_segs`` is a register that
+already reflects a reservation in the cycle after it. ugr_intake admits a normal job at most once every
+three cycles, which keeps its decision path short and is far above the hard-path rate of one job per
+218 cycles. A job that was aborted before admission is passed with ``aborted`` set, without a
+reservation and without a live count, and ugr_seq completes it ABORTED with the epoch active at that
+time.
 
 ``intake_abort_vec`` holds one bit per tag. A bit is set by an abort of the tag's channel while the tag
 is in flight and cleared when the tag is freed. ``intake_seq_flush`` is a one-cycle pulse per channel

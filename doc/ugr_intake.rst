@@ -119,5 +119,5 @@ Run            Seeds  Result
 ugr_intake_tb  1 2 3  pass (about 2,900 admissions each)
 =============  =====  ==========================================
 
-The unit has not been run at the top level yet, and the SymbiYosys proof of the tag table has not
-been written.
+The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
+proofs of its tag table.

@@ -152,5 +152,5 @@ Run            Seeds  Result
 ugr_regs_tb    1 2 3  pass (about 10,000 to 13,000 checks each)
 =============  =====  ==========================================
 
-The unit has not been run at the top level yet, and the SymbiYosys proof of the epoch handover has
-not been written.
+The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
+proofs of its epoch handover.

@@ -6,6 +6,15 @@ module ugr_intake_chk
     input logic          [  NUM_CHANS-1:0]             req_valid,
     input logic          [  NUM_CHANS-1:0]             req_ready,
     input req_t          [  NUM_CHANS-1:0]             req_data,
+    input logic                                        top_init_done,
+    input chan_cmd_t                                   regs_intake_chan_cmd,
+    input epoch_t                                      regs_epoch_active,
+    input code_cfg_vec_t                               code_slot_cfg,
+    input logic                                        intake_regs_dup_tag,
+    input slot_t                                       intake_regs_admit_slot,
+    input tag_vec_t                                    intake_abort_vec,
+    input logic          [  NUM_CHANS-1:0]             enabled_q,
+    input chan_t         [   NUM_TAGS-1:0]             tag_chan_q,
     input logic                                        regs_epoch_valid,
     input logic          [SEG_COUNT_W-1:0]             sbuf_intake_free_segs,
     input logic                                        intake_sbuf_reserve_valid,
@@ -16,6 +25,7 @@ module ugr_intake_chk
     input tag_vec_t                                    out_intake_tag_free,
     input logic                                        insert,
     input req_t                                        s1_req,
+    input chan_t                                       s1_chan,
     input logic          [  NUM_CHANS-1:0]             pop,
     input tag_vec_t                                    inflight_q,
     input tag_vec_t                                    admitted_q,
@@ -141,6 +151,275 @@ module ugr_intake_chk
     assert property (head_valid[chan] |-> head_aborted[chan] == abort_q[head_tag]);
   end
 
+  // model of the tag table from the ports: in flight from acceptance to free, admitted from
+  // the admission port to free, aborted by a channel abort while in flight
+  localparam int unsigned ACCEPT_WAIT_MAX = NUM_CHANS;
+  localparam int unsigned ADMIT_WAIT_BASE = 3;
+  localparam int unsigned SEQ_W = 32;
+  localparam logic [SEQ_W-1:0] SEQ_HALF = {1'b1, {(SEQ_W - 1) {1'b0}}};
+  localparam int unsigned WAIT_W = 8;
+
+  tag_vec_t                           model_inflight_q;
+  tag_vec_t                           model_admitted_q;
+  tag_vec_t                           model_abort_q;
+  tag_vec_t                           model_abort_past_q;
+  chan_t    [NUM_TAGS-1:0]            model_chan_q;
+  req_t     [NUM_TAGS-1:0]            model_req_q;
+  logic     [NUM_TAGS-1:0][SEQ_W-1:0] model_seq_q;
+  logic     [   SEQ_W-1:0]            seq_q;
+  logic                               accept;
+  chan_t                              accept_chan;
+  tag_t                               accept_tag;
+  logic                               accept_dup;
+  logic                               accept_dup_q;
+  logic                               accept_q;
+  logic                               model_en;
+  tag_t                               admit_job_tag;
+  tag_vec_t                           lookup_new;
+
+  always_comb begin
+    accept_chan = '0;
+    for (int chan = NUM_CHANS - 1; chan >= 0; chan--) begin
+      if (req_valid[chan] && req_ready[chan]) accept_chan = chan_t'(chan);
+    end
+  end
+
+  assign accept = (req_valid & req_ready) != '0;
+  assign accept_tag = req_data[accept_chan].tag;
+  assign accept_dup = model_inflight_q[accept_tag];
+  assign admit_job_tag = intake_seq_admit_job.req.tag;
+  assign model_en = accept || accept_q || intake_seq_admit_valid ||
+      (out_intake_tag_free != '0) || (regs_intake_chan_cmd.abort_jobs != '0) ||
+      (model_abort_past_q != model_abort_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_inflight_q   <= '0;
+      model_admitted_q   <= '0;
+      model_abort_q      <= '0;
+      model_abort_past_q <= '0;
+      model_chan_q       <= '0;
+      model_req_q        <= '0;
+      model_seq_q        <= '0;
+      seq_q              <= '0;
+      accept_q           <= 1'b0;
+      accept_dup_q       <= 1'b0;
+    end else if (model_en) begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (out_intake_tag_free[tag]) begin
+          model_inflight_q[tag] <= 1'b0;
+          model_admitted_q[tag] <= 1'b0;
+          model_abort_q[tag]    <= 1'b0;
+        end else begin
+          if (accept && !accept_dup && (accept_tag == tag_t'(tag))) begin
+            model_inflight_q[tag] <= 1'b1;
+            model_chan_q[tag]     <= accept_chan;
+            model_req_q[tag]      <= req_data[accept_chan];
+            model_seq_q[tag]      <= seq_q;
+          end
+          if (intake_seq_admit_valid && (admit_job_tag == tag_t'(tag))) begin
+            model_admitted_q[tag] <= 1'b1;
+          end
+          if (model_inflight_q[tag] && regs_intake_chan_cmd.abort_jobs[model_chan_q[tag]]) begin
+            model_abort_q[tag] <= 1'b1;
+          end
+        end
+      end
+      model_abort_past_q <= model_abort_q;
+      seq_q              <= seq_q + SEQ_W'(accept && !accept_dup);
+      accept_q           <= accept;
+      accept_dup_q       <= accept_dup;
+    end
+  end
+
+  always_comb begin
+    lookup_new = '0;
+    lookup_new[s1_req.tag] = insert;
+  end
+
+  // a tag is allocated only when free; one freed in the cycle of the acceptance is a duplicate
+  ugr_intake_dup_rule :
+  assert property (intake_regs_dup_tag == (accept_q && accept_dup_q));
+
+  ugr_intake_insert_rule :
+  assert property (insert == (accept_q && !accept_dup_q));
+
+  ugr_intake_table_model :
+  assert property (((inflight_q | lookup_new) == model_inflight_q) &&
+                   (intake_abort_vec == model_abort_q) && ((inflight_q & lookup_new) == '0));
+
+  // channels accept only while enabled by command
+  logic [NUM_CHANS-1:0] model_enabled_q;
+  logic                 model_enabled_en;
+
+  assign model_enabled_en = (regs_intake_chan_cmd.enable != '0) ||
+      (regs_intake_chan_cmd.quiesce != '0) || (regs_intake_chan_cmd.abort_jobs != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_enabled_q <= '0;
+    end else if (model_enabled_en) begin
+      model_enabled_q <= regs_intake_chan_cmd.enable | (model_enabled_q &
+          ~(regs_intake_chan_cmd.quiesce | regs_intake_chan_cmd.abort_jobs));
+    end
+  end
+
+  ugr_intake_accept_enabled :
+  assert property (accept |-> top_init_done && model_enabled_q[accept_chan] &&
+                   enabled_q[accept_chan] &&
+                   !regs_intake_chan_cmd.quiesce[accept_chan] &&
+                   !regs_intake_chan_cmd.abort_jobs[accept_chan]);
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_model_chan
+    ugr_intake_chan_model :
+    assert property (inflight_q[tag] |-> tag_chan_q[tag] == model_chan_q[tag]);
+  end
+
+  // admitted once, while waiting, on its own channel, with the abort state of its decision
+  ugr_intake_admit_waiting :
+  assert property (intake_seq_admit_valid |-> model_inflight_q[admit_job_tag] &&
+                   !model_admitted_q[admit_job_tag] &&
+                   (intake_seq_admit_job.chan == model_chan_q[admit_job_tag]) &&
+                   (intake_seq_admit_job.aborted == model_abort_past_q[admit_job_tag]));
+
+  // a duplicate never changes the live entry: the job leaves with the fields it came with
+  ugr_intake_admit_fields :
+  assert property (intake_seq_admit_valid |-> intake_seq_admit_job.req == model_req_q[admit_job_tag]);
+
+  // admissions are numbered in order
+  age_t model_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_age_q <= '0;
+    end else if (intake_seq_admit_valid) begin
+      model_age_q <= model_age_q + AGE_W'(1);
+    end
+  end
+
+  ugr_intake_admit_age :
+  assert property (intake_seq_admit_valid |-> intake_seq_admit_job.age == model_age_q);
+
+  // normal admissions keep acceptance order over all channels
+  logic older_waiting;
+
+  always_comb begin
+    older_waiting = 1'b0;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (model_inflight_q[tag] && !model_admitted_q[tag] && !model_abort_past_q[tag] &&
+          ((model_seq_q[tag] - model_seq_q[admit_job_tag]) >= SEQ_HALF)) begin
+        older_waiting = 1'b1;
+      end
+    end
+  end
+
+  ugr_intake_admit_order :
+  assert property (intake_regs_admit_valid |-> !older_waiting);
+
+  // a normal admission takes the epoch and plane size of the cycle in which it is counted live
+  logic [PLANE_SEGS_W-1:0] plane_segs;
+
+  assign plane_segs = PLANE_SEGS_W'((32'(code_slot_cfg[regs_epoch_active.slot].cols) +
+                                     SEG_LINES - 1) / SEG_LINES);
+
+  ugr_intake_admit_epoch :
+  assert property (intake_regs_admit_valid |-> regs_epoch_valid &&
+      (intake_seq_admit_job.epoch == regs_epoch_active) &&
+      (intake_regs_admit_slot == regs_epoch_active.slot) &&
+      (intake_sbuf_reserve.segs == plane_segs));
+
+  // nothing lost: every waiting tag of a channel sits in that channel's queue
+  tag_vec_t waiting;
+
+  assign waiting = inflight_q & ~admitted_q;
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_kept
+    tag_vec_t mine;
+
+    for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_mine
+      assign mine[tag] = waiting[tag] && (tag_chan_q[tag] == chan_t'(chan));
+    end
+
+    ugr_intake_queue_holds_waiting :
+    assert property (32'(count[chan]) == $countones(mine));
+  end
+
+  // progress: a request on an enabled channel is taken within four cycles, and while a
+  // non-aborted job waits with a valid epoch and room, a normal admission follows within three
+  // cycles plus one per aborted job waiting when the wait began
+  logic [NUM_CHANS-1:0][WAIT_W-1:0] accept_wait_q;
+  logic [   WAIT_W-1:0]             admit_wait_q;
+  logic [   WAIT_W-1:0]             admit_budget_q;
+  logic                             admit_may_go;
+  logic                             wait_en;
+
+  assign admit_may_go = ((model_inflight_q & ~model_admitted_q & ~model_abort_q) != '0) &&
+      regs_epoch_valid && (regs_intake_chan_cmd == '0) &&
+      (sbuf_intake_free_segs >= SEG_COUNT_W'(plane_segs)) && !intake_regs_admit_valid;
+  assign wait_en = (req_valid != '0) || (accept_wait_q != '0) || admit_may_go ||
+      (admit_wait_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_wait_q  <= '0;
+      admit_wait_q   <= '0;
+      admit_budget_q <= '0;
+    end else if (wait_en) begin
+      for (int chan = 0; chan < NUM_CHANS; chan++) begin
+        if (req_valid[chan] && !req_ready[chan] && enabled_q[chan] && top_init_done &&
+            (regs_intake_chan_cmd == '0)) begin
+          accept_wait_q[chan] <= accept_wait_q[chan] + WAIT_W'(1);
+        end else begin
+          accept_wait_q[chan] <= '0;
+        end
+      end
+      if (admit_may_go) begin
+        admit_wait_q <= admit_wait_q + WAIT_W'(1);
+        if (admit_wait_q == '0) begin
+          admit_budget_q <= WAIT_W'(ADMIT_WAIT_BASE) +
+              WAIT_W'($countones(model_inflight_q & ~model_admitted_q & model_abort_q));
+        end
+      end else begin
+        admit_wait_q <= '0;
+      end
+    end
+  end
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_accept_wait
+    ugr_intake_accept_progress :
+    assert property (32'(accept_wait_q[chan]) < ACCEPT_WAIT_MAX);
+  end
+
+  ugr_intake_admit_progress :
+  assert property ((admit_wait_q == '0) || (admit_wait_q <= admit_budget_q));
+
+  // each channel queue hands out its tags in the order they were written
+  tag_t model_fifo [NUM_CHANS] [$];
+  tag_t model_front[NUM_CHANS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int chan = 0; chan < NUM_CHANS; chan++) model_fifo[chan].delete();
+    end else if (insert || (pop != '0)) begin
+      for (int chan = 0; chan < NUM_CHANS; chan++) begin
+        if (pop[chan] && (model_fifo[chan].size() != 0)) void'(model_fifo[chan].pop_front());
+        if (insert && (s1_chan == chan_t'(chan))) model_fifo[chan].push_back(s1_req.tag);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int chan = 0; chan < NUM_CHANS; chan++) begin
+      model_front[chan] = (model_fifo[chan].size() != 0) ? model_fifo[chan][0] : '0;
+    end
+  end
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_fifo
+    ugr_intake_queue_order :
+    assert property (pop[chan] |-> (model_fifo[chan].size() != 0) &&
+                     (head[chan] == model_front[chan]));
+  end
+
 endmodule
 
 bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
@@ -149,6 +428,15 @@ bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
     .req_valid                (req_valid),
     .req_ready                (req_ready),
     .req_data                 (req_data),
+    .top_init_done            (top_init_done),
+    .regs_intake_chan_cmd     (regs_intake_chan_cmd),
+    .regs_epoch_active        (regs_epoch_active),
+    .code_slot_cfg            (code_slot_cfg),
+    .intake_regs_dup_tag      (intake_regs_dup_tag),
+    .intake_regs_admit_slot   (intake_regs_admit_slot),
+    .intake_abort_vec         (intake_abort_vec),
+    .enabled_q                (enabled_q),
+    .tag_chan_q               (tag_chan_q),
     .regs_epoch_valid         (regs_epoch_valid),
     .sbuf_intake_free_segs    (sbuf_intake_free_segs),
     .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
@@ -159,6 +447,7 @@ bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
     .out_intake_tag_free      (out_intake_tag_free),
     .insert                   (insert),
     .s1_req                   (s1_req),
+    .s1_chan                  (s1_chan),
     .pop                      (pop),
     .inflight_q               (inflight_q),
     .admitted_q               (admitted_q),

@@ -20,12 +20,24 @@ module ugr_regs_chk
     input slot_t                                         llr_regs_table_slot,
     input logic                                          intake_regs_admit_valid,
     input slot_t                                         intake_regs_admit_slot,
+    input logic                                          out_regs_live_dec_valid,
+    input slot_t                                         out_regs_live_dec_slot,
     input logic                                          wr_commit,
     input logic                                          apb_tables_retry_write,
     input logic                                          apb_tables_llr_write,
     input logic                                          apb_tables_retry_cfg_write,
     input logic                                          apb_tables_llr_cfg_write,
+    input logic                                          epoch_busy,
     input logic                                          epoch_copying,
+    input logic                                          epoch_tables_copy_start,
+    input slot_t                                         epoch_tables_copy_slot,
+    input logic                                          tables_epoch_copy_done,
+    input slot_t                                         regs_code_compile_slot,
+    input logic                                          code_regs_compile_done,
+    input code_err_e                                     code_regs_compile_error,
+    input logic                                          epoch_error_pulse,
+    input logic             [   EPOCH_W-1:0]             epoch_drain_number,
+    input logic                                          regs_code_compile_valid,
     input logic                                          epoch_waiting,
     input logic                                          epoch_swap,
     input epoch_t                                        epoch_active,
@@ -140,6 +152,133 @@ module ugr_regs_chk
   ugr_regs_one_swap_per_commit :
   assert property (epoch_swap |-> !swapped_q);
 
+  // live jobs per slot as the admission and completion pulses give them
+  logic [NUM_SLOTS-1:0][LIVE_W-1:0] ghost_live_q;
+  logic                             ghost_live_en;
+  logic                             drain_empty;
+  logic                             commit_write;
+
+  assign ghost_live_en = intake_regs_admit_valid || out_regs_live_dec_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_live_q <= '0;
+    end else if (ghost_live_en) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        ghost_live_q[slot] <= ghost_live_q[slot] +
+            LIVE_W'(intake_regs_admit_valid && (intake_regs_admit_slot == slot_t'(slot))) -
+            LIVE_W'(out_regs_live_dec_valid && (out_regs_live_dec_slot == slot_t'(slot)));
+      end
+    end
+  end
+
+  assign drain_empty = ghost_live_q[epoch_slot_draining] == '0;
+
+  // a completion may be queued in the cycle of its own admission, as the counts allow
+  ugr_regs_live_dec_of_live :
+  assert property (out_regs_live_dec_valid |-> (ghost_live_q[out_regs_live_dec_slot] != '0) ||
+                   (intake_regs_admit_valid &&
+                    (intake_regs_admit_slot == out_regs_live_dec_slot)));
+
+  ugr_regs_live_counts :
+  assert property (epoch_live == $past(ghost_live_q));
+
+  ugr_regs_swap_retired :
+  assert property (epoch_swap |-> drain_empty && !(intake_regs_admit_valid &&
+                                                   (intake_regs_admit_slot == epoch_slot_draining)));
+
+  ugr_regs_staging_idle :
+  assert property ((ghost_live_q[epoch_slot_staging] == '0) &&
+                   !(intake_regs_admit_valid && (intake_regs_admit_slot == epoch_slot_staging)));
+
+  ugr_regs_swap_rotates :
+  assert property (epoch_swap |=> (epoch_active.slot == $past(
+      epoch_slot_staging
+  )) && (epoch_slot_draining == $past(
+      epoch_active.slot
+  )) && (epoch_slot_staging == $past(
+      epoch_slot_draining
+  )));
+
+  // a waiting commit swaps by the second cycle after its draining epoch has emptied
+  ugr_regs_swap_progress :
+  assert property (epoch_waiting && !epoch_swap && drain_empty |=> epoch_swap);
+
+  // commits: a request while busy is refused and starts nothing
+  assign commit_write = apb_psel && apb_penable && apb_pready && apb_pwrite &&
+      (apb_paddr[APB_ADDR_W-1:2] == UGR_REG_COMMIT[APB_ADDR_W-1:2]) &&
+      apb_pwdata[UGR_COMMIT_REQUEST_LSB];
+
+  ugr_regs_commit_refused_busy :
+  assert property (commit_write && epoch_busy |-> apb_pslverr && !wr_commit);
+
+  ugr_regs_commit_start :
+  assert property (epoch_tables_copy_start == $past(wr_commit && !epoch_busy));
+
+  ugr_regs_compile_with_copy :
+  assert property (regs_code_compile_valid == epoch_tables_copy_start);
+
+  ugr_regs_drain_number :
+  assert property (epoch_swap |=> epoch_drain_number == $past(epoch_active.number));
+
+  ugr_regs_copy_into_staging :
+  assert property ((epoch_tables_copy_slot == epoch_slot_staging) &&
+                   (regs_code_compile_slot == epoch_slot_staging));
+
+  // commit sequence: copy and compile end in either order, then the commit waits or fails
+  typedef enum logic [1:0] {
+    MODEL_IDLE,
+    MODEL_COPY,
+    MODEL_WAIT
+  } model_commit_e;
+
+  model_commit_e model_commit_q;
+  logic          model_copy_q;
+  logic          model_compile_q;
+  code_err_e     model_error_q;
+  logic          model_commit_en;
+
+  assign model_commit_en = wr_commit || (model_commit_q != MODEL_IDLE) || model_copy_q ||
+      model_compile_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_commit_q  <= MODEL_IDLE;
+      model_copy_q    <= 1'b0;
+      model_compile_q <= 1'b0;
+      model_error_q   <= CODE_ERR_NONE;
+    end else if (model_commit_en) begin
+      case (model_commit_q)
+        MODEL_IDLE: begin
+          if (wr_commit) model_commit_q <= MODEL_COPY;
+          model_copy_q    <= 1'b0;
+          model_compile_q <= 1'b0;
+          model_error_q   <= CODE_ERR_NONE;
+        end
+        MODEL_COPY: begin
+          model_copy_q    <= model_copy_q || tables_epoch_copy_done;
+          model_compile_q <= model_compile_q || code_regs_compile_done;
+          if (code_regs_compile_done) model_error_q <= code_regs_compile_error;
+          if (model_copy_q && model_compile_q) begin
+            model_commit_q <= (model_error_q == CODE_ERR_NONE) ? MODEL_WAIT : MODEL_IDLE;
+          end
+        end
+        default: begin
+          if (epoch_swap) model_commit_q <= MODEL_IDLE;
+        end
+      endcase
+    end
+  end
+
+  ugr_regs_commit_sequence :
+  assert property ((epoch_busy == (model_commit_q != MODEL_IDLE)) &&
+                   (epoch_copying == (model_commit_q == MODEL_COPY)) &&
+                   (epoch_waiting == (model_commit_q == MODEL_WAIT)));
+
+  ugr_regs_error_keeps_epoch :
+  assert property (epoch_error_pulse |-> epoch_copying && !epoch_swap &&
+                   (model_error_q != CODE_ERR_NONE));
+
 endmodule
 
 bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
@@ -162,12 +301,24 @@ bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
     .llr_regs_table_slot       (llr_regs_table_req.slot),
     .intake_regs_admit_valid   (intake_regs_admit_valid),
     .intake_regs_admit_slot    (intake_regs_admit_slot),
+    .out_regs_live_dec_valid   (out_regs_live_dec_valid),
+    .out_regs_live_dec_slot    (out_regs_live_dec_slot),
     .wr_commit                 (wr_commit),
     .apb_tables_retry_write    (apb_tables_retry_write),
     .apb_tables_llr_write      (apb_tables_llr_write),
     .apb_tables_retry_cfg_write(apb_tables_retry_cfg_write),
     .apb_tables_llr_cfg_write  (apb_tables_llr_cfg_write),
+    .epoch_busy                (epoch_busy),
     .epoch_copying             (epoch_copying),
+    .epoch_tables_copy_start   (epoch_tables_copy_start),
+    .epoch_tables_copy_slot    (epoch_tables_copy_slot),
+    .tables_epoch_copy_done    (tables_epoch_copy_done),
+    .regs_code_compile_slot    (regs_code_compile_slot),
+    .code_regs_compile_done    (code_regs_compile_done),
+    .code_regs_compile_error   (code_regs_compile_error),
+    .epoch_error_pulse         (epoch_error_pulse),
+    .epoch_drain_number        (epoch_drain_number),
+    .regs_code_compile_valid   (regs_code_compile_valid),
     .epoch_waiting             (epoch_waiting),
     .epoch_swap                (epoch_swap),
     .epoch_active              (epoch_active),

@@ -1,0 +1,202 @@
+Formal verification
+===================
+
+SymbiYosys proves the tag table of ``ugr_intake`` and the epoch handover of ``ugr_regs``
+(``ugr_regs_epoch``). Neither unit has a size parameter, so every run is at full size with 64 tags,
+four channels, three slots and a 16-bit epoch. Where an induction closes, the proof is unbounded. The
+properties that need the acceptance-order list or several admissions in a row are checked from reset
+to a stated depth. ``make formal`` runs every task of every ``.sby`` file in ``dv/formal``, two at a
+time, and prints one line per task with its result and its method or depth. An undecided or timed-out
+task fails the target.
+
+Each harness ties the unit's ports to a model built from the same ports and checks the unit against
+it with immediate assertions, the form that the Yosys front end takes. Every property is also written
+as a concurrent assertion in ``ugr_intake_chk`` or ``ugr_regs_chk`` and runs in the unit testbenches.
+
+Runs
+----
+
+=======================  ========================  ================================  ==============
+Run                      Harness                   Method                            Units
+=======================  ========================  ================================  ==============
+epoch_prove              ``ugr_regs_epoch_fv``     unbounded, abc pdr                ugr_regs_epoch
+                                                                                     (two copies)
+epoch_cover              ``ugr_regs_epoch_fv``     cover, depth 16 from reset        ugr_regs_epoch
+queue_prove              ``ugr_intake_queue_fv``   unbounded, 1-induction            ugr_intake_queue
+intake_prove             ``ugr_intake_fv``         unbounded, 1-induction            ugr_intake
+intake_epoch_order       ``ugr_intake_epoch_fv``   bounded, depth 9 from reset       ugr_intake,
+                                                                                     ugr_regs_epoch
+intake_epoch_progress    ``ugr_intake_epoch_fv``   bounded, depth 11 from reset      as above
+intake_epoch_epoch       ``ugr_intake_epoch_fv``   bounded, depth 15 from reset      as above
+intake_epoch_cover       ``ugr_intake_epoch_fv``   cover, depth 9 from reset         as above
+intake_epoch_cover_swap  ``ugr_intake_epoch_fv``   cover, depth 11 from reset        as above
+=======================  ========================  ================================  ==============
+
+The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
+run, because the bounded check of all groups together takes several times longer than the three
+apart. The inductions use the smtbmc engine (bitwuzla for ``ugr_intake``, yices for the queue), the
+bounded runs use abc bmc3, and the covers smtbmc.
+
+Epoch handover
+--------------
+
+A second copy of ``ugr_regs_epoch`` receives only the commit requests that arrive while the first is
+idle, and every output of the two copies must agree, so a request during a busy commit changes
+nothing. A model counts the live jobs per slot from the admission and completion pulses and follows
+the commit sequence (copy and compile in either order, then the wait or the failure). Every property
+below is proved without bound.
+
+=================  ===========================================  ==============================
+Property           Statement                                    Concurrent assertion
+=================  ===========================================  ==============================
+roles              the three slot roles are distinct and in     ugr_regs_roles_distinct,
+                   range                                        ugr_regs_roles_in_range
+epoch number       a swap steps the epoch by exactly one and    ugr_regs_epoch_step,
+                   rotates the roles, and without a swap the    ugr_regs_epoch_stable,
+                   epoch, its valid bit and the roles hold      ugr_regs_swap_rotates,
+                                                                ugr_regs_drain_number
+retire             a swap happens only while the commit waits   ugr_regs_swap_when_waiting,
+                   and no job of the draining slot is live at   ugr_regs_swap_retired
+                   the ports
+staging            the staging slot never holds a live job      ugr_regs_staging_has_no_jobs,
+                                                                ugr_regs_staging_idle
+live counts        each count equals the model count one cycle  ugr_regs_live_counts,
+                   later, so it never underflows and never      ugr_regs_live_bounded
+                   passes 64
+commit sequence    busy, copying and waiting follow the copy,   ugr_regs_commit_sequence,
+                   the compile and its error, a failed compile  ugr_regs_error_keeps_epoch,
+                   keeps the epoch, and the copy and compile    ugr_regs_commit_start,
+                   start one cycle after an accepted request,   ugr_regs_compile_with_copy,
+                   into the staging slot                        ugr_regs_copy_into_staging
+second commit      a commit request while one is busy changes   ugr_regs_commit_refused_busy
+                   nothing
+swap progress      a waiting commit swaps by the second cycle   ugr_regs_swap_progress
+                   after its draining epoch has emptied
+=================  ===========================================  ==============================
+
+In simulation the second-commit property is checked at the APB port, as a COMMIT write while busy
+that ends with ``apb_pslverr`` and starts nothing.
+
+Tag table
+---------
+
+The model of the tag table takes every tag through free, waiting, live and done from the request,
+admission, completion and free ports. The unbounded proof follows one tag, chosen by the solver and
+then fixed, through the channel queues. The FIFO order of ``ugr_intake_queue`` is proved on its own
+by following one pushed entry to its pop. Every property below is proved without bound.
+
+=================  ===========================================  ==============================
+Property           Statement                                    Concurrent assertion
+=================  ===========================================  ==============================
+table state        the in-flight, abort and channel state of    ugr_intake_table_model,
+                   every tag matches the model                  ugr_intake_chan_model
+allocation         a tag is allocated only when free, and a     ugr_intake_dup_rule,
+                   tag freed in the cycle of the acceptance     ugr_intake_insert_rule,
+                   still counts as in flight, so that request   ugr_intake_alloc_once
+                   is a duplicate
+duplicate          a duplicate writes nothing, and the job      ugr_intake_admit_fields
+                   later leaves with the fields and channel it
+                   was accepted with
+acceptance         at most one acceptance per cycle, only on    ugr_intake_one_accept,
+                   an enabled channel without a command for it  ugr_intake_accept_enabled
+                   in that cycle
+admission          at most one admission per cycle, and a tag   ugr_intake_one_admit,
+                   is admitted once, only while waiting, with   ugr_intake_admit_waiting
+                   its channel and the abort state of the
+                   decision cycle
+free               a tag is freed only while in flight and      ugr_intake_free_in_flight
+                   admitted
+nothing lost       a waiting tag sits in the queue of its       ugr_intake_queue_holds_waiting,
+                   channel, once, at the entry it was written   ugr_intake_head_abort_bit
+                   to, with the abort state of its place
+queue order        a channel queue hands out its tags in the    ugr_intake_queue_order
+                   order they were written
+=================  ===========================================  ==============================
+
+Admission with epochs
+---------------------
+
+This harness connects ``ugr_intake`` to ``ugr_regs_epoch`` as ``ugr_top`` does, so that the epochs,
+the live counts and the slot sizes come from the real commit sequence. The properties are checked
+from reset to the depth given.
+
+=================  ===========================================  =====  ==========================
+Property           Statement                                    Depth  Concurrent assertion
+=================  ===========================================  =====  ==========================
+order              normal admissions keep the acceptance order  9      ugr_intake_admit_order
+                   over all channels (two watched tags)
+acceptance         a request on an enabled channel is taken     11     ugr_intake_accept_progress
+progress           within four cycles
+admission          while a non-aborted job waits with a valid   11     ugr_intake_admit_progress
+progress           epoch, enough free segments and no channel
+                   command, a normal admission leaves within
+                   three cycles plus one per aborted job
+                   waiting when the wait began
+age                admissions are numbered in order             11     ugr_intake_admit_age
+epoch capture      a normal admission takes the epoch active    15     ugr_intake_admit_epoch,
+                   in the cycle it is counted live, reserves           ugr_intake_admit_room
+                   ceil(C / 8) segments for that slot, and the
+                   pool holds them
+live slots         no live job sits in the staging slot, and    15     ugr_regs_staging_idle,
+                   none in the draining slot at a swap                 ugr_regs_swap_retired
+=================  ===========================================  =====  ==========================
+
+The covers reach a duplicate of a live tag, an aborted admission, the reuse of a freed tag, the older
+of two waiting jobs admitted first and a normal admission that waits two cycles, all by step 8, and an
+admission in the cycle of a swap at step 10.
+
+Assumptions
+-----------
+
+=========================================================  ======================================
+Assumption                                                 Source
+=========================================================  ======================================
+reset is asserted in the first cycle only                  harness
+a request holds its valid and payload until it is taken    Interface, Ports
+``top_init_done`` never falls                              Microarchitecture, Conventions
+at most one of enable, quiesce, abort and flush is         ugr_regs, Interrupts, counters and
+commanded in a cycle                                       channels
+a completion is queued only for a live job, at most one    Microarchitecture, Verification and
+per cycle, and a tag is freed only after its completion    output
+has been queued
+the free segment count shows a reservation in the next     Microarchitecture, Admission
+cycle, otherwise only grows, and never passes 768
+``ugr_code`` reports a compile only during a commit copy,  Interface, Commit and epochs
+with C from 145 to 149, and writes the slot settings with
+its done pulse
+an admission into ``ugr_regs_epoch`` comes with a valid    ugr_intake, Timing
+epoch, names the active slot and leaves at most 64 jobs
+live (epoch proof only)
+a channel queue that holds 64 entries takes no push        see below
+(intake proof only)
+=========================================================  ======================================
+
+In the unbounded ``ugr_intake`` proof the epoch, the code sizes and the free count are left free.
+
+What is not proved
+------------------
+
+- That a queue holding 64 entries never takes a push. It holds because the waiting tags of a channel
+  are distinct and a push needs a free tag, but that counting argument does not close by induction
+  in reasonable time, so the unbounded intake proof assumes it. The bounded runs cannot reach 64
+  entries. Simulation checks it with ``ugr_intake_queue_bounded``.
+- Order, progress and epoch capture beyond the stated depths. The first normal admission leaves at
+  about step 7, so the bounded runs see only a few admissions and never a full acceptance-order list.
+- The acceptance-order list on its own (its holes and its bound of 64 entries).
+- Channel quiesce, idle and flush, the APB decode, the tables and the RETIRED register of
+  ``ugr_regs``.
+
+Simulation of the assertions
+----------------------------
+
+=============  =====  ======
+Run            Seeds  Result
+=============  =====  ======
+ugr_intake_tb  1 2 3  pass
+ugr_regs_tb    1 2 3  pass
+=============  =====  ======
+
+Faults planted one at a time in a copy of the RTL were each found both by the formal runs and by the
+assertions in simulation: no check of the freed-tag bit at lookup, a lost queue bypass, normal
+admissions from the wrong channel, a field write on a duplicate, and a swap that checks the live
+count of the active slot instead of the draining one.

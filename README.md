@@ -63,6 +63,7 @@ Debian and Python packages and checks the rest.
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
 | `make test` | unit testbenches, top-level tests and the model's pytest suite |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
+| `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
 | `make mutants` | deliberate one-line faults applied to copies, each run against its test |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7 |
 
@@ -104,8 +105,13 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   offsets, and a job whose retry rows are exhausted completes UNCORRECTABLE.
 - Not measured, because the soft path is not built: soft-decode throughput (3.0 Gb/s) and soft-decoder
   accuracy (90 % of sum-product).
-- Coverage and the formal proofs are not yet part of CI, which adds them once every unit runs at the
-  top level. The mutants of ugr_ms and ugr_track (5 of the 30) are not drawn yet.
+- Coverage is not set up, and `make formal` is not yet part of CI, which adds both once every unit
+  runs at the top level. The formal proofs of admission order, progress and the admission epoch are
+  bounded (depths 9 to 15), and the unbounded tag-table proof assumes that a full acceptance queue
+  takes no push.
+- RETIRED and DRAIN can show an epoch as retired for up to two cycles after a commit swap while an
+  admission of that epoch, made in the swap cycle, is still being counted, because ugr_regs registers
+  the live-count events before it applies them. The swap itself is proved safe. The mutants of ugr_ms and ugr_track (5 of the 30) are not drawn yet.
 - Two mutants survive their tests and still need a test that kills them: M021 (ugr_sbuf_port) and
   M025 (ugr_seq), listed in `dv/mutants/known_survivors.tsv`.
 - With a random initial state, the bound checkers of some units and of the RAM wrappers can fire at
