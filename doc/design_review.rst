@@ -115,6 +115,6 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        counted live a cycle later, after the swap, so for one cycle the old epoch read as retired while
        a job of it was being admitted.
      - major
-     - ugr_intake takes the epoch in the cycle its admission outputs leave, which is the cycle ugr_regs
-       counts the job live, so capture and count are one event.
+     - ugr_intake takes the epoch in the cycle its admission outputs leave, the cycle that carries
+       the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test

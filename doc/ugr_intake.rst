@@ -45,8 +45,8 @@ decision + 1   ``intake_seq_admit_*``, ``intake_regs_admit_*`` and ``intake_sbuf
 =============  ==================================================================================
 
 The admission outputs leave one cycle after the decision. The epoch reported with an admission is
-``regs_epoch_active`` in that output cycle, which is the cycle in which ugr_regs counts the job live,
-so a commit swap can never fall between the capture and the count. Every legal code needs 19
+``regs_epoch_active`` in that output cycle, which also carries the live-count pulse to ugr_regs, so a
+commit swap can never fall between the capture and the count. Every legal code needs 19
 segments per plane, so the room found at the decision holds for the epoch taken a cycle later. A tag that is freed on ``out_intake_tag_free`` in the cycle
 of an acceptance with the same tag still counts as in flight, so that request is a duplicate. A
 request accepted in any later cycle takes the tag as new.
