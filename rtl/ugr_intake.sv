@@ -422,7 +422,7 @@ module ugr_intake
   end
 
   // The admission outputs are registered, and the epoch is taken when they leave, in the cycle
-  // that ugr_regs counts the job live, so a swap can never fall between the capture and the count.
+  // of the live-count pulse to ugr_regs, so a swap can never fall between the capture and the count.
   // Every legal code needs the same number of segments, so the room found at the decision still
   // holds for the epoch taken a cycle later.
   assign out_en = admit || out_valid_q;
