@@ -108,9 +108,9 @@ of the read that fed it, even when later reads failed (zero when no decode ran).
 job reports the stage-H offsets. An ABORTED job reports zero iterations and corrected bits, the steps
 taken so far and the offsets of its last read issued (zero before the first).
 
-Until level tracking and the soft path are built, a job whose retry rows are exhausted, or whose page
-type has no retry rows, completes UNCORRECTABLE after its last stage-R decode, and stage H reads at
-zero offsets.
+A stage S whose read or decode fails completes UNCORRECTABLE. After a RETRY or SOFT verdict the final
+offsets are written to the read-level history. A CLEAN, HARD, ERASED, UNCORRECTABLE or ABORTED job
+leaves the history alone.
 
 Read rules
 ----------
@@ -128,3 +128,91 @@ The soft region of a bit is the 3-bit value {h, d}, where h is the bit of the st
 number of soft strobes whose bit differs from h, saturated at 3. The region indexes the LLR table of
 the job's epoch, page type and retention bucket. A positive LLR means bit 0, and LLRs are 5-bit two's
 complement values.
+
+Min-sum decode
+--------------
+
+The soft decoder is a layered offset min-sum decoder. It takes the channel LLR of every bit (5-bit two's
+complement, -16 to 15, from the region table), the code of the job's epoch, the offset O (0 to 7), the
+iteration limit L (1 to 63) and the fixed-iteration flag of that epoch. All arithmetic below is on
+integers, and ``sat(v, m)`` clamps v to the range -m to m.
+
+State. Each bit n has a posterior P[n], 6-bit with the range -31 to 31, loaded as the channel LLR
+clamped to -15 to 15. Each block row r and check lane i keeps the check message of every circulant of
+the row in compressed form (the two smallest magnitudes, the position of the smallest and one sign per
+circulant). Every check message is zero before the first iteration.
+
+Layer. An iteration visits the block rows r = 0 to R - 1 in order, and each block row is one layer.
+For check lane i of layer r and each circulant (c, s) of the row, the bit is n = c x 256 + (i + s) mod
+256, and
+
+- ``Q = sat(P[n] - Rold, 31)``, where Rold is the message of this row to bit n from the previous
+  iteration;
+- ``m = min(|Q|, 15)`` is the magnitude that the row compares, and the sign of Q is 1 when Q is
+  negative;
+- ``min1`` and ``min2`` are the smallest and second-smallest m over the row's circulants (equal when the
+  smallest occurs twice), and ``S`` is the XOR of the signs;
+- the new message to bit n has magnitude ``max(k - O, 0)``, where k is min2 for the circulant at which
+  min1 occurred and min1 for the others, and its sign is S XOR the sign of Q;
+- ``P[n] = sat(Q + Rnew, 31)``.
+
+Every P[n] of layer r is computed from the posteriors as they were after layer r - 1, so the result
+of a layer does not depend on the order of its circulants, and a later layer always sees the writes
+of every earlier layer. When the smallest magnitude occurs more than once the choice of its position
+does not change any message.
+
+Decision. The hard decision of bit n is 1 when P[n] is negative and 0 otherwise, and the channel
+decision is that of the loaded posterior.
+
+Stop. Iteration k is clean when, for every layer r, the check equations of row r are satisfied by the
+decisions of the posteriors that layer r wrote, and no posterior write of the iteration changed a
+decision. A clean iteration leaves
+every decision where it was through the whole iteration, so the decisions then form a codeword. Unless
+the fixed-iteration flag is set, the decode stops after the first clean iteration and reports it as its
+iteration count. Otherwise it stops after iteration L. The decode has converged when its last
+iteration was clean.
+
+Abort. The decode stops before a layer when the abort bit of its tag is set and reports aborted with
+zero iterations and corrected bits. Convergence and the iteration limit take precedence over an abort
+at the same boundary.
+
+Result. The corrected bits are the number of ones in the decisions XOR h, where h is the hard page of
+stage T. Only a converged decode that is not aborted is drained to the verifier.
+
+Read-level history
+------------------
+
+The history holds read offsets that succeeded, for 4,096 keys in 1,024 sets of four ways. The key of a
+job is {die, ptype, group} (17 bits), where the group is ``block >> HIST_CFG.group_shift``. The set is
+``group[9:0] XOR ({die, ptype} << 5)``. An entry holds a valid bit, the key and four offsets.
+
+A lookup of a key that is held in its set is a hit. It returns the entry's offsets and makes the way
+the most recently used. A miss returns zero offsets and changes nothing. An update of a key that is held
+overwrites its offsets, and an update of a key that is not held writes it into the victim way, which is
+the lowest-numbered invalid way or, when every way is valid, the least recently used. Either way the
+written way becomes the most recently used. Recency is kept as a rank per way (0 most recent, 3 least).
+A clear makes every way invalid and sets the rank of way w to w. Lookups and updates take effect one at
+a time in the order in which the history accepts them.
+
+Valley estimator
+----------------
+
+The estimator sees one observation per completed read of stages H and R that reached a decode: the read
+offsets, the ones count and the load syndrome weight. A failed read and an erased page give none.
+Per job it keeps the best observation (least syndrome weight, the earlier on a tie) and the second best
+(the least syndrome weight among the others, the earlier on a tie). A new observation with a syndrome
+weight below the best makes the best second and itself best; otherwise it replaces the second when
+there is none or when its weight is below the second's.
+
+For read level k (0 to 3) the estimate is ``T[k] = sat8(B[k] + sat(D[k], E))``, with the page type's
+estimator settings from the job's epoch (ones gain Go, syndrome gain Gs, limit E) and
+
+- ``D[k] = Ds[k] + Do[k]``;
+- ``Ds[k] = ((B[k] - S2[k]) x Gs) >>> 3`` when there is a second observation, and 0 otherwise, so that
+  the estimate moves beyond the best read, away from the second best;
+- ``e = ones(B) - 128 x C``, the excess of ones over half the page, and
+  ``Do[k] = -(-1)^k x sign(e) x ((|e| x Go) >> 8)``, which moves the even levels down and the odd levels
+  up when the page reads too many ones;
+
+where B and S2 are the offsets of the best and second-best observations, ``>>>`` is an arithmetic shift
+(floor), and ``sat8`` clamps to -128 to 127. A job with no observation is estimated at zero offsets.

@@ -235,7 +235,9 @@ Offset      Name                 Type  Reset       Fields
 0x0070      SENSE_TIMEOUT        RW    0           [15:0] units of 1,024 cycles, 0 disables
 0x0074      CANCEL_TIMEOUT       RW    0           [15:0] units of 1,024 cycles, 0 disables
 0x0078      ERASED_THRESH        RW    256         [15:0] erased when the zero count is at or below
-0x007C      HIST_CFG             RW    0           [3:0] log2 of the pages per block group
+0x007C      HIST_CFG             RW    0           [3:0] group shift (log2 of the blocks per
+                                                   block group), [8] write 1 to clear the
+                                                   history, [9] clear in progress (RO)
 0x0080      ERR_DUP_TAG          RC    0           [15:0] saturating count, any write clears
 0x0084      ERR_STALE            RC    0           [15:0] stale pages
 0x0088      ERR_MALFORMED        RC    0           [15:0] malformed pages
@@ -288,8 +290,9 @@ Address                                     Contents
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step
-0x2000 + die x 0x40 + counter x 4           per-die statistics, not built yet: accesses end with
-                                            PSLVERR
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below; read only,
+                                            and a write of any value clears all 16 counters of
+                                            the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148: [7:0] shift, [8] valid; other rows and columns are
                                             unmapped
@@ -297,6 +300,35 @@ Address                                     Contents
 
 The RETRY, LLR and CODE shadows reset to the values the post-reset initialization loads: RETRY rows,
 row counts and LLR entries of zero, P = 1 with step 0, and the default code.
+
+Statistics
+----------
+
+ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
+job of the die counts, whatever its status. The corrected-bit and iteration counters take the
+completion's reported ``corrected_bits`` and ``iterations`` and count only completions with status
+CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
+
+=======  ================  =======================================================================
+Counter  Name              Contents
+=======  ================  =======================================================================
+0        CODEWORDS         completions
+1        CORR_SUM          sum of corrected bits
+2        CORR_MAX          largest corrected bits
+3        ITER_SUM          sum of iterations
+4        ITER_HIST0        completions with 0 iterations
+5        ITER_HIST1        1 to 3 iterations
+6        ITER_HIST2        4 to 7 iterations
+7        ITER_HIST3        8 to 15 iterations
+8        ITER_HIST4        16 or more iterations
+9        CLEAN             completions with status CLEAN
+10       HARD              status HARD
+11       RETRY             status RETRY
+12       SOFT              status SOFT
+13       UNCORRECTABLE     status UNCORRECTABLE
+14       ERASED            status ERASED
+15       ABORTED           status ABORTED
+=======  ================  =======================================================================
 
 Commit and epochs
 -----------------

@@ -18,12 +18,12 @@ ugr_intake      request ports, 64-entry tag table, admission with plane reservat
                 channel enable, quiesce, abort and flush
 ugr_seq         job contexts, escalation, age order, read issue and cancel, decoder
                 dispatch, completion records
-ugr_track       read-level history and valley estimator (not built yet)
+ugr_track       read-level history and valley estimator
 ugr_sbuf        sense buffer, segment free list, line assembly, strobe merge
 ugr_llr         hard read path with bit counts and erased detection, region to LLR mapping
 ugr_code        CODE shadow, compile into slots, column and layer lists
 ugr_bf          bit-flipping decoder: one load engine and two decode engines
-ugr_ms          layered min-sum decoder (not built yet)
+ugr_ms          layered offset min-sum decoder
 ugr_verify      syndrome recheck, CRC-32C, output slot fill
 ugr_out         AXI4 write manager and per-channel completion queues
 ==============  ==========================================================================
@@ -39,8 +39,8 @@ valid-only.
 Ages are 7-bit admission numbers that increase by one per admission. Job a is older than job b when
 ``(b - a) mod 128`` is between 1 and 63. At most 64 jobs are live, so the comparison is exact.
 
-After reset, ``top_init_done`` rises when ugr_regs, ugr_code and ugr_sbuf have finished their
-post-reset walks. Units that face a top-level port accept no transfer on it before then.
+After reset, ``top_init_done`` rises when ugr_regs, ugr_code, ugr_sbuf and ugr_track have finished
+their post-reset walks. Units that face a top-level port accept no transfer on it before then.
 
 Admission
 ---------
@@ -161,3 +161,70 @@ Tables and events
 settings and timeouts are static outputs of ugr_regs. The error and status inputs of ugr_regs are
 one-cycle pulses per event, one bit per channel where they are vectors, except
 ``seq_regs_chan_synced``, which is a level per channel.
+
+Level tracking
+--------------
+
+``seq_track_lookup_*`` carries a ``hist_lookup_t`` for a job's stage H, and ``track_seq_lookup_*``
+(valid-only) returns one ``hist_rsp_t`` per lookup, in lookup order. ``seq_track_update_*`` carries
+a ``hist_update_t`` after a RETRY or SOFT verdict. ugr_track accepts at most one lookup or update per
+cycle, an update before a lookup offered in the same cycle, and applies them in acceptance order
+(chapter Algorithms, section Read-level history).
+
+``seq_track_observe_*`` (valid-only) gives one ``est_observe_t`` per observation of the valley
+estimator, with ``first`` set on the job's stage-H observation, which discards what the tag held
+before. ``seq_track_est_*`` asks for the estimate of a tag with its epoch slot and page type, and
+``track_seq_est_*`` (valid-only) returns one ``est_rsp_t`` per request, in request order. ugr_track
+reads ``regs_track_group_shift``, ``regs_track_est_cfg`` and the C of ``code_slot_cfg``. A clear
+(``regs_track_clear``, valid-only pulse) walks the 1,024 sets while ``track_regs_clear_busy`` is high.
+Lookups during the walk miss and updates are dropped. The post-reset walk is the same clear and ends
+with ``track_init_done``.
+
+Soft slots and strobe merge
+---------------------------
+
+ugr_sbuf shows the free soft slots in ``sbuf_seq_slot_free`` (a level, one bit per slot). ugr_seq
+grants a free slot to the oldest job waiting for one with ``seq_sbuf_slot_claim_*`` (valid-only, a
+``soft_claim_t``), and the bit is clear from the next cycle. A read whose ``sbuf_read_t.to_soft`` is
+set is a strobe read: page k of it is merged into the d words of ``soft_slot`` against the h lines of
+the tag's plane, and its read-end event comes after the last merge write. ``ms_sbuf_slot_release_*``
+(valid-only) frees a slot once the ugr_ms load has read its last column, and ``seq_sbuf_release``
+frees the slot of a tag together with its segments at any terminal transition. Free plus held slots
+is always four.
+
+Soft load and the LLR table
+---------------------------
+
+ugr_ms reads a column of a soft job with ``ms_sbuf_soft_rd_*`` (a ``soft_rd_req_t``), columns 0 to
+C - 1 in order with ``last`` on column C - 1. ugr_sbuf returns the h line and the d word of the column
+on ``sbuf_llr_soft_rsp_*`` (valid-only, a ``soft_rd_rsp_t``) in request order after a variable delay.
+Bits 2l + 1 and 2l of ``diff`` are the d of lane l. Soft reads share the general banks with the hard
+plane reads of ugr_bf, and ugr_sbuf serves at most one request of each kind per cycle.
+
+Before the first soft read of a load, ugr_ms sends ``ms_llr_table_*`` (valid-only, an
+``llr_rd_req_t`` with the job's slot, page type and bucket), at least ``LLR_RD_LATENCY + 1`` cycles
+ahead. ugr_llr forwards it on ``llr_regs_table_*`` and holds the row that returns until the next
+request. It maps every lane's region {h, d} through that row and passes the column to
+``llr_ms_col_*`` (valid-only, a ``soft_col_t``) after a fixed delay.
+
+Min-sum decoder
+---------------
+
+``seq_ms_req_*`` starts a soft decode with an ``ms_req_t``. ``ms_seq_result_*`` returns one
+``dec_result_t`` per request, in request order, with ``syndrome_weight`` and ``ones`` zero. A result
+that is converged and not aborted is followed by a drain on ``ms_verify_dec_*``, two columns per
+cycle as the ugr_bf drains are, and ugr_seq then waits for the verdict. ugr_ms reads its layer list
+with ``ms_code_layer_*`` (valid-only, a ``code_layer_req_t``), which returns ``code_ms_layer`` (a
+``layer_slot_t``) exactly ``CODE_LIST_LATENCY`` cycles later. A slot's list has
+``code_slot_cfg.ms_slots`` entries, the layers in order 0 to R - 1, each with ``layer_first`` on its
+first entry and ``layer_last`` on its last. ``circ[0]`` of an entry holds an even column and
+``circ[1]`` an odd one, either may be invalid, and at least one is valid. ugr_ms drops a job whose
+abort bit is set at its next layer boundary.
+
+Statistics
+----------
+
+When ugr_seq sends a completion command it also pulses ``seq_verify_stat_*`` (valid-only, a
+``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears the counters of a
+die with ``regs_verify_stat_*`` (valid-only, a ``stat_req_t``), and ``verify_regs_stat_rdata`` holds the
+counter ``STAT_RD_LATENCY`` cycles later.

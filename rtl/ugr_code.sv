@@ -380,7 +380,8 @@ module ugr_code
           bf_iter_limit: bf_iter_q,
           ms_offset: ms_offset_q,
           ms_iter_limit: ms_iter_q,
-          ms_fixed: ms_fixed_q
+          ms_fixed: ms_fixed_q,
+          ms_slots: CIRC_W'(0)
       };
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_cfg

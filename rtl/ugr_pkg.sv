@@ -492,6 +492,7 @@ package ugr_pkg;
     logic [MS_OFFSET_W-1:0]                    ms_offset;
     logic [MS_ITER_W-1:0]                      ms_iter_limit;
     logic                                      ms_fixed;
+    logic [CIRC_W-1:0]                         ms_slots;
   } code_cfg_t;
 
   typedef code_cfg_t [NUM_SLOTS-1:0] code_cfg_vec_t;
@@ -656,6 +657,11 @@ package ugr_pkg;
     logic [2*LINE_W-1:0] diff;
   } soft_rd_rsp_t;
 
+  typedef struct packed {
+    tag_t                   tag;
+    logic [SOFT_SLOT_W-1:0] soft_slot;
+  } soft_claim_t;
+
   typedef llr_t [LIFT-1:0] llr_col_t;
 
   typedef struct packed {
@@ -665,5 +671,25 @@ package ugr_pkg;
     llr_col_t         llr;
     line_t            hard;
   } soft_col_t;
+
+
+  // per-die statistics
+  localparam int unsigned STAT_COUNTERS = 16;
+  localparam int unsigned STAT_COUNTER_W = 4;
+  localparam int unsigned STAT_W = 32;
+  localparam int unsigned STAT_RD_LATENCY = 2;
+
+  typedef struct packed {
+    logic [DIE_W-1:0]       die;
+    cpl_status_e            status;
+    logic [BIT_COUNT_W-1:0] corrected_bits;
+    logic [ITER_W-1:0]      iterations;
+  } stat_event_t;
+
+  typedef struct packed {
+    logic                      clear;
+    logic [DIE_W-1:0]          die;
+    logic [STAT_COUNTER_W-1:0] counter;
+  } stat_req_t;
 
 endpackage

@@ -306,7 +306,8 @@ module tb_code;
           bf_iter_limit: BF_ITER_W'(bf_iter),
           ms_offset: MS_OFFSET_W'(ms_offset),
           ms_iter_limit: MS_ITER_W'(ms_iter),
-          ms_fixed: ms_fixed[0]
+          ms_fixed: ms_fixed[0],
+          ms_slots: CIRC_W'(0)
       };
     end else begin
       slot_valid[slot] = 0;
