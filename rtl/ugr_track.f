@@ -1,0 +1,8 @@
+rtl/ugr_pkg.sv
+rtl/ugr_ram_sp.sv
+rtl/ugr_ram_sp_macro.sv
+rtl/ugr_ram_1r1w.sv
+rtl/ugr_ram_1r1w_macro.sv
+rtl/ugr_track_hist.sv
+rtl/ugr_track_est.sv
+rtl/ugr_track.sv

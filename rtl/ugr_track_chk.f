@@ -1,0 +1,3 @@
+rtl/ugr_track_hist_chk.sv
+rtl/ugr_track_est_chk.sv
+rtl/ugr_track_chk.sv
