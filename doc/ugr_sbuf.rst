@@ -1,11 +1,13 @@
 ugr_sbuf
 ========
 
-ugr_sbuf lands the sense pages of the four channels in a 2 Mbit buffer and returns the hard planes to
-the ugr_bf load engine. Each sense port assembles its beats into 256-bit lines. The lines of every
-port share one write lane into 24 general banks. A segment manager holds the free list, fills the
-segment map of each admitted tag and returns segments at release. A read pipeline serves two lines per
-cycle to ugr_llr. The soft slots and the strobe merge are not built yet.
+ugr_sbuf lands the sense pages of the four channels in a 2 Mbit buffer, returns the hard planes to
+the ugr_bf load engine and keeps the soft regions of up to four soft jobs. Each sense port assembles
+its beats into 256-bit lines. The lines of every port share one write lane, which writes a hard line
+into the 24 general banks or merges a strobe line into a soft slot in the 8 soft banks. A segment
+manager holds the free list, fills the segment map of each admitted tag and returns segments at
+release. One read pipeline serves two hard lines per cycle and another one soft column per cycle,
+both to ugr_llr.
 
 Structure
 ---------
@@ -13,12 +15,14 @@ Structure
 =====================  ==================================================================
 Module                 Contents
 =====================  ==================================================================
-ugr_sbuf               four ports, write lane, 24 bank wrappers, segment manager, reads
+ugr_sbuf               four ports, write lane, strobe merge, 32 bank wrappers, soft slot owners,
+                       segment manager, reads and their bank arbitration
 ugr_sbuf_port          read table of its channel, packet decode, line slots, read ends
-ugr_sbuf_segs          free count, fill and release queues, two copies of the segment map
+ugr_sbuf_segs          free count, fill and release queues, three copies of the segment map
 ugr_sbuf_freelist      segment free list, packed six ids to a word
 ugr_sbuf_fifo          queue on a 1R1W wrapper with a head register
 ugr_sbuf_rd            plane read pipeline
+ugr_sbuf_soft_rd       soft column read pipeline
 =====================  ==================================================================
 
 Storage
@@ -28,12 +32,14 @@ Storage
 Store                       Size              Wrapper
 ==========================  ================  =============================================
 general banks               24 x 256 x 256    ugr_ram_sp, one per bank
+soft banks                  8 x 256 x 256     ugr_ram_sp, one per bank
 segment map, port copy      64 x 190          ugr_ram_1r1w, one row of 19 ids per tag
 segment map, decoder copy   64 x 190          ugr_ram_1r1w
+segment map, soft copy      64 x 190          ugr_ram_1r1w
 free list                   128 x 60          ugr_ram_1r1w
 fill queue                  64 x 11           ugr_ram_1r1w
 release queue               64 x 6            ugr_ram_1r1w
-page fields per channel     64 x 9            ugr_ram_1r1w (C and to_soft of each read)
+page fields per channel     64 x 11           ugr_ram_1r1w (C, to_soft and soft_slot of each read)
 line slots per channel      4 x 4 x 64        ugr_ram_1r1w, one per beat position
 ==========================  ================  =============================================
 
@@ -46,8 +52,12 @@ Segments and banks
 A segment id is {row (8 bits), group (2 bits)}, with group 0 to 2. Line l of segment {row, group} is
 placed in bank 8 x group + l at address row, so the bank number is {group, l}. Plane column c of a tag
 is line c mod 8 of segment map[tag][c / 8]. The two columns of a pair share a segment and fall in the
-banks {group, 2(p mod 4)} and {group, 2(p mod 4) + 1}, which never coincide. The soft banks will be
-group 3 (banks 24 to 31), so the numbering carries over unchanged.
+banks {group, 2(p mod 4)} and {group, 2(p mod 4) + 1}, which never coincide.
+
+The soft banks are banks 24 to 31. Soft slot s is the bank pair 24 + 2s and 25 + 2s, and the d word of
+column c is held at address c of both banks. Lane l takes bits 2l + 1 and 2l of the 512-bit word, so
+lanes 0 to 127 are in the even bank and lanes 128 to 255 in the odd one. The soft banks are never
+used for hard planes.
 
 After reset the free list is written with words of six ids (rows 2w and 2w + 1, groups 0 to 2) in 128
 cycles, and ``sbuf_init_done`` rises one cycle later with ``sbuf_intake_free_segs`` at 768. The list
@@ -67,14 +77,14 @@ no other fill is queued, and queued fills finish one plane every segment count p
 
 A release is queued only when the tag has a reservation that is not yet released (a job aborted before
 admission has none). The walk of the head release starts when the tag's map is filled and no resolved
-line of the tag waits in a line slot or in the write stage. It reads the row and pushes one id per
+line of the tag waits in a line slot, in the write stage or in the merge stage. It reads the row and pushes one id per
 cycle, and each push adds one to the free count. A tag can be reserved again while its previous release
 is still queued. Its fill then waits until the previous map has been walked, and its lines wait for
 the new map, so a job never writes through the map of the job before it.
 
 The checker keeps the segment count: free plus reserved-and-unfilled plus held is 768 in every cycle
 after initialization. Fills and releases queue up to 64 entries each, which holds for every plane of
-12 segments or more.
+12 segments or more, and both depths are asserted at every push.
 
 Landing
 -------
@@ -100,9 +110,10 @@ so one skipped strobe costs one malformed page. The page whose index is the read
 the read: READ_OK when every page of the read was well formed and had the expected index, otherwise
 READ_MALFORMED. A page with an index above N - 1 never ends the read.
 
-A line is written when its page has the expected index, the page is still well formed, the read is not
-for a soft slot, and the tag's abort bit is clear at the beat that completes the line. Lines of a read
-with ``to_soft`` set are discarded until the soft slots are built, and the read still ends as above.
+A line is written when its page has the expected index, the page is still well formed and the tag's
+abort bit is clear at the beat that completes the line. A line of a read with ``to_soft`` set is
+queued in the same way, but the lane merges it into the read's soft slot instead of writing it (section
+Strobe merge).
 
 Beat k of a line is written into the beat RAM k of the line slot at the write pointer, and the slot is
 pushed when its fourth beat is accepted. The slot takes its bank and row from the map row of the page,
@@ -117,12 +128,50 @@ whose ``sbuf_seq_plane_ready`` bit is set. A flush drops pending lines and the r
 Write lane
 ----------
 
-Sense input peaks at one line per cycle over the four ports, so one write per cycle keeps up. Each
-cycle the lane grants one port whose head slot holds a resolved line, round-robin, reads the line from
-the port's beat RAMs and writes it to its bank in the next cycle. Every bank takes its write data from
-that one bus. A slot that holds only a read end pops without the lane. The read end leaves on
-``sbuf_seq_read_end`` two cycles after its slot pops, one cycle after the last line of the read has been
-written, so a plane read issued after the event returns the new data.
+Sense input peaks at one line per cycle over the four ports, so one lane access per cycle keeps up.
+Each cycle the lane grants one port whose head slot holds a resolved line, round-robin, and reads the
+line from the port's beat RAMs. In the next cycle (the write stage) a hard line is written to its bank,
+and a strobe line reads the h line from the same bank position together with the d word of its slot.
+Every bank takes its write data from that one bus. A slot that holds only a read end pops without the
+lane. The read end leaves on ``sbuf_seq_read_end`` three cycles after its slot pops, which is two
+cycles after a hard line is written and one cycle after a merge writes its d word, so a plane or soft
+read issued after the event returns the new data.
+
+Strobe merge
+------------
+
+A strobe read carries ``to_soft`` and ``soft_slot`` in its read notice, and the port keeps both with
+the read's C. Page k of the read is landed like a hard page, and each of its lines is merged into the
+d word of its column in two steps:
+
+=============  ======================================================================================
+Stage          Work
+=============  ======================================================================================
+write stage    h line read from the general bank of the tag's plane, d word read from the slot's banks
+merge stage    for every lane, ``d = min(3, d + (bit != h))`` with d taken as 0 on strobe 0, written
+               back to the slot's banks
+=============  ======================================================================================
+
+The general plane is never written by a strobe read, so it keeps the stage-T page as h. Because the
+merge stage writes the bank pair that the write stage of the next merge into the same slot would
+read, the lane does not grant a strobe line of a slot in the cycle after it granted one of that slot.
+A port brings at most one line every four cycles, so this costs nothing at the rated rate. An aborted,
+malformed or cancelled strobe read ends as a hard read does, and the lines it has merged stay in the
+slot until the slot is released.
+
+Soft slots
+----------
+
+``sbuf_seq_slot_free`` holds one bit per slot, all set after reset. A claim clears the bit of its slot
+from the next cycle and records the claiming tag as the owner. A slot is set free again by either of:
+
+* ``ms_sbuf_slot_release_*``, in the cycle after the pulse;
+* ``seq_sbuf_release`` of the owner tag, in the cycle after the release walk of that tag starts, which
+  is after the tag's queued lines and merges have drained.
+
+A release of a tag that owns no slot, for example because the load has already released it and the
+slot has gone to another tag, leaves the slots alone. The checker keeps its own owners and asserts that
+free plus held slots is four in every cycle.
 
 Plane reads
 -----------
@@ -132,13 +181,36 @@ Stage      Work
 =========  ================================================================================
 queue      two request slots; ``sbuf_bf_rd_ready`` is low when both are full
 map        the first pair of a page reads the tag's map row from the decoder copy
-bank       both banks read at the segment's row; stalls while the lane writes one of them
+bank       both banks read at the segment's row; stalls while the lane or a soft read has one of them
 data       even line from bank {group, 2(p mod 4)}, odd line from the next bank
 output     ``sbuf_llr_rd_rsp`` registered, columns not in ``cols_valid`` read as zero
 =========  ================================================================================
 
-Writes take priority, and a pair stalls only in a cycle when the lane writes one of its two banks.
-Without a stall a response follows its request by five cycles, and one pair is returned per cycle.
+The lane takes priority, and a pair stalls in a cycle when the lane uses one of its two banks or loses
+a bank pair to a soft read. Without a stall a response follows its request by five cycles, and one pair
+is returned per cycle.
+
+Soft reads
+----------
+
+The ugr_ms load reads one column per cycle through a pipeline of the same shape:
+
+=========  ================================================================================
+Stage      Work
+=========  ================================================================================
+queue      two request slots; ``sbuf_ms_soft_rd_ready`` is low when both are full
+map        every column reads the tag's map row from the soft copy
+bank       h line from bank {group, c mod 8} at the segment's row, d word from the slot's
+           banks at address c
+data       h line and d word selected
+output     ``sbuf_llr_soft_rsp`` registered
+=========  ================================================================================
+
+The bank stage stalls while the lane uses the h line's bank, while a merge reads or writes the slot's
+banks, and when it loses a bank pair to a hard read. A hard pair and a soft column that want the same
+bank pair in one cycle take turns, the winner of one such cycle losing the next. Without a stall a
+response follows its request by five cycles, and a load of C = 149 columns returns its last column
+155 cycles after its first request (testbench measurement below).
 
 Rules for verification
 ----------------------
@@ -152,15 +224,24 @@ Rules for verification
   reservation and in the cycle after a release, and it is set only while the map is ready (all
   asserted).
 * A page that lands for a tag whose map is not filled waits for the fill with ``sense_tready`` low.
+* A slot is claimed only while free, ``ms_sbuf_slot_release`` names only a held slot, and a strobe read
+  names a slot held by its own tag (all asserted).
+* ugr_ms reads a slot only after the strobe read into it has ended and before the slot is released.
+  Soft reads of a slot that is still being merged return a mix of old and new d words.
+* The h line of a strobe read is the tag's plane as it stands, so the stage-T read must have ended
+  READ_OK before the strobe read is issued.
+* No line write or merge of a read reaches the banks after its read end, and none reaches them after
+  the release walk of its tag has started (both checked by the testbench).
 
 Assertions
 ----------
 
 The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk`` and
-``ugr_sbuf_freelist_chk`` hold the segment count invariant, the free list id count, the
-handshake holds on the sense ports and the plane read port, the reservation limit, the plane ready
-rules above, one write per cycle, no read and write of one bank in a cycle, line slot overflow and
-underflow, one read per tag and responses only for requests.
+``ugr_sbuf_freelist_chk`` hold the segment count invariant, the slot count invariant, the free list
+id count, the fill and release queue depths, the handshake holds on the sense ports and the plane and
+soft read ports, the reservation limit, the plane ready and slot rules above, one write per cycle, one
+access per bank and cycle in the general and the soft banks, line slot overflow and underflow, one
+read per tag and responses only for requests.
 
 Verification
 ------------
@@ -176,6 +257,22 @@ erased page, flushes before and during a page, reuse of a tag before its release
 pages that follow their reads at once behind 40 back-to-back reservations, and the segment count
 after filling the buffer and releasing everything.
 
+For the soft path the testbench computes the regions of every slot from the stage-T page and the
+strobe pages it sends, and acts as ugr_seq, ugr_ms and the LLR table of ugr_regs. It covers:
+
+* strobe reads with P = 1, 2 and 3 on all four channels at once at 0.67 beat per cycle per port, with
+  the slots reused between rounds so that strobe 0 must ignore the old d words, followed by a check
+  that the general plane still holds the stage-T page;
+* the load of every slot, one alone and three while the load engine reads hard planes, with every
+  d word and h line and every LLR of the column checked, and a random table row per load;
+* claims, a release by the load, a release at a terminal transition, and a release of a tag whose
+  slot already belongs to another tag;
+* strobe reads that are aborted, malformed by a short page or a missing strobe, and cancelled after
+  one strobe, and eight rounds in which every channel is flushed in mid-page with its tag released in
+  the same cycle, all followed by a run that reserves 40 planes and claims all four slots.
+
+Monitors that watch the write and merge stages inside the design check the last rule above.
+
 =====================================================  ===================================
 Measurement (seeds 1 to 3)                             Result
 =====================================================  ===================================
@@ -186,8 +283,15 @@ tready low at 0.67 beat per cycle per port, each       0 of 23,840 valid cycles
 page right after its read, 40 reservations at once
 plane ready after its reservation                      22 to 842 cycles
 free segments after every release                      768
+tready low at 0.67 beat per cycle per port, four       0 of 28,608 valid cycles
+channels merging strobes, P = 1 to 3
+soft load of 149 columns, first request to last LLR    155 cycles
+column
+the same beside hard plane reads at full rate          at most 163 cycles
 =====================================================  ===================================
 
-In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. After
-synthesis the unit meets 450 MHz at the slow corner (Timing chapter). Formal proofs and gate-level
-simulation of this unit have not been run.
+In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. With the
+soft banks, the strobe merge and the soft reads, ``make synth UNIT=ugr_sbuf`` gives 140,707 cells and
+a worst setup slack of +765 ps at the slow corner (2,222 ps clock, before placement), on the same path
+from ``sense_tid`` to the line-slot control as before. The Timing chapter still lists the figures from
+before the soft path. Formal proofs and gate-level simulation of this unit have not been run.

@@ -11,7 +11,20 @@ module ugr_llr
     output logic        llr_bf_pair_valid,
     output hard_pair_t  llr_bf_pair,
     output logic        llr_bf_count_valid,
-    output hard_count_t llr_bf_count
+    output hard_count_t llr_bf_count,
+
+    // llr table row of the soft job being loaded
+    input  logic        ms_llr_table_valid,
+    input  llr_rd_req_t ms_llr_table_req,
+    output logic        llr_regs_table_valid,
+    output llr_rd_req_t llr_regs_table_req,
+    input  llr_row_t    regs_llr_table_row,
+
+    // soft columns to ugr_ms
+    input  logic         sbuf_llr_soft_rsp_valid,
+    input  soft_rd_rsp_t sbuf_llr_soft_rsp,
+    output logic         llr_ms_col_valid,
+    output soft_col_t    llr_ms_col
 );
 
   localparam int unsigned PAIR_BITS = 2 * LINE_W;
@@ -33,16 +46,20 @@ module ugr_llr
     logic [PAIR_COLS_W-1:0] cols;
   } count_meta_t;
 
-  logic                                              meta_valid  [STAGES];
-  count_meta_t                                       meta        [STAGES];
+  logic                                                meta_valid    [STAGES];
+  count_meta_t                                         meta          [STAGES];
 
-  logic        [   PAIR_BITS-1:0]                    pair_bits;
-  logic        [      CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count;
-  logic        [      GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
-  logic        [PAIR_COUNT_W-1:0]                    pair_count;
-  logic        [ BIT_COUNT_W-1:0]                    ones_total;
-  logic        [       COL_W-1:0]                    cols_total;
-  logic        [ BIT_COUNT_W-1:0]                    zeros_total;
+  logic        [     PAIR_BITS-1:0]                    pair_bits;
+  logic        [        CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count;
+  logic        [        GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic        [  PAIR_COUNT_W-1:0]                    pair_count;
+  logic        [   BIT_COUNT_W-1:0]                    ones_total;
+  logic        [         COL_W-1:0]                    cols_total;
+  logic        [   BIT_COUNT_W-1:0]                    zeros_total;
+
+  logic        [LLR_RD_LATENCY-1:0]                    table_pending;
+  llr_row_t                                            table_row;
+  llr_col_t                                            col_llr;
 
   // pass-through stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,6 +159,53 @@ module ugr_llr
           tag: meta[3].tag,
           ones: ones_total,
           erased: zeros_total <= regs_llr_erased_thresh
+      };
+    end
+  end
+
+  // table row: the request goes straight to ugr_regs and the row is held until the next one
+  assign llr_regs_table_valid = ms_llr_table_valid;
+  assign llr_regs_table_req   = ms_llr_table_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_pending <= '0;
+    end else if (ms_llr_table_valid || table_pending != '0) begin
+      table_pending <= (table_pending << 1) | LLR_RD_LATENCY'(ms_llr_table_valid);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_row <= '0;
+    end else if (table_pending[LLR_RD_LATENCY-1]) begin
+      table_row <= regs_llr_table_row;
+    end
+  end
+
+  // region {h, d} of every lane through the held row
+  always_comb begin
+    for (int lane = 0; lane < LIFT; lane++) begin
+      col_llr[lane] = table_row[{sbuf_llr_soft_rsp.hard[lane], sbuf_llr_soft_rsp.diff[2*lane+:2]}];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_ms_col_valid <= 1'b0;
+    end else if (sbuf_llr_soft_rsp_valid || llr_ms_col_valid) begin
+      llr_ms_col_valid <= sbuf_llr_soft_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sbuf_llr_soft_rsp_valid) begin
+      llr_ms_col <= '{
+          tag: sbuf_llr_soft_rsp.tag,
+          col: sbuf_llr_soft_rsp.col,
+          last: sbuf_llr_soft_rsp.last,
+          llr: col_llr,
+          hard: sbuf_llr_soft_rsp.hard
       };
     end
   end

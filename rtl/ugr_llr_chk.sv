@@ -7,7 +7,14 @@ module ugr_llr_chk
     input sbuf_rd_rsp_t sbuf_llr_rd_rsp,
     input logic         llr_bf_pair_valid,
     input hard_pair_t   llr_bf_pair,
-    input logic         llr_bf_count_valid
+    input logic         llr_bf_count_valid,
+
+    input logic                        ms_llr_table_valid,
+    input logic                        llr_regs_table_valid,
+    input logic                        sbuf_llr_soft_rsp_valid,
+    input logic [COL_W+TAG_W+LINE_W:0] sbuf_llr_soft_rsp_fields,
+    input logic                        llr_ms_col_valid,
+    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields
 );
 
   localparam int unsigned COUNT_LATENCY = 5;
@@ -33,14 +40,37 @@ module ugr_llr_chk
       llr_bf_pair_valid && llr_bf_pair.last, COUNT_LATENCY
   ));
 
+  // soft columns leave one cycle after they arrive, in order
+  ugr_llr_col_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sbuf_llr_soft_rsp_valid |=> llr_ms_col_valid && llr_ms_col_fields == $past(
+      sbuf_llr_soft_rsp_fields
+  ));
+
+  ugr_llr_col_only_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_ms_col_valid |-> $past(
+      sbuf_llr_soft_rsp_valid
+  ));
+
+  ugr_llr_table_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_regs_table_valid == ms_llr_table_valid);
+
 endmodule
 
 bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .sbuf_llr_rd_valid (sbuf_llr_rd_valid),
-    .sbuf_llr_rd_rsp   (sbuf_llr_rd_rsp),
-    .llr_bf_pair_valid (llr_bf_pair_valid),
-    .llr_bf_pair       (llr_bf_pair),
-    .llr_bf_count_valid(llr_bf_count_valid)
+    .clk(clk),
+    .rst_n(rst_n),
+    .sbuf_llr_rd_valid(sbuf_llr_rd_valid),
+    .sbuf_llr_rd_rsp(sbuf_llr_rd_rsp),
+    .llr_bf_pair_valid(llr_bf_pair_valid),
+    .llr_bf_pair(llr_bf_pair),
+    .llr_bf_count_valid(llr_bf_count_valid),
+    .ms_llr_table_valid(ms_llr_table_valid),
+    .llr_regs_table_valid(llr_regs_table_valid),
+    .sbuf_llr_soft_rsp_valid(sbuf_llr_soft_rsp_valid),
+    .sbuf_llr_soft_rsp_fields({
+      sbuf_llr_soft_rsp.tag, sbuf_llr_soft_rsp.col, sbuf_llr_soft_rsp.last, sbuf_llr_soft_rsp.hard
+    }),
+    .llr_ms_col_valid(llr_ms_col_valid),
+    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard})
 );

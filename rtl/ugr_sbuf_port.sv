@@ -18,13 +18,14 @@ module ugr_sbuf_port
     input  logic                           sense_tlast,
 
     // reads issued on this channel, flush, aborted tags
-    input logic                    read_valid,
-    input read_id_t                read_id,
-    input logic     [STROBE_W-1:0] read_strobes,
-    input logic     [   COL_W-1:0] read_cols,
-    input logic                    read_to_soft,
-    input logic                    flush,
-    input tag_vec_t                abort_vec,
+    input logic                       read_valid,
+    input read_id_t                   read_id,
+    input logic     [   STROBE_W-1:0] read_strobes,
+    input logic     [      COL_W-1:0] read_cols,
+    input logic                       read_to_soft,
+    input logic     [SOFT_SLOT_W-1:0] read_soft_slot,
+    input logic                       flush,
+    input tag_vec_t                   abort_vec,
 
     // map row of the page being landed
     output logic             row_req,
@@ -33,12 +34,16 @@ module ugr_sbuf_port
     input  logic [MAP_W-1:0] row_data,
 
     // head line for the write lane; line_data follows a grant by one cycle
-    output logic                   line_req,
-    output logic  [    BANK_W-1:0] line_bank,
-    output logic  [ROW_ADDR_W-1:0] line_row,
-    output tag_t                   line_tag,
-    input  logic                   lane_gnt,
-    output line_t                  line_data,
+    output logic                    line_req,
+    output logic  [     BANK_W-1:0] line_bank,
+    output logic  [ ROW_ADDR_W-1:0] line_row,
+    output tag_t                    line_tag,
+    output logic                    line_merge,
+    output logic                    line_first_strobe,
+    output logic  [SOFT_SLOT_W-1:0] line_soft_slot,
+    output logic  [      COL_W-1:0] line_col,
+    input  logic                    lane_gnt,
+    output line_t                   line_data,
 
     // queued lines of a tag
     input  tag_t drain_tag,
@@ -74,19 +79,23 @@ module ugr_sbuf_port
   } row_state_e;
 
   typedef struct packed {
-    logic [COL_W-1:0] cols;
-    logic             to_soft;
+    logic [COL_W-1:0]       cols;
+    logic                   to_soft;
+    logic [SOFT_SLOT_W-1:0] soft_slot;
   } read_fields_t;
 
   typedef struct packed {
-    logic                  line;
-    logic                  pending;
-    logic [COL_W-1:0]      col;
-    logic [BANK_W-1:0]     bank;
-    logic [ROW_ADDR_W-1:0] row;
-    tag_t                  tag;
-    logic                  event_valid;
-    read_end_e             result;
+    logic                   line;
+    logic                   pending;
+    logic                   merge;
+    logic                   first_strobe;
+    logic [SOFT_SLOT_W-1:0] soft_slot;
+    logic [COL_W-1:0]       col;
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_ADDR_W-1:0]  row;
+    tag_t                   tag;
+    logic                   event_valid;
+    read_end_e              result;
   } slot_ctl_t;
 
   typedef logic [SEG_W-1:0] seg_id_t;
@@ -118,6 +127,7 @@ module ugr_sbuf_port
   logic                                                fields_valid;
   logic         [        BEAT_W-1:0]                   fields_last_beat;
   logic                                                fields_to_soft;
+  logic         [   SOFT_SLOT_W-1:0]                   fields_soft_slot;
   logic                                                flushing;
 
   // beat decode
@@ -141,6 +151,7 @@ module ugr_sbuf_port
   logic                                                cur_fields_valid;
   logic         [        BEAT_W-1:0]                   cur_last_beat;
   logic                                                cur_to_soft;
+  logic         [   SOFT_SLOT_W-1:0]                   cur_soft_slot;
   logic                                                at_last_beat;
   logic                                                overrun;
   logic                                                page_bad;
@@ -170,9 +181,11 @@ module ugr_sbuf_port
   logic                                                pop;
   logic         [BEATS_PER_LINE-1:0][SENSE_DATA_W-1:0] beat_rd_data;
 
-  // event stage
+  // event stages
   logic                                                event_s1_valid;
   read_end_t                                           event_s1;
+  logic                                                event_s2_valid;
+  read_end_t                                           event_s2;
 
   assign accept = sense_tvalid && sense_tready;
   assign first = !in_packet;
@@ -214,6 +227,7 @@ module ugr_sbuf_port
   assign cur_last_beat = fields_load ?
       {read_fields_rd.cols, BEAT_IN_LINE_W'(0)} - 1'b1 : fields_last_beat;
   assign cur_to_soft = fields_load ? read_fields_rd.to_soft : fields_to_soft;
+  assign cur_soft_slot = fields_load ? read_fields_rd.soft_slot : fields_soft_slot;
 
   // length checks, valid because a plane has more than one line
   assign at_last_beat = cur_fields_valid && beat == cur_last_beat;
@@ -226,7 +240,7 @@ module ugr_sbuf_port
   assign row_in = row_state == ROW_LOAD || row_state == ROW_VALID;
   assign push_map = (row_state == ROW_LOAD) ? row_data : row_map;
   assign line_seg = map_entry(push_map, col[COL_W-1:SEG_OFFSET_W]);
-  assign write_line = accept && cur_mode == PKT_WRITE && !cur_bad && !cur_to_soft &&
+  assign write_line = accept && cur_mode == PKT_WRITE && !cur_bad &&
       beat[BEAT_IN_LINE_W-1:0] == '1 && !abort_vec[cur_tag];
 
   // read end
@@ -245,6 +259,9 @@ module ugr_sbuf_port
   assign push_ctl = '{
           line: write_line,
           pending: write_line && !row_in,
+          merge: cur_to_soft,
+          first_strobe: cur_strobe == '0,
+          soft_slot: cur_soft_slot,
           col: col,
           bank: {line_seg[GROUP_W-1:0], col[SEG_OFFSET_W-1:0]},
           row: line_seg[SEG_W-1:GROUP_W],
@@ -254,7 +271,7 @@ module ugr_sbuf_port
       };
 
   // read table
-  assign read_fields_wr = '{cols: read_cols, to_soft: read_to_soft};
+  assign read_fields_wr = '{cols: read_cols, to_soft: read_to_soft, soft_slot: read_soft_slot};
 
   ugr_ram_1r1w #(
       .WIDTH($bits(read_fields_t)),
@@ -350,10 +367,12 @@ module ugr_sbuf_port
       fields_valid <= 1'b0;
       fields_last_beat <= '0;
       fields_to_soft <= 1'b0;
+      fields_soft_slot <= '0;
     end else if ((accept && first) || fields_load) begin
       fields_valid <= fields_load;
       fields_last_beat <= cur_last_beat;
       fields_to_soft <= cur_to_soft;
+      fields_soft_slot <= cur_soft_slot;
     end
   end
 
@@ -419,6 +438,10 @@ module ugr_sbuf_port
   assign line_bank = slot_ctl[rd_ptr].bank;
   assign line_row = slot_ctl[rd_ptr].row;
   assign line_tag = slot_ctl[rd_ptr].tag;
+  assign line_merge = slot_ctl[rd_ptr].merge;
+  assign line_first_strobe = slot_ctl[rd_ptr].first_strobe;
+  assign line_soft_slot = slot_ctl[rd_ptr].soft_slot;
+  assign line_col = slot_ctl[rd_ptr].col;
   assign pop = slot_count != 0 && (!slot_ctl[rd_ptr].line || lane_gnt);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -506,7 +529,8 @@ module ugr_sbuf_port
     end
   end
 
-  // A read end leaves two cycles after its slot, once the lane has written the line.
+  // A read end leaves three cycles after its slot, once the lane has written the line or the
+  // merge has written its d word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_s1_valid <= 1'b0;
@@ -519,11 +543,21 @@ module ugr_sbuf_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      event_s2_valid <= 1'b0;
+      event_s2 <= '0;
+    end else if (event_s1_valid || event_s2_valid) begin
+      event_s2_valid <= event_s1_valid && !flush;
+      event_s2 <= event_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       read_end_valid <= 1'b0;
       read_end <= '0;
-    end else if (event_s1_valid || read_end_valid) begin
-      read_end_valid <= event_s1_valid && !flush;
-      read_end <= event_s1;
+    end else if (event_s2_valid || read_end_valid) begin
+      read_end_valid <= event_s2_valid && !flush;
+      read_end <= event_s2;
     end
   end
 

@@ -18,9 +18,14 @@ module ugr_sbuf_rd
     output tag_t             map_rd_tag,
     input  logic [MAP_W-1:0] map_rd_data,
 
-    // bank being written this cycle
+    // bank pair taken by the write lane this cycle, or given to a soft read
     input logic              write_valid,
     input logic [BANK_W-2:0] write_bank_pair,
+    input logic              bank_hold,
+
+    // bank pair wanted by the bank stage
+    output logic              bank_want,
+    output logic [BANK_W-2:0] bank_want_pair,
 
     // bank reads
     output logic  [ GEN_BANKS-1:0] bank_rd_en,
@@ -161,7 +166,9 @@ module ugr_sbuf_rd
     end
   end
 
-  assign bank_conflict = write_valid && write_bank_pair == bank_pair;
+  assign bank_conflict = (write_valid && write_bank_pair == bank_pair) || bank_hold;
+  assign bank_want = bank_valid;
+  assign bank_want_pair = bank_pair;
   assign bank_go = bank_valid && !bank_conflict;
   assign bank_rd_row = bank_row;
 

@@ -19,6 +19,10 @@ module ugr_sbuf_segs
     output tag_t drain_tag,
     input  logic drain_busy,
 
+    // release walk starting, once those writes have drained
+    output logic walk_start_valid,
+    output tag_t walk_start_tag,
+
     // map rows for the sense ports, granted one per cycle
     input  logic [NUM_CHANS-1:0] row_req,
     input  tag_t [NUM_CHANS-1:0] row_tag,
@@ -29,6 +33,11 @@ module ugr_sbuf_segs
     input  logic             map_rd_en,
     input  tag_t             map_rd_tag,
     output logic [MAP_W-1:0] map_rd_data,
+
+    // map rows for the soft reads
+    input  logic             soft_map_rd_en,
+    input  tag_t             soft_map_rd_tag,
+    output logic [MAP_W-1:0] soft_map_rd_data,
 
     // tags whose map is filled and not released
     output tag_vec_t plane_ready
@@ -279,6 +288,19 @@ module ugr_sbuf_segs
       .wr_data(fill_map_next)
   );
 
+  ugr_ram_1r1w #(
+      .WIDTH(MAP_W),
+      .DEPTH(NUM_TAGS)
+  ) u_map_soft (
+      .clk    (clk),
+      .rd_en  (soft_map_rd_en),
+      .rd_addr(soft_map_rd_tag),
+      .rd_data(soft_map_rd_data),
+      .wr_en  (fill_step),
+      .wr_addr(fill_tag),
+      .wr_data(fill_map_next)
+  );
+
   // row reads: ports by fixed priority, then the release walk
   always_comb begin
     row_gnt = '0;
@@ -310,6 +332,8 @@ module ugr_sbuf_segs
   );
 
   assign drain_tag = release_head;
+  assign walk_start_valid = walk_gnt;
+  assign walk_start_tag = release_head;
 
   // walk: wait for the fill and the queued writes, read the row, push one id per cycle
   assign walk_start = release_head_valid && !walk_active && !walk_load && held[release_head] &&

@@ -25,6 +25,7 @@ module ugr_sbuf_segs_chk
   logic [COUNT_W-1:0] unfilled;
   logic [COUNT_W-1:0] held;
   logic [COUNT_W-1:0] queued_releases;
+  logic [COUNT_W-1:0] queued_fills;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +51,14 @@ module ugr_sbuf_segs_chk
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_fills <= '0;
+    end else if (reserve_valid || fill_start) begin
+      queued_fills <= queued_fills + COUNT_W'(reserve_valid) - COUNT_W'(fill_start);
+    end
+  end
+
   // every segment is free, reserved and not yet in a map, or held in a map
   ugr_sbuf_segment_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -70,6 +79,10 @@ module ugr_sbuf_segs_chk
 
   ugr_sbuf_plane_ready_filled :
   assert property (@(posedge clk) disable iff (!rst_n) (plane_ready & ~map_ready) == '0);
+
+  ugr_sbuf_fill_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reserve_valid |-> queued_fills < COUNT_W'(NUM_TAGS));
 
   ugr_sbuf_release_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)

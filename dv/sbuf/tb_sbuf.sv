@@ -26,6 +26,7 @@ module tb_sbuf;
     data_kind_e  data;
     int          abort_at;
     int          flush_at;
+    bit          release_at_flush;
   } packet_t;
 
   typedef struct {
@@ -34,123 +35,190 @@ module tb_sbuf;
     logic [1:0] cols_valid;
   } rd_expect_t;
 
-  logic                                              clk = 1'b0;
-  logic                                              rst_n = 1'b0;
-  logic                                              top_init_done;
+  typedef struct {
+    int          tag;
+    int          slot;
+    int          col;
+    llr_rd_req_t table_req;
+  } soft_expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic top_init_done;
 
   // sense ports
-  logic          [  NUM_CHANS-1:0]                   sense_tvalid = '0;
-  logic          [  NUM_CHANS-1:0]                   sense_tready;
-  logic          [  NUM_CHANS-1:0][SENSE_DATA_W-1:0] sense_tdata = '0;
-  read_id_t      [  NUM_CHANS-1:0]                   sense_tid = '0;
-  sense_user_t   [  NUM_CHANS-1:0]                   sense_tuser = '0;
-  logic          [  NUM_CHANS-1:0]                   sense_tlast = '0;
+  logic [NUM_CHANS-1:0] sense_tvalid = '0;
+  logic [NUM_CHANS-1:0] sense_tready;
+  logic [NUM_CHANS-1:0][SENSE_DATA_W-1:0] sense_tdata = '0;
+  read_id_t [NUM_CHANS-1:0] sense_tid = '0;
+  sense_user_t [NUM_CHANS-1:0] sense_tuser = '0;
+  logic [NUM_CHANS-1:0] sense_tlast = '0;
 
   // control
-  logic          [SEG_COUNT_W-1:0]                   free_segs;
-  logic                                              reserve_valid = 1'b0;
-  sbuf_reserve_t                                     reserve = '0;
-  tag_vec_t                                          abort_vec = '0;
-  logic                                              read_valid = 1'b0;
-  sbuf_read_t                                        read = '0;
-  logic          [  NUM_CHANS-1:0]                   flush = '0;
-  logic          [  NUM_CHANS-1:0]                   read_end_valid;
-  read_end_t     [  NUM_CHANS-1:0]                   read_end;
-  logic          [  NUM_CHANS-1:0]                   flush_done;
-  logic                                              release_valid = 1'b0;
-  tag_t                                              release_tag = '0;
-  logic                                              rd_valid = 1'b0;
-  sbuf_rd_req_t                                      rd_req = '0;
-  logic                                              rd_ready;
-  logic                                              rsp_valid;
-  sbuf_rd_rsp_t                                      rsp;
-  logic          [  NUM_CHANS-1:0]                   stale;
-  logic          [  NUM_CHANS-1:0]                   malformed;
-  tag_vec_t                                          plane_ready;
-  logic                                              sbuf_init_done;
-  logic                                              pair_valid;
-  hard_pair_t                                        pair;
-  logic                                              count_valid;
-  hard_count_t                                       count;
+  logic [SEG_COUNT_W-1:0] free_segs;
+  logic reserve_valid = 1'b0;
+  sbuf_reserve_t reserve = '0;
+  tag_vec_t abort_vec = '0;
+  logic read_valid = 1'b0;
+  sbuf_read_t read = '0;
+  logic [NUM_CHANS-1:0] flush = '0;
+  logic [NUM_CHANS-1:0] read_end_valid;
+  read_end_t [NUM_CHANS-1:0] read_end;
+  logic [NUM_CHANS-1:0] flush_done;
+  logic release_valid = 1'b0;
+  tag_t release_tag = '0;
+  logic rd_valid = 1'b0;
+  sbuf_rd_req_t rd_req = '0;
+  logic rd_ready;
+  logic rsp_valid;
+  sbuf_rd_rsp_t rsp;
+  logic [NUM_CHANS-1:0] stale;
+  logic [NUM_CHANS-1:0] malformed;
+  tag_vec_t plane_ready;
+  logic sbuf_init_done;
+  logic pair_valid;
+  hard_pair_t pair;
+  logic count_valid;
+  hard_count_t count;
+
+  // soft slots, soft reads and the llr table
+  logic [SOFT_SLOTS-1:0] slot_free;
+  logic claim_valid = 1'b0;
+  soft_claim_t claim = '0;
+  logic slot_release_valid = 1'b0;
+  logic [SOFT_SLOT_W-1:0] slot_release_slot = '0;
+  logic soft_rd_valid = 1'b0;
+  soft_rd_req_t soft_rd_req = '0;
+  logic soft_rd_ready;
+  logic soft_rsp_valid;
+  soft_rd_rsp_t soft_rsp;
+  logic table_valid = 1'b0;
+  llr_rd_req_t table_req = '0;
+  logic regs_table_valid;
+  llr_rd_req_t regs_table_req;
+  llr_row_t regs_table_row = '0;
+  logic col_valid;
+  soft_col_t col_out;
 
   // testbench state
-  logic                                              rd_accepted;
-  bit                                                in_reset_seen = 1'b0;
-  bit                                                landing = 1'b0;
-  packet_t                                           port_queue           [NUM_CHANS] [   $];
-  int                                                port_rate            [NUM_CHANS];
-  logic          [  NUM_CHANS-1:0]                   taken;
-  logic          [     LINE_W-1:0]                   model_plane          [ NUM_TAGS] [COLS];
-  bit                                                model_known          [ NUM_TAGS];
-  int                                                model_ones           [ NUM_TAGS];
-  int                                                tag_gen              [ NUM_TAGS];
-  int                                                serial = 1;
-  read_end_t                                         end_queue            [NUM_CHANS] [   $];
-  int                                                stale_count          [NUM_CHANS];
-  int                                                malformed_count      [NUM_CHANS];
-  int                                                flush_done_count     [NUM_CHANS];
-  longint                                            stall_cycles         [NUM_CHANS];
-  longint                                            valid_cycles         [NUM_CHANS];
-  rd_expect_t                                        rd_expect            [        $];
-  int                                                count_expect         [        $];
-  int                                                errors = 0;
-  int                                                checks = 0;
-  int                                                expected_free;
-  bit                                                rsv_live             [ NUM_TAGS];
-  bit                                                ready_seen           [ NUM_TAGS];
-  longint                                            reserved_at          [ NUM_TAGS];
-  longint                                            ready_delay_min = 0;
-  longint                                            ready_delay_max = 0;
-  longint                                            cycle = 0;
+  logic rd_accepted;
+  bit in_reset_seen = 1'b0;
+  bit landing = 1'b0;
+  packet_t port_queue[NUM_CHANS][$];
+  int port_rate[NUM_CHANS];
+  logic [NUM_CHANS-1:0] taken;
+  logic [LINE_W-1:0] model_plane[NUM_TAGS][COLS];
+  bit model_known[NUM_TAGS];
+  int model_ones[NUM_TAGS];
+  int tag_gen[NUM_TAGS];
+  int serial = 1;
+  read_end_t end_queue[NUM_CHANS][$];
+  int stale_count[NUM_CHANS];
+  int malformed_count[NUM_CHANS];
+  int flush_done_count[NUM_CHANS];
+  longint stall_cycles[NUM_CHANS];
+  longint valid_cycles[NUM_CHANS];
+  rd_expect_t rd_expect[$];
+  int count_expect[$];
+  int errors = 0;
+  int checks = 0;
+  int expected_free;
+  bit rsv_live[NUM_TAGS];
+  bit ready_seen[NUM_TAGS];
+  longint reserved_at[NUM_TAGS];
+  longint ready_delay_min = 0;
+  longint ready_delay_max = 0;
+  longint cycle = 0;
+
+  // soft path state
+  logic soft_rd_accepted;
+  logic [2*LINE_W-1:0] model_diff[SOFT_SLOTS][COLS];
+  llr_row_t llr_table[NUM_SLOTS][NUM_PTYPES][NUM_BUCKETS];
+  logic table_rd_valid_d1 = 1'b0;
+  llr_rd_req_t table_rd_req_d1 = '0;
+  soft_expect_t soft_expect[$];
+  soft_expect_t col_expect[$];
+  longint last_col_cycle = 0;
+  bit walked[NUM_TAGS];
+  bit read_ended[NUM_TAGS];
+  int late_writes = 0;
 
   always #1 clk = ~clk;
 
   assign top_init_done = sbuf_init_done;
 
   ugr_sbuf u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .top_init_done            (top_init_done),
-      .sbuf_init_done           (sbuf_init_done),
-      .sense_tvalid             (sense_tvalid),
-      .sense_tready             (sense_tready),
-      .sense_tdata              (sense_tdata),
-      .sense_tid                (sense_tid),
-      .sense_tuser              (sense_tuser),
-      .sense_tlast              (sense_tlast),
-      .sbuf_intake_free_segs    (free_segs),
-      .intake_sbuf_reserve_valid(reserve_valid),
-      .intake_sbuf_reserve      (reserve),
-      .intake_abort_vec         (abort_vec),
-      .seq_sbuf_read_valid      (read_valid),
-      .seq_sbuf_read            (read),
-      .seq_sbuf_flush           (flush),
-      .sbuf_seq_read_end_valid  (read_end_valid),
-      .sbuf_seq_read_end        (read_end),
-      .sbuf_seq_flush_done      (flush_done),
-      .seq_sbuf_release_valid   (release_valid),
-      .seq_sbuf_release_tag     (release_tag),
-      .sbuf_seq_plane_ready     (plane_ready),
-      .bf_sbuf_rd_valid         (rd_valid),
-      .bf_sbuf_rd_req           (rd_req),
-      .sbuf_bf_rd_ready         (rd_ready),
-      .sbuf_llr_rd_valid        (rsp_valid),
-      .sbuf_llr_rd_rsp          (rsp),
-      .sbuf_regs_stale          (stale),
-      .sbuf_regs_malformed      (malformed)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .top_init_done             (top_init_done),
+      .sbuf_init_done            (sbuf_init_done),
+      .sense_tvalid              (sense_tvalid),
+      .sense_tready              (sense_tready),
+      .sense_tdata               (sense_tdata),
+      .sense_tid                 (sense_tid),
+      .sense_tuser               (sense_tuser),
+      .sense_tlast               (sense_tlast),
+      .sbuf_intake_free_segs     (free_segs),
+      .intake_sbuf_reserve_valid (reserve_valid),
+      .intake_sbuf_reserve       (reserve),
+      .intake_abort_vec          (abort_vec),
+      .seq_sbuf_read_valid       (read_valid),
+      .seq_sbuf_read             (read),
+      .seq_sbuf_flush            (flush),
+      .sbuf_seq_read_end_valid   (read_end_valid),
+      .sbuf_seq_read_end         (read_end),
+      .sbuf_seq_flush_done       (flush_done),
+      .seq_sbuf_release_valid    (release_valid),
+      .seq_sbuf_release_tag      (release_tag),
+      .sbuf_seq_plane_ready      (plane_ready),
+      .bf_sbuf_rd_valid          (rd_valid),
+      .bf_sbuf_rd_req            (rd_req),
+      .sbuf_bf_rd_ready          (rd_ready),
+      .sbuf_llr_rd_valid         (rsp_valid),
+      .sbuf_llr_rd_rsp           (rsp),
+      .sbuf_seq_slot_free        (slot_free),
+      .seq_sbuf_slot_claim_valid (claim_valid),
+      .seq_sbuf_slot_claim       (claim),
+      .ms_sbuf_slot_release_valid(slot_release_valid),
+      .ms_sbuf_slot_release_slot (slot_release_slot),
+      .ms_sbuf_soft_rd_valid     (soft_rd_valid),
+      .sbuf_ms_soft_rd_ready     (soft_rd_ready),
+      .ms_sbuf_soft_rd_req       (soft_rd_req),
+      .sbuf_llr_soft_rsp_valid   (soft_rsp_valid),
+      .sbuf_llr_soft_rsp         (soft_rsp),
+      .sbuf_regs_stale           (stale),
+      .sbuf_regs_malformed       (malformed)
   );
 
   ugr_llr u_llr (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .sbuf_llr_rd_valid     (rsp_valid),
-      .sbuf_llr_rd_rsp       (rsp),
-      .regs_llr_erased_thresh(BIT_COUNT_W'(ERASED_THRESH)),
-      .llr_bf_pair_valid     (pair_valid),
-      .llr_bf_pair           (pair),
-      .llr_bf_count_valid    (count_valid),
-      .llr_bf_count          (count)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sbuf_llr_rd_valid      (rsp_valid),
+      .sbuf_llr_rd_rsp        (rsp),
+      .regs_llr_erased_thresh (BIT_COUNT_W'(ERASED_THRESH)),
+      .llr_bf_pair_valid      (pair_valid),
+      .llr_bf_pair            (pair),
+      .llr_bf_count_valid     (count_valid),
+      .llr_bf_count           (count),
+      .ms_llr_table_valid     (table_valid),
+      .ms_llr_table_req       (table_req),
+      .llr_regs_table_valid   (regs_table_valid),
+      .llr_regs_table_req     (regs_table_req),
+      .regs_llr_table_row     (regs_table_row),
+      .sbuf_llr_soft_rsp_valid(soft_rsp_valid),
+      .sbuf_llr_soft_rsp      (soft_rsp),
+      .llr_ms_col_valid       (col_valid),
+      .llr_ms_col             (col_out)
   );
+
+  // llr table of ugr_regs: the row follows the request by LLR_RD_LATENCY cycles and is held
+  always @(posedge clk) begin
+    table_rd_valid_d1 <= regs_table_valid;
+    table_rd_req_d1   <= regs_table_req;
+    if (table_rd_valid_d1) begin
+      regs_table_row <= llr_table[table_rd_req_d1.slot][table_rd_req_d1.ptype][table_rd_req_d1.bucket];
+    end
+  end
 
   // sense data, independent of the design
   function automatic logic [63:0] mix64(logic [63:0] value);
@@ -302,6 +370,104 @@ module tb_sbuf;
     end
   end
 
+  // soft columns against the regions the testbench merged, and llr columns against its own
+  // lookup of the table
+  always @(posedge clk) begin
+    soft_rd_accepted <= soft_rd_valid && soft_rd_ready;
+    if (soft_rsp_valid && in_reset_seen) begin
+      if (soft_expect.size() == 0) begin
+        fail("soft read response without a request");
+      end else begin
+        automatic soft_expect_t expect_entry = soft_expect.pop_front();
+        checks++;
+        if (soft_rsp.tag != TAG_W'(expect_entry.tag) || soft_rsp.col != COL_W'(expect_entry.col) ||
+            soft_rsp.last != (expect_entry.col == COLS - 1)) begin
+          fail($sformatf(
+               "soft response tag %0d column %0d, expected tag %0d column %0d",
+               soft_rsp.tag,
+               soft_rsp.col,
+               expect_entry.tag,
+               expect_entry.col
+               ));
+        end else if (soft_rsp.hard != model_plane[expect_entry.tag][expect_entry.col]) begin
+          fail($sformatf(
+               "soft response h line of tag %0d column %0d", expect_entry.tag, expect_entry.col));
+        end else if (soft_rsp.diff != model_diff[expect_entry.slot][expect_entry.col]) begin
+          fail($sformatf(
+               "soft response d word of slot %0d column %0d", expect_entry.slot, expect_entry.col));
+        end
+      end
+    end
+    if (col_valid && in_reset_seen) begin
+      if (col_expect.size() == 0) begin
+        fail("llr column without a soft read");
+      end else begin
+        automatic soft_expect_t expect_entry = col_expect.pop_front();
+        automatic llr_rd_req_t table_entry = expect_entry.table_req;
+        automatic int wrong_lanes = 0;
+        checks++;
+        for (int lane = 0; lane < LIFT; lane++) begin
+          automatic int h = int'(model_plane[expect_entry.tag][expect_entry.col][lane]);
+          automatic int d = int'(model_diff[expect_entry.slot][expect_entry.col][2*lane+:2]);
+          automatic
+          llr_t
+          llr_expected = llr_table[table_entry.slot][table_entry.ptype][table_entry.bucket][4*h+d];
+          if (col_out.llr[lane] != llr_expected) wrong_lanes++;
+        end
+        if (col_out.tag != TAG_W'(expect_entry.tag) || col_out.col != COL_W'(expect_entry.col) ||
+            col_out.last != (expect_entry.col == COLS - 1) ||
+            col_out.hard != model_plane[expect_entry.tag][expect_entry.col] || wrong_lanes != 0) begin
+          fail($sformatf(
+               "llr column %0d of tag %0d: %0d lanes differ from the table",
+               expect_entry.col,
+               expect_entry.tag,
+               wrong_lanes
+               ));
+        end
+        if (col_out.last) begin
+          last_col_cycle = cycle;
+        end
+      end
+    end
+    if (regs_table_valid != table_valid || (table_valid && regs_table_req != table_req)) begin
+      fail("llr table request not passed to ugr_regs");
+    end
+  end
+
+  // No line of a tag may reach the banks once the release walk of the tag has started, until the
+  // plane of its next reservation is ready. The write stage is watched from inside the design.
+  always @(posedge clk) begin
+    if (rst_n && in_reset_seen) begin
+      if (u_dut.write_valid && walked[u_dut.write_tag]) begin
+        late_writes++;
+        fail($sformatf("line of tag %0d written after its segments were returned", u_dut.write_tag
+             ));
+      end
+      if (u_dut.merge_valid && walked[u_dut.merge_tag]) begin
+        late_writes++;
+        fail($sformatf("merge of tag %0d written after its slot was returned", u_dut.merge_tag));
+      end
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (plane_ready[tag]) walked[tag] = 1'b0;
+      end
+
+      // a read end comes after the last line write or merge of its read
+      for (int port = 0; port < NUM_CHANS; port++) begin
+        if (read_end_valid[port]) read_ended[read_end[port].tag] = 1'b1;
+      end
+      if (u_dut.write_valid && !u_dut.write_merge && read_ended[u_dut.write_tag]) begin
+        fail($sformatf("line of tag %0d written after its read ended", u_dut.write_tag));
+      end
+      if (u_dut.merge_valid && read_ended[u_dut.merge_tag]) begin
+        fail($sformatf("merge of tag %0d written after its read ended", u_dut.merge_tag));
+      end
+      if (read_valid) read_ended[read.id.tag] = 1'b0;
+      if (u_dut.walk_start_valid) begin
+        walked[u_dut.walk_start_tag] = 1'b1;
+      end
+    end
+  end
+
   // sense port driver
   task automatic drive_port(int port);
     forever begin
@@ -320,8 +486,13 @@ module tb_sbuf;
         if (packet.flush_at == beat) begin
           sense_tvalid[port] = 1'b0;
           flush[port] = 1'b1;
+          if (packet.release_at_flush) begin
+            release_valid = 1'b1;
+            release_tag   = packet.id.tag;
+          end
           @(negedge clk);
-          flush[port] = 1'b0;
+          flush[port]   = 1'b0;
+          release_valid = 1'b0;
         end
         sense_tvalid[port] = 1'b1;
         sense_tdata[port] = beat_word(packet, beat);
@@ -350,6 +521,7 @@ module tb_sbuf;
     packet.data = DATA_RANDOM;
     packet.abort_at = -1;
     packet.flush_at = -1;
+    packet.release_at_flush = 1'b0;
     return packet;
   endfunction
 
@@ -360,8 +532,16 @@ module tb_sbuf;
   // control tasks, driven at the falling edge
   task automatic reserve_tag(int tag, bit settled = 1'b1);
     int free_before;
+    int waited = 0;
     @(negedge clk);
-    while (int'(free_segs) < SEGS) @(negedge clk);
+    while (int'(free_segs) < SEGS) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail($sformatf("no room to reserve tag %0d, %0d segments free", tag, free_segs));
+        return;
+      end
+    end
     free_before = int'(free_segs);
     reserve_valid = 1'b1;
     reserve = '{tag: TAG_W'(tag), segs: PLANE_SEGS_W'(SEGS)};
@@ -388,7 +568,8 @@ module tb_sbuf;
   endtask
 
   // issue a read once the plane of the tag is ready; returns its generation
-  task automatic issue_read(int tag, int strobes, output int gen);
+  task automatic issue_read(int tag, int strobes, output int gen, input bit to_soft = 1'b0,
+                            input int soft_slot = 0);
     int waited = 0;
     @(negedge clk);
     while (!plane_ready[tag]) begin
@@ -407,8 +588,8 @@ module tb_sbuf;
         chan: CHAN_W'(chan_of(tag)),
         strobes: STROBE_W'(strobes),
         cols: COL_W'(COLS),
-        to_soft: 1'b0,
-        soft_slot: '0
+        to_soft: to_soft,
+        soft_slot: SOFT_SLOT_W'(soft_slot)
     };
     @(negedge clk);
     read_valid = 1'b0;
@@ -862,6 +1043,322 @@ module tb_sbuf;
     wait_free(expected_free);
   endtask
 
+  // soft slots, driven at the falling edge like ugr_seq and ugr_ms would
+  task automatic claim_slot(int tag, int slot);
+    @(negedge clk);
+    check(slot_free[slot], $sformatf("slot %0d not free before its claim", slot));
+    claim_valid = 1'b1;
+    claim = '{tag: TAG_W'(tag), soft_slot: SOFT_SLOT_W'(slot)};
+    @(negedge clk);
+    claim_valid = 1'b0;
+    check(!slot_free[slot], $sformatf("slot %0d still free after its claim", slot));
+  endtask
+
+  task automatic load_release_slot(int slot);
+    @(negedge clk);
+    check(!slot_free[slot], $sformatf("slot %0d free before the load released it", slot));
+    slot_release_valid = 1'b1;
+    slot_release_slot  = SOFT_SLOT_W'(slot);
+    @(negedge clk);
+    slot_release_valid = 1'b0;
+    check(slot_free[slot], $sformatf("slot %0d not free after the load released it", slot));
+  endtask
+
+  task automatic wait_slots_free(logic [SOFT_SLOTS-1:0] expected);
+    int waited = 0;
+    while (slot_free != expected) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail($sformatf("free slots %b, expected %b", slot_free, expected));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  // regions of a slot after the strobe pages of a read, computed here from the page data
+  task automatic model_strobes(int tag, int slot, packet_t pages[$]);
+    foreach (pages[strobe]) begin
+      for (int col = 0; col < COLS; col++) begin
+        logic [LINE_W-1:0] line = line_word(pages[strobe], col);
+        for (int lane = 0; lane < LIFT; lane++) begin
+          int diff = (strobe == 0) ? 0 : int'(model_diff[slot][col][2*lane+:2]);
+          if (line[lane] != model_plane[tag][col][lane] && diff < 3) diff++;
+          model_diff[slot][col][2*lane+:2] = 2'(diff);
+        end
+      end
+    end
+  endtask
+
+  // the load of one soft job as ugr_ms makes it: the table row first, then every column
+  task automatic soft_load(int tag, int slot, llr_rd_req_t table_entry, int gap_pct,
+                           output longint cycles);
+    longint start;
+    int waited = 0;
+    @(negedge clk);
+    table_valid = 1'b1;
+    table_req   = table_entry;
+    @(negedge clk);
+    table_valid = 1'b0;
+    wait_cycles(LLR_RD_LATENCY);
+    start = cycle;
+    for (int col = 0; col < COLS; col++) begin
+      soft_expect_t expect_entry;
+      while ($urandom_range(
+          99
+      ) < gap_pct) begin
+        soft_rd_valid = 1'b0;
+        @(negedge clk);
+      end
+      expect_entry = '{tag: tag, slot: slot, col: col, table_req: table_entry};
+      soft_rd_valid = 1'b1;
+      soft_rd_req = '{
+          tag: TAG_W'(tag),
+          soft_slot: SOFT_SLOT_W'(slot),
+          col: COL_W'(col),
+          last: col == COLS - 1
+      };
+      soft_expect.push_back(expect_entry);
+      col_expect.push_back(expect_entry);
+      do begin
+        @(negedge clk);
+      end while (!soft_rd_accepted);
+    end
+    soft_rd_valid = 1'b0;
+    while (col_expect.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        fail("soft reads never returned");
+        return;
+      end
+    end
+    cycles = last_col_cycle - start + 1;
+  endtask
+
+  function automatic llr_rd_req_t random_table();
+    return
+    '{
+        slot: slot_t'($urandom_range(NUM_SLOTS - 1)),
+        ptype: PTYPE_W'($urandom),
+        bucket: BUCKET_W'($urandom)
+    }
+    ;
+  endfunction
+
+  // Four channels merge the strobes of one read each at the rated rate, then the four slots are
+  // loaded, the first alone and the others while the hard planes are read back.
+  task automatic test_strobe_merge(int pairs, inout longint stalls, inout longint valid,
+                                   inout longint load_alone, inout longint load_shared);
+    int tags[$] = '{44, 45, 46, 47};
+    int gens[NUM_TAGS];
+    int slots[NUM_TAGS];
+    packet_t pages[NUM_TAGS][$];
+    longint cycles;
+
+    foreach (tags[index]) begin
+      reserve_tag(tags[index]);
+    end
+    land_tags(tags, 100, 1'b0, 0);
+    foreach (tags[index]) begin
+      int tag = tags[index];
+      slots[tag] = (index + pairs) % SOFT_SLOTS;
+      claim_slot(tag, slots[tag]);
+      issue_read(tag, 2 * pairs, gens[tag], 1'b1, slots[tag]);
+      pages[tag].delete();
+      for (int strobe = 0; strobe < 2 * pairs; strobe++) begin
+        pages[tag].push_back(make_packet(tag, gens[tag], SENSE_PAGE, strobe, BEATS));
+      end
+    end
+    wait_cycles(READ_TIME);
+
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_rate[port] = RATED_PCT;
+    end
+    clear_counts();
+    foreach (tags[index]) begin
+      foreach (pages[tags[index]][strobe]) begin
+        port_queue[chan_of(tags[index])].push_back(pages[tags[index]][strobe]);
+      end
+    end
+    foreach (tags[index]) begin
+      expect_end(tags[index], READ_OK);
+      model_strobes(tags[index], slots[tags[index]], pages[tags[index]]);
+    end
+    stalls += total_stalls();
+    valid += total_valid();
+
+    // the general plane keeps the stage-T page
+    foreach (tags[index]) begin
+      read_plane(tags[index], 0);
+    end
+    wait_reads_done();
+
+    soft_load(tags[0], slots[tags[0]], random_table(), 0, cycles);
+    if (cycles > load_alone) load_alone = cycles;
+    load_release_slot(slots[tags[0]]);
+    fork
+      for (int index = 1; index < tags.size(); index++) begin
+        soft_load(tags[index], slots[tags[index]], random_table(), 0, cycles);
+        if (cycles > load_shared) load_shared = cycles;
+        load_release_slot(slots[tags[index]]);
+      end
+      begin
+        foreach (tags[index]) begin
+          read_plane(tags[index], 0);
+        end
+      end
+    join
+    wait_reads_done();
+    release_tags(tags);
+    expected_free += tags.size() * SEGS;
+    wait_free(expected_free);
+    wait_slots_free('1);
+  endtask
+
+  // claim, release by the load, release at a terminal transition, and a release of a tag whose
+  // slot has already gone to another tag
+  task automatic test_slot_lifecycle();
+    reserve_tag(48);
+    reserve_tag(49);
+    reserve_tag(50);
+    land_tags({48, 49, 50}, 100, 1'b0, 0);
+
+    claim_slot(48, 2);
+    load_release_slot(2);
+
+    claim_slot(49, 1);
+    release_tags({49});
+    expected_free += SEGS;
+    wait_free(expected_free);
+    wait_slots_free('1);
+
+    claim_slot(50, 3);
+    load_release_slot(3);
+    claim_slot(48, 3);
+    release_tags({50});
+    expected_free += SEGS;
+    wait_free(expected_free);
+    wait_cycles(4);
+    check(!slot_free[3], "a release freed the slot of another tag");
+    load_release_slot(3);
+    release_tags({48});
+    expected_free += SEGS;
+    wait_free(expected_free);
+    wait_slots_free('1);
+  endtask
+
+  // Strobe reads that end aborted, malformed or cancelled, and pages flushed half-way with the
+  // tag released at the flush, must give back every segment and slot.
+  task automatic test_failed_strobe_reads();
+    int tags[$] = '{56, 57, 58, 59};
+    int gen[NUM_TAGS];
+    packet_t page;
+
+    foreach (tags[index]) begin
+      reserve_tag(tags[index]);
+    end
+    land_tags(tags, 100, 1'b0, 0);
+    foreach (tags[index]) begin
+      claim_slot(tags[index], index);
+      issue_read(tags[index], 2, gen[tags[index]], 1'b1, index);
+    end
+    for (int port = 0; port < NUM_CHANS; port++) begin
+      port_rate[port] = 100;
+    end
+
+    // aborted in the first strobe
+    page = make_packet(56, gen[56], SENSE_PAGE, 0, BEATS);
+    page.abort_at = 250;
+    port_queue[chan_of(56)].push_back(page);
+    port_queue[chan_of(56)].push_back(make_packet(56, gen[56], SENSE_PAGE, 1, BEATS));
+
+    // a short first strobe
+    port_queue[chan_of(57)].push_back(make_packet(57, gen[57], SENSE_PAGE, 0, 101));
+    port_queue[chan_of(57)].push_back(make_packet(57, gen[57], SENSE_PAGE, 1, BEATS));
+
+    // cancelled after the first strobe, as after a sense timeout
+    port_queue[chan_of(58)].push_back(make_packet(58, gen[58], SENSE_PAGE, 0, BEATS));
+    port_queue[chan_of(58)].push_back(make_packet(58, gen[58], SENSE_CANCEL, 0, 1));
+
+    // the last strobe alone
+    port_queue[chan_of(59)].push_back(make_packet(59, gen[59], SENSE_PAGE, 1, BEATS));
+
+    expect_end(56, READ_OK);
+    expect_end(57, READ_MALFORMED);
+    expect_end(58, READ_CANCELLED);
+    expect_end(59, READ_MALFORMED);
+    release_tags(tags);
+    expected_free += tags.size() * SEGS;
+    wait_free(expected_free);
+    wait_slots_free('1);
+
+    // Flushed in mid-page on every channel, with the tag released at the flush. The flushes are
+    // spaced so that each release walks at once, the offsets cover every beat of a line, and the
+    // last channel goes first so that the flushed line waits behind the lines of the others.
+    for (int round = 0; round < 8; round++) begin
+      foreach (tags[index]) begin
+        reserve_tag(tags[index]);
+      end
+      land_tags(tags, 100, 1'b0, 0);
+      foreach (tags[index]) begin
+        claim_slot(tags[index], index);
+        issue_read(tags[index], 2, gen[tags[index]], round % 2 == 0, index);
+      end
+      foreach (tags[index]) begin
+        int tag = tags[index];
+        page = make_packet(tag, gen[tag], SENSE_PAGE, 0, BEATS);
+        page.flush_at = 40 + 32 * (NUM_CHANS - 1 - index) + round;
+        page.release_at_flush = 1'b1;
+        port_queue[chan_of(tag)].push_back(page);
+        port_queue[chan_of(tag)].push_back(make_packet(0, 0, SENSE_FLUSH, 0, 1));
+      end
+      wait_ports_idle();
+      expected_free += tags.size() * SEGS;
+      wait_free(expected_free);
+      wait_slots_free('1);
+      expect_no_ends();
+      foreach (tags[index]) begin
+        model_known[tags[index]] = 1'b0;
+      end
+    end
+  endtask
+
+  // After the failures the buffer must hold 40 planes again and all four slots must work.
+  task automatic test_fill_after_failures(inout longint load_alone);
+    int tags[$];
+    int gen;
+    longint cycles;
+    packet_t pages[$];
+    for (int tag = 0; tag < 40; tag++) tags.push_back(tag);
+    foreach (tags[index]) begin
+      reserve_tag(tags[index]);
+    end
+    check(int'(free_segs) == NUM_SEGS - 40 * SEGS, $sformatf(
+          "%0d segments free with 40 planes reserved", free_segs));
+    land_tags({0, 1, 2, 3}, 100, 1'b0, 0);
+    for (int slot = 0; slot < SOFT_SLOTS; slot++) begin
+      claim_slot(slot, slot);
+    end
+    check(slot_free == '0, "four claims left a slot free");
+    issue_read(2, 6, gen, 1'b1, 2);
+    pages.delete();
+    for (int strobe = 0; strobe < 6; strobe++) begin
+      pages.push_back(make_packet(2, gen, SENSE_PAGE, strobe, BEATS));
+      port_queue[chan_of(2)].push_back(pages[strobe]);
+    end
+    expect_end(2, READ_OK);
+    model_strobes(2, 2, pages);
+    soft_load(2, 2, random_table(), 20, cycles);
+    load_release_slot(2);
+    release_tags(tags);
+    expected_free += 40 * SEGS;
+    wait_free(expected_free);
+    wait_slots_free('1);
+    check(int'(free_segs) == NUM_SEGS, $sformatf("free count %0d at the end", free_segs));
+  endtask
+
   initial begin
     longint rated_stalls;
     longint rated_valid;
@@ -869,6 +1366,10 @@ module tb_sbuf;
     longint full_valid;
     longint at_once_stalls;
     longint at_once_valid;
+    longint merge_stalls;
+    longint merge_beats;
+    longint load_alone;
+    longint load_shared;
 
     for (int port = 0; port < NUM_CHANS; port++) begin
       port_rate[port] = 100;
@@ -878,13 +1379,24 @@ module tb_sbuf;
       malformed_count[port] = 0;
       flush_done_count[port] = 0;
     end
+    foreach (llr_table[slot, ptype, bucket]) begin
+      for (int region = 0; region < NUM_REGIONS; region++) begin
+        llr_table[slot][ptype][bucket][region] = llr_t'($urandom);
+      end
+    end
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      walked[tag] = 1'b0;
+      read_ended[tag] = 1'b0;
       tag_gen[tag] = 0;
       model_known[tag] = 1'b0;
       rsv_live[tag] = 1'b0;
       ready_seen[tag] = 1'b0;
     end
     expected_free = NUM_SEGS;
+    merge_stalls = 0;
+    merge_beats = 0;
+    load_alone = 0;
+    load_shared = 0;
 
     repeat (2) @(negedge clk);
     in_reset_seen = 1'b1;
@@ -909,6 +1421,12 @@ module tb_sbuf;
     test_release_and_reuse();
     test_full_rate(full_stalls, full_valid);
     test_read_at_once(at_once_stalls, at_once_valid);
+    for (int pairs = 1; pairs <= 3; pairs++) begin
+      test_strobe_merge(pairs, merge_stalls, merge_beats, load_alone, load_shared);
+    end
+    test_slot_lifecycle();
+    test_failed_strobe_reads();
+    test_fill_after_failures(load_alone);
 
     $display(
         "tready low at rated load (0.67 beat per cycle per port, decoder reading): %0d of %0d valid cycles",
@@ -919,6 +1437,14 @@ module tb_sbuf;
              at_once_stalls, at_once_valid);
     $display("plane ready after its reservation: %0d to %0d cycles", ready_delay_min,
              ready_delay_max);
+    $display(
+        "tready low with four channels merging strobes (0.67 beat per cycle per port, P = 1 to 3): %0d of %0d valid cycles",
+        merge_stalls, merge_beats);
+    $display(
+        "soft load of %0d columns, first request to last llr column: %0d cycles alone, %0d cycles at most beside hard plane reads",
+        COLS, load_alone, load_shared);
+    check(merge_stalls == 0, "tready went low while four channels merged strobes");
+    check(merge_beats > 0, "no strobe beats were counted");
     check(rated_stalls == 0, "tready went low at rated load");
     check(at_once_stalls == 0, "tready went low with pages right after their reads");
     if (errors == 0) begin

@@ -13,14 +13,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/ugr_reset_sync.sv" -match "*'rst_n_in'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_ram_sp.sv" -match "*'rdata_padded'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_ram_1r1w.sv" -match "*'rd_data_padded'*"
 
-// The soft path and the level tracking are not built, so the LLR table row and the history settings
-// have no reader yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_top.sv" -match "*'regs_llr_table_row'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_top.sv" -match "*'regs_track_*'*"
-
-// The soft slot of a read notice belongs to the soft path, which is not built.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_sbuf.sv" -match "*'seq_sbuf_read'*"
-
 // DATA_BASE and META_BASE are aligned by taking their low bits as zero, and with one AXI ID the write
 // responses are matched by order, so BID carries nothing.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_out.sv" -match "*'regs_out_data_base'*"
