@@ -1,0 +1,4 @@
+rtl/ugr_ms_chk.sv
+rtl/ugr_ms_issue_chk.sv
+rtl/ugr_ms_qfifo_chk.sv
+rtl/ugr_ms_phase2_chk.sv

@@ -1,0 +1,172 @@
+module ugr_ms_chk
+  import ugr_pkg::*;
+  import ugr_ms_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic          seq_ms_req_valid,
+    input logic          ms_seq_req_ready,
+    input ms_req_t       seq_ms_req,
+    input logic          ms_seq_result_valid,
+    input logic          seq_ms_result_ready,
+    input dec_result_t   ms_seq_result,
+    input code_cfg_vec_t code_slot_cfg,
+    input logic          ms_llr_table_valid,
+    input logic          ms_sbuf_soft_rd_valid,
+    input logic          sbuf_ms_soft_rd_ready,
+    input soft_rd_req_t  ms_sbuf_soft_rd_req,
+    input logic          llr_ms_col_valid,
+    input soft_col_t     llr_ms_col,
+    input logic          ms_verify_dec_valid,
+    input logic          verify_ms_dec_ready,
+    input dec_pair_t     ms_verify_dec,
+
+    // set pool
+    input set_state_e [MS_SETS-1:0] set_state_q,
+    input ms_req_t    [MS_SETS-1:0] set_job_q,
+    input set_t                     load_set_q,
+    input set_t                     dec_set_q,
+    input set_t                     drain_set_q,
+    input logic                     load_idle,
+    input logic                     dec_idle,
+    input logic                     drain_idle
+);
+
+  logic res_fire;
+  logic dec_fire;
+  logic req_fire;
+  logic [COL_W-1:0] col_next_q;
+  logic [$clog2(MS_SETS+1)-1:0] open_q;
+  tag_vec_t drain_ok_q;
+  pair_t drain_pair_q;
+
+  assign res_fire = ms_seq_result_valid && seq_ms_result_ready;
+  assign dec_fire = ms_verify_dec_valid && verify_ms_dec_ready;
+
+  // handshakes
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ms_req_valid && !ms_seq_req_ready |=> seq_ms_req_valid && $stable(
+      seq_ms_req
+  ));
+
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_seq_result_valid && !seq_ms_result_ready |=> ms_seq_result_valid && $stable(
+      ms_seq_result
+  ));
+
+  a_soft_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_sbuf_soft_rd_valid && !sbuf_ms_soft_rd_ready |=> ms_sbuf_soft_rd_valid && $stable(
+      ms_sbuf_soft_rd_req
+  ));
+
+  a_drain_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_verify_dec_valid && !verify_ms_dec_ready |=> ms_verify_dec_valid && $stable(
+      ms_verify_dec
+  ));
+
+  // one result per request, never more open than sets
+  assign req_fire = seq_ms_req_valid && ms_seq_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (req_fire || res_fire) begin
+      open_q <= open_q + ($clog2(MS_SETS + 1))'(req_fire) - ($clog2(MS_SETS + 1))'(res_fire);
+    end
+  end
+
+  a_open_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q <= ($clog2(
+      MS_SETS + 1
+  ))'(MS_SETS) && (!ms_seq_result_valid || open_q != '0));
+
+  // soft columns in order, known, and only for the set being loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_next_q <= '0;
+    end else if (llr_ms_col_valid) begin
+      col_next_q <= llr_ms_col.last ? '0 : llr_ms_col.col + 1'b1;
+    end
+  end
+
+  a_col_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_ms_col_valid |-> llr_ms_col.col == col_next_q && !$isunknown(
+      llr_ms_col
+  ) &&
+      llr_ms_col.last == (llr_ms_col.col == code_slot_cfg[set_job_q[load_set_q].slot].cols - 1'b1));
+
+  a_col_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_ms_col_valid |-> !load_idle && set_state_q[load_set_q] == SET_LOAD &&
+      llr_ms_col.tag == set_job_q[load_set_q].tag);
+
+  a_table_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_llr_table_valid |-> !ms_sbuf_soft_rd_valid);
+
+  // result fields
+  a_result_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_seq_result_valid |-> !(ms_seq_result.converged && ms_seq_result.aborted) &&
+      !ms_seq_result.clean && !ms_seq_result.erased &&
+      (!ms_seq_result.aborted || (ms_seq_result.iterations == '0 &&
+                                  ms_seq_result.corrected_bits == '0)));
+
+  // a drain is owed exactly when a converged result was taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_ok_q <= '0;
+    end else if (res_fire || dec_fire) begin
+      if (dec_fire && ms_verify_dec.last) begin
+        drain_ok_q[ms_verify_dec.tag] <= 1'b0;
+      end
+      if (res_fire && ms_seq_result.converged && !ms_seq_result.aborted) begin
+        drain_ok_q[ms_seq_result.tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_pair_q <= '0;
+    end else if (dec_fire) begin
+      drain_pair_q <= ms_verify_dec.last ? '0 : ms_verify_dec.pair + 1'b1;
+    end
+  end
+
+  a_drain_converged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_verify_dec_valid |-> drain_ok_q[ms_verify_dec.tag]);
+
+  a_drain_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_verify_dec_valid |-> ms_verify_dec.pair == drain_pair_q);
+
+  a_drain_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_verify_dec_valid |-> ms_verify_dec.last ==
+      (ms_verify_dec.pair == pair_t'((code_slot_cfg[ms_verify_dec.slot].cols - 1'b1) >> 1)));
+
+  // set ownership
+  a_dec_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !dec_idle |-> set_state_q[dec_set_q] == SET_DEC);
+
+  a_drain_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !drain_idle |-> set_state_q[drain_set_q] == SET_DRAIN);
+
+  a_load_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !load_idle |-> set_state_q[load_set_q] == SET_LOAD);
+
+endmodule
+
+bind ugr_ms ugr_ms_chk u_ms_chk (.*);
