@@ -3,4 +3,5 @@ rtl/ugr_pkg.sv
 rtl/ugr_code_rom.sv
 rtl/ugr_code_compile.sv
 rtl/ugr_code_lists.sv
+rtl/ugr_code_layers.sv
 rtl/ugr_code.sv

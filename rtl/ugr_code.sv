@@ -28,7 +28,12 @@ module ugr_code
     output pair_list_t    [BF_ENGINES-1:0] code_bf_dec_list,
     input  logic                           verify_code_valid,
     input  code_col_req_t                  verify_code_req,
-    output pair_list_t                     code_verify_list
+    output pair_list_t                     code_verify_list,
+
+    // layer list of the min-sum decoder
+    input  logic            ms_code_layer_valid,
+    input  code_layer_req_t ms_code_layer_req,
+    output layer_slot_t     code_ms_layer
 );
 
   localparam int unsigned SHADOW_W = ROWS_MAX * $bits(circ_entry_t);
@@ -289,7 +294,7 @@ module ugr_code
     else if (rdata_en) code_regs_shadow_rdata <= rdata_d;
   end
 
-  // compile
+  // column walk, then layer walk
   logic                           compile_ram_en;
   logic       [SHADOW_ADDR_W-1:0] compile_ram_addr;
   logic                           list_wr_en;
@@ -297,6 +302,12 @@ module ugr_code
   pair_list_t                     list_wr_data;
   code_err_e                      compile_error;
   logic       [       CIRC_W-1:0] compile_circs;
+  logic                           columns_done;
+  logic                           layers_start;
+  logic                           layers_done;
+  logic                           layers_ram_en;
+  logic       [SHADOW_ADDR_W-1:0] layers_ram_addr;
+  logic       [       CIRC_W-1:0] layers_entries;
 
   ugr_code_compile u_compile (
       .clk         (clk),
@@ -312,9 +323,28 @@ module ugr_code
       .list_wr_en  (list_wr_en),
       .list_wr_addr(list_wr_addr),
       .list_wr_data(list_wr_data),
-      .done        (compile_done),
+      .done        (columns_done),
       .error       (compile_error),
       .circs       (compile_circs)
+  );
+
+  assign layers_start = columns_done && compile_error == CODE_ERR_NONE;
+  assign compile_done = (columns_done && compile_error != CODE_ERR_NONE) || layers_done;
+
+  ugr_code_layers u_layers (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (layers_start),
+      .slot               (compile_slot_q),
+      .rows               (dim_rows_q),
+      .shadow_en          (layers_ram_en),
+      .shadow_addr        (layers_ram_addr),
+      .shadow_rdata       (shadow_rdata),
+      .done               (layers_done),
+      .entries            (layers_entries),
+      .ms_code_layer_valid(ms_code_layer_valid),
+      .ms_code_layer_req  (ms_code_layer_req),
+      .code_ms_layer      (code_ms_layer)
   );
 
   // shadow ram port
@@ -339,8 +369,8 @@ module ugr_code
         shadow_addr = access_q.col;
       end
       default: begin
-        shadow_en   = compile_ram_en;
-        shadow_addr = compile_ram_addr;
+        shadow_en   = compile_ram_en || layers_ram_en;
+        shadow_addr = layers_ram_en ? layers_ram_addr : compile_ram_addr;
       end
     endcase
   end
@@ -381,7 +411,7 @@ module ugr_code
           ms_offset: ms_offset_q,
           ms_iter_limit: ms_iter_q,
           ms_fixed: ms_fixed_q,
-          ms_slots: CIRC_W'(0)
+          ms_slots: layers_entries
       };
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_cfg

@@ -1,1 +1,2 @@
 rtl/ugr_code_chk.sv
+rtl/ugr_code_layers_chk.sv

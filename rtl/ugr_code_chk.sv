@@ -20,7 +20,11 @@ module ugr_code_chk
     input logic          [BF_ENGINES-1:0] bf_code_dec_valid,
     input code_col_req_t [BF_ENGINES-1:0] bf_code_dec_req,
     input logic                           verify_code_valid,
-    input code_col_req_t                  verify_code_req
+    input code_col_req_t                  verify_code_req,
+
+    input logic            ms_code_layer_valid,
+    input code_layer_req_t ms_code_layer_req,
+    input layer_slot_t     code_ms_layer
 );
 
   localparam int unsigned COMPILE_CYCLES_MAX = 8000;
@@ -132,6 +136,68 @@ module ugr_code_chk
         32'(list_req[reader].slot) < NUM_SLOTS && 32'(list_req[reader].pair) < PAIRS_MAX);
   end
 
+  // layer list reads
+  ugr_code_layer_request_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ms_code_layer_valid |->
+      32'(ms_code_layer_req.slot) < NUM_SLOTS && 32'(ms_code_layer_req.index) < CIRCS_MAX);
+
+  // an entry of a compiled slot that is not being recompiled pairs an even with an odd column
+  logic [CODE_LIST_LATENCY-1:0] layer_live_q;
+  logic [CODE_LIST_LATENCY-1:0][ROW_W-1:0] layer_rows_q;
+  logic [CODE_LIST_LATENCY-1:0] layer_head_q;
+  logic [CODE_LIST_LATENCY-1:0] layer_tail_q;
+  logic layer_live;
+  logic layer_head;
+  logic layer_tail;
+
+  assign layer_live = ms_code_layer_valid && code_slot_cfg[ms_code_layer_req.slot].rows != '0 &&
+      ms_code_layer_req.index < code_slot_cfg[ms_code_layer_req.slot].ms_slots &&
+      !(compile_busy_q && compile_slot_q == ms_code_layer_req.slot) &&
+      !(regs_code_compile_valid && regs_code_compile_slot == ms_code_layer_req.slot);
+
+  assign layer_head = layer_live && ms_code_layer_req.index == '0;
+  assign layer_tail = layer_live &&
+      ms_code_layer_req.index == code_slot_cfg[ms_code_layer_req.slot].ms_slots - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_live_q <= '0;
+      layer_rows_q <= '0;
+      layer_head_q <= '0;
+      layer_tail_q <= '0;
+    end else begin
+      layer_head_q <= {layer_head_q[CODE_LIST_LATENCY-2:0], layer_head};
+      layer_tail_q <= {layer_tail_q[CODE_LIST_LATENCY-2:0], layer_tail};
+      layer_live_q <= {layer_live_q[CODE_LIST_LATENCY-2:0], layer_live};
+      layer_rows_q <= {
+        layer_rows_q[CODE_LIST_LATENCY-2:0], code_slot_cfg[ms_code_layer_req.slot].rows
+      };
+    end
+  end
+
+  ugr_code_layer_entry_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      layer_live_q[CODE_LIST_LATENCY-1] |->
+      (code_ms_layer.circ[0].valid || code_ms_layer.circ[1].valid) &&
+      (!code_ms_layer.circ[0].valid || !code_ms_layer.circ[0].col[0]) &&
+      (!code_ms_layer.circ[1].valid || code_ms_layer.circ[1].col[0]) &&
+      code_ms_layer.layer < layer_rows_q[CODE_LIST_LATENCY-1]);
+
+  ugr_code_layer_list_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      layer_head_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_first);
+
+  ugr_code_layer_list_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      layer_tail_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_last);
+
+  ugr_code_ms_slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_regs_compile_done && code_regs_compile_error == CODE_ERR_NONE |->
+      2 * 32'(code_slot_cfg[compile_slot_q].ms_slots) >= 32'(code_slot_cfg[compile_slot_q].circs) &&
+      code_slot_cfg[compile_slot_q].ms_slots <= code_slot_cfg[compile_slot_q].circs);
+
 endmodule
 
 bind ugr_code ugr_code_chk u_ugr_code_chk (
@@ -152,5 +218,8 @@ bind ugr_code ugr_code_chk u_ugr_code_chk (
     .bf_code_dec_valid      (bf_code_dec_valid),
     .bf_code_dec_req        (bf_code_dec_req),
     .verify_code_valid      (verify_code_valid),
-    .verify_code_req        (verify_code_req)
+    .verify_code_req        (verify_code_req),
+    .ms_code_layer_valid    (ms_code_layer_valid),
+    .ms_code_layer_req      (ms_code_layer_req),
+    .code_ms_layer          (code_ms_layer)
 );

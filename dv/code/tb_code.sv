@@ -36,6 +36,9 @@ module tb_code;
   logic             [BF_ENGINES-1:0] dec_valid;
   code_col_req_t    [BF_ENGINES-1:0] dec_req;
   pair_list_t       [BF_ENGINES-1:0] dec_list;
+  logic                              layer_valid = 1'b0;
+  code_layer_req_t                   layer_req = '0;
+  layer_slot_t                       layer_data;
 
   for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_dec
     assign dec_valid[engine]   = list_valid[engine+1];
@@ -65,30 +68,39 @@ module tb_code;
       .code_bf_dec_list       (dec_list),
       .verify_code_valid      (list_valid[READERS-1]),
       .verify_code_req        (list_req[READERS-1]),
-      .code_verify_list       (list_data[READERS-1])
+      .code_verify_list       (list_data[READERS-1]),
+      .ms_code_layer_valid    (layer_valid),
+      .ms_code_layer_req      (layer_req),
+      .code_ms_layer          (layer_data)
   );
 
   // reference state: what the shadow holds and what each slot should hold
-  int          shadow_shift           [     ROWS_MAX] [COLS_MAX];
-  int          default_shift          [     ROWS_MAX] [COLS_MAX];
+  int          shadow_shift            [     ROWS_MAX] [COLS_MAX];
+  int          default_shift           [     ROWS_MAX] [COLS_MAX];
   int          shadow_rows;
   int          bf_iter;
   int          bf_weight;
-  int          bf_thresh              [BF_THRESHOLDS];
+  int          bf_thresh               [BF_THRESHOLDS];
   int          ms_iter;
   int          ms_offset;
   int          ms_fixed;
 
-  int          slot_shift             [    NUM_SLOTS] [ROWS_MAX] [COLS_MAX];
-  int          slot_rows              [    NUM_SLOTS];
-  bit          slot_valid             [    NUM_SLOTS];
-  code_cfg_t   slot_cfg_exp           [    NUM_SLOTS];
+  int          slot_shift              [    NUM_SLOTS] [ROWS_MAX] [COLS_MAX];
+  int          slot_rows               [    NUM_SLOTS];
+  bit          slot_valid              [    NUM_SLOTS];
+  code_cfg_t   slot_cfg_exp            [    NUM_SLOTS];
 
   int unsigned errors = 0;
   int unsigned checks = 0;
   int unsigned compiles = 0;
-  int unsigned cause_seen             [            8];
+  int unsigned cause_seen              [            8];
   int unsigned compile_cycles_max = 0;
+  int unsigned compile_cycles_last = 0;
+  int unsigned layer_checks = 0;
+  int unsigned live_reads = 0;
+  bit          compiling = 0;
+  int          compiling_slot = -1;
+  layer_slot_t slot_layers             [    NUM_SLOTS] [       $];
   string       cases_dir;
 
   function automatic void fail(string message);
@@ -264,33 +276,211 @@ module tb_code;
     return lists;
   endfunction
 
+  // layer list: group of a circulant from its neighbours in the rows above and below, with
+  // layer 0 after layer R - 1
+  function automatic int layer_group(int slot, int row, int col);
+    int rows = slot_rows[slot];
+    int prev = row == 0 ? rows - 1 : row - 1;
+    int next = row == rows - 1 ? 0 : row + 1;
+    bit shared_prev = slot_shift[slot][prev][col] != EMPTY;
+    bit shared_next = slot_shift[slot][next][col] != EMPTY;
+    if (shared_next && !shared_prev) return 0;
+    if (!shared_next && !shared_prev) return 1;
+    if (shared_next) return 2;
+    return 3;
+  endfunction
+
+  // one entry per even and odd pair at best, so a layer takes the larger of its two counts
+  function automatic int layer_entries(int rows, int row);
+    int count[2] = '{0, 0};
+    for (int col = 0; col < rows + INFO_COLS; col++) begin
+      if (shadow_shift[row][col] != EMPTY) count[col%2]++;
+    end
+    return count[0] > count[1] ? count[0] : count[1];
+  endfunction
+
+  function automatic int expected_ms_slots();
+    int total = 0;
+    for (int row = 0; row < shadow_rows; row++) total += layer_entries(shadow_rows, row);
+    return total;
+  endfunction
+
+  task automatic read_layers(int slot, int count, output layer_slot_t entries[$]);
+    entries.delete();
+    for (int cycle = 0; cycle < count + 2; cycle++) begin
+      @(negedge clk);
+      if (cycle >= 2) entries.push_back(layer_data);
+      layer_valid = cycle < count;
+      layer_req   = '{slot: SLOT_W'(slot), index: CIRC_W'(cycle < count ? cycle : 0)};
+    end
+    layer_valid = 1'b0;
+  endtask
+
+  // every circulant once with its shift, layers in order with their flags, even and odd
+  // halves, streams packed from the front, and each stream ordered by group then column
+  task automatic check_layers(int slot);
+    layer_slot_t entries                               [       $];
+    bit          seen                                  [ROWS_MAX] [COLS_MAX];
+    int          rows = slot_rows[slot];
+    int          count = int'(slot_cfg[slot].ms_slots);
+    int          layer_prev = -1;
+    int          key_prev                              [       2];
+    bit          stream_ended                          [       2];
+    read_layers(slot, count, entries);
+    slot_layers[slot] = entries;
+    layer_checks++;
+    foreach (seen[row, col]) seen[row][col] = 0;
+    foreach (entries[index]) begin
+      layer_slot_t entry = entries[index];
+      int layer = int'(entry.layer);
+      bit new_layer = index == 0 || entries[index-1].layer != entry.layer;
+      bit end_layer = index == count - 1 || entries[index+1].layer != entry.layer;
+      string where = $sformatf("slot %0d entry %0d", slot, index);
+      checks++;
+      if (new_layer) begin
+        if (layer <= layer_prev || layer >= rows)
+          fail($sformatf("%s: layer %0d after %0d", where, layer, layer_prev));
+        layer_prev = layer;
+        key_prev = '{-1, -1};
+        stream_ended = '{0, 0};
+      end
+      if (entry.layer_first != new_layer || entry.layer_last != end_layer) begin
+        fail($sformatf(
+             "%s: flags first %0d last %0d, expected %0d %0d",
+             where,
+             entry.layer_first,
+             entry.layer_last,
+             new_layer,
+             end_layer
+             ));
+      end
+      if (!entry.circ[0].valid && !entry.circ[1].valid)
+        fail($sformatf("%s: no valid circulant", where));
+      for (int half = 0; half < 2; half++) begin
+        int col = int'(entry.circ[half].col);
+        int key;
+        if (!entry.circ[half].valid) begin
+          stream_ended[half] = 1;
+          continue;
+        end
+        if (stream_ended[half])
+          fail($sformatf("%s: half %0d valid after an empty one", where, half));
+        if (col % 2 != half || col >= rows + INFO_COLS || layer >= rows) begin
+          fail($sformatf("%s: column %0d in half %0d", where, col, half));
+          continue;
+        end
+        if (slot_shift[slot][layer][col] != int'(entry.circ[half].shift)) begin
+          fail($sformatf(
+               "%s: circulant (%0d, %0d) with shift %0d, expected %0d",
+               where,
+               layer,
+               col,
+               entry.circ[half].shift,
+               slot_shift[slot][layer][col]
+               ));
+        end
+        if (seen[layer][col]) fail($sformatf("%s: circulant (%0d, %0d) twice", where, layer, col));
+        seen[layer][col] = 1;
+        key = layer_group(slot, layer, col) * COLS_MAX + col;
+        if (key <= key_prev[half]) begin
+          fail($sformatf(
+               "%s: column %0d of group %0d out of order in half %0d",
+               where,
+               col,
+               layer_group(
+                   slot, layer, col
+               ),
+               half
+               ));
+        end
+        key_prev[half] = key;
+      end
+    end
+    for (int row = 0; row < rows; row++) begin
+      for (int col = 0; col < rows + INFO_COLS; col++) begin
+        if (slot_shift[slot][row][col] != EMPTY && !seen[row][col]) begin
+          fail($sformatf(
+               "slot %0d: circulant (%0d, %0d) missing from the layer list", slot, row, col));
+        end
+      end
+    end
+  endtask
+
+  // reads of the lists of the other live slots while a compile runs
+  task automatic read_live_slots();
+    bit          pending [3];
+    layer_slot_t expect_q[3];
+    string       where   [3];
+    int          live    [$];
+    foreach (slot_valid[slot]) begin
+      if (slot_valid[slot] && slot != compiling_slot && slot_layers[slot].size() != 0)
+        live.push_back(slot);
+    end
+    if (live.size() == 0) return;
+    while (compiling || pending[1] || pending[2]) begin
+      @(negedge clk);
+      if (pending[2]) begin
+        live_reads++;
+        if (layer_data != expect_q[2]) fail($sformatf("%s changed during a compile", where[2]));
+      end
+      pending[2] = pending[1];
+      expect_q[2] = expect_q[1];
+      where[2] = where[1];
+      pending[1] = 0;
+      layer_valid = 1'b0;
+      if (compiling) begin
+        int slot = live[$urandom_range(0, live.size()-1)];
+        int index = $urandom_range(0, slot_layers[slot].size() - 1);
+        layer_valid = 1'b1;
+        layer_req = '{slot: SLOT_W'(slot), index: CIRC_W'(index)};
+        pending[1] = 1;
+        expect_q[1] = slot_layers[slot][index];
+        where[1] = $sformatf("slot %0d layer entry %0d", slot, index);
+      end
+    end
+    layer_valid = 1'b0;
+  endtask
+
   task automatic compile(int slot);
     code_err_e cause;
+    code_err_e cause_got;
+    bit finished = 0;
     int unsigned cycles = 0;
     code_cfg_vec_t cfg_before;
     cause = expected_cause();
     cfg_before = slot_cfg;
-    @(negedge clk);
-    compile_valid = 1'b1;
-    compile_slot  = SLOT_W'(slot);
-    @(negedge clk);
-    compile_valid = 1'b0;
-    cycles = 1;
-    while (!compile_done && cycles < 2 * COMPILE_CYCLES_MAX) begin
-      @(negedge clk);
-      cycles++;
-    end
+    compiling_slot = slot;
+    compiling = 1;
+    fork
+      read_live_slots();
+      begin
+        @(negedge clk);
+        compile_valid = 1'b1;
+        compile_slot  = SLOT_W'(slot);
+        @(negedge clk);
+        compile_valid = 1'b0;
+        cycles = 1;
+        while (!compile_done && cycles < 2 * COMPILE_CYCLES_MAX) begin
+          @(negedge clk);
+          cycles++;
+        end
+        finished  = compile_done;
+        cause_got = compile_error;
+        compiling = 0;
+      end
+    join
     compiles++;
     checks++;
+    compile_cycles_last = cycles;
     if (cycles > compile_cycles_max) compile_cycles_max = cycles;
-    if (!compile_done) begin
+    if (!finished) begin
       fail($sformatf("compile into slot %0d did not finish", slot));
       return;
     end
     if (cycles > COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
-    if (compile_error != cause) begin
+    if (cause_got != cause) begin
       fail($sformatf(
-           "compile into slot %0d ended with cause %0d, expected %0d", slot, compile_error, cause));
+           "compile into slot %0d ended with cause %0d, expected %0d", slot, cause_got, cause));
     end
     cause_seen[cause]++;
     if (cause == CODE_ERR_NONE) begin
@@ -307,10 +497,11 @@ module tb_code;
           ms_offset: MS_OFFSET_W'(ms_offset),
           ms_iter_limit: MS_ITER_W'(ms_iter),
           ms_fixed: ms_fixed[0],
-          ms_slots: CIRC_W'(0)
+          ms_slots: CIRC_W'(expected_ms_slots())
       };
     end else begin
       slot_valid[slot] = 0;
+      slot_layers[slot].delete();
       if (slot_cfg[slot] != cfg_before[slot]) fail("a failed compile changed the slot settings");
     end
     for (int other = 0; other < NUM_SLOTS; other++) begin
@@ -318,6 +509,7 @@ module tb_code;
         fail($sformatf("settings of slot %0d differ from the reference", other));
       end
     end
+    if (cause == CODE_ERR_NONE) check_layers(slot);
   endtask
 
   // every reader at once, random slots and pairs, compared two cycles later
@@ -525,6 +717,22 @@ module tb_code;
     compile(1);
     check_lists(600);
 
+    // every R, each compiled while the other slots are read
+    for (int rows = ROWS_MIN; rows <= ROWS_MAX; rows++) begin
+      random_code(rows);
+      // rows without circulants, one of them next to the wrap, at R = 18
+      if (rows == 18) begin
+        for (int col = 0; col < rows + INFO_COLS; col++) begin
+          if (shadow_shift[0][col] != EMPTY) write_entry(0, col, EMPTY);
+          if (shadow_shift[9][col] != EMPTY) write_entry(9, col, EMPTY);
+        end
+      end
+      random_settings(1'b1);
+      write_settings();
+      compile(rows % NUM_SLOTS);
+      check_lists(100);
+    end
+
     // random legal codes and settings
     for (int code = 0; code < RANDOM_CODES; code++) begin
       random_code($urandom_range(ROWS_MIN, ROWS_MAX));
@@ -638,6 +846,24 @@ module tb_code;
     write_entry(0, 128, 5);
     compile($urandom_range(0, NUM_SLOTS - 1));
 
+    // largest legal code: R = 20 and every column of weight 5, 745 circulants
+    shadow_rows = ROWS_MAX;
+    for (int col = 0; col < COLS_MAX; col++) begin
+      for (int row = 0; row < ROWS_MAX; row++) begin
+        automatic int shift = (row - col % 4 + ROWS_MAX) % 4 == 0 ? $urandom_range(0, 255) : EMPTY;
+        if (shadow_shift[row][col] != shift) write_entry(row, col, shift);
+      end
+    end
+    random_settings(1'b1);
+    write_settings();
+    compile($urandom_range(0, NUM_SLOTS - 1));
+    $display("tb_code: largest code, R = 20 with %0d circulants, compiled in %0d cycles",
+             circulants(), compile_cycles_last);
+    if (circulants() != 745 || compile_cycles_last > COMPILE_CYCLES_MAX) begin
+      fail("largest code not built or over the compile budget");
+    end
+    check_lists(100);
+
     // a compile request raced against a shadow write
     random_code(ROWS_MAX);
     random_settings(1'b1);
@@ -660,7 +886,7 @@ module tb_code;
     compile_slot  = SLOT_W'($urandom_range(0, NUM_SLOTS - 1));
     @(negedge clk);
     compile_valid = 1'b0;
-    repeat ($urandom_range(1, 150)) @(negedge clk);
+    repeat ($urandom_range(1, 3000)) @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -684,6 +910,7 @@ module tb_code;
       if (slot_cfg[slot] != '0) fail("slot settings not clear after a reset in mid-compile");
       slot_valid[slot]   = 0;
       slot_cfg_exp[slot] = '0;
+      slot_layers[slot].delete();
     end
     check_settings(DIM_RESET, BF_RESET, BF_THRESH_RESET, MS_RESET);
     random_readback(200);
@@ -695,6 +922,9 @@ module tb_code;
     end
     $display("tb_code: %0d compiles, longest %0d cycles, %0d checks", compiles, compile_cycles_max,
              checks);
+    $display("tb_code: %0d layer lists checked, %0d live-slot reads during compiles", layer_checks,
+             live_reads);
+    if (layer_checks == 0 || live_reads == 0) fail("layer lists not exercised");
     if (errors != 0) $display("tb_code FAIL, %0d errors", errors);
     else $display("tb_code PASS");
     $finish;
