@@ -8,6 +8,9 @@ module ugr_verify
     input  logic      [BF_ENGINES-1:0] bf_verify_dec_valid,
     input  dec_pair_t [BF_ENGINES-1:0] bf_verify_dec,
     output logic      [BF_ENGINES-1:0] verify_bf_dec_ready,
+    input  logic                       ms_verify_dec_valid,
+    input  dec_pair_t                  ms_verify_dec,
+    output logic                       verify_ms_dec_ready,
 
     // code
     input  code_cfg_vec_t code_slot_cfg,
@@ -25,11 +28,19 @@ module ugr_verify
     // verdicts
     output logic     verify_seq_verdict_valid,
     output verdict_t verify_seq_verdict,
-    input  logic     seq_verify_verdict_ready
+    input  logic     seq_verify_verdict_ready,
+
+    // per-die statistics
+    input  logic                     seq_verify_stat_valid,
+    input  stat_event_t              seq_verify_stat,
+    input  logic                     regs_verify_stat_valid,
+    input  stat_req_t                regs_verify_stat_req,
+    output logic        [STAT_W-1:0] verify_regs_stat_rdata
 );
 
-  // the min-sum drain joins as one more input
-  localparam int unsigned INPUTS = BF_ENGINES;
+  // decode engines of ugr_bf, then the ugr_ms drain
+  localparam int unsigned INPUTS = BF_ENGINES + 1;
+  localparam int unsigned INPUT_MS = BF_ENGINES;
   localparam int unsigned INPUT_W = $clog2(INPUTS);
   localparam int unsigned INFO_LAST_PAIR = (INFO_COLS - 1) / 2;
   localparam int unsigned VERDICTS = 2;
@@ -46,9 +57,10 @@ module ugr_verify
   dec_pair_t [INPUTS-1:0] in_pair;
   logic      [INPUTS-1:0] in_ready;
 
-  assign in_valid            = bf_verify_dec_valid;
-  assign in_pair             = bf_verify_dec;
-  assign verify_bf_dec_ready = in_ready;
+  assign in_valid            = {ms_verify_dec_valid, bf_verify_dec_valid};
+  assign in_pair             = {ms_verify_dec, bf_verify_dec};
+  assign verify_bf_dec_ready = in_ready[BF_ENGINES-1:0];
+  assign verify_ms_dec_ready = in_ready[INPUT_MS];
 
   // job a is older than job b when b - a is 1 to 63 modulo 128
   function automatic logic older(age_t a, age_t b);
@@ -308,5 +320,15 @@ module ugr_verify
       outstanding_q <= outstanding_q + VERDICT_COUNT_W'(start) - VERDICT_COUNT_W'(pop);
     end
   end
+
+  ugr_verify_stats u_stats (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_verify_stat_valid (seq_verify_stat_valid),
+      .seq_verify_stat       (seq_verify_stat),
+      .regs_verify_stat_valid(regs_verify_stat_valid),
+      .regs_verify_stat_req  (regs_verify_stat_req),
+      .verify_regs_stat_rdata(verify_regs_stat_rdata)
+  );
 
 endmodule

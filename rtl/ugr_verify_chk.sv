@@ -7,6 +7,9 @@ module ugr_verify_chk
     input logic      [BF_ENGINES-1:0] bf_verify_dec_valid,
     input dec_pair_t [BF_ENGINES-1:0] bf_verify_dec,
     input logic      [BF_ENGINES-1:0] verify_bf_dec_ready,
+    input logic                       ms_verify_dec_valid,
+    input dec_pair_t                  ms_verify_dec,
+    input logic                       verify_ms_dec_ready,
 
     input code_cfg_vec_t code_slot_cfg,
     input logic          verify_code_valid,
@@ -20,21 +23,32 @@ module ugr_verify_chk
 
     input logic     verify_seq_verdict_valid,
     input verdict_t verify_seq_verdict,
-    input logic     seq_verify_verdict_ready
+    input logic     seq_verify_verdict_ready,
+
+    input logic        seq_verify_stat_valid,
+    input stat_event_t seq_verify_stat
 );
 
   localparam int unsigned AGE_WINDOW = NUM_TAGS;
   localparam int unsigned PENDING_MAX = 2;
+  localparam int unsigned INPUTS = BF_ENGINES + 1;
 
-  logic [BF_ENGINES-1:0] take;
-  assign take = bf_verify_dec_valid & verify_bf_dec_ready;
+  logic      [INPUTS-1:0] in_valid;
+  dec_pair_t [INPUTS-1:0] in_pair;
+  logic      [INPUTS-1:0] in_ready;
+  logic      [INPUTS-1:0] take;
 
-  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_input
+  assign in_valid = {ms_verify_dec_valid, bf_verify_dec_valid};
+  assign in_pair  = {ms_verify_dec, bf_verify_dec};
+  assign in_ready = {verify_ms_dec_ready, verify_bf_dec_ready};
+  assign take     = in_valid & in_ready;
+
+  for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
     ugr_verify_input_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bf_verify_dec_valid[engine] && !verify_bf_dec_ready[engine] |=>
-        bf_verify_dec_valid[engine] && $stable(
-        bf_verify_dec[engine]
+        in_valid[input_index] && !in_ready[input_index] |=>
+        in_valid[input_index] && $stable(
+        in_pair[input_index]
     ));
   end
 
@@ -51,10 +65,10 @@ module ugr_verify_chk
   always_comb begin
     taken = '0;
     taken_source = '0;
-    for (int engine = 0; engine < BF_ENGINES; engine++) begin
-      if (take[engine]) begin
-        taken = bf_verify_dec[engine];
-        taken_source = 2'(engine);
+    for (int input_index = 0; input_index < INPUTS; input_index++) begin
+      if (take[input_index]) begin
+        taken = in_pair[input_index];
+        taken_source = 2'(input_index);
       end
     end
   end
@@ -92,16 +106,17 @@ module ugr_verify_chk
     return distance != '0 && 32'(distance) < AGE_WINDOW;
   endfunction
 
-  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_age
-    for (genvar other = 0; other < BF_ENGINES; other++) begin : g_other
-      if (other != engine) begin : g_pair
+  for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_age
+    for (genvar other = 0; other < INPUTS; other++) begin : g_other
+      if (other != input_index) begin : g_pair
         ugr_verify_oldest_first :
-        assert property (@(posedge clk) disable iff (!rst_n) take[engine] && !streaming_q && $past(
-            bf_verify_dec_valid[other]
+        assert property (@(posedge clk) disable iff (!rst_n)
+            take[input_index] && !streaming_q && $past(
+            in_valid[other]
         ) && $past(
-            bf_verify_dec_valid[engine]
+            in_valid[input_index]
         ) |-> !older(
-            $past(bf_verify_dec[other].age), $past(bf_verify_dec[engine].age)
+            $past(in_pair[other].age), $past(in_pair[input_index].age)
         ));
       end
     end
@@ -183,9 +198,23 @@ module ugr_verify_chk
       verify_seq_verdict
   ));
 
+  // statistics events
+  ugr_verify_stat_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_verify_stat_valid |-> seq_verify_stat.status inside {
+        CPL_CLEAN,
+        CPL_HARD,
+        CPL_RETRY,
+        CPL_SOFT,
+        CPL_UNCORRECTABLE,
+        CPL_ERASED,
+        CPL_ABORTED
+      });
+
   logic unused;
   assign unused = ^{verify_out_wr.data, verify_out_wr.cols_valid, taken.data, taken.cols_valid,
-                    taken.age};
+                    taken.age, seq_verify_stat.die, seq_verify_stat.corrected_bits,
+                    seq_verify_stat.iterations};
 
 endmodule
 
@@ -195,6 +224,9 @@ bind ugr_verify ugr_verify_chk u_ugr_verify_chk (
     .bf_verify_dec_valid     (bf_verify_dec_valid),
     .bf_verify_dec           (bf_verify_dec),
     .verify_bf_dec_ready     (verify_bf_dec_ready),
+    .ms_verify_dec_valid     (ms_verify_dec_valid),
+    .ms_verify_dec           (ms_verify_dec),
+    .verify_ms_dec_ready     (verify_ms_dec_ready),
     .code_slot_cfg           (code_slot_cfg),
     .verify_code_valid       (verify_code_valid),
     .verify_code_req         (verify_code_req),
@@ -205,5 +237,7 @@ bind ugr_verify ugr_verify_chk u_ugr_verify_chk (
     .verify_out_wr           (verify_out_wr),
     .verify_seq_verdict_valid(verify_seq_verdict_valid),
     .verify_seq_verdict      (verify_seq_verdict),
-    .seq_verify_verdict_ready(seq_verify_verdict_ready)
+    .seq_verify_verdict_ready(seq_verify_verdict_ready),
+    .seq_verify_stat_valid   (seq_verify_stat_valid),
+    .seq_verify_stat         (seq_verify_stat)
 );

@@ -7,6 +7,9 @@ module tb_verify;
   localparam int unsigned PARITY_START = INFO_COLS;
   localparam logic [31:0] CRC_POLY = 32'h82F6_3B78;
   localparam logic [31:0] CRC_CHECK = 32'hE306_9283;
+  localparam int unsigned STREAMS = BF_ENGINES + 1;
+  localparam int unsigned STAT_EVENTS = 20000;
+  localparam int unsigned SATURATE_EVENTS = 66000;
 
   typedef enum int {
     KIND_GOOD,
@@ -24,28 +27,36 @@ module tb_verify;
   always #5 clk = ~clk;
 
   // dut
-  logic          [BF_ENGINES-1:0] dec_valid = '0;
-  dec_pair_t     [BF_ENGINES-1:0] dec_pair = '0;
-  logic          [BF_ENGINES-1:0] dec_ready;
-  code_cfg_vec_t                  slot_cfg;
-  logic                           code_valid;
-  code_col_req_t                  code_req;
-  pair_list_t                     code_list;
-  logic          [ OUT_SLOTS-1:0] slot_free = '1;
-  logic                           alloc_valid;
-  out_slot_t                      alloc_slot;
-  logic                           wr_valid;
-  out_wr_t                        wr;
-  logic                           verdict_valid;
-  verdict_t                       verdict;
-  logic                           verdict_ready = 1'b0;
+  logic          [  STREAMS-1:0] dec_valid = '0;
+  dec_pair_t     [  STREAMS-1:0] dec_pair = '0;
+  logic          [  STREAMS-1:0] dec_ready;
+  code_cfg_vec_t                 slot_cfg;
+  logic                          code_valid;
+  code_col_req_t                 code_req;
+  pair_list_t                    code_list;
+  logic          [OUT_SLOTS-1:0] slot_free = '1;
+  logic                          alloc_valid;
+  out_slot_t                     alloc_slot;
+  logic                          wr_valid;
+  out_wr_t                       wr;
+  logic                          verdict_valid;
+  verdict_t                      verdict;
+  logic                          verdict_ready = 1'b0;
+  logic                          stat_valid = 1'b0;
+  stat_event_t                   stat_event = '0;
+  logic                          stat_req_valid = 1'b0;
+  stat_req_t                     stat_req = '0;
+  logic          [   STAT_W-1:0] stat_rdata;
 
   ugr_verify u_dut (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .bf_verify_dec_valid     (dec_valid),
-      .bf_verify_dec           (dec_pair),
-      .verify_bf_dec_ready     (dec_ready),
+      .bf_verify_dec_valid     (dec_valid[BF_ENGINES-1:0]),
+      .bf_verify_dec           (dec_pair[BF_ENGINES-1:0]),
+      .verify_bf_dec_ready     (dec_ready[BF_ENGINES-1:0]),
+      .ms_verify_dec_valid     (dec_valid[BF_ENGINES]),
+      .ms_verify_dec           (dec_pair[BF_ENGINES]),
+      .verify_ms_dec_ready     (dec_ready[BF_ENGINES]),
       .code_slot_cfg           (slot_cfg),
       .verify_code_valid       (code_valid),
       .verify_code_req         (code_req),
@@ -57,7 +68,12 @@ module tb_verify;
       .verify_out_wr           (wr),
       .verify_seq_verdict_valid(verdict_valid),
       .verify_seq_verdict      (verdict),
-      .seq_verify_verdict_ready(verdict_ready)
+      .seq_verify_verdict_ready(verdict_ready),
+      .seq_verify_stat_valid   (stat_valid),
+      .seq_verify_stat         (stat_event),
+      .regs_verify_stat_valid  (stat_req_valid),
+      .regs_verify_stat_req    (stat_req),
+      .verify_regs_stat_rdata  (stat_rdata)
   );
 
   // codes: random information circulants and an identity per parity column, so a
@@ -190,7 +206,7 @@ module tb_verify;
     int flip_col;
     int flip_lane;
     cw.slot = $urandom_range(0, NUM_SLOTS - 1);
-    cw.engine = $urandom_range(0, BF_ENGINES - 1);
+    cw.engine = $urandom_range(0, STREAMS - 1);
     cw.age = AGE_W'(index);
     cw.tag = TAG_W'(index);
     cw.kind = kind_e'($urandom_range(0, KINDS - 1));
@@ -233,10 +249,10 @@ module tb_verify;
     kind_seen[cw.kind]++;
   endtask
 
-  // decoder drains, one per engine, pairs with random gaps
-  int unsigned sent[BF_ENGINES];
+  // decoder drains, one per bf engine and one for ugr_ms, pairs with random gaps
+  int unsigned sent[STREAMS];
 
-  for (genvar engine = 0; engine < BF_ENGINES; engine++) begin : g_engine
+  for (genvar engine = 0; engine < STREAMS; engine++) begin : g_engine
     initial begin
       sent[engine] = 0;
       wait (rst_n);
@@ -264,6 +280,43 @@ module tb_verify;
           dec_valid[engine] = 1'b0;
         end
         sent[engine]++;
+      end
+    end
+  end
+
+  // the oldest waiting first pair wins at a claim, the lower stream on equal ages
+  int expected_stream = -1;
+  int unsigned order_checks = 0;
+
+  function automatic bit older(age_t a, age_t b);
+    age_t distance = b - a;
+    return distance != 0 && distance < AGE_W'(NUM_TAGS);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (dec_valid[stream] && dec_ready[stream] && dec_pair[stream].pair == '0) begin
+          order_checks++;
+          if (stream != expected_stream) begin
+            fail($sformatf(
+                 "tag %0d taken from stream %0d, expected stream %0d",
+                 dec_pair[stream].tag,
+                 stream,
+                 expected_stream
+                 ));
+          end
+        end
+      end
+      if (alloc_valid) begin
+        expected_stream = -1;
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          if (dec_valid[stream] && (expected_stream < 0 || older(
+                  dec_pair[stream].age, dec_pair[expected_stream].age
+              ))) begin
+            expected_stream = stream;
+          end
+        end
       end
     end
   end
@@ -340,6 +393,170 @@ module tb_verify;
     end
   end
 
+  // per-die statistics: reference counters, updated at each clock edge in the order the
+  // interface gives (a read sees the state before the edge, then a clear, then the update)
+  typedef logic [STAT_W-1:0] stat_counters_t[STAT_COUNTERS];
+
+  stat_counters_t        stat_ref          [NUM_DIES];
+  bit                    stat_read_due     [       2];
+  logic           [31:0] stat_read_expect  [       2];
+  string                 stat_read_where   [       2];
+  int unsigned           stat_reads = 0;
+  int unsigned           stat_events = 0;
+  int unsigned           stat_clears = 0;
+  int unsigned           stat_same_die = 0;
+  bit                    stats_done = 0;
+
+  function automatic logic [31:0] sat_add(logic [31:0] value, logic [31:0] amount);
+    logic [32:0] sum = {1'b0, value} + {1'b0, amount};
+    return sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
+
+  function automatic void stat_apply(stat_event_t event_in);
+    int die = int'(event_in.die);
+    int iterations = int'(event_in.iterations);
+    int bin;
+    stat_ref[die][0] = sat_add(stat_ref[die][0], 1);
+    if (event_in.status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT, CPL_UNCORRECTABLE}) begin
+      stat_ref[die][1] = sat_add(stat_ref[die][1], 32'(event_in.corrected_bits));
+      if (32'(event_in.corrected_bits) > stat_ref[die][2])
+        stat_ref[die][2] = 32'(event_in.corrected_bits);
+      stat_ref[die][3] = sat_add(stat_ref[die][3], 32'(iterations));
+      if (iterations == 0) bin = 4;
+      else if (iterations <= 3) bin = 5;
+      else if (iterations <= 7) bin = 6;
+      else if (iterations <= 15) bin = 7;
+      else bin = 8;
+      stat_ref[die][bin] = sat_add(stat_ref[die][bin], 1);
+    end
+    stat_ref[die][9+int'(event_in.status)] = sat_add(stat_ref[die][9+int'(event_in.status)], 1);
+  endfunction
+
+  function automatic void stat_clear_all();
+    foreach (stat_ref[die, counter]) stat_ref[die][counter] = '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_clear_all();
+      stat_read_due = '{0, 0};
+    end else begin
+      if (stat_read_due[1]) begin
+        stat_reads++;
+        if (stat_rdata != stat_read_expect[1]) begin
+          fail($sformatf(
+               "statistics %s reads 0x%08x, expected 0x%08x",
+               stat_read_where[1],
+               stat_rdata,
+               stat_read_expect[1]
+               ));
+        end
+      end
+      stat_read_due[1] = stat_read_due[0];
+      stat_read_expect[1] = stat_read_expect[0];
+      stat_read_where[1] = stat_read_where[0];
+      stat_read_due[0] = stat_req_valid && !stat_req.clear;
+      if (stat_read_due[0]) begin
+        stat_read_expect[0] = stat_ref[int'(stat_req.die)][int'(stat_req.counter)];
+        stat_read_where[0]  = $sformatf("die %0d counter %0d", stat_req.die, stat_req.counter);
+      end
+      if (stat_req_valid && stat_req.clear) begin
+        stat_clears++;
+        if (stat_valid && stat_event.die == stat_req.die) stat_same_die++;
+        foreach (stat_ref[int'(stat_req.die)][counter]) stat_ref[int'(stat_req.die)][counter] = '0;
+      end
+      if (stat_valid) begin
+        stat_events++;
+        stat_apply(stat_event);
+      end
+    end
+  end
+
+  function automatic stat_event_t random_stat_event(int die);
+    stat_event_t event_out;
+    event_out.die = DIE_W'(die);
+    event_out.status = cpl_status_e'($urandom_range(0, 6));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: event_out.corrected_bits = '0;
+      1: event_out.corrected_bits = BIT_COUNT_W'($urandom_range(0, 300));
+      2: event_out.corrected_bits = BIT_COUNT_W'($urandom);
+      default: event_out.corrected_bits = '1;
+    endcase
+    case ($urandom_range(
+        0, 5
+    ))
+      0: event_out.iterations = '0;
+      1: event_out.iterations = ITER_W'($urandom_range(1, 3));
+      2: event_out.iterations = ITER_W'($urandom_range(4, 7));
+      3: event_out.iterations = ITER_W'($urandom_range(8, 15));
+      4: event_out.iterations = ITER_W'($urandom_range(16, 63));
+      default: event_out.iterations = ITER_W'($urandom_range(0, 255));
+    endcase
+    return event_out;
+  endfunction
+
+  // random events, often back to back on one die, with reads and clears between them
+  task automatic stat_traffic(int cycles, int event_percent, int request_percent,
+                              int reset_at = -1);
+    int die = 0;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      if (cycle == reset_at) rst_n = 1'b0;
+      if (cycle == reset_at + 3) rst_n = 1'b1;
+      if ($urandom_range(0, 1) == 0) die = $urandom_range(0, NUM_DIES - 1);
+      stat_valid = $urandom_range(0, 99) < event_percent;
+      stat_event = random_stat_event(die);
+      stat_req_valid = $urandom_range(0, 99) < request_percent;
+      stat_req = '{
+          clear: $urandom_range(0, 9) < 2,
+          die: $urandom_range(0, 3) == 0 ? DIE_W'(die) : DIE_W'($urandom_range(0, NUM_DIES - 1)),
+          counter: STAT_COUNTER_W'($urandom_range(0, STAT_COUNTERS - 1))
+      };
+      if (cycle == reset_at + 3) stat_req = '{clear: 1'b0, die: DIE_W'(die), counter: '0};
+      if (cycle == reset_at + 3) stat_req_valid = 1'b1;
+    end
+    @(negedge clk);
+    stat_valid = 1'b0;
+    stat_req_valid = 1'b0;
+  endtask
+
+  task automatic stat_read_all();
+    for (int die = 0; die < NUM_DIES; die++) begin
+      for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
+        @(negedge clk);
+        stat_req_valid = 1'b1;
+        stat_req = '{clear: 1'b0, die: DIE_W'(die), counter: STAT_COUNTER_W'(counter)};
+      end
+    end
+    @(negedge clk);
+    stat_req_valid = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  initial begin
+    stat_clear_all();
+    wait (rst_n);
+    stat_traffic(STAT_EVENTS, 70, 30);
+    stat_read_all();
+
+    // corrected bits at their largest until CORR_SUM of die 5 saturates
+    for (int event_index = 0; event_index < SATURATE_EVENTS; event_index++) begin
+      @(negedge clk);
+      stat_valid = 1'b1;
+      stat_event = '{die: 3'd5, status: CPL_SOFT, corrected_bits: '1, iterations: '1};
+      stat_req_valid = event_index % 1000 == 0;
+      stat_req = '{clear: 1'b0, die: 3'd5, counter: 4'd1};
+    end
+    @(negedge clk);
+    stat_valid = 1'b0;
+    stat_req_valid = 1'b0;
+    if (stat_ref[5][1] != 32'hFFFF_FFFF) fail("CORR_SUM of die 5 did not saturate");
+    stat_read_all();
+    stats_done = 1;
+  end
+
   initial begin
     byte unsigned check[$];
     string text;
@@ -368,7 +585,20 @@ module tb_verify;
     if (verdicts != CODEWORDS)
       fail($sformatf("%0d verdicts for %0d codewords", verdicts, CODEWORDS));
     foreach (kind_seen[kind]) if (kind_seen[kind] == 0) fail($sformatf("kind %0d not run", kind));
-    $display("tb_verify: %0d verdicts, %0d columns compared", verdicts, pair_check);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (sent[stream] == 0) fail($sformatf("stream %0d sent no codeword", stream));
+    end
+    if (order_checks != CODEWORDS) fail($sformatf("%0d codeword starts checked", order_checks));
+
+    // statistics, then a reset in the middle of their traffic and a read in its first cycle
+    wait (stats_done);
+    stat_traffic(400, 80, 20, $urandom_range(50, 350));
+    stat_read_all();
+    if (stat_same_die == 0) fail("no clear met an update of its die");
+    $display("tb_verify: %0d verdicts, %0d columns compared, %0d codeword starts in age order",
+             verdicts, pair_check, order_checks);
+    $display("tb_verify: %0d statistics events, %0d clears, %0d reads compared", stat_events,
+             stat_clears, stat_reads);
     if (errors != 0) $display("tb_verify FAIL, %0d errors", errors);
     else $display("tb_verify PASS");
     $finish;
