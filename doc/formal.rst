@@ -72,6 +72,12 @@ second commit      a commit request while one is busy changes   ugr_regs_commit_
                    nothing
 swap progress      a waiting commit swaps by the second cycle   ugr_regs_swap_progress
                    after its draining epoch has emptied
+retired            DRAIN counts a job whenever the draining     ugr_regs_drain_shows_live,
+                   slot has one live at the ports, and          ugr_regs_retired_not_live
+                   RETIRED never reads 1 for the active epoch
+                   or for a draining epoch with a job live at
+                   the ports, including one admitted in the
+                   swap cycle
 =================  ===========================================  ==============================
 
 In simulation the second-commit property is checked at the APB port, as a COMMIT write while busy
@@ -183,8 +189,9 @@ What is not proved
 - Order, progress and epoch capture beyond the stated depths. The first normal admission leaves at
   about step 7, so the bounded runs see only a few admissions and never a full acceptance-order list.
 - The acceptance-order list on its own (its holes and its bound of 64 entries).
-- Channel quiesce, idle and flush, the APB decode, the tables and the RETIRED register of
-  ``ugr_regs``.
+- Channel quiesce, idle and flush, the APB decode and the tables of ``ugr_regs``. The RETIRED
+  flag is proved in ``ugr_regs_epoch``, and the register read that returns it is checked in
+  simulation.
 
 Simulation of the assertions
 ----------------------------
@@ -200,3 +207,24 @@ Faults planted one at a time in a copy of the RTL were each found both by the fo
 assertions in simulation: no check of the freed-tag bit at lookup, a lost queue bypass, normal
 admissions from the wrong channel, a field write on a duplicate, and a swap that checks the live
 count of the active slot instead of the draining one.
+
+Mutant equivalence
+------------------
+
+A mutant that survives its test is waived only when it is proved equivalent to the unmutated unit.
+``dv/mutants/equiv.sh build/equiv <id>`` applies the row of the mutant table to a copy of its file
+and runs eqy on the unit's file list, with the submodules that the mutant does not touch as black
+boxes. Flops are matched by name, so every partition is proved with the state as free inputs, and
+the proof holds without bound. An eqy run that does not end with every partition proved fails the
+script.
+
+=====  =========================================  ==================================================
+Row    Fault                                      Result
+=====  =========================================  ==================================================
+M012   enable of the tag table entries of         equivalent, all 1,451 partitions proved by the sat
+       ``ugr_intake`` forced to 1                 strategy
+=====  =========================================  ==================================================
+
+M011, which compares the flush command of ``ugr_intake`` with all ones instead of zero, is not
+equivalent, because it loses a flush of all four channels at once. Half of the flush commands of the
+intake testbench name every channel, and the mutant fails that testbench.

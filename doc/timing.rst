@@ -51,7 +51,7 @@ Unit        ``make synth`` variables             Cells    Macros                
                                                                                 (ps)   time
 =========== ==================================== ======== ===================== ====== ======
 ugr_intake  ``UNIT=ugr_intake``                  25,761   none                  +745   1 min
-ugr_regs    ``UNIT=ugr_regs``                    123,679  none                  +773   3 min
+ugr_regs    ``UNIT=ugr_regs``                    13,547   5 fakeregfile_128x64  +730   7 min
 ugr_seq     ``UNIT=ugr_seq``                     109,016  none                  +618   5 min
 ugr_sbuf    ``UNIT=ugr_sbuf``                    90,505   24 fakeram7_256x256,  +739   3 min
                                                           1 fakeregfile_128x64,
@@ -93,14 +93,20 @@ reg to reg      +1,184     ``s1_req`` tag through the duplicate check to the tag
 ugr_regs
 ~~~~~~~~
 
+The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
+fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
+of area, and now it has 13,547 cells and five macros in 3,241 um2, of which the macros take
+1,376 um2. Both figures are from ``make synth UNIT=ugr_regs``.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +773       ``apb_pwdata`` through the refusal check of the access phase to
-                           ``apb_pslverr``
-in to reg       +983       ``seq_regs_cancel_timeout`` to the increment of its error counter
-reg to out      +1,026     ``addr_q`` through the read multiplexer to ``apb_prdata``
-reg to reg      +1,356     table walk enable to the read data of the RETRY shadow
+in to out       +730       ``apb_pwdata`` through the refusal check of the access phase to
+                           ``apb_pready``
+in to reg       +946       ``sbuf_regs_stale`` to the increment of its error counter
+reg to out      +928       ``addr_q`` through the read multiplexer to ``apb_prdata``
+reg to reg      +1,413     ``apb_state_q`` through the channel command decode to
+                           ``regs_intake_chan_cmd``
 ==============  =========  ===================================================================
 
 ugr_seq
@@ -246,5 +252,10 @@ Not run
 -------
 
 Placement and routing of the units (``make pnr``), the fast corner and hold after clock tree
-synthesis were not run. ugr_top was not synthesized as a whole, and ugr_track and ugr_ms are not
-built. No timing exception is set other than the reset false path before placement.
+synthesis were not run. No timing exception is set other than the reset false path before
+placement.
+
+ugr_top has no synthesis figure. Because ugr_bf alone takes 35 minutes flat, the hierarchical run
+with the area script was used (``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``). On a
+24 GiB machine shared with other jobs the out-of-memory killer stopped it after 75 minutes, while
+ABC mapped the first decode engine of ugr_bf. The flat run was not tried.

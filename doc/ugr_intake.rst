@@ -101,7 +101,10 @@ flight, an admission only of a waiting tag that was not admitted before, frees o
 in flight, abort and admitted bits only on tags in flight, room and a valid epoch for every
 reservation, the reservation, live count and admission outputs agreeing, bounded queues and
 acceptance order, the aborted count within its queue, queue heads that are waiting tags whose abort
-bit matches the aborted count, and normal admissions only of a non-aborted head.
+bit matches the aborted count, and normal admissions only of a non-aborted head. The checks are
+disabled while ``rst_n`` is low and in the first cycle after it, because a synchronized reset that
+starts low never falls and leaves the unit with its random initial state until the first clock
+edge.
 
 Verification
 ------------
@@ -109,14 +112,15 @@ Verification
 The unit testbench ``dv/intake`` (``ugr_intake_tb``) runs 30,000 cycles of random requests with
 frequent duplicate tags, random frees of admitted tags, channel commands, epoch changes and a small
 sense-buffer pool, against its own model of the tag table. It checks the round-robin acceptance
-cycle by cycle, duplicate reports, abort bits, channel state and idle, the flush pulse, aborted
+cycle by cycle, duplicate reports, abort bits, channel state and idle, the flush pulse (half of the
+flush commands name all four channels at once), aborted
 admissions cycle by cycle, the order and fields of every admission, the captured epoch, the
 reservation size, and that a normal admission that may go is never held more than 66 cycles.
 
 =============  =====  ==========================================
 Run            Seeds  Result
 =============  =====  ==========================================
-ugr_intake_tb  1 2 3  pass (about 2,900 admissions each)
+ugr_intake_tb  1 2 3  pass (2,650 to 2,970 admissions each)
 =============  =====  ==========================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys

@@ -4,7 +4,8 @@ ugr_regs
 ``ugr_regs`` is the APB4 subordinate of the block. It holds the plain registers, the RETRY and LLR
 tables (a shadow and three slots each), the commit sequence with the epoch counter and the live-job
 counts per slot, the interrupt status and the error counters. The CODE window and the CODE settings
-registers are passed on to ``ugr_code``. The unit is split into four modules.
+registers are passed on to ``ugr_code``, the statistics window to ``ugr_verify`` and the history
+clear to ``ugr_track``. The unit is split into four modules.
 
 ================  ===============================================================================
 Module            Contents
@@ -13,9 +14,10 @@ ugr_regs          APB transfer control, address decode, plain registers, channel
                   status
 ugr_regs_events   interrupt status and enables, error counters, cancel-timeout status, channel
                   idle cause
-ugr_regs_tables   shadow and slot RAMs, per-page-type settings, post-reset walk, copy engine,
-                  slot read ports for ``ugr_seq`` and ``ugr_llr``
-ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts per slot
+ugr_regs_tables   table RAMs, per-page-type settings, post-reset walk, copy engine, slot read
+                  ports for ``ugr_seq`` and ``ugr_llr``
+ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts per slot, DRAIN
+                  count and RETIRED flag
 ================  ===============================================================================
 
 APB transfers
@@ -33,10 +35,14 @@ Access                                       Wait states
 plain register, read or write                0
 RETRY_CFG and LLR_CFG, read or write         0
 RETRY and LLR windows, write                 0
-RETRY and LLR windows, read                  2, and up to 128 more while a commit copies
-                                             that table
+RETRY window, read                           2, plus one for every cycle of a ``ugr_seq`` table
+                                             read meanwhile, and up to the end of the copy
+                                             while a commit copies
+LLR window, read                             2, and up to 32 more while a commit copies
 CODE window and CODE settings registers      1 for the request, then until ``ugr_code`` takes
                                              it (write) or returns the data (read)
+statistics window, read                      ``STAT_RD_LATENCY`` + 2
+statistics window, write                     0
 any refused access                           0
 access before ``top_init_done``              held with ``apb_pready`` low
 ===========================================  ====================================================
@@ -44,30 +50,44 @@ access before ``top_init_done``              held with ``apb_pready`` low
 A transfer is refused with ``apb_pslverr`` when its address is unmapped, when it writes a read-only
 register, when it writes a shadow (RETRY, RETRY_CFG, LLR, LLR_CFG, CODE window or CODE settings)
 while COMMIT_STATUS.copying is set, when it writes 1 to COMMIT while COMMIT_STATUS.busy is set, or
-when it writes RETRY_CFG with more than 32 rows or LLR_CFG with zero strobe pairs. The per-die
-statistics window (0x2000) is unmapped until the statistics are built. A refused read returns zero.
-A write of 0 to COMMIT completes without error and has no effect.
+when it writes RETRY_CFG with more than 32 rows or LLR_CFG with zero strobe pairs. A refused read
+returns zero. A write of 0 to COMMIT completes without error and has no effect.
+
+A read of the statistics window (0x2000 to 0x21FC) sends ``regs_verify_stat_valid`` with
+``stat_req_t`` {clear 0, die, counter} in the cycle after the first access cycle and takes
+``verify_regs_stat_rdata`` ``STAT_RD_LATENCY`` cycles later. A write sends the same request with
+clear set and the counter field zero, which clears the 16 counters of the die. A write of 1 to
+HIST_CFG bit 8 pulses ``regs_track_clear`` in the next cycle, and HIST_CFG bit 9 reads
+``track_regs_clear_busy``. Neither request is refused, and a clear during a clear is passed on.
 
 Tables
 ------
 
+The two table RAMs are addressed by {bank, entry}. Banks 0 to 2 are the slots of the same number.
+Bank 3 holds the RETRY shadow in the RETRY RAM and is unused in the LLR RAM, whose 128 entries map
+to one macro where 96 would be built from flops.
+
 ================  ===================  ================  ====================================
 Storage           Wrapper              Size              Contents
 ================  ===================  ================  ====================================
-RETRY shadow      ugr_ram_sp           128 x 32          {ptype, row}, offset of level k in
-                                                         byte k
+RETRY RAM         ugr_ram_1r1w         512 x 32          {bank, ptype, row}, offset of level k
+                                                         in byte k, four fakeregfile_128x64
 LLR shadow        ugr_ram_sp, 2        32 x 20 each      {ptype, bucket}, regions 0 to 3 and 4
-                                                         to 7, 5 bits each
-RETRY slots       ugr_ram_1r1w, 3      128 x 32 each     copy of the RETRY shadow
-LLR slots         ugr_ram_1r1w, 3      32 x 40 each      copy of both LLR halves, region r in
-                                                         bits 5r + 4 to 5r
+                                                         to 7, 5 bits each, flops
+LLR RAM           ugr_ram_1r1w         128 x 40          {bank, ptype, bucket}, region r in
+                                                         bits 5r + 4 to 5r, one
+                                                         fakeregfile_128x64
 settings          flops                4 page types      rows, estimator gains and limit, strobe
                                                          pairs and step, shadow and three slots
 ================  ===================  ================  ====================================
 
-After reset a walk of 128 cycles writes zero into every shadow and slot entry, and
-``regs_init_done`` rises when it ends. The shadow settings reset to zero rows, zero estimator values,
-P = 1 and step 0.
+The read port of the RETRY RAM serves, in this order, ``ugr_seq``, the commit copy and APB. The
+write port takes the post-reset walk, the copy or an APB shadow write, which never meet because
+shadow writes are refused while a commit copies. The LLR RAM is read only by ``ugr_llr``.
+
+After reset a walk of 512 cycles writes zero into every entry of both RAMs and of the LLR shadow,
+and ``regs_init_done`` rises when it ends. The shadow settings reset to zero rows, zero estimator
+values, P = 1 and step 0.
 
 A RETRY read for ``ugr_seq`` presented in cycle t returns ``regs_seq_retry_offsets`` in cycle t + 2
 (``RETRY_RD_LATENCY``), and an LLR read for ``ugr_llr`` returns ``regs_llr_table_row`` in cycle t + 2
@@ -88,9 +108,9 @@ Cycle  Commit step (request accepted at the edge ending cycle 0)
 1      COMMIT_STATUS.busy and copying are set. ``regs_code_compile_valid`` pulses with the staging
        slot, and the settings are copied into the staging slot at the end of the cycle.
 2      shadow read of entry 0; one RETRY entry per cycle follows, with the 32 LLR rows in the
-       first 32 cycles
+       first 32 cycles. A cycle with a ``ugr_seq`` table read holds the copy for one cycle.
 3      first slot write
-130    last slot write
+130    last slot write, later by one cycle for every held cycle
 end    copying clears one cycle after both the last slot write and ``code_regs_compile_done`` have
        been seen. With a compile error the commit ends there with COMMIT_STATUS.error and cause,
        and COMMIT_ERROR is raised. Otherwise COMMIT_STATUS.waiting is set.
@@ -103,7 +123,16 @@ The next commit clears COMMIT_STATUS.error and cause. ``intake_regs_admit_*`` an
 ``out_regs_live_dec_*`` are registered before they change the live counts, so a count shows an event
 two cycles after its pulse, and a swap follows the last decrement of the draining epoch by at least
 two cycles. An admission and a decrement in the same cycle on the same slot leave its count
-unchanged. DRAIN and RETIRED use the same counts.
+unchanged.
+
+DRAIN.live is the count of the draining slot plus an admission into that slot whose registered event
+has not reached the count yet. Only an admission in the swap cycle is in that position, because it
+captures the epoch that the swap turns into the draining one. RETIRED uses the same figure, so no
+read shows an epoch retired while one of its jobs is live.
+
+Each ``ugr_seq`` table read during a commit copy holds the copy for one cycle. ``ugr_seq`` reads the
+table once per retry read that it issues, and a tag has at most one read outstanding, so the copy
+stays far inside the commit budget of 8,000 cycles.
 
 Interrupts, counters and channels
 ---------------------------------
@@ -130,8 +159,11 @@ Checker
 setup, stable address and data while waiting), ``apb_pready`` only in an access and never before
 ``top_init_done``, a held ``ugr_code`` request, no shadow write during a copy, distinct slot roles, no
 live job in the staging slot, live counts within 0 to 64 without underflow, admissions only into the
-active slot, swaps only while waiting, at most one swap per commit request, and an epoch that steps
-by exactly one at a swap and is stable otherwise.
+active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps
+by exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the
+ports, and single-cycle clear and statistics requests. The checks are disabled while ``rst_n`` is
+low and in the first cycle after it, because a synchronized reset that starts low never falls and
+leaves the unit with its random initial state until the first clock edge.
 
 Verification
 ------------
@@ -144,12 +176,17 @@ while copying and a compile that outlasts the copy, the slot contents through th
 ``ugr_llr`` read ports, the slot rotation over 12 commits under random admissions and completions,
 the swap rule (no swap while a job of the draining epoch is live), DRAIN and RETIRED, a compile
 error, the counters with several events per cycle and saturation, the interrupts, the channel
-commands and status, and a reset in the middle of a commit followed by an access in the first cycle.
+commands and status, the history clear pulse and busy bit against a behavioural ``ugr_track``, every
+counter of the statistics window and a die clear against a behavioural ``ugr_verify`` that drives
+random data outside the latency cycle, and a reset in the middle of a commit followed by an access in
+the first cycle. One directed sequence admits a job in the swap cycle and reads RETIRED in the swap
+cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, seven
+commits in all.
 
 =============  =====  ==========================================
 Run            Seeds  Result
 =============  =====  ==========================================
-ugr_regs_tb    1 2 3  pass (about 10,000 to 13,000 checks each)
+ugr_regs_tb    1 2 3  pass (about 13,500 to 14,000 checks each)
 =============  =====  ==========================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys

@@ -54,9 +54,11 @@ module ugr_intake_chk
     end
   end
 
+  // A synchronized reset that starts low never falls, so checking_q and the unit keep their
+  // random initial state until the first clock edge. The reset level disables the checks too.
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!checking_q);
+  default disable iff (!rst_n || !checking_q);
 
   // acceptance and admission rates
   ugr_intake_one_accept :

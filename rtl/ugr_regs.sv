@@ -65,9 +65,16 @@ module ugr_regs
     output llr_row_t                      regs_llr_table_row,
     output logic        [BIT_COUNT_W-1:0] regs_llr_erased_thresh,
 
-    // level tracking settings
+    // level tracking settings and history clear
     output logic         [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift,
     output est_cfg_vec_t                          regs_track_est_cfg,
+    output logic                                  regs_track_clear,
+    input  logic                                  track_regs_clear_busy,
+
+    // per-die statistics
+    output logic                   regs_verify_stat_valid,
+    output stat_req_t              regs_verify_stat_req,
+    input  logic      [STAT_W-1:0] verify_regs_stat_rdata,
 
     // output addresses
     output logic [AXI_ADDR_W-1:0] regs_out_data_base,
@@ -97,13 +104,18 @@ module ugr_regs
   localparam int unsigned LLR_SPAN = NUM_PTYPES * UGR_WIN_LLR_PTYPE_STRIDE;
   localparam int unsigned LLR_CFG_SPAN = NUM_PTYPES * UGR_WIN_LLR_CFG_PTYPE_STRIDE;
   localparam int unsigned CODE_SPAN = ROWS_MAX * UGR_WIN_CODE_ROW_STRIDE;
+  localparam int unsigned STATS_DIE_LSB = $clog2(UGR_WIN_STATS_DIE_STRIDE);
+  localparam int unsigned STATS_COUNTER_LSB = $clog2(UGR_WIN_STATS_COUNTER_STRIDE);
+  localparam int unsigned STATS_SPAN = NUM_DIES * UGR_WIN_STATS_DIE_STRIDE;
+  localparam int unsigned STAT_WAIT_W = $clog2(STAT_RD_LATENCY + 1);
 
   typedef enum logic [2:0] {
     TARGET_NONE,
     TARGET_REG,
     TARGET_RETRY,
     TARGET_LLR,
-    TARGET_CODE
+    TARGET_CODE,
+    TARGET_STATS
   } apb_target_e;
 
   typedef struct packed {
@@ -124,6 +136,7 @@ module ugr_regs
     APB_TABLE_DATA,
     APB_CODE_REQ,
     APB_CODE_WAIT,
+    APB_STAT_WAIT,
     APB_DONE
   } apb_state_e;
 
@@ -154,6 +167,10 @@ module ugr_regs
   logic                                                    write_en;
   code_shadow_req_t                                        code_req_q;
   logic                                                    code_req_en;
+  logic                                                    stat_req_en;
+  logic             [STAT_WAIT_W-1:0]                      stat_wait_q;
+  logic                                                    stat_wait_en;
+  logic                                                    track_clear_en;
 
   // register write strobes
   logic                                                    wr_commit;
@@ -205,7 +222,6 @@ module ugr_regs
   logic             [     LIVE_W-1:0]                      epoch_drain_live;
   logic             [  NUM_SLOTS-1:0][         LIVE_W-1:0] epoch_live;
   logic                                                    epoch_swap;
-  logic             [    EPOCH_W-1:0]                      retired_distance;
   logic                                                    retired_flag;
 
   // tables
@@ -285,6 +301,8 @@ module ugr_regs
       decode.target  = TARGET_REG;
       decode.shadow  = 1'b1;
       decode.llr_cfg = 1'b1;
+    end else if (in_window(apb_paddr, UGR_WIN_STATS, STATS_SPAN)) begin
+      decode.target = TARGET_STATS;
     end else if (in_window(apb_paddr, UGR_WIN_CODE, CODE_SPAN)) begin
       if (32'(code_row) < ROWS_MAX && 32'(code_col) < COLS_MAX) begin
         decode.target = TARGET_CODE;
@@ -443,7 +461,8 @@ module ugr_regs
     end else if (is_reg(addr_q, UGR_REG_ERASED_THRESH)) begin
       read_data[BIT_COUNT_W-1:0] = erased_thresh_q;
     end else if (is_reg(addr_q, UGR_REG_HIST_CFG)) begin
-      read_data[HIST_CFG_W-1:0] = hist_cfg_q;
+      read_data[UGR_HIST_CFG_GROUP_SHIFT_LSB+:HIST_CFG_W] = hist_cfg_q;
+      read_data[UGR_HIST_CFG_CLEAR_BUSY_LSB] = track_regs_clear_busy;
     end else if (is_reg(addr_q, UGR_REG_ERR_DUP_TAG)) begin
       read_data[UGR_ERR_COUNT_W-1:0] = err_count_q[ERR_DUP_TAG];
     end else if (is_reg(addr_q, UGR_REG_ERR_STALE)) begin
@@ -478,7 +497,8 @@ module ugr_regs
       (decode_q.commit && apb_pwdata[UGR_COMMIT_REQUEST_LSB] && epoch_busy)));
 
   assign immediate = refused || (decode_q.target == TARGET_REG) ||
-      (apb_pwrite && ((decode_q.target == TARGET_RETRY) || (decode_q.target == TARGET_LLR)));
+      (apb_pwrite && ((decode_q.target == TARGET_RETRY) || (decode_q.target == TARGET_LLR) ||
+      (decode_q.target == TARGET_STATS)));
 
   always_comb begin
     apb_state_d = apb_state_q;
@@ -492,6 +512,8 @@ module ugr_regs
             apb_state_d = APB_IDLE;
           end else if (decode_q.target == TARGET_CODE) begin
             apb_state_d = APB_CODE_REQ;
+          end else if (decode_q.target == TARGET_STATS) begin
+            apb_state_d = APB_STAT_WAIT;
           end else begin
             apb_state_d = APB_TABLE_READ;
           end
@@ -505,6 +527,7 @@ module ugr_regs
         end
       end
       APB_CODE_WAIT: if (code_regs_shadow_rvalid) apb_state_d = APB_DONE;
+      APB_STAT_WAIT: if (stat_wait_q == '0) apb_state_d = APB_DONE;
       APB_DONE: if (access || !apb_psel) apb_state_d = APB_IDLE;
       default: apb_state_d = APB_IDLE;
     endcase
@@ -531,7 +554,8 @@ module ugr_regs
   end
 
   assign rdata_en = (apb_state_q == APB_TABLE_DATA) ||
-      ((apb_state_q == APB_CODE_WAIT) && code_regs_shadow_rvalid);
+      ((apb_state_q == APB_CODE_WAIT) && code_regs_shadow_rvalid) ||
+      ((apb_state_q == APB_STAT_WAIT) && (stat_wait_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,6 +563,8 @@ module ugr_regs
     end else if (rdata_en) begin
       if (apb_state_q == APB_TABLE_DATA) begin
         rdata_q <= tables_apb_rdata;
+      end else if (apb_state_q == APB_STAT_WAIT) begin
+        rdata_q <= verify_regs_stat_rdata;
       end else begin
         rdata_q <= code_regs_shadow_rdata;
       end
@@ -572,6 +598,36 @@ module ugr_regs
 
   assign regs_code_shadow_valid = apb_state_q == APB_CODE_REQ;
   assign regs_code_shadow_req = code_req_q;
+
+  // statistics: a read waits out the counter latency, a write clears the die
+  assign stat_req_en = (apb_state_q == APB_DECODED) && access && !refused &&
+      (decode_q.target == TARGET_STATS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_verify_stat_valid <= 1'b0;
+      regs_verify_stat_req   <= '0;
+    end else if (stat_req_en || regs_verify_stat_valid) begin
+      regs_verify_stat_valid <= stat_req_en;
+      if (stat_req_en) begin
+        regs_verify_stat_req <= '{
+            clear: apb_pwrite,
+            die: addr_q[STATS_DIE_LSB+:DIE_W],
+            counter: apb_pwrite ? '0 : addr_q[STATS_COUNTER_LSB+:STAT_COUNTER_W]
+        };
+      end
+    end
+  end
+
+  assign stat_wait_en = stat_req_en || (apb_state_q == APB_STAT_WAIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_wait_q <= '0;
+    end else if (stat_wait_en) begin
+      stat_wait_q <= stat_req_en ? STAT_WAIT_W'(STAT_RD_LATENCY) : stat_wait_q - STAT_WAIT_W'(1);
+    end
+  end
 
   // retry and llr shadows
   assign apb_tables_retry_write = write_en && (decode_q.target == TARGET_RETRY);
@@ -684,7 +740,18 @@ module ugr_regs
     if (!rst_n) begin
       hist_cfg_q <= '0;
     end else if (wr_hist_cfg) begin
-      hist_cfg_q <= apb_pwdata[HIST_CFG_W-1:0];
+      hist_cfg_q <= apb_pwdata[UGR_HIST_CFG_GROUP_SHIFT_LSB+:HIST_CFG_W];
+    end
+  end
+
+  // history clear pulse, the cycle after the write
+  assign track_clear_en = wr_hist_cfg || regs_track_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_track_clear <= 1'b0;
+    end else if (track_clear_en) begin
+      regs_track_clear <= wr_hist_cfg && apb_pwdata[UGR_HIST_CFG_CLEAR_LSB];
     end
   end
 
@@ -709,11 +776,6 @@ module ugr_regs
     end
   end
 
-  // retired query
-  assign retired_distance = epoch_active.number - retired_epoch_q;
-  assign retired_flag = (retired_distance != '0) && !retired_distance[EPOCH_W-1] &&
-      !((retired_epoch_q == epoch_drain_number) && (epoch_drain_live != '0));
-
   // static settings
   assign regs_epoch_active = epoch_active;
   assign regs_epoch_valid = epoch_valid;
@@ -730,35 +792,37 @@ module ugr_regs
   assign regs_init_done = tables_init_done;
 
   ugr_regs_epoch u_epoch (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .apb_epoch_commit       (wr_commit),
-      .epoch_busy             (epoch_busy),
-      .epoch_copying          (epoch_copying),
-      .epoch_waiting          (epoch_waiting),
-      .epoch_error            (epoch_error),
-      .epoch_cause            (epoch_cause),
-      .epoch_done_pulse       (epoch_done_pulse),
-      .epoch_error_pulse      (epoch_error_pulse),
-      .epoch_tables_copy_start(epoch_tables_copy_start),
-      .epoch_tables_copy_slot (epoch_tables_copy_slot),
-      .tables_epoch_copy_done (tables_epoch_copy_done),
-      .regs_code_compile_valid(regs_code_compile_valid),
-      .regs_code_compile_slot (regs_code_compile_slot),
-      .code_regs_compile_done (code_regs_compile_done),
-      .code_regs_compile_error(code_regs_compile_error),
-      .intake_regs_admit_valid(intake_regs_admit_valid),
-      .intake_regs_admit_slot (intake_regs_admit_slot),
-      .out_regs_live_dec_valid(out_regs_live_dec_valid),
-      .out_regs_live_dec_slot (out_regs_live_dec_slot),
-      .epoch_active           (epoch_active),
-      .epoch_valid            (epoch_valid),
-      .epoch_slot_draining    (epoch_slot_draining),
-      .epoch_slot_staging     (epoch_slot_staging),
-      .epoch_drain_number     (epoch_drain_number),
-      .epoch_drain_live       (epoch_drain_live),
-      .epoch_live             (epoch_live),
-      .epoch_swap             (epoch_swap)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_epoch_commit        (wr_commit),
+      .epoch_busy              (epoch_busy),
+      .epoch_copying           (epoch_copying),
+      .epoch_waiting           (epoch_waiting),
+      .epoch_error             (epoch_error),
+      .epoch_cause             (epoch_cause),
+      .epoch_done_pulse        (epoch_done_pulse),
+      .epoch_error_pulse       (epoch_error_pulse),
+      .epoch_tables_copy_start (epoch_tables_copy_start),
+      .epoch_tables_copy_slot  (epoch_tables_copy_slot),
+      .tables_epoch_copy_done  (tables_epoch_copy_done),
+      .regs_code_compile_valid (regs_code_compile_valid),
+      .regs_code_compile_slot  (regs_code_compile_slot),
+      .code_regs_compile_done  (code_regs_compile_done),
+      .code_regs_compile_error (code_regs_compile_error),
+      .intake_regs_admit_valid (intake_regs_admit_valid),
+      .intake_regs_admit_slot  (intake_regs_admit_slot),
+      .out_regs_live_dec_valid (out_regs_live_dec_valid),
+      .out_regs_live_dec_slot  (out_regs_live_dec_slot),
+      .epoch_active            (epoch_active),
+      .epoch_valid             (epoch_valid),
+      .epoch_slot_draining     (epoch_slot_draining),
+      .epoch_slot_staging      (epoch_slot_staging),
+      .epoch_drain_number      (epoch_drain_number),
+      .epoch_drain_live        (epoch_drain_live),
+      .epoch_live              (epoch_live),
+      .epoch_swap              (epoch_swap),
+      .apb_epoch_retired_number(retired_epoch_q),
+      .epoch_retired           (retired_flag)
   );
 
   ugr_regs_tables u_tables (

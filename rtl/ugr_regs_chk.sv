@@ -44,7 +44,12 @@ module ugr_regs_chk
     input logic                                          epoch_valid,
     input slot_t                                         epoch_slot_draining,
     input slot_t                                         epoch_slot_staging,
-    input logic             [ NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live
+    input logic             [ NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live,
+    input logic             [    LIVE_W-1:0]             epoch_drain_live,
+    input logic             [   EPOCH_W-1:0]             retired_number,
+    input logic                                          epoch_retired,
+    input logic                                          regs_track_clear,
+    input logic                                          regs_verify_stat_valid
 );
 
   logic checking_q;
@@ -58,9 +63,12 @@ module ugr_regs_chk
     end
   end
 
+  // A synchronized reset that starts low never falls, so the unit and checking_q keep their
+  // random initial state until the first clock edge. The reset itself therefore also disables
+  // the checks.
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!checking_q);
+  default disable iff (!rst_n || !checking_q);
 
   // apb manager rules, checked on the inputs
   ugr_regs_apb_setup_then_access :
@@ -191,6 +199,15 @@ module ugr_regs_chk
   assert property ((ghost_live_q[epoch_slot_staging] == '0) &&
                    !(intake_regs_admit_valid && (intake_regs_admit_slot == epoch_slot_staging)));
 
+  // an epoch with a job live at the ports never reads as drained or retired
+  ugr_regs_drain_shows_live :
+  assert property ((ghost_live_q[epoch_slot_draining] != '0) |-> epoch_drain_live != '0);
+
+  ugr_regs_retired_not_live :
+  assert property (epoch_retired |-> (retired_number != epoch_active.number) &&
+                   !((retired_number == epoch_drain_number) &&
+                     (ghost_live_q[epoch_slot_draining] != '0)));
+
   ugr_regs_swap_rotates :
   assert property (epoch_swap |=> (epoch_active.slot == $past(
       epoch_slot_staging
@@ -275,6 +292,13 @@ module ugr_regs_chk
                    (epoch_copying == (model_commit_q == MODEL_COPY)) &&
                    (epoch_waiting == (model_commit_q == MODEL_WAIT)));
 
+  // valid-only requests to ugr_track and ugr_verify are single pulses
+  ugr_regs_track_clear_pulse :
+  assert property (regs_track_clear |=> !regs_track_clear);
+
+  ugr_regs_stat_pulse :
+  assert property (regs_verify_stat_valid |=> !regs_verify_stat_valid);
+
   ugr_regs_error_keeps_epoch :
   assert property (epoch_error_pulse |-> epoch_copying && !epoch_swap &&
                    (model_error_q != CODE_ERR_NONE));
@@ -325,5 +349,10 @@ bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
     .epoch_valid               (epoch_valid),
     .epoch_slot_draining       (epoch_slot_draining),
     .epoch_slot_staging        (epoch_slot_staging),
-    .epoch_live                (epoch_live)
+    .epoch_live                (epoch_live),
+    .epoch_drain_live          (epoch_drain_live),
+    .retired_number            (retired_epoch_q),
+    .epoch_retired             (retired_flag),
+    .regs_track_clear          (regs_track_clear),
+    .regs_verify_stat_valid    (regs_verify_stat_valid)
 );

@@ -39,7 +39,11 @@ module ugr_regs_epoch
     output logic   [  EPOCH_W-1:0]             epoch_drain_number,
     output logic   [   LIVE_W-1:0]             epoch_drain_live,
     output logic   [NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live,
-    output logic                               epoch_swap
+    output logic                               epoch_swap,
+
+    // retired query of the RETIRED register
+    input  logic [EPOCH_W-1:0] apb_epoch_retired_number,
+    output logic               epoch_retired
 );
 
   typedef enum logic [1:0] {
@@ -52,31 +56,33 @@ module ugr_regs_epoch
   localparam slot_t SLOT_DRAINING_RESET = slot_t'(1);
   localparam slot_t SLOT_STAGING_RESET = slot_t'(2);
 
-  commit_state_e state_q;
-  commit_state_e state_d;
-  logic          state_en;
+  commit_state_e               state_q;
+  commit_state_e               state_d;
+  logic                        state_en;
 
-  logic          copy_seen_q;
-  logic          compile_seen_q;
-  code_err_e     compile_err_q;
-  logic          seen_en;
-  logic          copy_finished;
+  logic                        copy_seen_q;
+  logic                        compile_seen_q;
+  code_err_e                   compile_err_q;
+  logic                        seen_en;
+  logic                        copy_finished;
 
-  logic          start;
-  logic          fail;
-  logic          error_en;
+  logic                        start;
+  logic                        fail;
+  logic                        error_en;
 
-  logic          admit_s1;
-  slot_t         admit_slot_s1;
-  logic          dec_s1;
-  slot_t         dec_slot_s1;
-  logic          live_s1_en;
+  logic                        admit_s1;
+  slot_t                       admit_slot_s1;
+  logic                        dec_s1;
+  slot_t                       dec_slot_s1;
+  logic                        live_s1_en;
 
-  epoch_t        active_q;
-  logic          valid_q;
-  slot_t         draining_q;
-  slot_t         staging_q;
-  logic          drain_live_zero;
+  epoch_t                      active_q;
+  logic                        valid_q;
+  slot_t                       draining_q;
+  slot_t                       staging_q;
+  logic                        drain_live_zero;
+  logic                        drain_admit_pending;
+  logic          [EPOCH_W-1:0] retired_distance;
 
   // commit sequence
   assign start = apb_epoch_commit && (state_q == COMMIT_IDLE);
@@ -214,6 +220,15 @@ module ugr_regs_epoch
     end
   end
 
-  assign epoch_drain_live = epoch_live[draining_q];
+  // An admission made in the swap cycle belongs to the slot that has just started draining, and
+  // its registered event reaches the count a cycle late. It is added here so that DRAIN and
+  // RETIRED never show that epoch empty while the job is live.
+  assign drain_admit_pending = admit_s1 && (admit_slot_s1 == draining_q);
+  assign epoch_drain_live = epoch_live[draining_q] + LIVE_W'(drain_admit_pending);
+
+  // retired query
+  assign retired_distance = active_q.number - apb_epoch_retired_number;
+  assign epoch_retired = (retired_distance != '0) && !retired_distance[EPOCH_W-1] &&
+      !((apb_epoch_retired_number == epoch_drain_number) && (epoch_drain_live != '0));
 
 endmodule

@@ -46,94 +46,113 @@ module ugr_regs_tables
 );
 
   localparam int unsigned RETRY_ENTRIES = NUM_PTYPES * RETRY_ROWS_MAX;
-  localparam int unsigned RETRY_ADDR_W = $clog2(RETRY_ENTRIES);
+  localparam int unsigned RETRY_INDEX_W = $clog2(RETRY_ENTRIES);
   localparam int unsigned RETRY_WORD_W = NUM_LEVELS * OFFSET_W;
   localparam int unsigned LLR_ENTRIES = NUM_PTYPES * NUM_BUCKETS;
-  localparam int unsigned LLR_ADDR_W = $clog2(LLR_ENTRIES);
+  localparam int unsigned LLR_INDEX_W = $clog2(LLR_ENTRIES);
   localparam int unsigned LLR_HALVES = 2;
   localparam int unsigned LLR_HALF_REGIONS = NUM_REGIONS / LLR_HALVES;
   localparam int unsigned LLR_HALF_W = LLR_HALF_REGIONS * LLR_W;
   localparam int unsigned LLR_ROW_W = NUM_REGIONS * LLR_W;
   localparam int unsigned BYTE_W = 8;
 
-  localparam logic [RETRY_ADDR_W-1:0] RETRY_LAST = RETRY_ADDR_W'(RETRY_ENTRIES - 1);
-  localparam logic [RETRY_ADDR_W-1:0] LLR_LAST = RETRY_ADDR_W'(LLR_ENTRIES - 1);
+  // The table rams are addressed by {bank, index}. Banks 0 to 2 are the slots and bank 3 is the
+  // RETRY shadow, so four banks fill the address space.
+  localparam int unsigned BANKS = 1 << SLOT_W;
+  localparam slot_t SHADOW_BANK = slot_t'(BANKS - 1);
+  localparam int unsigned RETRY_RAM_DEPTH = BANKS * RETRY_ENTRIES;
+  localparam int unsigned RETRY_RAM_ADDR_W = SLOT_W + RETRY_INDEX_W;
+  localparam int unsigned LLR_RAM_DEPTH = BANKS * LLR_ENTRIES;
+  localparam int unsigned LLR_RAM_ADDR_W = SLOT_W + LLR_INDEX_W;
+  localparam int unsigned WALK_W = RETRY_RAM_ADDR_W;
+
+  localparam logic [WALK_W-1:0] WALK_LAST = WALK_W'(RETRY_RAM_DEPTH - 1);
+  localparam logic [RETRY_INDEX_W-1:0] RETRY_LAST = RETRY_INDEX_W'(RETRY_ENTRIES - 1);
+  localparam logic [RETRY_INDEX_W-1:0] LLR_LAST = RETRY_INDEX_W'(LLR_ENTRIES - 1);
   localparam soft_cfg_t SOFT_CFG_RESET = '{pairs: SOFT_PAIRS_W'(1), step: '0};
 
   typedef logic [LLR_HALVES-1:0][LLR_HALF_W-1:0] llr_halves_t;
 
   // post-reset walk
-  logic                                              walk_q;
-  logic        [RETRY_ADDR_W-1:0]                    walk_index_q;
-  logic                                              walk_llr;
-  logic                                              walk_en;
+  logic                                                  walk_q;
+  logic        [          WALK_W-1:0]                    walk_index_q;
+  logic                                                  walk_llr;
+  logic                                                  walk_llr_shadow;
+  logic                                                  walk_en;
 
   // copy engine
-  logic                                              copy_q;
-  logic        [RETRY_ADDR_W-1:0]                    copy_index_q;
-  slot_t                                             copy_slot_q;
-  logic                                              copy_en;
-  logic                                              copy_llr;
-  logic                                              copy_wr_s1;
-  logic                                              copy_llr_s1;
-  logic        [RETRY_ADDR_W-1:0]                    copy_index_s1;
-  logic                                              copy_s1_en;
+  logic                                                  copy_q;
+  logic        [   RETRY_INDEX_W-1:0]                    copy_index_q;
+  slot_t                                                 copy_slot_q;
+  logic                                                  copy_en;
+  logic                                                  copy_read;
+  logic                                                  copy_llr;
+  logic                                                  copy_wr_s1;
+  logic                                                  copy_llr_s1;
+  logic        [   RETRY_INDEX_W-1:0]                    copy_index_s1;
+  logic                                                  copy_s1_en;
 
-  // shadow rams
-  logic                                              retry_en;
-  logic                                              retry_we;
-  logic        [RETRY_ADDR_W-1:0]                    retry_addr;
-  logic        [RETRY_WORD_W-1:0]                    retry_wdata;
-  logic        [RETRY_WORD_W-1:0]                    retry_rdata;
-  logic        [  LLR_HALVES-1:0]                    llr_en;
-  logic        [  LLR_HALVES-1:0]                    llr_we;
-  logic        [  LLR_ADDR_W-1:0]                    llr_addr;
-  logic        [  LLR_HALF_W-1:0]                    llr_wdata;
-  llr_halves_t                                       llr_rdata;
-  logic        [RETRY_ADDR_W-1:0]                    apb_retry_addr;
-  logic        [  LLR_ADDR_W-1:0]                    apb_llr_addr;
-  logic                                              apb_retry_grant;
-  logic                                              apb_llr_grant;
-  logic                                              apb_llr_s1;
-  logic                                              apb_half_s1;
-  logic                                              apb_rd_s1_en;
-  logic        [  LLR_HALF_W-1:0]                    apb_llr_half_data;
+  // retry ram: one read port shared by ugr_seq, the copy and apb
+  logic                                                  retry_rd_en;
+  logic        [RETRY_RAM_ADDR_W-1:0]                    retry_rd_addr;
+  logic        [    RETRY_WORD_W-1:0]                    retry_rd_data;
+  logic                                                  retry_wr_en;
+  logic        [RETRY_RAM_ADDR_W-1:0]                    retry_wr_addr;
+  logic        [    RETRY_WORD_W-1:0]                    retry_wr_data;
+
+  // llr shadow halves and slot ram
+  logic        [      LLR_HALVES-1:0]                    llr_en;
+  logic        [      LLR_HALVES-1:0]                    llr_we;
+  logic        [     LLR_INDEX_W-1:0]                    llr_addr;
+  logic        [      LLR_HALF_W-1:0]                    llr_wdata;
+  llr_halves_t                                           llr_rdata;
+  logic                                                  llr_slot_wr_en;
+  logic        [  LLR_RAM_ADDR_W-1:0]                    llr_slot_wr_addr;
+  logic        [       LLR_ROW_W-1:0]                    llr_slot_wr_data;
+  logic        [       LLR_ROW_W-1:0]                    llr_slot_rd_data;
+
+  // apb shadow access
+  logic        [   RETRY_INDEX_W-1:0]                    apb_retry_index;
+  logic        [     LLR_INDEX_W-1:0]                    apb_llr_index;
+  logic                                                  apb_retry_grant;
+  logic                                                  apb_llr_grant;
+  logic                                                  apb_llr_s1;
+  logic                                                  apb_half_s1;
+  logic                                                  apb_rd_s1_en;
+  logic        [      LLR_HALF_W-1:0]                    apb_llr_half_data;
 
   // shadow settings
-  logic        [  NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] shadow_rows_q;
-  est_cfg_t    [  NUM_PTYPES-1:0]                    shadow_est_q;
-  soft_cfg_t   [  NUM_PTYPES-1:0]                    shadow_soft_q;
+  logic        [      NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] shadow_rows_q;
+  est_cfg_t    [      NUM_PTYPES-1:0]                    shadow_est_q;
+  soft_cfg_t   [      NUM_PTYPES-1:0]                    shadow_soft_q;
 
-  // slot reads
-  logic        [   NUM_SLOTS-1:0]                    retry_slot_rd;
-  logic        [   NUM_SLOTS-1:0]                    llr_slot_rd;
-  logic        [   NUM_SLOTS-1:0][ RETRY_WORD_W-1:0] retry_slot_rdata;
-  logic        [   NUM_SLOTS-1:0][    LLR_ROW_W-1:0] llr_slot_rdata;
-  logic                                              retry_rd_s1;
-  slot_t                                             retry_slot_s1;
-  logic                                              llr_rd_s1;
-  slot_t                                             llr_slot_s1;
-  logic                                              rd_s1_en;
+  // slot read outputs
+  logic                                                  retry_rd_s1;
+  logic                                                  llr_rd_s1;
+  logic                                                  rd_s1_en;
 
-  // post-reset walk clears every shadow and slot entry
-  assign walk_llr = walk_q && (walk_index_q <= LLR_LAST);
-  assign walk_en  = walk_q;
+  // post-reset walk clears both table rams and the llr shadow
+  assign walk_llr = walk_q && (32'(walk_index_q) < LLR_RAM_DEPTH);
+  assign walk_llr_shadow = walk_q && (32'(walk_index_q) < LLR_ENTRIES);
+  assign walk_en = walk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q       <= 1'b1;
       walk_index_q <= '0;
     end else if (walk_en) begin
-      walk_q       <= walk_index_q != RETRY_LAST;
-      walk_index_q <= walk_index_q + RETRY_ADDR_W'(1);
+      walk_q       <= walk_index_q != WALK_LAST;
+      walk_index_q <= walk_index_q + WALK_W'(1);
     end
   end
 
   assign tables_init_done = !walk_q;
 
-  // copy engine: one shadow entry per cycle, written to the slot a cycle later
-  assign copy_en = epoch_tables_copy_start || copy_q;
-  assign copy_llr = copy_q && (copy_index_q <= LLR_LAST);
+  // Copy engine, one shadow entry per cycle. A table read from ugr_seq has a fixed latency and
+  // takes the retry read port first, so the copy stalls for that cycle.
+  assign copy_read = copy_q && !seq_regs_retry_valid;
+  assign copy_en = epoch_tables_copy_start || copy_read;
+  assign copy_llr = copy_read && (copy_index_q <= LLR_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,14 +161,14 @@ module ugr_regs_tables
       copy_slot_q  <= '0;
     end else if (copy_en) begin
       copy_q       <= epoch_tables_copy_start || (copy_index_q != RETRY_LAST);
-      copy_index_q <= epoch_tables_copy_start ? '0 : copy_index_q + RETRY_ADDR_W'(1);
+      copy_index_q <= epoch_tables_copy_start ? '0 : copy_index_q + RETRY_INDEX_W'(1);
       if (epoch_tables_copy_start) begin
         copy_slot_q <= epoch_tables_copy_slot;
       end
     end
   end
 
-  assign copy_s1_en = copy_q || copy_wr_s1;
+  assign copy_s1_en = copy_read || copy_wr_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +176,7 @@ module ugr_regs_tables
       copy_llr_s1   <= 1'b0;
       copy_index_s1 <= '0;
     end else if (copy_s1_en) begin
-      copy_wr_s1    <= copy_q;
+      copy_wr_s1    <= copy_read;
       copy_llr_s1   <= copy_llr;
       copy_index_s1 <= copy_index_q;
     end
@@ -166,32 +185,55 @@ module ugr_regs_tables
   assign tables_epoch_copy_done = copy_wr_s1 && (copy_index_s1 == RETRY_LAST);
   assign tables_copy_active = copy_q || copy_wr_s1;
 
-  // shadow ports: walk, then copy, then apb; apb writes never meet the copy
-  assign apb_retry_addr = {apb_tables_ptype, apb_tables_row};
-  assign apb_llr_addr = {apb_tables_ptype, apb_tables_bucket};
-  assign apb_retry_grant = apb_tables_retry_read && !walk_q && !copy_q;
+  // retry read port: ugr_seq, then the copy, then apb
+  assign apb_retry_index = {apb_tables_ptype, apb_tables_row};
+  assign apb_llr_index = {apb_tables_ptype, apb_tables_bucket};
+  assign apb_retry_grant = apb_tables_retry_read && !walk_q && !copy_q && !seq_regs_retry_valid;
   assign apb_llr_grant = apb_tables_llr_read && !walk_q && !copy_llr;
   assign tables_apb_read_grant = apb_retry_grant || apb_llr_grant;
 
   always_comb begin
-    retry_en    = 1'b0;
-    retry_we    = 1'b0;
-    retry_addr  = apb_retry_addr;
-    retry_wdata = apb_tables_wdata;
-    if (walk_q) begin
-      retry_en    = 1'b1;
-      retry_we    = 1'b1;
-      retry_addr  = walk_index_q;
-      retry_wdata = '0;
+    retry_rd_en   = seq_regs_retry_valid || copy_read || apb_retry_grant;
+    retry_rd_addr = {SHADOW_BANK, apb_retry_index};
+    if (seq_regs_retry_valid) begin
+      retry_rd_addr = {seq_regs_retry_req.slot, seq_regs_retry_req.ptype, seq_regs_retry_req.row};
     end else if (copy_q) begin
-      retry_en   = 1'b1;
-      retry_addr = copy_index_q;
-    end else begin
-      retry_en = apb_tables_retry_write || apb_retry_grant;
-      retry_we = apb_tables_retry_write;
+      retry_rd_addr = {SHADOW_BANK, copy_index_q};
     end
   end
 
+  // retry write port: walk, copy or apb, which never meet
+  always_comb begin
+    retry_wr_en   = 1'b0;
+    retry_wr_addr = {SHADOW_BANK, apb_retry_index};
+    retry_wr_data = apb_tables_wdata;
+    if (walk_q) begin
+      retry_wr_en   = 1'b1;
+      retry_wr_addr = walk_index_q;
+      retry_wr_data = '0;
+    end else if (copy_wr_s1) begin
+      retry_wr_en   = 1'b1;
+      retry_wr_addr = {copy_slot_q, copy_index_s1};
+      retry_wr_data = retry_rd_data;
+    end else begin
+      retry_wr_en = apb_tables_retry_write;
+    end
+  end
+
+  ugr_ram_1r1w #(
+      .WIDTH(RETRY_WORD_W),
+      .DEPTH(RETRY_RAM_DEPTH)
+  ) u_retry_ram (
+      .clk    (clk),
+      .rd_en  (retry_rd_en),
+      .rd_addr(retry_rd_addr),
+      .rd_data(retry_rd_data),
+      .wr_en  (retry_wr_en),
+      .wr_addr(retry_wr_addr),
+      .wr_data(retry_wr_data)
+  );
+
+  // llr shadow halves
   for (genvar byte_index = 0; byte_index < LLR_HALF_REGIONS; byte_index++) begin : g_llr_wdata
     assign llr_wdata[byte_index*LLR_W+:LLR_W] = apb_tables_wdata[byte_index*BYTE_W+:LLR_W];
   end
@@ -199,31 +241,19 @@ module ugr_regs_tables
   always_comb begin
     llr_en   = '0;
     llr_we   = '0;
-    llr_addr = apb_llr_addr;
+    llr_addr = apb_llr_index;
     if (walk_q) begin
-      llr_en   = {LLR_HALVES{walk_llr}};
-      llr_we   = {LLR_HALVES{walk_llr}};
-      llr_addr = walk_index_q[LLR_ADDR_W-1:0];
+      llr_en   = {LLR_HALVES{walk_llr_shadow}};
+      llr_we   = {LLR_HALVES{walk_llr_shadow}};
+      llr_addr = walk_index_q[LLR_INDEX_W-1:0];
     end else if (copy_llr) begin
       llr_en   = '1;
-      llr_addr = copy_index_q[LLR_ADDR_W-1:0];
+      llr_addr = copy_index_q[LLR_INDEX_W-1:0];
     end else begin
       llr_en[apb_tables_half] = apb_tables_llr_write || apb_llr_grant;
       llr_we[apb_tables_half] = apb_tables_llr_write;
     end
   end
-
-  ugr_ram_sp #(
-      .WIDTH(RETRY_WORD_W),
-      .DEPTH(RETRY_ENTRIES)
-  ) u_retry_shadow (
-      .clk  (clk),
-      .en   (retry_en),
-      .we   (retry_we),
-      .addr (retry_addr),
-      .wdata(retry_wdata),
-      .rdata(retry_rdata)
-  );
 
   for (genvar half = 0; half < LLR_HALVES; half++) begin : g_llr_shadow
     ugr_ram_sp #(
@@ -238,6 +268,26 @@ module ugr_regs_tables
         .rdata(llr_rdata[half])
     );
   end
+
+  // The llr slots take banks 0 to 2 of their ram and bank 3 stays unused. At 128 entries the ram
+  // maps to one macro, where 96 entries would be built from flops.
+  assign llr_slot_wr_en = walk_llr || (copy_wr_s1 && copy_llr_s1);
+  assign llr_slot_wr_addr = walk_q ? walk_index_q[LLR_RAM_ADDR_W-1:0] :
+      {copy_slot_q, copy_index_s1[LLR_INDEX_W-1:0]};
+  assign llr_slot_wr_data = walk_q ? '0 : llr_rdata;
+
+  ugr_ram_1r1w #(
+      .WIDTH(LLR_ROW_W),
+      .DEPTH(LLR_RAM_DEPTH)
+  ) u_llr_ram (
+      .clk    (clk),
+      .rd_en  (llr_regs_table_valid),
+      .rd_addr({llr_regs_table_req.slot, llr_regs_table_req.ptype, llr_regs_table_req.bucket}),
+      .rd_data(llr_slot_rd_data),
+      .wr_en  (llr_slot_wr_en),
+      .wr_addr(llr_slot_wr_addr),
+      .wr_data(llr_slot_wr_data)
+  );
 
   // apb read data, the cycle after the grant
   assign apb_rd_s1_en = tables_apb_read_grant;
@@ -255,7 +305,7 @@ module ugr_regs_tables
   assign apb_llr_half_data = llr_rdata[apb_half_s1];
 
   always_comb begin
-    tables_apb_rdata = retry_rdata;
+    tables_apb_rdata = retry_rd_data;
     if (apb_llr_s1) begin
       tables_apb_rdata = '0;
       for (int region = 0; region < LLR_HALF_REGIONS; region++) begin
@@ -302,16 +352,9 @@ module ugr_regs_tables
   assign tables_apb_est_cfg = shadow_est_q;
   assign tables_apb_soft_cfg = shadow_soft_q;
 
-  // slots: settings in flops, tables in rams
+  // slot settings stay in flops
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
-    logic                    cfg_en;
-    logic                    retry_wr;
-    logic                    llr_wr;
-    logic [RETRY_ADDR_W-1:0] retry_wr_addr;
-    logic [RETRY_WORD_W-1:0] retry_wr_data;
-    logic [  LLR_ADDR_W-1:0] llr_wr_addr;
-    logic [   LLR_ROW_W-1:0] llr_wr_data;
-    logic                    copy_here;
+    logic cfg_en;
 
     assign cfg_en = epoch_tables_copy_start && (epoch_tables_copy_slot == slot_t'(slot));
 
@@ -326,43 +369,6 @@ module ugr_regs_tables
         regs_seq_soft_cfg[slot]   <= shadow_soft_q;
       end
     end
-
-    assign copy_here = copy_wr_s1 && (copy_slot_q == slot_t'(slot));
-    assign retry_wr = walk_q || copy_here;
-    assign retry_wr_addr = walk_q ? walk_index_q : copy_index_s1;
-    assign retry_wr_data = walk_q ? '0 : retry_rdata;
-    assign llr_wr = walk_llr || (copy_here && copy_llr_s1);
-    assign llr_wr_addr = walk_q ? walk_index_q[LLR_ADDR_W-1:0] : copy_index_s1[LLR_ADDR_W-1:0];
-    assign llr_wr_data = walk_q ? '0 : llr_rdata;
-
-    assign retry_slot_rd[slot] = seq_regs_retry_valid && (seq_regs_retry_req.slot == slot_t'(slot));
-    assign llr_slot_rd[slot] = llr_regs_table_valid && (llr_regs_table_req.slot == slot_t'(slot));
-
-    ugr_ram_1r1w #(
-        .WIDTH(RETRY_WORD_W),
-        .DEPTH(RETRY_ENTRIES)
-    ) u_retry_slot (
-        .clk    (clk),
-        .rd_en  (retry_slot_rd[slot]),
-        .rd_addr({seq_regs_retry_req.ptype, seq_regs_retry_req.row}),
-        .rd_data(retry_slot_rdata[slot]),
-        .wr_en  (retry_wr),
-        .wr_addr(retry_wr_addr),
-        .wr_data(retry_wr_data)
-    );
-
-    ugr_ram_1r1w #(
-        .WIDTH(LLR_ROW_W),
-        .DEPTH(LLR_ENTRIES)
-    ) u_llr_slot (
-        .clk    (clk),
-        .rd_en  (llr_slot_rd[slot]),
-        .rd_addr({llr_regs_table_req.ptype, llr_regs_table_req.bucket}),
-        .rd_data(llr_slot_rdata[slot]),
-        .wr_en  (llr_wr),
-        .wr_addr(llr_wr_addr),
-        .wr_data(llr_wr_data)
-    );
   end
 
   // slot read data is registered once more after the ram
@@ -370,15 +376,11 @@ module ugr_regs_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry_rd_s1   <= 1'b0;
-      retry_slot_s1 <= '0;
-      llr_rd_s1     <= 1'b0;
-      llr_slot_s1   <= '0;
+      retry_rd_s1 <= 1'b0;
+      llr_rd_s1   <= 1'b0;
     end else if (rd_s1_en) begin
-      retry_rd_s1   <= seq_regs_retry_valid;
-      retry_slot_s1 <= seq_regs_retry_req.slot;
-      llr_rd_s1     <= llr_regs_table_valid;
-      llr_slot_s1   <= llr_regs_table_req.slot;
+      retry_rd_s1 <= seq_regs_retry_valid;
+      llr_rd_s1   <= llr_regs_table_valid;
     end
   end
 
@@ -386,7 +388,7 @@ module ugr_regs_tables
     if (!rst_n) begin
       regs_seq_retry_offsets <= '0;
     end else if (retry_rd_s1) begin
-      regs_seq_retry_offsets <= retry_slot_rdata[retry_slot_s1];
+      regs_seq_retry_offsets <= retry_rd_data;
     end
   end
 
@@ -394,7 +396,7 @@ module ugr_regs_tables
     if (!rst_n) begin
       regs_llr_table_row <= '0;
     end else if (llr_rd_s1) begin
-      regs_llr_table_row <= llr_slot_rdata[llr_slot_s1];
+      regs_llr_table_row <= llr_slot_rd_data;
     end
   end
 

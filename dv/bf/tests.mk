@@ -1,7 +1,7 @@
 TESTS += tb_bf
 tb_bf_TOP := tb_bf
 tb_bf_F := dv/bf/tb.f
-tb_bf_SEEDS := 1 2
+tb_bf_SEEDS := 1 2 3
 tb_bf_ARGS := +data=$(CURDIR)/$(BUILD)/gen/tb_bf
 tb_bf_TIMEOUT := 900
 

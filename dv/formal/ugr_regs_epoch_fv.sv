@@ -1,16 +1,17 @@
 module ugr_regs_epoch_fv
   import ugr_pkg::*;
 (
-    input logic      clk,
-    input logic      rst_n,
-    input logic      apb_epoch_commit,
-    input logic      tables_epoch_copy_done,
-    input logic      code_regs_compile_done,
-    input code_err_e code_regs_compile_error,
-    input logic      intake_regs_admit_valid,
-    input slot_t     intake_regs_admit_slot,
-    input logic      out_regs_live_dec_valid,
-    input slot_t     out_regs_live_dec_slot
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    apb_epoch_commit,
+    input logic                    tables_epoch_copy_done,
+    input logic                    code_regs_compile_done,
+    input code_err_e               code_regs_compile_error,
+    input logic                    intake_regs_admit_valid,
+    input slot_t                   intake_regs_admit_slot,
+    input logic                    out_regs_live_dec_valid,
+    input slot_t                   out_regs_live_dec_slot,
+    input logic      [EPOCH_W-1:0] apb_epoch_retired_number
 );
 
   localparam int unsigned SWAP_WAIT_MAX = 2;
@@ -37,37 +38,40 @@ module ugr_regs_epoch_fv
   logic      [ LIVE_W-1:0] epoch_drain_live;
   live_vec_t               epoch_live;
   logic                    epoch_swap;
+  logic                    epoch_retired;
 
   ugr_regs_epoch u_epoch (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .apb_epoch_commit       (apb_epoch_commit),
-      .epoch_busy             (epoch_busy),
-      .epoch_copying          (epoch_copying),
-      .epoch_waiting          (epoch_waiting),
-      .epoch_error            (epoch_error),
-      .epoch_cause            (epoch_cause),
-      .epoch_done_pulse       (epoch_done_pulse),
-      .epoch_error_pulse      (epoch_error_pulse),
-      .epoch_tables_copy_start(epoch_tables_copy_start),
-      .epoch_tables_copy_slot (epoch_tables_copy_slot),
-      .tables_epoch_copy_done (tables_epoch_copy_done),
-      .regs_code_compile_valid(regs_code_compile_valid),
-      .regs_code_compile_slot (regs_code_compile_slot),
-      .code_regs_compile_done (code_regs_compile_done),
-      .code_regs_compile_error(code_regs_compile_error),
-      .intake_regs_admit_valid(intake_regs_admit_valid),
-      .intake_regs_admit_slot (intake_regs_admit_slot),
-      .out_regs_live_dec_valid(out_regs_live_dec_valid),
-      .out_regs_live_dec_slot (out_regs_live_dec_slot),
-      .epoch_active           (epoch_active),
-      .epoch_valid            (epoch_valid),
-      .epoch_slot_draining    (epoch_slot_draining),
-      .epoch_slot_staging     (epoch_slot_staging),
-      .epoch_drain_number     (epoch_drain_number),
-      .epoch_drain_live       (epoch_drain_live),
-      .epoch_live             (epoch_live),
-      .epoch_swap             (epoch_swap)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_epoch_commit        (apb_epoch_commit),
+      .epoch_busy              (epoch_busy),
+      .epoch_copying           (epoch_copying),
+      .epoch_waiting           (epoch_waiting),
+      .epoch_error             (epoch_error),
+      .epoch_cause             (epoch_cause),
+      .epoch_done_pulse        (epoch_done_pulse),
+      .epoch_error_pulse       (epoch_error_pulse),
+      .epoch_tables_copy_start (epoch_tables_copy_start),
+      .epoch_tables_copy_slot  (epoch_tables_copy_slot),
+      .tables_epoch_copy_done  (tables_epoch_copy_done),
+      .regs_code_compile_valid (regs_code_compile_valid),
+      .regs_code_compile_slot  (regs_code_compile_slot),
+      .code_regs_compile_done  (code_regs_compile_done),
+      .code_regs_compile_error (code_regs_compile_error),
+      .intake_regs_admit_valid (intake_regs_admit_valid),
+      .intake_regs_admit_slot  (intake_regs_admit_slot),
+      .out_regs_live_dec_valid (out_regs_live_dec_valid),
+      .out_regs_live_dec_slot  (out_regs_live_dec_slot),
+      .epoch_active            (epoch_active),
+      .epoch_valid             (epoch_valid),
+      .epoch_slot_draining     (epoch_slot_draining),
+      .epoch_slot_staging      (epoch_slot_staging),
+      .epoch_drain_number      (epoch_drain_number),
+      .epoch_drain_live        (epoch_drain_live),
+      .epoch_live              (epoch_live),
+      .epoch_swap              (epoch_swap),
+      .apb_epoch_retired_number(apb_epoch_retired_number),
+      .epoch_retired           (epoch_retired)
   );
 
   // A second copy sees only the commit requests that arrive while the first is idle. Equal
@@ -91,37 +95,40 @@ module ugr_regs_epoch_fv
   logic      [ LIVE_W-1:0] quiet_drain_live;
   live_vec_t               quiet_live;
   logic                    quiet_swap;
+  logic                    quiet_retired;
 
   ugr_regs_epoch u_quiet (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .apb_epoch_commit       (apb_epoch_commit && !epoch_busy),
-      .epoch_busy             (quiet_busy),
-      .epoch_copying          (quiet_copying),
-      .epoch_waiting          (quiet_waiting),
-      .epoch_error            (quiet_error),
-      .epoch_cause            (quiet_cause),
-      .epoch_done_pulse       (quiet_done_pulse),
-      .epoch_error_pulse      (quiet_error_pulse),
-      .epoch_tables_copy_start(quiet_copy_start),
-      .epoch_tables_copy_slot (quiet_copy_slot),
-      .tables_epoch_copy_done (tables_epoch_copy_done),
-      .regs_code_compile_valid(quiet_compile_valid),
-      .regs_code_compile_slot (quiet_compile_slot),
-      .code_regs_compile_done (code_regs_compile_done),
-      .code_regs_compile_error(code_regs_compile_error),
-      .intake_regs_admit_valid(intake_regs_admit_valid),
-      .intake_regs_admit_slot (intake_regs_admit_slot),
-      .out_regs_live_dec_valid(out_regs_live_dec_valid),
-      .out_regs_live_dec_slot (out_regs_live_dec_slot),
-      .epoch_active           (quiet_active),
-      .epoch_valid            (quiet_valid),
-      .epoch_slot_draining    (quiet_draining),
-      .epoch_slot_staging     (quiet_staging),
-      .epoch_drain_number     (quiet_drain_number),
-      .epoch_drain_live       (quiet_drain_live),
-      .epoch_live             (quiet_live),
-      .epoch_swap             (quiet_swap)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .apb_epoch_commit        (apb_epoch_commit && !epoch_busy),
+      .epoch_busy              (quiet_busy),
+      .epoch_copying           (quiet_copying),
+      .epoch_waiting           (quiet_waiting),
+      .epoch_error             (quiet_error),
+      .epoch_cause             (quiet_cause),
+      .epoch_done_pulse        (quiet_done_pulse),
+      .epoch_error_pulse       (quiet_error_pulse),
+      .epoch_tables_copy_start (quiet_copy_start),
+      .epoch_tables_copy_slot  (quiet_copy_slot),
+      .tables_epoch_copy_done  (tables_epoch_copy_done),
+      .regs_code_compile_valid (quiet_compile_valid),
+      .regs_code_compile_slot  (quiet_compile_slot),
+      .code_regs_compile_done  (code_regs_compile_done),
+      .code_regs_compile_error (code_regs_compile_error),
+      .intake_regs_admit_valid (intake_regs_admit_valid),
+      .intake_regs_admit_slot  (intake_regs_admit_slot),
+      .out_regs_live_dec_valid (out_regs_live_dec_valid),
+      .out_regs_live_dec_slot  (out_regs_live_dec_slot),
+      .epoch_active            (quiet_active),
+      .epoch_valid             (quiet_valid),
+      .epoch_slot_draining     (quiet_draining),
+      .epoch_slot_staging      (quiet_staging),
+      .epoch_drain_number      (quiet_drain_number),
+      .epoch_drain_live        (quiet_drain_live),
+      .epoch_live              (quiet_live),
+      .epoch_swap              (quiet_swap),
+      .apb_epoch_retired_number(apb_epoch_retired_number),
+      .epoch_retired           (quiet_retired)
   );
 
   // reset in the first cycle only
@@ -321,6 +328,16 @@ module ugr_regs_epoch_fv
                 !(intake_regs_admit_valid && (intake_regs_admit_slot == epoch_slot_draining)));
       end
 
+      // no epoch reads as drained or retired while a job of it is live at the ports
+      ugr_epoch_fv_drain_shows_live :
+      assert ((ghost_live_q[epoch_slot_draining] == '0) || (epoch_drain_live != '0));
+      if (epoch_retired) begin
+        ugr_epoch_fv_retired_not_live :
+        assert ((apb_epoch_retired_number != epoch_active.number) &&
+                !((apb_epoch_retired_number == epoch_drain_number) &&
+                  (ghost_live_q[epoch_slot_draining] != '0)));
+      end
+
       // live counts
       ugr_epoch_fv_staging_empty :
       assert ((epoch_live[epoch_slot_staging] == '0) &&
@@ -359,7 +376,7 @@ module ugr_regs_epoch_fv
               (epoch_slot_staging == quiet_staging) &&
               (epoch_drain_number == quiet_drain_number) &&
               (epoch_drain_live == quiet_drain_live) && (epoch_live == quiet_live) &&
-              (epoch_swap == quiet_swap));
+              (epoch_swap == quiet_swap) && (epoch_retired == quiet_retired));
     end
   end
 

@@ -143,7 +143,9 @@ module ugr_intake_tb
           0, 1, 2, 3, 4: regs_intake_chan_cmd.enable[chan] = 1'b1;
           5, 6: regs_intake_chan_cmd.quiesce[chan] = 1'b1;
           7, 8: regs_intake_chan_cmd.abort_jobs[chan] = 1'b1;
-          default: regs_intake_chan_cmd.flush[chan] = 1'b1;
+          // half of the flushes name every channel at once, as a write of 0xF to CHAN_FLUSH does
+          default:
+          regs_intake_chan_cmd.flush = ($urandom_range(0, 1) != 0) ? '1 : NUM_CHANS'(1 << chan);
         endcase
       end
       if (cycle == 40) regs_epoch_valid = 1'b1;

@@ -73,6 +73,11 @@ module ugr_regs_tb
   logic [BIT_COUNT_W-1:0] regs_llr_erased_thresh;
   logic [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift;
   est_cfg_vec_t regs_track_est_cfg;
+  logic regs_track_clear;
+  logic track_regs_clear_busy;
+  logic regs_verify_stat_valid;
+  stat_req_t regs_verify_stat_req;
+  logic [STAT_W-1:0] verify_regs_stat_rdata = '0;
   logic [AXI_ADDR_W-1:0] regs_out_data_base;
   logic [AXI_ADDR_W-1:0] regs_out_meta_base;
 
@@ -178,6 +183,55 @@ module ugr_regs_tb
         compile_delay--;
       end
     end
+  end
+
+  // cycle count, c during the cycle that ends at the edge after which it reads c + 1
+  int unsigned cycle_count = 0;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // behavioural ugr_track: a clear keeps busy high for a walk of HIST_SETS cycles
+  int unsigned track_clears = 0;
+  int unsigned track_walk = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track_walk <= 0;
+    end else if (regs_track_clear) begin
+      track_clears <= track_clears + 1;
+      track_walk   <= HIST_SETS;
+    end else if (track_walk != 0) begin
+      track_walk <= track_walk - 1;
+    end
+  end
+
+  assign track_regs_clear_busy = track_walk != 0;
+
+  // behavioural ugr_verify statistics: the counter is valid STAT_RD_LATENCY cycles after the
+  // request and random in every other cycle
+  logic [STAT_W-1:0] stat_model[NUM_DIES][STAT_COUNTERS];
+  logic [STAT_W-1:0] stat_value;
+  int unsigned stat_due = 0;
+  int unsigned stat_reads = 0;
+  int unsigned stat_clears = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && regs_verify_stat_valid) begin
+      if (regs_verify_stat_req.clear) begin
+        for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
+          stat_model[regs_verify_stat_req.die][counter] = '0;
+        end
+        stat_clears++;
+      end else begin
+        stat_value = stat_model[regs_verify_stat_req.die][regs_verify_stat_req.counter];
+        stat_due   = cycle_count + STAT_RD_LATENCY;
+        stat_reads++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    verify_regs_stat_rdata = (cycle_count == stat_due) ? stat_value : $urandom();
   end
 
   // apb manager
@@ -413,10 +467,29 @@ module ugr_regs_tb
   int unsigned epoch_seen = 0;
   int unsigned drain_seen = 32'hFFFF_FFFF;
 
+  int unsigned admit_at = 0;
+  int unsigned release_at = 0;
+
   always @(negedge clk) begin
     intake_regs_admit_valid = 1'b0;
     out_regs_live_dec_valid = 1'b0;
-    if (rst_n && release_all && (job_epoch.size() != 0)) begin
+    if (rst_n && (cycle_count == release_at) && (job_epoch.size() != 0)) begin
+      out_regs_live_dec_valid = 1'b1;
+      out_regs_live_dec_slot  = job_slot[0];
+      live_by_epoch[job_epoch[0]]--;
+      job_epoch.delete(0);
+      job_slot.delete(0);
+    end
+    if (rst_n && (cycle_count == admit_at)) begin
+      intake_regs_admit_valid = 1'b1;
+      intake_regs_admit_slot  = regs_epoch_active.slot;
+      job_epoch.push_back(32'(regs_epoch_active.number));
+      job_slot.push_back(regs_epoch_active.slot);
+      if (!live_by_epoch.exists(32'(regs_epoch_active.number))) begin
+        live_by_epoch[32'(regs_epoch_active.number)] = 0;
+      end
+      live_by_epoch[32'(regs_epoch_active.number)]++;
+    end else if (rst_n && release_all && (job_epoch.size() != 0)) begin
       out_regs_live_dec_valid = 1'b1;
       out_regs_live_dec_slot  = job_slot[0];
       live_by_epoch[job_epoch[0]]--;
@@ -588,7 +661,7 @@ module ugr_regs_tb
       };
       logic [31:0] values[9];
       foreach (addrs[index]) begin
-        values[index] = $urandom();
+        values[index] = $urandom() & ~32'(1 << UGR_HIST_CFG_CLEAR_LSB);
         write_ok(addrs[index], values[index]);
         check(last_waits == 0, "register write with wait states");
       end
@@ -613,7 +686,7 @@ module ugr_regs_tb
           16'h1210,
           16'h1510,
           16'h1610,
-          16'h2000,
+          16'h2200,
           16'h8000 + 16'd20 * 16'h400,
           16'h8000 + 16'd149 * 4,
           16'hFFFC
@@ -884,6 +957,110 @@ module ugr_regs_tb
       @(negedge clk);
       seq_regs_flush_done = 4'b0000;
       read_expect(UGR_REG_IRQ_STATUS, 32'hC0);
+    end
+
+    // history clear: one pulse per write of bit 8, bit 9 follows the walk
+    begin
+      automatic int unsigned clears_before = track_clears;
+      write_ok(UGR_REG_HIST_CFG, 32'h0000_0305);
+      cycles(2);
+      check(track_clears == clears_before + 1, "HIST_CFG clear did not pulse once");
+      read_expect(UGR_REG_HIST_CFG, 32'h0000_0205);
+      check(regs_track_group_shift == 4'h5, "group shift after a clear");
+      cycles(HIST_SETS);
+      read_expect(UGR_REG_HIST_CFG, 32'h0000_0005);
+      write_ok(UGR_REG_HIST_CFG, 32'h0000_0003);
+      cycles(2);
+      check(track_clears == clears_before + 1, "HIST_CFG write without bit 8 pulsed a clear");
+      read_expect(UGR_REG_HIST_CFG, 32'h0000_0003);
+    end
+
+    // statistics window: reads wait for the counter, a write clears the die
+    begin
+      logic [15:0] stat_addr;
+      foreach (stat_model[die, counter]) stat_model[die][counter] = $urandom();
+      for (int die = 0; die < NUM_DIES; die++) begin
+        for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
+          stat_addr = UGR_WIN_STATS + 16'(die * UGR_WIN_STATS_DIE_STRIDE +
+                                          counter * UGR_WIN_STATS_COUNTER_STRIDE);
+          read_expect(stat_addr, stat_model[die][counter]);
+          check(last_waits > STAT_RD_LATENCY, $sformatf("statistics read in %0d waits", last_waits
+                ));
+        end
+      end
+      write_ok(UGR_WIN_STATS + 16'(3 * UGR_WIN_STATS_DIE_STRIDE + 5 * 4), 32'h1234);
+      check(last_waits == 0, "statistics clear with wait states");
+      cycles(2);
+      check(stat_clears == 1, "statistics write did not clear once");
+      for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
+        read_expect(UGR_WIN_STATS + 16'(3 * UGR_WIN_STATS_DIE_STRIDE + counter * 4), 32'h0);
+        read_expect(UGR_WIN_STATS + 16'(4 * UGR_WIN_STATS_DIE_STRIDE + counter * 4),
+                    stat_model[4][counter]);
+      end
+      check(stat_reads == NUM_DIES * STAT_COUNTERS + 2 * STAT_COUNTERS,
+            "statistics reads forwarded once each");
+    end
+
+    // An admission in the swap cycle makes the newly draining epoch live. RETIRED and DRAIN
+    // are read in each of the cycles that follow.
+    traffic = 1'b0;
+    release_all = 1'b1;
+    wait (job_epoch.size() == 0);
+    release_all = 1'b0;
+    for (int probe = 0; probe < 7; probe++) begin
+      automatic int unsigned offset = (probe < 4) ? probe : probe - 3;
+      automatic int unsigned swap_cycle;
+      automatic logic [15:0] held;
+      automatic logic [15:0] draining;
+
+      // one live job in the active epoch, then a commit so that it drains
+      wait_commit(status);
+      read(UGR_REG_EPOCH, rdata);
+      @(negedge clk);
+      admit_at = cycle_count + 2;
+      cycles(4);
+      held = rdata[15:0];
+      commit_ok(slot);
+      read(UGR_REG_EPOCH, rdata);
+      draining = rdata[15:0];
+
+      // a second commit waits for it
+      pending_snapshot = take_snapshot();
+      write_ok(UGR_REG_COMMIT, 32'h1);
+      do read(UGR_REG_COMMIT_STATUS, status); while (!status[UGR_COMMIT_STATUS_WAITING_LSB]);
+      read_expect(UGR_REG_DRAIN, {1'b0, 7'd1, 7'h0, 1'b1, held});
+      write_ok(UGR_REG_RETIRED, {16'h0, draining});
+
+      // release it; the swap falls two cycles later, with an admission in that cycle
+      @(negedge clk);
+      swap_cycle = cycle_count + 4;
+      release_at = swap_cycle - 2;
+      admit_at   = swap_cycle;
+      while (cycle_count + 2 < swap_cycle + offset) @(negedge clk);
+      if (probe < 4) begin
+        read(UGR_REG_RETIRED, rdata);
+        check(rdata == {15'h0, retired_expected(draining, draining + 16'(offset != 0)), draining},
+              $sformatf("RETIRED %h in cycle %0d after an admission at the swap", rdata, offset));
+        check(!rdata[UGR_RETIRED_FLAG_LSB], $sformatf(
+              "epoch %0d retired with a live job, cycle %0d of the swap", draining, offset));
+      end else begin
+        read(UGR_REG_DRAIN, rdata);
+        check(rdata == {1'b0, 7'(live_by_epoch[32'(draining)]), 7'h0, 1'b1, draining}, $sformatf(
+              "DRAIN %h in cycle %0d after an admission at the swap", rdata, offset));
+      end
+      read(UGR_REG_EPOCH, rdata);
+      check(rdata[15:0] == draining + 16'd1, "no swap after the release");
+      slot = int'(rdata[17:16]);
+      slot_model[slot] = pending_snapshot;
+      check(job_epoch.size() == 1 && job_epoch[0] == 32'(draining),
+            "the swap-cycle admission took another epoch");
+
+      // retired once its job is queued
+      @(negedge clk);
+      release_at = cycle_count + 1;
+      cycles(4);
+      read_expect(UGR_REG_RETIRED, {15'h0, 1'b1, draining});
+      read_expect(UGR_REG_DRAIN, {16'h0, draining});
     end
 
     // reset during a commit, then an access right after it

@@ -28,32 +28,51 @@ if ((${#runs[@]} == 0)); then
   exit 1
 fi
 
-for run in "${runs[@]}"; do
+# each run is linted by verilator and slang in its own job, the logs printed in run order
+jobs=${LINT_JOBS:-$(nproc)}
+logs=$(mktemp -d)
+trap 'rm -rf "$logs"' EXIT
+
+lint_run() {
+  local index=$1 run=$2 build top params
   IFS=: read -r build top params <<<"$run"
-  lists=(-f "rtl/$build.f")
+  local lists=(-f "rtl/$build.f")
   if [[ -f rtl/${build}_chk.f ]]; then
     lists+=(-f "rtl/${build}_chk.f")
   fi
   lists+=(-f dv/macros/macros.f)
-  overrides=()
+  local overrides=() slang_overrides=() pairs pair
   if [[ -n ${params:-} ]]; then
     IFS=, read -ra pairs <<<"$params"
     for pair in "${pairs[@]}"; do
       overrides+=("-G$pair")
+      slang_overrides+=(-G "$pair")
     done
   fi
+  local status=0
+  {
+    echo "lint: verilator $build $top ${params:-}"
+    verilator --lint-only -Wall "$waivers" "${lists[@]}" --top-module "$top" "${overrides[@]}" ||
+      status=1
+    echo "lint: slang $build $top ${params:-}"
+    slang -q -Wextra -Werror "${slang_waivers[@]}" "${lists[@]}" --top "$top" \
+      "${slang_overrides[@]}" || status=1
+  } >"$logs/$index.log" 2>&1 </dev/null
+  echo "$status" >"$logs/$index.status"
+}
 
-  echo "lint: verilator $build $top ${params:-}"
-  if ! verilator --lint-only -Wall "$waivers" "${lists[@]}" --top-module "$top" "${overrides[@]}"; then
-    failed=1
-  fi
+export -f lint_run
+export waivers logs
+export slang_waivers_text="${slang_waivers[*]}"
 
-  echo "lint: slang $build $top ${params:-}"
-  slang_overrides=()
-  for override in "${overrides[@]}"; do
-    slang_overrides+=(-G "${override#-G}")
-  done
-  if ! slang -q -Wextra -Werror "${slang_waivers[@]}" "${lists[@]}" --top "$top" "${slang_overrides[@]}"; then
+for index in "${!runs[@]}"; do
+  printf '%s\n%s\n' "$index" "${runs[$index]}"
+done | xargs -d '\n' -n 2 -P "$jobs" bash -c \
+  'read -ra slang_waivers <<<"$slang_waivers_text"; lint_run "$0" "$1"'
+
+for index in "${!runs[@]}"; do
+  cat "$logs/$index.log" 2>/dev/null || echo "lint: no log of ${runs[$index]}"
+  if [[ $(cat "$logs/$index.status" 2>/dev/null) != 0 ]]; then
     failed=1
   fi
 done
@@ -64,11 +83,13 @@ if ((${#sources[@]} == 0)); then
   echo "lint: no source to check"
   exit 1
 fi
-for source in "${sources[@]}"; do
-  if ! verible-verilog-format --verify "$source" >/dev/null 2>&1; then
-    echo "lint: $source is not formatted"
-    failed=1
-  fi
+unformatted=$(printf '%s\0' "${sources[@]}" | xargs -0 -n 8 -P "$jobs" sh -c '
+  for source in "$@"; do
+    verible-verilog-format --verify "$source" >/dev/null 2>&1 || echo "$source"
+  done' sh)
+for source in $unformatted; do
+  echo "lint: $source is not formatted"
+  failed=1
 done
 
 if ((failed)); then
