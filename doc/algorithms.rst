@@ -151,10 +151,12 @@ For check lane i of layer r and each circulant (c, s) of the row, the bit is n =
 - ``m = min(|Q|, 15)`` is the magnitude that the row compares, and the sign of Q is 1 when Q is
   negative;
 - ``min1`` and ``min2`` are the smallest and second-smallest m over the row's circulants (equal when the
-  smallest occurs twice), and ``S`` is the XOR of the signs;
+  smallest occurs twice, and 15 for min2 in a row of one circulant), and ``S`` is the XOR of the signs;
 - the new message to bit n has magnitude ``max(k - O, 0)``, where k is min2 for the circulant at which
   min1 occurred and min1 for the others, and its sign is S XOR the sign of Q;
 - ``P[n] = sat(Q + Rnew, 31)``.
+
+A block row without circulants is a layer that changes nothing and whose checks are satisfied.
 
 Every P[n] of layer r is computed from the posteriors as they were after layer r - 1, so the result
 of a layer does not depend on the order of its circulants, and a later layer always sees the writes
@@ -169,8 +171,8 @@ decisions of the posteriors that layer r wrote, and no posterior write of the it
 decision. A clean iteration leaves
 every decision where it was through the whole iteration, so the decisions then form a codeword. Unless
 the fixed-iteration flag is set, the decode stops after the first clean iteration and reports it as its
-iteration count. Otherwise it stops after iteration L. The decode has converged when its last
-iteration was clean.
+iteration count. Otherwise, and when no iteration is clean, it stops after iteration L and reports L.
+The decode has converged when its last iteration was clean.
 
 Abort. The decode stops before a layer when the abort bit of its tag is set and reports aborted with
 zero iterations and corrected bits. Convergence and the iteration limit take precedence over an abort
@@ -191,6 +193,8 @@ the most recently used. A miss returns zero offsets and changes nothing. An upda
 overwrites its offsets, and an update of a key that is not held writes it into the victim way, which is
 the lowest-numbered invalid way or, when every way is valid, the least recently used. Either way the
 written way becomes the most recently used. Recency is kept as a rank per way (0 most recent, 3 least).
+A way that becomes the most recently used takes rank 0, and one is added to the rank of every way
+whose rank was below the old rank of that way.
 A clear makes every way invalid and sets the rank of way w to w. Lookups and updates take effect one at
 a time in the order in which the history accepts them.
 

@@ -403,4 +403,8 @@ last live job of the draining epoch completing while   the commit swaps once tha
 a commit waits                                         queued, never earlier
 abort and enable of one channel in quick succession    jobs in flight at the abort still complete
                                                        ABORTED; new requests are accepted
+read of a statistics counter and a completion of its   the read returns the counter without that
+die counted in the same cycle                          completion, which shows from the next read on
+clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
+die counted in the same cycle                          then hold that completion alone
 =====================================================  =============================================

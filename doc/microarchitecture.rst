@@ -172,9 +172,13 @@ cycle, an update before a lookup offered in the same cycle, and applies them in 
 (chapter Algorithms, section Read-level history).
 
 ``seq_track_observe_*`` (valid-only) gives one ``est_observe_t`` per observation of the valley
-estimator, with ``first`` set on the job's stage-H observation, which discards what the tag held
-before. ``seq_track_est_*`` asks for the estimate of a tag with its epoch slot and page type, and
-``track_seq_est_*`` (valid-only) returns one ``est_rsp_t`` per request, in request order. ugr_track
+estimator, with ``first`` set on the job's first observation (the stage-H one unless that read
+failed), which discards what the tag held before. ``seq_track_est_*`` asks for the estimate of a tag
+with its epoch slot and page type, and ``track_seq_est_*`` (valid-only) returns one ``est_rsp_t`` per
+request, in request order. ugr_seq never offers the request of a tag in the cycle of an observation
+of that tag, and ugr_track counts every observation given before the cycle in which it accepts the
+request. An accepted lookup also empties the observations held for its tag, so a job that gives none
+is estimated at zero offsets. ugr_track
 reads ``regs_track_group_shift``, ``regs_track_est_cfg`` and the C of ``code_slot_cfg``. A clear
 (``regs_track_clear``, valid-only pulse) walks the 1,024 sets while ``track_regs_clear_busy`` is high.
 Lookups during the walk miss and updates are dropped. The post-reset walk is the same clear and ends
@@ -211,20 +215,21 @@ Min-sum decoder
 ---------------
 
 ``seq_ms_req_*`` starts a soft decode with an ``ms_req_t``. ``ms_seq_result_*`` returns one
-``dec_result_t`` per request, in request order, with ``syndrome_weight`` and ``ones`` zero. A result
+``dec_result_t`` per request, in request order, with ``clean``, ``erased``, ``syndrome_weight`` and
+``ones`` zero. A result
 that is converged and not aborted is followed by a drain on ``ms_verify_dec_*``, two columns per
 cycle as the ugr_bf drains are, and ugr_seq then waits for the verdict. ugr_ms reads its layer list
 with ``ms_code_layer_*`` (valid-only, a ``code_layer_req_t``), which returns ``code_ms_layer`` (a
 ``layer_slot_t``) exactly ``CODE_LIST_LATENCY`` cycles later. A slot's list has
 ``code_slot_cfg.ms_slots`` entries, the layers in order 0 to R - 1, each with ``layer_first`` on its
-first entry and ``layer_last`` on its last. ``circ[0]`` of an entry holds an even column and
-``circ[1]`` an odd one, either may be invalid, and at least one is valid. ugr_ms drops a job whose
-abort bit is set at its next layer boundary.
+first entry and ``layer_last`` on its last. A block row without circulants has no entry.
+``circ[0]`` of an entry holds an even column and ``circ[1]`` an odd one, either may be invalid,
+and at least one is valid. ugr_ms drops a job whose abort bit is set at its next layer boundary.
 
 Statistics
 ----------
 
-When ugr_seq sends a completion command it also pulses ``seq_verify_stat_*`` (valid-only, a
-``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears the counters of a
+In the cycle after the handshake of every completion command, ugr_seq pulses ``seq_verify_stat_*``
+(valid-only, a ``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears the counters of a
 die with ``regs_verify_stat_*`` (valid-only, a ``stat_req_t``), and ``verify_regs_stat_rdata`` holds the
 counter ``STAT_RD_LATENCY`` cycles later.

@@ -1,13 +1,11 @@
 ugr_seq
 =======
 
-ugr_seq walks every admitted job through its escalation stages. It keeps one context per tag, issues
-reads on the four ``rd`` ports, dispatches decodes to ugr_bf, takes results and verdicts, and hands
-each finished job to ugr_out. Requests from different jobs meet in three age arbiters (read, decode
-and completion) that share one 64 x 64 age matrix.
-
-Only stages H and R are built. Stage H reads at zero offsets, and a job whose retry rows are exhausted,
-or whose page type has none, completes UNCORRECTABLE after its last decode.
+ugr_seq walks every admitted job through stages H, R, T and S. It keeps one context per tag, looks
+the job up in the read-level history, issues reads on the four ``rd`` ports, feeds observations to the
+valley estimator, claims soft slots, dispatches decodes to ugr_bf and ugr_ms, takes results and
+verdicts, and hands each finished job to ugr_out. Requests from different jobs meet in four age
+arbiters (read, decode, soft slot and completion) that share one 64 x 64 age matrix.
 
 Structure
 ---------
@@ -18,10 +16,15 @@ Module              Content
 ugr_seq             admission, initial flush, read-end, result and verdict event stages,
                     decode dispatch, instance wiring
 ugr_seq_ctx         per-tag control state and its update from the events of each cycle
-ugr_seq_read        read arbitration, issue pipeline, retry row fetch, read ends, cancels
+ugr_seq_read        read arbitration, issue pipeline, offsets of every stage, read ends,
+                    cancels
+ugr_seq_track       history lookups, observations and estimate requests
+ugr_seq_slot        soft slot claims
+ugr_seq_dispatch    decode dispatch to ugr_bf and ugr_ms
 ugr_seq_port        one channel: ``rd`` and ``rd_cancel`` registers, flush bookkeeping
 ugr_seq_timer       sense and cancel timeouts
-ugr_seq_cpl         completion arbitration and the ``seq_out_cmd`` record
+ugr_seq_cpl         completion arbitration, the ``seq_out_cmd`` record, history updates and
+                    statistics events
 ugr_seq_age         age matrix (upper triangle, 2,016 flops)
 ugr_seq_pick        oldest-first pick among up to 64 requesters
 ugr_seq_pkg         phases, stages and helper functions of the unit
@@ -39,14 +42,14 @@ waits in exactly one phase and each phase has one way out.
 Phase       Meaning                                                         Left by
 ==========  ==============================================================  ===================
 IDLE        tag not admitted                                                admission
-RD_WANT     waiting for a read                                              read grant, abort
+RD_WANT     waiting for a read (and in stage S for a soft slot)             read grant, abort
 RD_PREP     granted, in the issue pipeline                                  port load, flush
 RD_PORT     read held at the ``rd`` port                                    ``rd`` handshake
 RD_OUT      read outstanding                                                read end, flush
 RD_END      read ended, waiting for the read-end stage                      read-end pick
 ESC         in the read-end stage                                           next phase
 DEC_WANT    waiting for a decoder                                           decode grant, abort
-DEC_PREP    decode request held for ugr_bf                                  ``seq_bf_req``
+DEC_PREP    decode request held for ugr_bf or ugr_ms                        decoder handshake
 DEC_RUN     decoding                                                        result
 VERDICT     converged, waiting for the verifier                             verdict
 CPL_WANT    finished, waiting for the completion pipeline                   completion grant
@@ -54,18 +57,28 @@ CPL_PREP    completion record held for ugr_out                              ``se
 ==========  ==============================================================  ===================
 
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
-the stage and retry row, the read generation, the steps, the final status, the output slot, the
-sense_error flag and the state of the outstanding read's cancel and timeout. They are packed vectors
-of at most 448 bits each. The wide fields live in RAM wrappers written once per event and read by
-one pipeline each.
+the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
+the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
+soft slot and whether one is held, whether the job has given an observation, and four flags that
+hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
+for, estimate answer owed). They are packed vectors of at most 448 bits each. The wide fields live in
+RAM wrappers written once per event and read by one pipeline each.
 
 =============  ==============  =====================  =========================  ===============
 RAM            Entries x bits  Written by             Read by                    Content
 =============  ==============  =====================  =========================  ===============
 address        64 x 29         admission              issue pipeline             die, plane,
                                                                                  block, page
-age            64 x 7          admission              decode dispatch            admission age
+age            64 x 10         admission              decode dispatch            admission age,
+                                                                                 bucket
+key            64 x 17         admission              history lookup             die, block,
+                                                                                 page type
+history        64 x 32         lookup answer          issue pipeline             stage-H offsets
+estimate       64 x 32         estimate answer        issue pipeline             stage-T offsets
+last read      64 x 32         issue pipeline         result stage               offsets of the
+                                                                                 last read
 epoch          64 x 16         admission              completion                 epoch number
+die, block     64 x 15         admission              completion                 die, block
 offsets        128 x 32        issue pipeline         completion                 read offsets
 stats          64 x 24         result stage           completion                 iterations,
                                                                                  corrected bits
@@ -89,10 +102,19 @@ read grant          registered pick, retry row request, address RAM read, port l
                     ``RETRY_RD_LATENCY`` + 1 cycles; one grant per cycle over all channels
 read end            up to four ``sbuf_seq_read_end`` per cycle mark tags RD_END; one tag per
                     cycle is picked and escalated in the next cycle
-decode result       registered, escalated in the next cycle; ``seq_bf_result_ready`` is high
+decode result       one stage for both decoders, escalated in the next cycle;
+                    ``seq_bf_result_ready`` is high and ``seq_ms_result_ready`` is low only
+                    while a ugr_bf result is offered
 verdict             registered, applied in the next cycle; ``seq_verify_verdict_ready`` is high
-decode dispatch     pick, age RAM read, ``seq_bf_req`` register; one request in flight
-completion          pick, RAM reads, ``seq_out_cmd`` register; one command in flight
+decode dispatch     pick, age RAM read, ``seq_bf_req`` or ``seq_ms_req`` register; one pick in
+                    flight, and a decoder's jobs take part only while its register is empty
+history lookup      pick, key RAM read, ``seq_track_lookup`` register; one lookup in flight
+observation         result stage, last-read RAM read, ``seq_track_observe`` register
+estimate request    pick, ``seq_track_est`` register; one request in flight
+soft slot           oldest waiting job and lowest free slot, ``seq_sbuf_slot_claim`` register;
+                    no claim in the cycle after a claim
+completion          pick, RAM reads, ``seq_out_cmd`` register and, after a RETRY or SOFT
+                    verdict, ``seq_track_update``; one command in flight
 ==================  =======================================================================
 
 A read channel takes a grant only when its port is empty, no read for it is in the issue pipeline
@@ -101,6 +123,25 @@ accepted. A job takes part in the read arbitration only while its bit in ``sbuf_
 set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
 end of the fill to the release, which covers every read of the job. A job aborted while waiting
 for a read or a decoder is masked from those arbiters and picked by the completion arbiter.
+
+Offsets and soft slots
+----------------------
+
+Every admitted job is looked up in the history, and its read waits until the answer has been written
+to the history RAM. A job entering stage T likewise waits for its estimate. A job that has given no
+observation by then (its stage-H read failed and no retry row decoded) sends no estimate request and
+reads at zero offsets, which is the estimate of a job without observations. Its estimate is asked
+for only while no observation is in the pipeline, so ugr_track has taken the job's last observation
+at least two cycles before the request. The first observation of a job carries ``first``, which is
+normally the stage-H one.
+
+A job aborted while one of these answers is owed completes once it has arrived, a few cycles later,
+because the answer names the tag and would otherwise meet the tag's next job.
+
+A job whose stage-T decode failed waits in RD_WANT for a soft slot. The slot arbiter grants the
+lowest free slot to the oldest such job, and the strobe read follows at the offsets of stage T with
+``2P`` strobes, the step of the job's epoch slot and page type, and ``to_soft`` set. The slot goes back
+to ugr_sbuf through ugr_ms after the soft load, or with the tag's ``seq_sbuf_release``.
 
 Reads, flushes and cancels
 --------------------------
@@ -140,8 +181,12 @@ either timeout.
 Escalation and completion
 -------------------------
 
-A failed read sets sense_error and counts as a failed decode of its stage. The sense_error flag is not
-set by the cancel of an aborted job unless that read had also timed out.
+A failed read sets sense_error and counts as a failed decode of its stage, except that a failed
+stage-T read is repeated at the same offsets until ``T_READ_TRIES`` reads have failed and the job then
+completes UNCORRECTABLE, and a failed strobe read completes the job UNCORRECTABLE. The sense_error
+flag is not set by the cancel of an aborted job unless that read had also timed out. A stage-T decode
+that did not converge always leaves a complete stage-T page in the plane, so it moves the job on to
+stage S.
 
 =====================================  ==========================================================
 Event                                  Next
@@ -153,23 +198,27 @@ result erased                          ERASED
 result converged                       VERDICT, whatever the abort bit
 result not converged                   next stage, UNCORRECTABLE after the last, or ABORTED
 verdict pass                           CLEAN or HARD in stage H (from the result's clean flag),
-                                       RETRY in stage R
+                                       RETRY in stages R and T, SOFT in stage S
 verdict fail                           UNCORRECTABLE, output slot freed without a write
 =====================================  ==========================================================
 
 The completion command reports, for an ABORTED job, the steps so far and the offsets of its last read
 issued with zero iterations and corrected bits. Every other job reports the offsets, iterations and
 corrected bits of its last decode (an erased result counts as one), and zero when no decode ran.
-``seq_sbuf_release`` pulses one cycle after the ``seq_out_cmd`` handshake of an admitted job. A job
-aborted before admission gets no release and reports the epoch active at its completion command.
+``seq_sbuf_release`` pulses one cycle after the ``seq_out_cmd`` handshake of an admitted job, and
+``seq_verify_stat`` one cycle after the handshake of every job, with the die and the reported status,
+corrected bits and iterations. A job aborted before admission gets no release and reports the epoch
+active at its completion command. After a RETRY or SOFT verdict the completion pipeline also sends
+``seq_track_update`` with the reported offsets, and takes no new job until ugr_track has taken it.
 
 Bound checker
 -------------
 
 ``ugr_seq_chk`` keeps its own state from the ports and checks the following properties.
 
-* Ports stay closed before ``top_init_done``. ``rd``, ``rd_cancel``, ``seq_bf_req`` and
-  ``seq_out_cmd`` hold valid and payload until the handshake.
+* Ports stay closed before ``top_init_done``. ``rd``, ``rd_cancel``, ``seq_bf_req``, ``seq_ms_req``,
+  ``seq_track_lookup``, ``seq_track_update``, ``seq_track_est`` and ``seq_out_cmd`` hold valid and
+  payload until the handshake.
 * A tag has at most one read outstanding, only while its job is live and admitted. Every read was
   announced on ``seq_sbuf_read`` before the sequencer took it, and its generation is one more than the
   tag's previous read.
@@ -177,7 +226,13 @@ Bound checker
 * Every admitted job gets exactly one completion command, never while a read, decode or verdict of it
   is pending, and the command carries the slot captured at admission.
 * Decode requests carry the captured slot. Results and verdicts arrive only for jobs that expect them.
-* ``seq_sbuf_release`` pulses exactly once per completed admitted job, one cycle after its command.
+* ``seq_sbuf_release`` pulses exactly once per completed admitted job, one cycle after its command,
+  and ``seq_verify_stat`` once per command with the command's fields and the die of the job.
+* A soft slot is claimed only while ugr_sbuf shows it free, for a live admitted job, and never in two
+  consecutive cycles. Lookups and estimate requests name live jobs, and an estimate request of a tag
+  is never offered in the cycle of an observation of that tag or the cycle after it.
+* No channel has more than seven flushes waiting for their markers, because the flush counters of a
+  port are three bits wide, and no flush marker arrives without a flush waiting for it.
 
 Known issues
 ------------
@@ -185,18 +240,20 @@ Known issues
 * ``seq_sbuf_read`` is pulsed when the read is placed at the port, not in the ``rd`` handshake cycle
   that the microarchitecture chapter states. The four ports can take reads in the same cycle, so only
   the port load can be held to one per cycle. ugr_sbuf only needs the notice before the first beat.
-* Stages T and S, the read-level history and soft slots are not built.
 
 Verification
 ------------
 
 The unit has no testbench of its own and is tested at the top level. Verilator ``-Wall`` and slang
-``-Wextra`` report nothing for ugr_seq with its checker or for the ugr_seq files within the whole of
-ugr_top, and Yosys elaborates the unit without latches, loops or bad nets. The top-level test
-``clean`` on the case ``smoke`` completes all ten jobs (CLEAN, five HARD, RETRY, ERASED and two
-UNCORRECTABLE) with every bound checker on, and passes once the image numbers of the expected
-completions are divided by 129. As generated, the case gives word indices there, so the DRAM check
-of every job with data fails. A scratch simulation with behavioural models of the
-sequencers, ugr_sbuf, ugr_bf, ugr_verify and ugr_out also ran aborts before and after admission,
-sense timeouts and a flush with a read outstanding. It is not part of the repository, and the cancel
-timeout has not been simulated.
+``-Wextra`` report nothing for ugr_seq with its checker or for the whole of ugr_top, and synthesis
+of the unit alone on ASAP7 gives 163,228 cells with a worst setup slack of +678 ps (hold +74 ps) at
+the slow corner and 2,222 ps.
+
+All 38 top-level tests were run once on seed 1 with every bound checker on. The hard-path tests
+pass except ``flush``, in which a read queued behind two other pages of its channel outlasts the
+two-unit sense timeout of the test and fails as the Reads section of the interface chapter states.
+``commit_rate`` and ``soft_commit`` pass when given 1,500 s instead of the usual 300 s on a loaded
+machine. Of the soft-path tests, ``soft``, ``soft_merge``, ``soft_mixed``, ``soft_throughput``,
+``history``, ``history_lru``, ``history_evict`` and ``stats`` pass. ``soft_fail`` and ``soft_abort``
+fail in their buffer fill check, ``soft_fail`` also on stage-H reads that outlast its sense
+timeout, and ``latency_soft`` measures one hard codeword at 2,094 cycles against the 1,500 allowed.

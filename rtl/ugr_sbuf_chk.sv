@@ -55,6 +55,15 @@ module ugr_sbuf_chk
     input logic [SOFT_SLOTS-1:0] soft_rd_en
 );
 
+  // A synchronized reset that starts low never falls, so the state sampled at the first clock edge
+  // is still the random initial state. The initial value that arms the check exists in simulation
+  // only.
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) armed <= 1'b1;
+
   localparam int unsigned RD_COUNT_W = 8;
   localparam int unsigned SLOT_COUNT_W = $clog2(SOFT_SLOTS + 1);
 
@@ -78,7 +87,7 @@ module ugr_sbuf_chk
     ));
 
     ugr_sbuf_sense_closed_in_init :
-    assert property (@(posedge clk) !top_init_done |-> !sense_tready[port]);
+    assert property (@(posedge clk) disable iff (!armed) !top_init_done |-> !sense_tready[port]);
   end
 
   // reservations

@@ -54,10 +54,44 @@ module ugr_seq
     input  dec_result_t bf_seq_result,
     output logic        seq_bf_result_ready,
 
+    // min-sum decoder
+    output logic        seq_ms_req_valid,
+    output ms_req_t     seq_ms_req,
+    input  logic        ms_seq_req_ready,
+    input  logic        ms_seq_result_valid,
+    input  dec_result_t ms_seq_result,
+    output logic        seq_ms_result_ready,
+
+    // soft slots
+    input  logic        [SOFT_SLOTS-1:0] sbuf_seq_slot_free,
+    output logic                         seq_sbuf_slot_claim_valid,
+    output soft_claim_t                  seq_sbuf_slot_claim,
+
+    // read-level history and estimator
+    output logic         seq_track_lookup_valid,
+    input  logic         track_seq_lookup_ready,
+    output hist_lookup_t seq_track_lookup,
+    input  logic         track_seq_lookup_rsp_valid,
+    input  hist_rsp_t    track_seq_lookup_rsp,
+    output logic         seq_track_update_valid,
+    input  logic         track_seq_update_ready,
+    output hist_update_t seq_track_update,
+    output logic         seq_track_observe_valid,
+    output est_observe_t seq_track_observe,
+    output logic         seq_track_est_valid,
+    input  logic         track_seq_est_ready,
+    output est_req_t     seq_track_est,
+    input  logic         track_seq_est_rsp_valid,
+    input  est_rsp_t     track_seq_est_rsp,
+
     // verifier verdicts
     input  logic     verify_seq_verdict_valid,
     input  verdict_t verify_seq_verdict,
     output logic     seq_verify_verdict_ready,
+
+    // statistics
+    output logic        seq_verify_stat_valid,
+    output stat_event_t seq_verify_stat,
 
     // completions
     output logic     seq_out_cmd_valid,
@@ -67,39 +101,54 @@ module ugr_seq
 
 
   // job state
-  tag_vec_t                                 in_rd_want;
-  tag_vec_t                                 in_rd_out;
-  tag_vec_t                                 in_rd_end;
-  tag_vec_t                                 in_dec_want;
-  tag_vec_t                                 in_cpl_want;
-  tag_vec_t    [NUM_CHANS-1:0]              on_chan;
-  chan_t       [ NUM_TAGS-1:0]              chan_q;
-  slot_t       [ NUM_TAGS-1:0]              slot_q;
-  logic        [ NUM_TAGS-1:0][PTYPE_W-1:0] ptype_q;
-  seq_esc_t    [ NUM_TAGS-1:0]              esc_q;
-  logic        [ NUM_TAGS-1:0][  GEN_W-1:0] gen_q;
-  logic        [ NUM_TAGS-1:0][STEPS_W-1:0] steps_q;
-  cpl_status_e [ NUM_TAGS-1:0]              status_q;
-  out_slot_t   [ NUM_TAGS-1:0]              out_slot_q;
-  seq_cancel_e [ NUM_TAGS-1:0]              cancel_q;
-  tag_vec_t                                 admitted_q;
-  tag_vec_t                                 issued_q;
-  tag_vec_t                                 iss_bank_q;
-  tag_vec_t                                 decoded_q;
-  tag_vec_t                                 dec_bank_q;
-  tag_vec_t                                 clean_q;
-  tag_vec_t                                 sense_error_q;
-  tag_vec_t                                 slot_valid_q;
-  tag_vec_t                                 write_data_q;
-  tag_vec_t                                 end_ok_q;
-  tag_vec_t                                 timed_out_q;
-  tag_vec_t                                 restart_q;
-  tag_vec_t                                 expired_q;
+  tag_vec_t                                     in_rd_want;
+  tag_vec_t                                     in_rd_out;
+  tag_vec_t                                     in_rd_end;
+  tag_vec_t                                     in_dec_want;
+  tag_vec_t                                     in_cpl_want;
+  tag_vec_t    [NUM_CHANS-1:0]                  on_chan;
+  chan_t       [ NUM_TAGS-1:0]                  chan_q;
+  slot_t       [ NUM_TAGS-1:0]                  slot_q;
+  logic        [ NUM_TAGS-1:0][    PTYPE_W-1:0] ptype_q;
+  seq_esc_t    [ NUM_TAGS-1:0]                  esc_q;
+  logic        [ NUM_TAGS-1:0][      GEN_W-1:0] gen_q;
+  logic        [ NUM_TAGS-1:0][    STEPS_W-1:0] steps_q;
+  cpl_status_e [ NUM_TAGS-1:0]                  status_q;
+  out_slot_t   [ NUM_TAGS-1:0]                  out_slot_q;
+  seq_cancel_e [ NUM_TAGS-1:0]                  cancel_q;
+  tag_vec_t                                     admitted_q;
+  tag_vec_t                                     issued_q;
+  tag_vec_t                                     iss_bank_q;
+  tag_vec_t                                     decoded_q;
+  tag_vec_t                                     dec_bank_q;
+  tag_vec_t                                     clean_q;
+  tag_vec_t                                     sense_error_q;
+  tag_vec_t                                     slot_valid_q;
+  tag_vec_t                                     write_data_q;
+  tag_vec_t                                     end_ok_q;
+  tag_vec_t                                     timed_out_q;
+  tag_vec_t                                     restart_q;
+  tag_vec_t                                     expired_q;
+  tag_vec_t                                     in_stage_h;
+  tag_vec_t                                     in_stage_t;
+  tag_vec_t                                     in_stage_s;
+  tag_vec_t                                     offsets_wait;
+  tag_vec_t                                     observed_q;
+  tag_vec_t                                     slot_held_q;
+  logic        [ NUM_TAGS-1:0][SOFT_SLOT_W-1:0] soft_slot_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      in_stage_h[t] = esc_q[t].stage == STAGE_H;
+      in_stage_t[t] = esc_q[t].stage == STAGE_T;
+      in_stage_s[t] = esc_q[t].stage == STAGE_S;
+    end
+  end
 
   // initial flush of every channel
-  logic                                     init_seen_q;
-  logic                                     init_flush;
-  logic        [NUM_CHANS-1:0]              flush_now;
+  logic                 init_seen_q;
+  logic                 init_flush;
+  logic [NUM_CHANS-1:0] flush_now;
 
   assign init_flush = top_init_done && !init_seen_q;
 
@@ -140,6 +189,7 @@ module ugr_seq
   );
 
   // reads
+  tag_vec_t               read_allow;
   tag_vec_t               read_grant_hit;
   logic                   read_fire_valid;
   tag_t                   read_fire_tag;
@@ -154,6 +204,15 @@ module ugr_seq
   tag_vec_t               end_ok;
   tag_vec_t               cancel_queue_hit;
   tag_vec_t               cancel_sent_hit;
+  logic                   hist_wr_valid;
+  tag_t                   hist_wr_tag;
+  offsets_t               hist_wr_offsets;
+  logic                   est_wr_valid;
+  tag_t                   est_wr_tag;
+  offsets_t               est_wr_offsets;
+
+  // a soft read waits for its slot, and every read for the offsets it is to use
+  assign read_allow = ~offsets_wait & (~in_stage_s | slot_held_q);
 
   ugr_seq_read u_read (
       .clk                    (clk),
@@ -162,6 +221,7 @@ module ugr_seq
       .elders                 (elders),
       .intake_abort_vec       (intake_abort_vec),
       .code_slot_cfg          (code_slot_cfg),
+      .regs_seq_soft_cfg      (regs_seq_soft_cfg),
       .in_rd_want             (in_rd_want),
       .in_rd_out              (in_rd_out),
       .on_chan                (on_chan),
@@ -174,6 +234,15 @@ module ugr_seq
       .dec_bank_q             (dec_bank_q),
       .timed_out_q            (timed_out_q),
       .cancel_q               (cancel_q),
+      .read_allow             (read_allow),
+      .observed_q             (observed_q),
+      .soft_slot_q            (soft_slot_q),
+      .hist_wr_valid          (hist_wr_valid),
+      .hist_wr_tag            (hist_wr_tag),
+      .hist_wr_offsets        (hist_wr_offsets),
+      .est_wr_valid           (est_wr_valid),
+      .est_wr_tag             (est_wr_tag),
+      .est_wr_offsets         (est_wr_offsets),
       .admit_real             (admit_real),
       .admit_tag              (admit_tag),
       .admit_addr             (admit_addr),
@@ -281,14 +350,14 @@ module ugr_seq
     end
   end
 
-  assign e1_step = escalate(
+  assign e1_step = escalate_read(
       esc_q[e1_tag_q], regs_seq_retry_rows[slot_q[e1_tag_q]][ptype_q[e1_tag_q]]
   );
   assign e1_abort = intake_abort_vec[e1_tag_q];
   assign e1_hit = tag_bit(e1_valid_q, e1_tag_q);
   assign e1_sense_error = !e1_ok_q && (!e1_abort || timed_out_q[e1_tag_q]);
 
-  // a failed read counts as a failed decode of its stage
+  // a failed read counts as a failed decode of its stage, except in stages T and S
   always_comb begin
     e1_esc_we = 1'b0;
     e1_status = CPL_UNCORRECTABLE;
@@ -306,86 +375,39 @@ module ugr_seq
   end
 
   // decode dispatch, oldest job first
-  tag_vec_t dec_req_vec;
-  logic     dec_pick_valid;
-  tag_vec_t dec_pick;
-  tag_t     dec_pick_tag;
-  logic     dispatch_idle;
   tag_vec_t dispatch_hit;
-  logic     d1_valid_q;
-  tag_t     d1_tag_q;
-  logic     d2_valid_q;
-  tag_t     d2_tag_q;
-  age_t     d2_age;
-  logic     bf_valid_q;
-  bf_req_t  bf_req_q;
-  logic     bf_fire;
-  tag_vec_t bf_fire_hit;
+  tag_vec_t dec_fire_hit;
 
-  assign dec_req_vec = in_dec_want & ~intake_abort_vec;
-
-  ugr_seq_pick u_pick_dec (
-      .req        (dec_req_vec),
-      .elders     (elders),
-      .grant_valid(dec_pick_valid),
-      .grant      (dec_pick),
-      .grant_tag  (dec_pick_tag)
+  ugr_seq_dispatch u_dispatch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .elders          (elders),
+      .intake_abort_vec(intake_abort_vec),
+      .admit_real      (admit_real),
+      .admit_tag       (admit_tag),
+      .admit_age       (admit_job.age),
+      .admit_bucket    (admit_job.req.bucket),
+      .in_dec_want     (in_dec_want),
+      .in_stage_h      (in_stage_h),
+      .in_stage_s      (in_stage_s),
+      .chan_q          (chan_q),
+      .slot_q          (slot_q),
+      .ptype_q         (ptype_q),
+      .soft_slot_q     (soft_slot_q),
+      .dispatch_hit    (dispatch_hit),
+      .fire_hit        (dec_fire_hit),
+      .seq_bf_req_valid(seq_bf_req_valid),
+      .seq_bf_req      (seq_bf_req),
+      .bf_seq_req_ready(bf_seq_req_ready),
+      .seq_ms_req_valid(seq_ms_req_valid),
+      .seq_ms_req      (seq_ms_req),
+      .ms_seq_req_ready(ms_seq_req_ready)
   );
-
-  // the load engine takes a codeword in tens of cycles, so one dispatch at a time keeps up
-  assign dispatch_idle = !d1_valid_q && !d2_valid_q && !bf_valid_q;
-  assign dispatch_hit  = dispatch_idle ? dec_pick : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d1_valid_q <= 1'b0;
-      d1_tag_q   <= '0;
-      d2_valid_q <= 1'b0;
-      d2_tag_q   <= '0;
-    end else if (d1_valid_q || d2_valid_q || (dispatch_idle && dec_pick_valid)) begin
-      d1_valid_q <= dispatch_idle && dec_pick_valid;
-      d1_tag_q   <= dec_pick_tag;
-      d2_valid_q <= d1_valid_q;
-      d2_tag_q   <= d1_tag_q;
-    end
-  end
-
-  ugr_ram_1r1w #(
-      .WIDTH(AGE_W),
-      .DEPTH(NUM_TAGS)
-  ) u_age_ram (
-      .clk    (clk),
-      .rd_en  (d1_valid_q),
-      .rd_addr(d1_tag_q),
-      .rd_data(d2_age),
-      .wr_en  (admit_real),
-      .wr_addr(admit_tag),
-      .wr_data(admit_job.age)
-  );
-
-  assign bf_fire     = bf_valid_q && bf_seq_req_ready;
-  assign bf_fire_hit = tag_bit(bf_fire, bf_req_q.tag);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bf_valid_q <= 1'b0;
-      bf_req_q   <= '0;
-    end else if (d2_valid_q || bf_fire) begin
-      bf_valid_q           <= d2_valid_q;
-      bf_req_q.tag         <= d2_tag_q;
-      bf_req_q.chan        <= chan_q[d2_tag_q];
-      bf_req_q.slot        <= slot_q[d2_tag_q];
-      bf_req_q.age         <= d2_age;
-      bf_req_q.erase_check <= esc_q[d2_tag_q].stage == STAGE_H;
-    end
-  end
-
-  assign seq_bf_req_valid = bf_valid_q;
-  assign seq_bf_req       = bf_req_q;
 
   // decode results
   logic           r1_valid_q;
   dec_result_t    r1_q;
+  logic           r1_observe;
   tag_t           r1_tag;
   seq_esc_step_t  r1_step;
   logic           r1_abort;
@@ -396,15 +418,17 @@ module ugr_seq
   logic           r1_esc_we;
   seq_dec_stats_t r1_stats;
 
+  // ugr_ms waits a cycle when both decoders deliver together, so one stage serves both
   assign seq_bf_result_ready = 1'b1;
+  assign seq_ms_result_ready = !bf_seq_result_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
       r1_q       <= '0;
-    end else if (r1_valid_q || bf_seq_result_valid) begin
-      r1_valid_q <= bf_seq_result_valid;
-      r1_q       <= bf_seq_result;
+    end else if (r1_valid_q || bf_seq_result_valid || ms_seq_result_valid) begin
+      r1_valid_q <= bf_seq_result_valid || ms_seq_result_valid;
+      r1_q       <= bf_seq_result_valid ? bf_seq_result : ms_seq_result;
     end
   end
 
@@ -413,6 +437,7 @@ module ugr_seq
   assign r1_abort = intake_abort_vec[r1_tag];
   assign r1_decoded = r1_valid_q && !r1_q.aborted;
   assign r1_hit = tag_bit(r1_valid_q, r1_tag);
+  assign r1_observe = r1_decoded && !r1_q.erased && !in_stage_t[r1_tag] && !in_stage_s[r1_tag];
   // an erased page reports no decode figures
   assign r1_stats.iterations = r1_q.erased ? '0 : r1_q.iterations;
   assign r1_stats.corrected_bits = r1_q.erased ? '0 : r1_q.corrected_bits;
@@ -464,6 +489,8 @@ module ugr_seq
   always_comb begin
     if (!v1_pass) begin
       v1_status = CPL_UNCORRECTABLE;
+    end else if (esc_q[v1_tag].stage == STAGE_S) begin
+      v1_status = CPL_SOFT;
     end else if (esc_q[v1_tag].stage != STAGE_H) begin
       v1_status = CPL_RETRY;
     end else if (clean_q[v1_tag]) begin
@@ -473,9 +500,12 @@ module ugr_seq
     end
   end
 
-  // completions
+  // completions; an aborted job waiting for its offsets completes once they have come
+  tag_vec_t cpl_waiting;
   tag_vec_t cpl_grant_hit;
   tag_vec_t out_fire_hit;
+
+  assign cpl_waiting = (in_rd_want & ~offsets_wait) | in_dec_want;
 
   ugr_seq_cpl u_cpl (
       .clk                   (clk),
@@ -483,12 +513,12 @@ module ugr_seq
       .elders                (elders),
       .intake_abort_vec      (intake_abort_vec),
       .regs_epoch_active     (regs_epoch_active),
-      .in_rd_want            (in_rd_want),
-      .in_dec_want           (in_dec_want),
+      .in_waiting            (cpl_waiting),
       .in_cpl_want           (in_cpl_want),
       .status_q              (status_q),
       .chan_q                (chan_q),
       .slot_q                (slot_q),
+      .ptype_q               (ptype_q),
       .steps_q               (steps_q),
       .out_slot_q            (out_slot_q),
       .admitted_q            (admitted_q),
@@ -499,8 +529,11 @@ module ugr_seq
       .sense_error_q         (sense_error_q),
       .slot_valid_q          (slot_valid_q),
       .write_data_q          (write_data_q),
+      .admit_valid           (intake_seq_admit_valid),
       .admit_real            (admit_real),
       .admit_tag             (admit_tag),
+      .admit_die             (admit_job.req.die),
+      .admit_block           (admit_job.req.block),
       .admit_epoch           (admit_job.epoch.number),
       .read_fire_valid       (read_fire_valid),
       .read_fire_tag         (read_fire_tag),
@@ -515,7 +548,12 @@ module ugr_seq
       .seq_out_cmd           (seq_out_cmd),
       .out_seq_cmd_ready     (out_seq_cmd_ready),
       .seq_sbuf_release_valid(seq_sbuf_release_valid),
-      .seq_sbuf_release_tag  (seq_sbuf_release_tag)
+      .seq_sbuf_release_tag  (seq_sbuf_release_tag),
+      .seq_track_update_valid(seq_track_update_valid),
+      .track_seq_update_ready(track_seq_update_ready),
+      .seq_track_update      (seq_track_update),
+      .seq_verify_stat_valid (seq_verify_stat_valid),
+      .seq_verify_stat       (seq_verify_stat)
   );
 
   ugr_seq_ctx u_ctx (
@@ -549,7 +587,7 @@ module ugr_seq
       .e1_esc           (e1_step.next),
       .e1_sense_error   (e1_sense_error),
       .dispatch_hit     (dispatch_hit),
-      .bf_fire_hit      (bf_fire_hit),
+      .dec_fire_hit     (dec_fire_hit),
       .r1_hit           (r1_hit),
       .r1_phase         (r1_phase),
       .r1_status        (r1_status),
@@ -593,8 +631,68 @@ module ugr_seq
       .expired_q        (expired_q)
   );
 
-  // inputs kept for the soft path and level tracking
-  logic unused_inputs;
-  assign unused_inputs = ^{regs_seq_soft_cfg, admit_job.req.bucket, r1_q.syndrome_weight, r1_q.ones};
+  // level tracking
+  tag_vec_t enter_t_hit;
+
+  assign enter_t_hit =
+      (e1_esc_we && e1_step.next.stage == STAGE_T && !in_stage_t[e1_tag_q] ? e1_hit : '0) |
+      (r1_esc_we && r1_step.next.stage == STAGE_T ? r1_hit : '0);
+
+  ugr_seq_track u_track (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .admit_valid               (intake_seq_admit_valid),
+      .admit_real                (admit_real),
+      .admit_tag                 (admit_tag),
+      .admit_die                 (admit_job.req.die),
+      .admit_block               (admit_job.req.block),
+      .admit_ptype               (admit_job.req.ptype),
+      .slot_q                    (slot_q),
+      .ptype_q                   (ptype_q),
+      .enter_t_hit               (enter_t_hit),
+      .read_fire_valid           (read_fire_valid),
+      .read_fire_tag             (read_fire_tag),
+      .read_fire_offsets         (read_fire_offsets),
+      .result_valid              (r1_observe),
+      .result_tag                (r1_tag),
+      .result_ones               (r1_q.ones),
+      .result_syndrome_weight    (r1_q.syndrome_weight),
+      .hist_wr_valid             (hist_wr_valid),
+      .hist_wr_tag               (hist_wr_tag),
+      .hist_wr_offsets           (hist_wr_offsets),
+      .est_wr_valid              (est_wr_valid),
+      .est_wr_tag                (est_wr_tag),
+      .est_wr_offsets            (est_wr_offsets),
+      .offsets_wait              (offsets_wait),
+      .observed_q                (observed_q),
+      .seq_track_lookup_valid    (seq_track_lookup_valid),
+      .track_seq_lookup_ready    (track_seq_lookup_ready),
+      .seq_track_lookup          (seq_track_lookup),
+      .track_seq_lookup_rsp_valid(track_seq_lookup_rsp_valid),
+      .track_seq_lookup_rsp      (track_seq_lookup_rsp),
+      .seq_track_observe_valid   (seq_track_observe_valid),
+      .seq_track_observe         (seq_track_observe),
+      .seq_track_est_valid       (seq_track_est_valid),
+      .track_seq_est_ready       (track_seq_est_ready),
+      .seq_track_est             (seq_track_est),
+      .track_seq_est_rsp_valid   (track_seq_est_rsp_valid),
+      .track_seq_est_rsp         (track_seq_est_rsp)
+  );
+
+  // soft slots, oldest waiting job first
+  ugr_seq_slot u_slot (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .elders                   (elders),
+      .intake_abort_vec         (intake_abort_vec),
+      .admit_valid              (intake_seq_admit_valid),
+      .admit_tag                (admit_tag),
+      .slot_want                (in_rd_want & in_stage_s),
+      .sbuf_seq_slot_free       (sbuf_seq_slot_free),
+      .seq_sbuf_slot_claim_valid(seq_sbuf_slot_claim_valid),
+      .seq_sbuf_slot_claim      (seq_sbuf_slot_claim),
+      .slot_held_q              (slot_held_q),
+      .soft_slot_q              (soft_slot_q)
+  );
 
 endmodule

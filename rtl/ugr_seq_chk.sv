@@ -16,12 +16,16 @@ module ugr_seq_chk
     input logic     [NUM_CHANS-1:0] rd_cancel_ready,
     input read_id_t [NUM_CHANS-1:0] rd_cancel_id,
 
-    input logic                       seq_sbuf_read_valid,
-    input sbuf_read_t                 seq_sbuf_read,
-    input logic       [NUM_CHANS-1:0] sbuf_seq_read_end_valid,
-    input read_end_t  [NUM_CHANS-1:0] sbuf_seq_read_end,
-    input logic                       seq_sbuf_release_valid,
-    input tag_t                       seq_sbuf_release_tag,
+    input logic                         seq_sbuf_read_valid,
+    input sbuf_read_t                   seq_sbuf_read,
+    input logic        [ NUM_CHANS-1:0] sbuf_seq_read_end_valid,
+    input read_end_t   [ NUM_CHANS-1:0] sbuf_seq_read_end,
+    input logic        [ NUM_CHANS-1:0] sbuf_seq_flush_done,
+    input logic                         seq_sbuf_release_valid,
+    input tag_t                         seq_sbuf_release_tag,
+    input logic        [SOFT_SLOTS-1:0] sbuf_seq_slot_free,
+    input logic                         seq_sbuf_slot_claim_valid,
+    input soft_claim_t                  seq_sbuf_slot_claim,
 
     input logic        seq_bf_req_valid,
     input bf_req_t     seq_bf_req,
@@ -30,9 +34,31 @@ module ugr_seq_chk
     input dec_result_t bf_seq_result,
     input logic        seq_bf_result_ready,
 
+    input logic        seq_ms_req_valid,
+    input ms_req_t     seq_ms_req,
+    input logic        ms_seq_req_ready,
+    input logic        ms_seq_result_valid,
+    input dec_result_t ms_seq_result,
+    input logic        seq_ms_result_ready,
+
+    input logic         seq_track_lookup_valid,
+    input logic         track_seq_lookup_ready,
+    input hist_lookup_t seq_track_lookup,
+    input logic         seq_track_update_valid,
+    input logic         track_seq_update_ready,
+    input hist_update_t seq_track_update,
+    input logic         seq_track_observe_valid,
+    input est_observe_t seq_track_observe,
+    input logic         seq_track_est_valid,
+    input logic         track_seq_est_ready,
+    input est_req_t     seq_track_est,
+
     input logic     verify_seq_verdict_valid,
     input verdict_t verify_seq_verdict,
     input logic     seq_verify_verdict_ready,
+
+    input logic        seq_verify_stat_valid,
+    input stat_event_t seq_verify_stat,
 
     input logic     seq_out_cmd_valid,
     input out_cmd_t seq_out_cmd,
@@ -40,34 +66,41 @@ module ugr_seq_chk
 );
 
   // reference state of every tag, kept from the ports alone
-  tag_vec_t                            live_q;
-  tag_vec_t                            real_q;
-  slot_t    [ NUM_TAGS-1:0]            slot_q;
-  tag_vec_t                            reading_q;
-  chan_t    [ NUM_TAGS-1:0]            read_chan_q;
-  tag_vec_t                            gen_seen_q;
-  logic     [ NUM_TAGS-1:0][GEN_W-1:0] gen_q;
-  tag_vec_t                            decoding_q;
-  tag_vec_t                            verdict_due_q;
-  logic     [NUM_CHANS-1:0]            port_flushed_q;
-  tag_vec_t                            noticed_q;
-  logic                                release_due_q;
-  tag_t                                release_tag_q;
+  tag_vec_t                               live_q;
+  tag_vec_t                               real_q;
+  logic        [ NUM_TAGS-1:0][DIE_W-1:0] die_q;
+  slot_t       [ NUM_TAGS-1:0]            slot_q;
+  tag_vec_t                               reading_q;
+  chan_t       [ NUM_TAGS-1:0]            read_chan_q;
+  tag_vec_t                               gen_seen_q;
+  logic        [ NUM_TAGS-1:0][GEN_W-1:0] gen_q;
+  tag_vec_t                               decoding_q;
+  tag_vec_t                               verdict_due_q;
+  logic        [NUM_CHANS-1:0]            port_flushed_q;
+  tag_vec_t                               noticed_q;
+  logic                                   release_due_q;
+  tag_t                                   release_tag_q;
+  logic                                   stat_due_q;
+  stat_event_t                            stat_q;
 
-  logic     [NUM_CHANS-1:0]            read_fire;
-  logic     [NUM_CHANS-1:0]            cancel_fire;
-  logic                                bf_fire;
-  logic                                result_fire;
-  logic                                verdict_fire;
-  logic                                out_fire;
-  tag_t                                admit_tag;
-  tag_t                                out_tag;
-  logic                                result_converged;
+  logic        [NUM_CHANS-1:0]            read_fire;
+  logic        [NUM_CHANS-1:0]            cancel_fire;
+  logic                                   bf_fire;
+  logic                                   ms_fire;
+  logic                                   result_fire;
+  logic                                   ms_result_fire;
+  logic                                   verdict_fire;
+  logic                                   out_fire;
+  tag_t                                   admit_tag;
+  tag_t                                   out_tag;
+  logic                                   result_converged;
 
   assign admit_tag = intake_seq_admit_job.req.tag;
   assign out_tag = seq_out_cmd.cpl.tag;
   assign bf_fire = seq_bf_req_valid && bf_seq_req_ready;
   assign result_fire = bf_seq_result_valid && seq_bf_result_ready;
+  assign ms_fire = seq_ms_req_valid && ms_seq_req_ready;
+  assign ms_result_fire = ms_seq_result_valid && seq_ms_result_ready;
   assign verdict_fire = verify_seq_verdict_valid && seq_verify_verdict_ready;
   assign out_fire = seq_out_cmd_valid && out_seq_cmd_ready;
   assign result_converged = bf_seq_result.converged && !bf_seq_result.erased &&
@@ -82,23 +115,34 @@ module ugr_seq_chk
     if (!rst_n) begin
       live_q        <= '0;
       real_q        <= '0;
+      die_q         <= '0;
       slot_q        <= '0;
       decoding_q    <= '0;
       verdict_due_q <= '0;
       release_due_q <= 1'b0;
       release_tag_q <= '0;
+      stat_due_q    <= 1'b0;
+      stat_q        <= '0;
     end else begin
       if (intake_seq_admit_valid) begin
         live_q[admit_tag] <= 1'b1;
         real_q[admit_tag] <= !intake_seq_admit_job.aborted;
+        die_q[admit_tag]  <= intake_seq_admit_job.req.die;
         slot_q[admit_tag] <= intake_seq_admit_job.epoch.slot;
       end
       if (bf_fire) begin
         decoding_q[seq_bf_req.tag] <= 1'b1;
       end
+      if (ms_fire) begin
+        decoding_q[seq_ms_req.tag] <= 1'b1;
+      end
       if (result_fire) begin
         decoding_q[bf_seq_result.tag]    <= 1'b0;
         verdict_due_q[bf_seq_result.tag] <= result_converged;
+      end
+      if (ms_result_fire) begin
+        decoding_q[ms_seq_result.tag]    <= 1'b0;
+        verdict_due_q[ms_seq_result.tag] <= ms_seq_result.converged && !ms_seq_result.aborted;
       end
       if (verdict_fire) begin
         verdict_due_q[verify_seq_verdict.tag] <= 1'b0;
@@ -108,6 +152,13 @@ module ugr_seq_chk
       end
       release_due_q <= out_fire && seq_out_cmd.admitted;
       release_tag_q <= out_tag;
+      stat_due_q <= out_fire;
+      stat_q <= '{
+          die: die_q[out_tag],
+          status: seq_out_cmd.cpl.status,
+          corrected_bits: seq_out_cmd.cpl.corrected_bits,
+          iterations: seq_out_cmd.cpl.iterations
+      };
     end
   end
 
@@ -190,7 +241,7 @@ module ugr_seq_chk
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!checking_q);
+  default disable iff (!rst_n || !checking_q);
 
   // ports stay closed until initialization ends
   ugr_seq_chk_closed_before_init :
@@ -287,40 +338,153 @@ module ugr_seq_chk
   ugr_seq_chk_verdict_expected :
   assert property (verdict_fire |-> verdict_due_q[verify_seq_verdict.tag]);
 
+  // The flush counters of each port are three bits wide, so no more than seven flushes of a
+  // channel may wait for their markers.
+  logic [NUM_CHANS-1:0][3:0] flushes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushes_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+        flushes_q[c] <= flushes_q[c] + 4'(flush_now[c]) - 4'(sbuf_seq_flush_done[c]);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_flush
+    ugr_seq_chk_flush_depth :
+    assert property (flushes_q[c] + 4'(flush_now[c]) - 4'(sbuf_seq_flush_done[c]) <= 4'd7);
+
+    ugr_seq_chk_flush_marker :
+    assert property (sbuf_seq_flush_done[c] |-> flushes_q[c] != '0);
+  end
+
+  // statistics follow every completion command by one cycle
+  ugr_seq_chk_stat :
+  assert property (seq_verify_stat_valid |-> stat_due_q && seq_verify_stat == stat_q);
+
+  ugr_seq_chk_stat_due :
+  assert property (stat_due_q |-> seq_verify_stat_valid);
+
+  // soft decodes
+  ugr_seq_chk_ms_stable :
+  assert property (seq_ms_req_valid && !ms_seq_req_ready |=> seq_ms_req_valid && $stable(
+      seq_ms_req
+  ));
+
+  ugr_seq_chk_ms_slot :
+  assert property (      ms_fire |-> seq_ms_req.slot == slot_q[seq_ms_req.tag] && live_q[seq_ms_req.tag] &&
+      real_q[seq_ms_req.tag] && !decoding_q[seq_ms_req.tag] && !reading_q[seq_ms_req.tag]);
+
+  ugr_seq_chk_ms_result_expected :
+  assert property (ms_result_fire |-> decoding_q[ms_seq_result.tag]);
+
+  ugr_seq_chk_claim :
+  assert property (      seq_sbuf_slot_claim_valid |-> sbuf_seq_slot_free[seq_sbuf_slot_claim.soft_slot] &&
+      live_q[seq_sbuf_slot_claim.tag] && real_q[seq_sbuf_slot_claim.tag]);
+
+  ugr_seq_chk_claim_gap :
+  assert property (seq_sbuf_slot_claim_valid |=> !seq_sbuf_slot_claim_valid);
+
+  // level tracking
+  ugr_seq_chk_lookup_stable :
+  assert property (seq_track_lookup_valid && !track_seq_lookup_ready |=> seq_track_lookup_valid &&
+      $stable(
+      seq_track_lookup
+  ));
+
+  ugr_seq_chk_lookup_live :
+  assert property (      seq_track_lookup_valid |-> live_q[seq_track_lookup.tag] && real_q[seq_track_lookup.tag]);
+
+  ugr_seq_chk_update_stable :
+  assert property (seq_track_update_valid && !track_seq_update_ready |=> seq_track_update_valid &&
+      $stable(
+      seq_track_update
+  ));
+
+  ugr_seq_chk_est_stable :
+  assert property (seq_track_est_valid && !track_seq_est_ready |=> seq_track_est_valid && $stable(
+      seq_track_est
+  ));
+
+  ugr_seq_chk_est_slot :
+  assert property (      seq_track_est_valid |-> live_q[seq_track_est.tag] &&
+      seq_track_est.slot == slot_q[seq_track_est.tag]);
+
+  // ugr_track folds an observation into its record over the following cycle
+  ugr_seq_chk_est_after_observe :
+  assert property (      seq_track_est_valid |-> !(seq_track_observe_valid &&
+      seq_track_observe.tag == seq_track_est.tag) && !($past(
+      seq_track_observe_valid
+  ) && $past(
+      seq_track_observe.tag
+  ) == seq_track_est.tag));
+
   logic unused;
-  assign unused = ^{seq_sbuf_read, intake_seq_admit_job, bf_seq_result, verify_seq_verdict};
+  assign unused = ^{
+      seq_sbuf_read,
+      intake_seq_admit_job,
+      bf_seq_result,
+      verify_seq_verdict,
+      ms_seq_result,
+      seq_track_observe
+  };
 
 endmodule
 
 bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .top_init_done           (top_init_done),
-    .intake_seq_admit_valid  (intake_seq_admit_valid),
-    .intake_seq_admit_job    (intake_seq_admit_job),
-    .flush_now               (flush_now),
-    .rd_valid                (rd_valid),
-    .rd_ready                (rd_ready),
-    .rd_data                 (rd_data),
-    .rd_cancel_valid         (rd_cancel_valid),
-    .rd_cancel_ready         (rd_cancel_ready),
-    .rd_cancel_id            (rd_cancel_id),
-    .seq_sbuf_read_valid     (seq_sbuf_read_valid),
-    .seq_sbuf_read           (seq_sbuf_read),
-    .sbuf_seq_read_end_valid (sbuf_seq_read_end_valid),
-    .sbuf_seq_read_end       (sbuf_seq_read_end),
-    .seq_sbuf_release_valid  (seq_sbuf_release_valid),
-    .seq_sbuf_release_tag    (seq_sbuf_release_tag),
-    .seq_bf_req_valid        (seq_bf_req_valid),
-    .seq_bf_req              (seq_bf_req),
-    .bf_seq_req_ready        (bf_seq_req_ready),
-    .bf_seq_result_valid     (bf_seq_result_valid),
-    .bf_seq_result           (bf_seq_result),
-    .seq_bf_result_ready     (seq_bf_result_ready),
-    .verify_seq_verdict_valid(verify_seq_verdict_valid),
-    .verify_seq_verdict      (verify_seq_verdict),
-    .seq_verify_verdict_ready(seq_verify_verdict_ready),
-    .seq_out_cmd_valid       (seq_out_cmd_valid),
-    .seq_out_cmd             (seq_out_cmd),
-    .out_seq_cmd_ready       (out_seq_cmd_ready)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .top_init_done            (top_init_done),
+    .intake_seq_admit_valid   (intake_seq_admit_valid),
+    .intake_seq_admit_job     (intake_seq_admit_job),
+    .flush_now                (flush_now),
+    .rd_valid                 (rd_valid),
+    .rd_ready                 (rd_ready),
+    .rd_data                  (rd_data),
+    .rd_cancel_valid          (rd_cancel_valid),
+    .rd_cancel_ready          (rd_cancel_ready),
+    .rd_cancel_id             (rd_cancel_id),
+    .seq_sbuf_read_valid      (seq_sbuf_read_valid),
+    .seq_sbuf_read            (seq_sbuf_read),
+    .sbuf_seq_read_end_valid  (sbuf_seq_read_end_valid),
+    .sbuf_seq_read_end        (sbuf_seq_read_end),
+    .sbuf_seq_flush_done      (sbuf_seq_flush_done),
+    .seq_sbuf_release_valid   (seq_sbuf_release_valid),
+    .seq_sbuf_release_tag     (seq_sbuf_release_tag),
+    .sbuf_seq_slot_free       (sbuf_seq_slot_free),
+    .seq_sbuf_slot_claim_valid(seq_sbuf_slot_claim_valid),
+    .seq_sbuf_slot_claim      (seq_sbuf_slot_claim),
+    .seq_bf_req_valid         (seq_bf_req_valid),
+    .seq_bf_req               (seq_bf_req),
+    .bf_seq_req_ready         (bf_seq_req_ready),
+    .bf_seq_result_valid      (bf_seq_result_valid),
+    .bf_seq_result            (bf_seq_result),
+    .seq_bf_result_ready      (seq_bf_result_ready),
+    .seq_ms_req_valid         (seq_ms_req_valid),
+    .seq_ms_req               (seq_ms_req),
+    .ms_seq_req_ready         (ms_seq_req_ready),
+    .ms_seq_result_valid      (ms_seq_result_valid),
+    .ms_seq_result            (ms_seq_result),
+    .seq_ms_result_ready      (seq_ms_result_ready),
+    .seq_track_lookup_valid   (seq_track_lookup_valid),
+    .track_seq_lookup_ready   (track_seq_lookup_ready),
+    .seq_track_lookup         (seq_track_lookup),
+    .seq_track_update_valid   (seq_track_update_valid),
+    .track_seq_update_ready   (track_seq_update_ready),
+    .seq_track_update         (seq_track_update),
+    .seq_track_observe_valid  (seq_track_observe_valid),
+    .seq_track_observe        (seq_track_observe),
+    .seq_track_est_valid      (seq_track_est_valid),
+    .track_seq_est_ready      (track_seq_est_ready),
+    .seq_track_est            (seq_track_est),
+    .verify_seq_verdict_valid (verify_seq_verdict_valid),
+    .verify_seq_verdict       (verify_seq_verdict),
+    .seq_verify_verdict_ready (seq_verify_verdict_ready),
+    .seq_verify_stat_valid    (seq_verify_stat_valid),
+    .seq_verify_stat          (seq_verify_stat),
+    .seq_out_cmd_valid        (seq_out_cmd_valid),
+    .seq_out_cmd              (seq_out_cmd),
+    .out_seq_cmd_ready        (out_seq_cmd_ready)
 );

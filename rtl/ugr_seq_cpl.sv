@@ -10,12 +10,12 @@ module ugr_seq_cpl
     input epoch_t                  regs_epoch_active,
 
     // job state
-    input tag_vec_t                                in_rd_want,
-    input tag_vec_t                                in_dec_want,
+    input tag_vec_t                                in_waiting,
     input tag_vec_t                                in_cpl_want,
     input cpl_status_e [NUM_TAGS-1:0]              status_q,
     input chan_t       [NUM_TAGS-1:0]              chan_q,
     input slot_t       [NUM_TAGS-1:0]              slot_q,
+    input logic        [NUM_TAGS-1:0][PTYPE_W-1:0] ptype_q,
     input logic        [NUM_TAGS-1:0][STEPS_W-1:0] steps_q,
     input out_slot_t   [NUM_TAGS-1:0]              out_slot_q,
     input tag_vec_t                                admitted_q,
@@ -28,8 +28,11 @@ module ugr_seq_cpl
     input tag_vec_t                                write_data_q,
 
     // report fields written along the way
+    input logic                         admit_valid,
     input logic                         admit_real,
     input tag_t                         admit_tag,
+    input logic           [  DIE_W-1:0] admit_die,
+    input logic           [BLOCK_W-1:0] admit_block,
     input logic           [EPOCH_W-1:0] admit_epoch,
     input logic                         read_fire_valid,
     input tag_t                         read_fire_tag,
@@ -48,17 +51,30 @@ module ugr_seq_cpl
     output out_cmd_t seq_out_cmd,
     input  logic     out_seq_cmd_ready,
     output logic     seq_sbuf_release_valid,
-    output tag_t     seq_sbuf_release_tag
+    output tag_t     seq_sbuf_release_tag,
+
+    // history update and statistics
+    output logic         seq_track_update_valid,
+    input  logic         track_seq_update_ready,
+    output hist_update_t seq_track_update,
+    output logic         seq_verify_stat_valid,
+    output stat_event_t  seq_verify_stat
 );
 
   localparam int unsigned OFFSETS_W = NUM_LEVELS * OFFSET_W;
   localparam int unsigned OFFSET_BANKS = 2;
 
   typedef struct packed {
+    logic [DIE_W-1:0]   die;
+    logic [BLOCK_W-1:0] block;
+  } key_t;
+
+  typedef struct packed {
     tag_t               tag;
     cpl_status_e        status;
     chan_t              chan;
     slot_t              slot;
+    logic [PTYPE_W-1:0] ptype;
     logic               admitted;
     logic [STEPS_W-1:0] steps;
     logic               sense_error;
@@ -84,6 +100,9 @@ module ugr_seq_cpl
   ctx_t                           c2_ctx_q;
   logic           [  EPOCH_W-1:0] c2_epoch;
   logic           [OFFSETS_W-1:0] c2_offsets;
+  key_t                           c2_key;
+  key_t                           admit_key;
+  logic                           c2_update;
   seq_dec_stats_t                 c2_stats;
   out_cmd_t                       c2_cmd;
   logic                           out_valid_q;
@@ -91,9 +110,15 @@ module ugr_seq_cpl
   logic                           out_fire;
   logic                           release_valid_q;
   tag_t                           release_tag_q;
+  logic           [    DIE_W-1:0] out_die_q;
+  logic                           update_valid_q;
+  hist_update_t                   update_q;
+  logic                           update_fire;
+  logic                           stat_valid_q;
+  stat_event_t                    stat_q;
 
   // a waiting job of an aborted channel completes at once
-  assign req_vec = in_cpl_want | ((in_rd_want | in_dec_want) & intake_abort_vec);
+  assign req_vec = in_cpl_want | (in_waiting & intake_abort_vec);
 
   ugr_seq_pick u_pick (
       .req        (req_vec),
@@ -104,7 +129,7 @@ module ugr_seq_cpl
   );
 
   // one completion in flight is plenty at one job per codeword time
-  assign idle      = !c1_valid_q && !c2_valid_q && !out_valid_q;
+  assign idle      = !c1_valid_q && !c2_valid_q && !out_valid_q && !update_valid_q;
   assign grant_hit = idle ? pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,6 +153,7 @@ module ugr_seq_cpl
     c1_ctx.status        = c1_aborted ? CPL_ABORTED : status_q[c1_tag_q];
     c1_ctx.chan          = chan_q[c1_tag_q];
     c1_ctx.slot          = slot_q[c1_tag_q];
+    c1_ctx.ptype         = ptype_q[c1_tag_q];
     c1_ctx.admitted      = admitted_q[c1_tag_q];
     c1_ctx.steps         = steps_q[c1_tag_q];
     c1_ctx.sense_error   = sense_error_q[c1_tag_q];
@@ -189,6 +215,23 @@ module ugr_seq_cpl
       .wr_data(stats)
   );
 
+  assign admit_key.die   = admit_die;
+  assign admit_key.block = admit_block;
+
+  // a job aborted before admission still counts in the statistics of its die
+  ugr_ram_1r1w #(
+      .WIDTH($bits(key_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_key_ram (
+      .clk    (clk),
+      .rd_en  (c1_valid_q),
+      .rd_addr(c1_tag_q),
+      .rd_data(c2_key),
+      .wr_en  (admit_valid),
+      .wr_addr(admit_tag),
+      .wr_data(admit_key)
+  );
+
   // a job that was never admitted reports the epoch active now
   always_comb begin
     c2_cmd                       = '0;
@@ -215,9 +258,11 @@ module ugr_seq_cpl
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_cmd_q   <= '0;
+      out_die_q   <= '0;
     end else if (c2_valid_q || out_fire) begin
       out_valid_q <= c2_valid_q;
       out_cmd_q   <= c2_cmd;
+      out_die_q   <= c2_key.die;
     end
   end
 
@@ -236,7 +281,45 @@ module ugr_seq_cpl
   end
 
   assign seq_sbuf_release_valid = release_valid_q;
-  assign seq_sbuf_release_tag   = release_tag_q;
+  assign seq_sbuf_release_tag = release_tag_q;
+
+  // the history learns the offsets of every RETRY and SOFT verdict
+  assign c2_update = c2_valid_q && c2_ctx_q.admitted &&
+      (c2_ctx_q.status == CPL_RETRY || c2_ctx_q.status == CPL_SOFT);
+  assign update_fire = update_valid_q && track_seq_update_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid_q <= 1'b0;
+      update_q       <= '0;
+    end else if (c2_update || update_fire) begin
+      update_valid_q   <= c2_update;
+      update_q.die     <= c2_key.die;
+      update_q.block   <= c2_key.block;
+      update_q.ptype   <= c2_ctx_q.ptype;
+      update_q.offsets <= offsets_t'(c2_offsets);
+    end
+  end
+
+  assign seq_track_update_valid = update_valid_q;
+  assign seq_track_update       = update_q;
+
+  // statistics of every completion command, a cycle after its handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid_q <= 1'b0;
+      stat_q       <= '0;
+    end else if (out_fire || stat_valid_q) begin
+      stat_valid_q          <= out_fire;
+      stat_q.die            <= out_die_q;
+      stat_q.status         <= out_cmd_q.cpl.status;
+      stat_q.corrected_bits <= out_cmd_q.cpl.corrected_bits;
+      stat_q.iterations     <= out_cmd_q.cpl.iterations;
+    end
+  end
+
+  assign seq_verify_stat_valid = stat_valid_q;
+  assign seq_verify_stat       = stat_q;
 
   logic unused_epoch_slot;
   assign unused_epoch_slot = ^regs_epoch_active.slot;

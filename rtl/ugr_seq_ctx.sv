@@ -40,7 +40,7 @@ module ugr_seq_ctx
 
     // decodes and verdicts
     input tag_vec_t    dispatch_hit,
-    input tag_vec_t    bf_fire_hit,
+    input tag_vec_t    dec_fire_hit,
     input tag_vec_t    r1_hit,
     input seq_phase_e  r1_phase,
     input cpl_status_e r1_status,
@@ -98,7 +98,7 @@ module ugr_seq_ctx
   // Events of one cycle always name different jobs, because a job waits in exactly one phase
   // and each phase has a single way out.
   assign phase_en = admit_hit | read_grant_hit | read_fire_hit | read_kill_hit | accept_hit |
-      end_hit | e_pick_hit | e1_hit | dispatch_hit | bf_fire_hit | r1_hit | v1_hit |
+      end_hit | e_pick_hit | e1_hit | dispatch_hit | dec_fire_hit | r1_hit | v1_hit |
       cpl_grant_hit | out_fire_hit;
 
   always_comb begin
@@ -131,7 +131,7 @@ module ugr_seq_ctx
       if (dispatch_hit[t]) begin
         phase_d[t] = PH_DEC_PREP;
       end
-      if (bf_fire_hit[t]) begin
+      if (dec_fire_hit[t]) begin
         phase_d[t] = PH_DEC_RUN;
       end
       if (r1_hit[t]) begin

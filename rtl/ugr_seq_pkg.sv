@@ -73,18 +73,45 @@ package ugr_seq_pkg;
     return tag;
   endfunction
 
-  // Stages T and S are not built, so a job past its last retry row has no further stage.
+  // next stage after a failed decode
   function automatic seq_esc_step_t escalate(input seq_esc_t esc,
                                              input logic [RETRY_COUNT_W-1:0] rows);
     seq_esc_step_t step;
-    step.more = 1'b0;
+    step.more = 1'b1;
     step.next = esc;
-    if (esc.stage == STAGE_H) begin
-      step.more       = rows != '0;
-      step.next.stage = STAGE_R;
-      step.next.row   = '0;
-    end else if (esc.stage == STAGE_R) begin
-      step.more     = RETRY_COUNT_W'(esc.row) + RETRY_COUNT_W'(1) < rows;
+    case (esc.stage)
+      STAGE_H: begin
+        step.next.stage = (rows != '0) ? STAGE_R : STAGE_T;
+        step.next.row   = '0;
+      end
+      STAGE_R: begin
+        if (RETRY_COUNT_W'(esc.row) + RETRY_COUNT_W'(1) < rows) begin
+          step.next.row = esc.row + RETRY_ROW_W'(1);
+        end else begin
+          step.next.stage = STAGE_T;
+          step.next.row   = '0;
+        end
+      end
+      STAGE_T: begin
+        step.next.stage = STAGE_S;
+        step.next.row   = '0;
+      end
+      default: begin
+        step.more = 1'b0;
+      end
+    endcase
+    return step;
+  endfunction
+
+  // Stage S needs a complete stage-T page, so a failed stage-T read is repeated at the same
+  // offsets instead of moving on. The row field counts the tries there.
+  function automatic seq_esc_step_t escalate_read(input seq_esc_t esc,
+                                                  input logic [RETRY_COUNT_W-1:0] rows);
+    seq_esc_step_t step;
+    step = escalate(esc, rows);
+    if (esc.stage == STAGE_T) begin
+      step.more     = 32'(esc.row) + 1 < T_READ_TRIES;
+      step.next     = esc;
       step.next.row = esc.row + RETRY_ROW_W'(1);
     end
     return step;

@@ -9,20 +9,32 @@ module ugr_seq_read
     input tag_vec_t      [ NUM_TAGS-1:0] elders,
     input tag_vec_t                      intake_abort_vec,
     input code_cfg_vec_t                 code_slot_cfg,
+    input soft_cfg_vec_t                 regs_seq_soft_cfg,
 
     // job state
-    input tag_vec_t                                 in_rd_want,
-    input tag_vec_t                                 in_rd_out,
-    input tag_vec_t    [NUM_CHANS-1:0]              on_chan,
-    input chan_t       [ NUM_TAGS-1:0]              chan_q,
-    input slot_t       [ NUM_TAGS-1:0]              slot_q,
-    input logic        [ NUM_TAGS-1:0][PTYPE_W-1:0] ptype_q,
-    input seq_esc_t    [ NUM_TAGS-1:0]              esc_q,
-    input logic        [ NUM_TAGS-1:0][  GEN_W-1:0] gen_q,
-    input logic        [ NUM_TAGS-1:0][STEPS_W-1:0] steps_q,
-    input tag_vec_t                                 dec_bank_q,
-    input tag_vec_t                                 timed_out_q,
-    input seq_cancel_e [ NUM_TAGS-1:0]              cancel_q,
+    input tag_vec_t                                     in_rd_want,
+    input tag_vec_t                                     in_rd_out,
+    input tag_vec_t    [NUM_CHANS-1:0]                  on_chan,
+    input chan_t       [ NUM_TAGS-1:0]                  chan_q,
+    input slot_t       [ NUM_TAGS-1:0]                  slot_q,
+    input logic        [ NUM_TAGS-1:0][    PTYPE_W-1:0] ptype_q,
+    input seq_esc_t    [ NUM_TAGS-1:0]                  esc_q,
+    input logic        [ NUM_TAGS-1:0][      GEN_W-1:0] gen_q,
+    input logic        [ NUM_TAGS-1:0][    STEPS_W-1:0] steps_q,
+    input tag_vec_t                                     dec_bank_q,
+    input tag_vec_t                                     timed_out_q,
+    input seq_cancel_e [ NUM_TAGS-1:0]                  cancel_q,
+    input tag_vec_t                                     read_allow,
+    input tag_vec_t                                     observed_q,
+    input logic        [ NUM_TAGS-1:0][SOFT_SLOT_W-1:0] soft_slot_q,
+
+    // history and estimate offsets
+    input logic     hist_wr_valid,
+    input tag_t     hist_wr_tag,
+    input offsets_t hist_wr_offsets,
+    input logic     est_wr_valid,
+    input tag_t     est_wr_tag,
+    input offsets_t est_wr_offsets,
 
     // request fields written at admission
     input logic      admit_real,
@@ -94,8 +106,8 @@ module ugr_seq_read
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      req_vec[t] = in_rd_want[t] && !intake_abort_vec[t] && sbuf_seq_plane_ready[t] &&
-          chan_open[chan_q[t]];
+      req_vec[t] = in_rd_want[t] && read_allow[t] && !intake_abort_vec[t] &&
+          sbuf_seq_plane_ready[t] && chan_open[chan_q[t]];
     end
   end
 
@@ -122,6 +134,10 @@ module ugr_seq_read
   tag_t                      retry_tag;
   seq_stage_e                fire_stage;
   seq_addr_t                 fire_addr;
+  offsets_t                  fire_hist;
+  offsets_t                  fire_est;
+  soft_cfg_t                 fire_soft;
+  logic                      fire_strobe;
   rd_req_t                   fire_rd;
   logic                      kill;
 
@@ -173,20 +189,56 @@ module ugr_seq_read
       .wr_data(admit_addr)
   );
 
+  ugr_ram_1r1w #(
+      .WIDTH($bits(offsets_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_hist_ram (
+      .clk    (clk),
+      .rd_en  (issue_q[ISSUE_LAST-1].valid),
+      .rd_addr(issue_q[ISSUE_LAST-1].tag),
+      .rd_data(fire_hist),
+      .wr_en  (hist_wr_valid),
+      .wr_addr(hist_wr_tag),
+      .wr_data(hist_wr_offsets)
+  );
+
+  ugr_ram_1r1w #(
+      .WIDTH($bits(offsets_t)),
+      .DEPTH(NUM_TAGS)
+  ) u_est_ram (
+      .clk    (clk),
+      .rd_en  (issue_q[ISSUE_LAST-1].valid),
+      .rd_addr(issue_q[ISSUE_LAST-1].tag),
+      .rd_data(fire_est),
+      .wr_en  (est_wr_valid),
+      .wr_addr(est_wr_tag),
+      .wr_data(est_wr_offsets)
+  );
+
   // A read caught by a flush before it reached the port was never sent, so it goes back to
   // wait for the channel instead of failing.
-  assign last         = issue_q[ISSUE_LAST];
-  assign kill         = last.kill || flush_now[last.chan];
-  assign fire_valid   = last.valid && !kill;
-  assign fire_tag     = last.tag;
-  assign fire_hit     = tag_bit(fire_valid, fire_tag);
-  assign kill_hit     = tag_bit(last.valid && kill, fire_tag);
+  assign last        = issue_q[ISSUE_LAST];
+  assign kill        = last.kill || flush_now[last.chan];
+  assign fire_valid  = last.valid && !kill;
+  assign fire_tag    = last.tag;
+  assign fire_hit    = tag_bit(fire_valid, fire_tag);
+  assign kill_hit    = tag_bit(last.valid && kill, fire_tag);
 
-  assign fire_stage   = esc_q[fire_tag].stage;
-  assign fire_gen     = gen_q[fire_tag] + GEN_W'(1);
-  assign fire_steps   = (fire_stage == STAGE_H) ? '0 : steps_q[fire_tag] + STEPS_W'(1);
-  assign fire_bank    = !dec_bank_q[fire_tag];
-  assign fire_offsets = (fire_stage == STAGE_R) ? regs_seq_retry_offsets : '0;
+  assign fire_stage  = esc_q[fire_tag].stage;
+  assign fire_gen    = gen_q[fire_tag] + GEN_W'(1);
+  assign fire_steps  = (fire_stage == STAGE_H) ? '0 : steps_q[fire_tag] + STEPS_W'(1);
+  assign fire_bank   = !dec_bank_q[fire_tag];
+  assign fire_soft   = regs_seq_soft_cfg[slot_q[fire_tag]][ptype_q[fire_tag]];
+  assign fire_strobe = fire_stage == STAGE_S;
+
+  // a job that never reached a decode before stage T has no estimate and reads at zero
+  always_comb begin
+    case (fire_stage)
+      STAGE_H: fire_offsets = fire_hist;
+      STAGE_R: fire_offsets = regs_seq_retry_offsets;
+      default: fire_offsets = observed_q[fire_tag] ? fire_est : '0;
+    endcase
+  end
 
   always_comb begin
     fire_rd         = '0;
@@ -200,16 +252,19 @@ module ugr_seq_read
     fire_rd.ptype   = ptype_q[fire_tag];
     fire_rd.offsets = fire_offsets;
     fire_rd.cols    = code_slot_cfg[slot_q[fire_tag]].cols;
-    fire_rd.strobes = STROBE_W'(1);
+    fire_rd.strobes = fire_strobe ? {fire_soft.pairs, 1'b0} : STROBE_W'(1);
+    fire_rd.step    = fire_strobe ? fire_soft.step : '0;
   end
 
   // ugr_sbuf learns of the read when it is placed at the port, at most one per cycle
   always_comb begin
-    seq_sbuf_read         = '0;
-    seq_sbuf_read.id      = fire_rd.id;
-    seq_sbuf_read.chan    = last.chan;
-    seq_sbuf_read.strobes = fire_rd.strobes;
-    seq_sbuf_read.cols    = fire_rd.cols;
+    seq_sbuf_read           = '0;
+    seq_sbuf_read.id        = fire_rd.id;
+    seq_sbuf_read.chan      = last.chan;
+    seq_sbuf_read.strobes   = fire_rd.strobes;
+    seq_sbuf_read.cols      = fire_rd.cols;
+    seq_sbuf_read.to_soft   = fire_strobe;
+    seq_sbuf_read.soft_slot = soft_slot_q[fire_tag];
   end
 
   assign seq_sbuf_read_valid = fire_valid;

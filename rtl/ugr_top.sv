@@ -69,6 +69,7 @@ module ugr_top
   logic                                      regs_init_done;
   logic                                      code_init_done;
   logic                                      sbuf_init_done;
+  logic                                      track_init_done;
   logic                                      top_init_done;
 
   // ugr_regs
@@ -88,6 +89,9 @@ module ugr_top
   logic             [       BIT_COUNT_W-1:0] regs_llr_erased_thresh;
   logic             [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift;
   est_cfg_vec_t                              regs_track_est_cfg;
+  logic                                      regs_track_clear;
+  logic                                      regs_verify_stat_valid;
+  stat_req_t                                 regs_verify_stat_req;
   logic             [        AXI_ADDR_W-1:0] regs_out_data_base;
   logic             [        AXI_ADDR_W-1:0] regs_out_meta_base;
 
@@ -121,6 +125,31 @@ module ugr_top
   logic                                      seq_verify_verdict_ready;
   logic                                      seq_out_cmd_valid;
   out_cmd_t                                  seq_out_cmd;
+  logic                                      seq_ms_req_valid;
+  ms_req_t                                   seq_ms_req;
+  logic                                      seq_ms_result_ready;
+  logic                                      seq_sbuf_slot_claim_valid;
+  soft_claim_t                               seq_sbuf_slot_claim;
+  logic                                      seq_track_lookup_valid;
+  hist_lookup_t                              seq_track_lookup;
+  logic                                      seq_track_update_valid;
+  hist_update_t                              seq_track_update;
+  logic                                      seq_track_observe_valid;
+  est_observe_t                              seq_track_observe;
+  logic                                      seq_track_est_valid;
+  est_req_t                                  seq_track_est;
+  logic                                      seq_verify_stat_valid;
+  stat_event_t                               seq_verify_stat;
+
+  // ugr_track
+  logic                                      track_regs_clear_busy;
+  logic                                      track_seq_lookup_ready;
+  logic                                      track_seq_lookup_rsp_valid;
+  hist_rsp_t                                 track_seq_lookup_rsp;
+  logic                                      track_seq_update_ready;
+  logic                                      track_seq_est_ready;
+  logic                                      track_seq_est_rsp_valid;
+  est_rsp_t                                  track_seq_est_rsp;
 
   // ugr_sbuf
   logic             [       SEG_COUNT_W-1:0] sbuf_intake_free_segs;
@@ -133,6 +162,10 @@ module ugr_top
   sbuf_rd_rsp_t                              sbuf_llr_rd_rsp;
   logic             [         NUM_CHANS-1:0] sbuf_regs_stale;
   logic             [         NUM_CHANS-1:0] sbuf_regs_malformed;
+  logic             [        SOFT_SLOTS-1:0] sbuf_seq_slot_free;
+  logic                                      sbuf_ms_soft_rd_ready;
+  logic                                      sbuf_llr_soft_rsp_valid;
+  soft_rd_rsp_t                              sbuf_llr_soft_rsp;
 
   // ugr_llr
   logic                                      llr_regs_table_valid;
@@ -141,6 +174,8 @@ module ugr_top
   hard_pair_t                                llr_bf_pair;
   logic                                      llr_bf_count_valid;
   hard_count_t                               llr_bf_count;
+  logic                                      llr_ms_col_valid;
+  soft_col_t                                 llr_ms_col;
 
   // ugr_code
   logic                                      code_regs_shadow_ready;
@@ -152,6 +187,7 @@ module ugr_top
   pair_list_t                                code_bf_load_list;
   pair_list_t       [        BF_ENGINES-1:0] code_bf_dec_list;
   pair_list_t                                code_verify_list;
+  layer_slot_t                               code_ms_layer;
 
   // ugr_bf
   logic                                      bf_seq_req_ready;
@@ -176,6 +212,23 @@ module ugr_top
   out_wr_t                                   verify_out_wr;
   logic                                      verify_seq_verdict_valid;
   verdict_t                                  verify_seq_verdict;
+  logic                                      verify_ms_dec_ready;
+  logic             [            STAT_W-1:0] verify_regs_stat_rdata;
+
+  // ugr_ms
+  logic                                      ms_seq_req_ready;
+  logic                                      ms_seq_result_valid;
+  dec_result_t                               ms_seq_result;
+  logic                                      ms_code_layer_valid;
+  code_layer_req_t                           ms_code_layer_req;
+  logic                                      ms_llr_table_valid;
+  llr_rd_req_t                               ms_llr_table_req;
+  logic                                      ms_sbuf_soft_rd_valid;
+  soft_rd_req_t                              ms_sbuf_soft_rd_req;
+  logic                                      ms_sbuf_slot_release_valid;
+  logic             [       SOFT_SLOT_W-1:0] ms_sbuf_slot_release_slot;
+  logic                                      ms_verify_dec_valid;
+  dec_pair_t                                 ms_verify_dec;
 
   // ugr_out
   logic             [         OUT_SLOTS-1:0] out_verify_slot_free;
@@ -192,11 +245,7 @@ module ugr_top
   );
 
   // ports open only once every unit has finished its post-reset walk
-  assign top_init_done = regs_init_done & code_init_done & sbuf_init_done;
-
-  // the soft path is not built yet, so nothing reads the llr table
-  assign llr_regs_table_valid = 1'b0;
-  assign llr_regs_table_req = '0;
+  assign top_init_done = regs_init_done & code_init_done & sbuf_init_done & track_init_done;
 
   ugr_regs u_regs (
       .clk                    (clk),
@@ -252,6 +301,11 @@ module ugr_top
       .regs_llr_erased_thresh (regs_llr_erased_thresh),
       .regs_track_group_shift (regs_track_group_shift),
       .regs_track_est_cfg     (regs_track_est_cfg),
+      .regs_track_clear       (regs_track_clear),
+      .track_regs_clear_busy  (track_regs_clear_busy),
+      .regs_verify_stat_valid (regs_verify_stat_valid),
+      .regs_verify_stat_req   (regs_verify_stat_req),
+      .verify_regs_stat_rdata (verify_regs_stat_rdata),
       .regs_out_data_base     (regs_out_data_base),
       .regs_out_meta_base     (regs_out_meta_base)
   );
@@ -282,98 +336,197 @@ module ugr_top
   );
 
   ugr_seq u_seq (
-      .clk                     (clk),
-      .rst_n                   (sync_rst_n),
-      .top_init_done           (top_init_done),
-      .intake_seq_admit_valid  (intake_seq_admit_valid),
-      .intake_seq_admit_job    (intake_seq_admit_job),
-      .intake_seq_flush        (intake_seq_flush),
-      .intake_abort_vec        (intake_abort_vec),
-      .regs_epoch_active       (regs_epoch_active),
-      .code_slot_cfg           (code_slot_cfg),
-      .seq_regs_retry_valid    (seq_regs_retry_valid),
-      .seq_regs_retry_req      (seq_regs_retry_req),
-      .regs_seq_retry_offsets  (regs_seq_retry_offsets),
-      .regs_seq_retry_rows     (regs_seq_retry_rows),
-      .regs_seq_soft_cfg       (regs_seq_soft_cfg),
-      .regs_seq_sense_timeout  (regs_seq_sense_timeout),
-      .regs_seq_cancel_timeout (regs_seq_cancel_timeout),
-      .seq_regs_sense_timeout  (seq_regs_sense_timeout),
-      .seq_regs_cancel_timeout (seq_regs_cancel_timeout),
-      .seq_regs_chan_synced    (seq_regs_chan_synced),
-      .seq_regs_flush_done     (seq_regs_flush_done),
-      .rd_valid                (rd_valid),
-      .rd_ready                (rd_ready),
-      .rd_data                 (rd_data),
-      .rd_cancel_valid         (rd_cancel_valid),
-      .rd_cancel_ready         (rd_cancel_ready),
-      .rd_cancel_id            (rd_cancel_id),
-      .seq_sbuf_read_valid     (seq_sbuf_read_valid),
-      .seq_sbuf_read           (seq_sbuf_read),
-      .seq_sbuf_flush          (seq_sbuf_flush),
-      .sbuf_seq_read_end_valid (sbuf_seq_read_end_valid),
-      .sbuf_seq_read_end       (sbuf_seq_read_end),
-      .sbuf_seq_flush_done     (sbuf_seq_flush_done),
-      .seq_sbuf_release_valid  (seq_sbuf_release_valid),
-      .seq_sbuf_release_tag    (seq_sbuf_release_tag),
-      .sbuf_seq_plane_ready    (sbuf_seq_plane_ready),
-      .seq_bf_req_valid        (seq_bf_req_valid),
-      .seq_bf_req              (seq_bf_req),
-      .bf_seq_req_ready        (bf_seq_req_ready),
-      .bf_seq_result_valid     (bf_seq_result_valid),
-      .bf_seq_result           (bf_seq_result),
-      .seq_bf_result_ready     (seq_bf_result_ready),
-      .verify_seq_verdict_valid(verify_seq_verdict_valid),
-      .verify_seq_verdict      (verify_seq_verdict),
-      .seq_verify_verdict_ready(seq_verify_verdict_ready),
-      .seq_out_cmd_valid       (seq_out_cmd_valid),
-      .seq_out_cmd             (seq_out_cmd),
-      .out_seq_cmd_ready       (out_seq_cmd_ready)
+      .clk                       (clk),
+      .rst_n                     (sync_rst_n),
+      .top_init_done             (top_init_done),
+      .intake_seq_admit_valid    (intake_seq_admit_valid),
+      .intake_seq_admit_job      (intake_seq_admit_job),
+      .intake_seq_flush          (intake_seq_flush),
+      .intake_abort_vec          (intake_abort_vec),
+      .regs_epoch_active         (regs_epoch_active),
+      .code_slot_cfg             (code_slot_cfg),
+      .seq_regs_retry_valid      (seq_regs_retry_valid),
+      .seq_regs_retry_req        (seq_regs_retry_req),
+      .regs_seq_retry_offsets    (regs_seq_retry_offsets),
+      .regs_seq_retry_rows       (regs_seq_retry_rows),
+      .regs_seq_soft_cfg         (regs_seq_soft_cfg),
+      .regs_seq_sense_timeout    (regs_seq_sense_timeout),
+      .regs_seq_cancel_timeout   (regs_seq_cancel_timeout),
+      .seq_regs_sense_timeout    (seq_regs_sense_timeout),
+      .seq_regs_cancel_timeout   (seq_regs_cancel_timeout),
+      .seq_regs_chan_synced      (seq_regs_chan_synced),
+      .seq_regs_flush_done       (seq_regs_flush_done),
+      .rd_valid                  (rd_valid),
+      .rd_ready                  (rd_ready),
+      .rd_data                   (rd_data),
+      .rd_cancel_valid           (rd_cancel_valid),
+      .rd_cancel_ready           (rd_cancel_ready),
+      .rd_cancel_id              (rd_cancel_id),
+      .seq_sbuf_read_valid       (seq_sbuf_read_valid),
+      .seq_sbuf_read             (seq_sbuf_read),
+      .seq_sbuf_flush            (seq_sbuf_flush),
+      .sbuf_seq_read_end_valid   (sbuf_seq_read_end_valid),
+      .sbuf_seq_read_end         (sbuf_seq_read_end),
+      .sbuf_seq_flush_done       (sbuf_seq_flush_done),
+      .seq_sbuf_release_valid    (seq_sbuf_release_valid),
+      .seq_sbuf_release_tag      (seq_sbuf_release_tag),
+      .sbuf_seq_plane_ready      (sbuf_seq_plane_ready),
+      .seq_bf_req_valid          (seq_bf_req_valid),
+      .seq_bf_req                (seq_bf_req),
+      .bf_seq_req_ready          (bf_seq_req_ready),
+      .bf_seq_result_valid       (bf_seq_result_valid),
+      .bf_seq_result             (bf_seq_result),
+      .seq_bf_result_ready       (seq_bf_result_ready),
+      .seq_ms_req_valid          (seq_ms_req_valid),
+      .seq_ms_req                (seq_ms_req),
+      .ms_seq_req_ready          (ms_seq_req_ready),
+      .ms_seq_result_valid       (ms_seq_result_valid),
+      .ms_seq_result             (ms_seq_result),
+      .seq_ms_result_ready       (seq_ms_result_ready),
+      .sbuf_seq_slot_free        (sbuf_seq_slot_free),
+      .seq_sbuf_slot_claim_valid (seq_sbuf_slot_claim_valid),
+      .seq_sbuf_slot_claim       (seq_sbuf_slot_claim),
+      .seq_track_lookup_valid    (seq_track_lookup_valid),
+      .track_seq_lookup_ready    (track_seq_lookup_ready),
+      .seq_track_lookup          (seq_track_lookup),
+      .track_seq_lookup_rsp_valid(track_seq_lookup_rsp_valid),
+      .track_seq_lookup_rsp      (track_seq_lookup_rsp),
+      .seq_track_update_valid    (seq_track_update_valid),
+      .track_seq_update_ready    (track_seq_update_ready),
+      .seq_track_update          (seq_track_update),
+      .seq_track_observe_valid   (seq_track_observe_valid),
+      .seq_track_observe         (seq_track_observe),
+      .seq_track_est_valid       (seq_track_est_valid),
+      .track_seq_est_ready       (track_seq_est_ready),
+      .seq_track_est             (seq_track_est),
+      .track_seq_est_rsp_valid   (track_seq_est_rsp_valid),
+      .track_seq_est_rsp         (track_seq_est_rsp),
+      .verify_seq_verdict_valid  (verify_seq_verdict_valid),
+      .verify_seq_verdict        (verify_seq_verdict),
+      .seq_verify_verdict_ready  (seq_verify_verdict_ready),
+      .seq_verify_stat_valid     (seq_verify_stat_valid),
+      .seq_verify_stat           (seq_verify_stat),
+      .seq_out_cmd_valid         (seq_out_cmd_valid),
+      .seq_out_cmd               (seq_out_cmd),
+      .out_seq_cmd_ready         (out_seq_cmd_ready)
+  );
+
+  ugr_track u_track (
+      .clk                       (clk),
+      .rst_n                     (sync_rst_n),
+      .track_init_done           (track_init_done),
+      .regs_track_group_shift    (regs_track_group_shift),
+      .regs_track_est_cfg        (regs_track_est_cfg),
+      .code_slot_cfg             (code_slot_cfg),
+      .regs_track_clear          (regs_track_clear),
+      .track_regs_clear_busy     (track_regs_clear_busy),
+      .seq_track_lookup_valid    (seq_track_lookup_valid),
+      .track_seq_lookup_ready    (track_seq_lookup_ready),
+      .seq_track_lookup          (seq_track_lookup),
+      .track_seq_lookup_rsp_valid(track_seq_lookup_rsp_valid),
+      .track_seq_lookup_rsp      (track_seq_lookup_rsp),
+      .seq_track_update_valid    (seq_track_update_valid),
+      .track_seq_update_ready    (track_seq_update_ready),
+      .seq_track_update          (seq_track_update),
+      .seq_track_observe_valid   (seq_track_observe_valid),
+      .seq_track_observe         (seq_track_observe),
+      .seq_track_est_valid       (seq_track_est_valid),
+      .track_seq_est_ready       (track_seq_est_ready),
+      .seq_track_est             (seq_track_est),
+      .track_seq_est_rsp_valid   (track_seq_est_rsp_valid),
+      .track_seq_est_rsp         (track_seq_est_rsp)
+  );
+
+  ugr_ms u_ms (
+      .clk                       (clk),
+      .rst_n                     (sync_rst_n),
+      .seq_ms_req_valid          (seq_ms_req_valid),
+      .ms_seq_req_ready          (ms_seq_req_ready),
+      .seq_ms_req                (seq_ms_req),
+      .ms_seq_result_valid       (ms_seq_result_valid),
+      .seq_ms_result_ready       (seq_ms_result_ready),
+      .ms_seq_result             (ms_seq_result),
+      .intake_abort_vec          (intake_abort_vec),
+      .code_slot_cfg             (code_slot_cfg),
+      .ms_code_layer_valid       (ms_code_layer_valid),
+      .ms_code_layer_req         (ms_code_layer_req),
+      .code_ms_layer             (code_ms_layer),
+      .ms_llr_table_valid        (ms_llr_table_valid),
+      .ms_llr_table_req          (ms_llr_table_req),
+      .ms_sbuf_soft_rd_valid     (ms_sbuf_soft_rd_valid),
+      .sbuf_ms_soft_rd_ready     (sbuf_ms_soft_rd_ready),
+      .ms_sbuf_soft_rd_req       (ms_sbuf_soft_rd_req),
+      .llr_ms_col_valid          (llr_ms_col_valid),
+      .llr_ms_col                (llr_ms_col),
+      .ms_sbuf_slot_release_valid(ms_sbuf_slot_release_valid),
+      .ms_sbuf_slot_release_slot (ms_sbuf_slot_release_slot),
+      .ms_verify_dec_valid       (ms_verify_dec_valid),
+      .verify_ms_dec_ready       (verify_ms_dec_ready),
+      .ms_verify_dec             (ms_verify_dec)
   );
 
   ugr_sbuf u_sbuf (
-      .clk                      (clk),
-      .rst_n                    (sync_rst_n),
-      .top_init_done            (top_init_done),
-      .sbuf_init_done           (sbuf_init_done),
-      .sense_tvalid             (sense_tvalid),
-      .sense_tready             (sense_tready),
-      .sense_tdata              (sense_tdata),
-      .sense_tid                (sense_tid),
-      .sense_tuser              (sense_tuser),
-      .sense_tlast              (sense_tlast),
-      .sbuf_intake_free_segs    (sbuf_intake_free_segs),
-      .intake_sbuf_reserve_valid(intake_sbuf_reserve_valid),
-      .intake_sbuf_reserve      (intake_sbuf_reserve),
-      .intake_abort_vec         (intake_abort_vec),
-      .seq_sbuf_read_valid      (seq_sbuf_read_valid),
-      .seq_sbuf_read            (seq_sbuf_read),
-      .seq_sbuf_flush           (seq_sbuf_flush),
-      .sbuf_seq_read_end_valid  (sbuf_seq_read_end_valid),
-      .sbuf_seq_read_end        (sbuf_seq_read_end),
-      .sbuf_seq_flush_done      (sbuf_seq_flush_done),
-      .seq_sbuf_release_valid   (seq_sbuf_release_valid),
-      .seq_sbuf_release_tag     (seq_sbuf_release_tag),
-      .sbuf_seq_plane_ready     (sbuf_seq_plane_ready),
-      .bf_sbuf_rd_valid         (bf_sbuf_rd_valid),
-      .bf_sbuf_rd_req           (bf_sbuf_rd_req),
-      .sbuf_bf_rd_ready         (sbuf_bf_rd_ready),
-      .sbuf_llr_rd_valid        (sbuf_llr_rd_valid),
-      .sbuf_llr_rd_rsp          (sbuf_llr_rd_rsp),
-      .sbuf_regs_stale          (sbuf_regs_stale),
-      .sbuf_regs_malformed      (sbuf_regs_malformed)
+      .clk                       (clk),
+      .rst_n                     (sync_rst_n),
+      .top_init_done             (top_init_done),
+      .sbuf_init_done            (sbuf_init_done),
+      .sense_tvalid              (sense_tvalid),
+      .sense_tready              (sense_tready),
+      .sense_tdata               (sense_tdata),
+      .sense_tid                 (sense_tid),
+      .sense_tuser               (sense_tuser),
+      .sense_tlast               (sense_tlast),
+      .sbuf_intake_free_segs     (sbuf_intake_free_segs),
+      .intake_sbuf_reserve_valid (intake_sbuf_reserve_valid),
+      .intake_sbuf_reserve       (intake_sbuf_reserve),
+      .intake_abort_vec          (intake_abort_vec),
+      .seq_sbuf_read_valid       (seq_sbuf_read_valid),
+      .seq_sbuf_read             (seq_sbuf_read),
+      .seq_sbuf_flush            (seq_sbuf_flush),
+      .sbuf_seq_read_end_valid   (sbuf_seq_read_end_valid),
+      .sbuf_seq_read_end         (sbuf_seq_read_end),
+      .sbuf_seq_flush_done       (sbuf_seq_flush_done),
+      .seq_sbuf_release_valid    (seq_sbuf_release_valid),
+      .seq_sbuf_release_tag      (seq_sbuf_release_tag),
+      .sbuf_seq_plane_ready      (sbuf_seq_plane_ready),
+      .sbuf_seq_slot_free        (sbuf_seq_slot_free),
+      .seq_sbuf_slot_claim_valid (seq_sbuf_slot_claim_valid),
+      .seq_sbuf_slot_claim       (seq_sbuf_slot_claim),
+      .ms_sbuf_slot_release_valid(ms_sbuf_slot_release_valid),
+      .ms_sbuf_slot_release_slot (ms_sbuf_slot_release_slot),
+      .ms_sbuf_soft_rd_valid     (ms_sbuf_soft_rd_valid),
+      .sbuf_ms_soft_rd_ready     (sbuf_ms_soft_rd_ready),
+      .ms_sbuf_soft_rd_req       (ms_sbuf_soft_rd_req),
+      .sbuf_llr_soft_rsp_valid   (sbuf_llr_soft_rsp_valid),
+      .sbuf_llr_soft_rsp         (sbuf_llr_soft_rsp),
+      .bf_sbuf_rd_valid          (bf_sbuf_rd_valid),
+      .bf_sbuf_rd_req            (bf_sbuf_rd_req),
+      .sbuf_bf_rd_ready          (sbuf_bf_rd_ready),
+      .sbuf_llr_rd_valid         (sbuf_llr_rd_valid),
+      .sbuf_llr_rd_rsp           (sbuf_llr_rd_rsp),
+      .sbuf_regs_stale           (sbuf_regs_stale),
+      .sbuf_regs_malformed       (sbuf_regs_malformed)
   );
 
   ugr_llr u_llr (
-      .clk                   (clk),
-      .rst_n                 (sync_rst_n),
-      .sbuf_llr_rd_valid     (sbuf_llr_rd_valid),
-      .sbuf_llr_rd_rsp       (sbuf_llr_rd_rsp),
-      .regs_llr_erased_thresh(regs_llr_erased_thresh),
-      .llr_bf_pair_valid     (llr_bf_pair_valid),
-      .llr_bf_pair           (llr_bf_pair),
-      .llr_bf_count_valid    (llr_bf_count_valid),
-      .llr_bf_count          (llr_bf_count)
+      .clk                    (clk),
+      .rst_n                  (sync_rst_n),
+      .sbuf_llr_rd_valid      (sbuf_llr_rd_valid),
+      .sbuf_llr_rd_rsp        (sbuf_llr_rd_rsp),
+      .regs_llr_erased_thresh (regs_llr_erased_thresh),
+      .llr_bf_pair_valid      (llr_bf_pair_valid),
+      .llr_bf_pair            (llr_bf_pair),
+      .llr_bf_count_valid     (llr_bf_count_valid),
+      .llr_bf_count           (llr_bf_count),
+      .ms_llr_table_valid     (ms_llr_table_valid),
+      .ms_llr_table_req       (ms_llr_table_req),
+      .llr_regs_table_valid   (llr_regs_table_valid),
+      .llr_regs_table_req     (llr_regs_table_req),
+      .regs_llr_table_row     (regs_llr_table_row),
+      .sbuf_llr_soft_rsp_valid(sbuf_llr_soft_rsp_valid),
+      .sbuf_llr_soft_rsp      (sbuf_llr_soft_rsp),
+      .llr_ms_col_valid       (llr_ms_col_valid),
+      .llr_ms_col             (llr_ms_col)
   );
 
   ugr_code u_code (
@@ -398,7 +551,10 @@ module ugr_top
       .code_bf_dec_list       (code_bf_dec_list),
       .verify_code_valid      (verify_code_valid),
       .verify_code_req        (verify_code_req),
-      .code_verify_list       (code_verify_list)
+      .code_verify_list       (code_verify_list),
+      .ms_code_layer_valid    (ms_code_layer_valid),
+      .ms_code_layer_req      (ms_code_layer_req),
+      .code_ms_layer          (code_ms_layer)
   );
 
   ugr_bf u_bf (
@@ -436,6 +592,9 @@ module ugr_top
       .bf_verify_dec_valid     (bf_verify_dec_valid),
       .bf_verify_dec           (bf_verify_dec),
       .verify_bf_dec_ready     (verify_bf_dec_ready),
+      .ms_verify_dec_valid     (ms_verify_dec_valid),
+      .ms_verify_dec           (ms_verify_dec),
+      .verify_ms_dec_ready     (verify_ms_dec_ready),
       .code_slot_cfg           (code_slot_cfg),
       .verify_code_valid       (verify_code_valid),
       .verify_code_req         (verify_code_req),
@@ -447,7 +606,12 @@ module ugr_top
       .verify_out_wr           (verify_out_wr),
       .verify_seq_verdict_valid(verify_seq_verdict_valid),
       .verify_seq_verdict      (verify_seq_verdict),
-      .seq_verify_verdict_ready(seq_verify_verdict_ready)
+      .seq_verify_verdict_ready(seq_verify_verdict_ready),
+      .seq_verify_stat_valid   (seq_verify_stat_valid),
+      .seq_verify_stat         (seq_verify_stat),
+      .regs_verify_stat_valid  (regs_verify_stat_valid),
+      .regs_verify_stat_req    (regs_verify_stat_req),
+      .verify_regs_stat_rdata  (verify_regs_stat_rdata)
   );
 
   ugr_out u_out (
