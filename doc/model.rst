@@ -16,18 +16,20 @@ Module             Content
 ``encoder``        systematic encoder, byte and bit order
 ``crc``            CRC-32C
 ``bf``             bit-flipping decoder
+``ms``             layered offset min-sum decoder
+``llr``            region-to-LLR mapping and table quantization
+``spa``            floating-point sum-product decoder, channel LLRs of the cell model
+``accuracy``       correction limits of both soft decoders (``make accuracy``)
 ``verify``         syndrome recheck and CRC check
-``escalation``     epochs, stages H and R, completion record
+``escalation``     epochs, stages H, R, T and S, completion record
+``track``          read-level history and valley estimator
+``stats``          per-die statistics counters
 ``cells``          Gray code, read levels, sensing, strobes, soft regions
 ``voltage``        cell-voltage generator and directed word lines
 ``regs``           register writes of the configuration script
 ``files``          writers and readers of the testbench files
 ``case``           case generator
 =================  ==================================================================
-
-Stage T, stage S, the read-level history, the region-to-LLR mapping, the min-sum decoder and the
-floating-point sum-product decoder are not modelled yet. Until they are, the escalation module reads
-stage H at zero offsets and ends a job UNCORRECTABLE after its last retry row.
 
 The suite runs with ``python3 -m pytest dv/model/tests -q`` from the repository root. A case folder is
 written with ``PYTHONPATH=dv/model python3 -m ugr_model.case CASE.toml OUTDIR``.
@@ -93,15 +95,192 @@ Raw error rate   Failures  Average iterations   Most iterations
 The decoder therefore averages about three iterations at a raw bit error rate of 0.0025. A cell
 sigma of 12.5 DAC steps gives that rate (between 0.0021 and 0.0026 depending on the page type).
 
+Min-sum decoder
+---------------
+
+``ms.decode`` is a transcription of the section Min-sum decode of the chapter Algorithms. It takes
+the base matrix, the 5-bit channel LLRs of one codeword (an integer array [C, 256], -16 to 15), the
+settings, the stage-T hard page and, for an aborted decode, the number of layers run (iteration x R
++ row) before which the abort bit is seen. ``ms.decode_batch`` takes N codewords ([N, C, 256]) and an
+optional list of abort points, and returns one result per codeword, the same as ``decode`` returns for
+each alone. Both work on all 256 check lanes of a layer and on every codeword of the batch at once,
+and a codeword leaves the batch when it stops.
+
+============  =======  ==========================================================
+Setting       Default  Meaning
+============  =======  ==========================================================
+offset        1        offset O, 0 to 7
+iter_limit    10       iteration limit L, 1 to 63
+fixed         False    fixed-iteration mode, no early stop
+============  =======  ==========================================================
+
+==============  ============================================================================
+Result field    Meaning
+==============  ============================================================================
+converged       the last iteration was clean and the decode was not aborted
+iterations      the clean iteration that stopped it, or L; zero when aborted
+corrected_bits  ones in the decisions XOR the hard page; zero when aborted
+aborted         the abort bit stopped the decode before a layer
+word            hard decisions [C, 256], at the point where the decode stopped
+posterior       6-bit posteriors [C, 256] at that point, for checks of the arithmetic
+==============  ============================================================================
+
+The model keeps every check message whole rather than compressed. The two forms hold the same values,
+because a message is rebuilt from min1, min2, the position of min1 and a sign. A block row without a
+circulant is refused, because the chapter Algorithms gives it no rule although the commit limits
+allow it.
+
+``test_ms.py`` works each rule through by hand on codes of one to four block rows with every shift
+zero, so that all 256 lanes repeat the same check: the sign of a zero Q, a repeated min1, the offset
+floor, the clamp of a -16 LLR, min2 in a row of one circulant, the cap of 15 on compared magnitudes,
+saturation of Q and of the posterior at 31, a clean iteration that comes one iteration late because of
+a changed decision, fixed mode, and aborts before a layer, including aborts that lose to convergence
+or the iteration limit at the same boundary. It also decodes a noiseless codeword in one iteration,
+compares ``decode`` with a check-by-check transcription on a 4 x 12 code with random shifts, and
+compares ``decode_batch`` with ``decode`` on noisy codewords, with and without aborts.
+
+Soft regions and LLR tables
+---------------------------
+
+``llr.map_regions`` turns the regions of a page ([C, 256], 0 to 7) into channel LLRs through the
+8-entry row of the job's LLR table, so that region {h, d} takes entry 4h + d. It refuses an entry
+outside -16 to 15 and a region outside 0 to 7. ``llr.quantize`` builds a table from real LLRs as
+round(scale x LLR), clamped to -15 to 15. The decoder clamps -16 to -15 when it loads the posteriors,
+so a table gains nothing from -16.
+
+Sum-product decoder
+-------------------
+
+``spa.decode_batch`` is a layered floating-point sum-product decoder that visits the block rows in the
+same order as the min-sum decoder. It stops after the first iteration whose decisions have a zero
+syndrome, or at the iteration limit, and is the accuracy bound for the fixed-point decoder.
+
+Its channel LLRs come from the voltage generator's cell model. ``spa.region_likelihoods`` computes
+P(region | bit) for a stage-T read at given offsets and its 2P strobes. Every state is equally likely,
+each state's voltage is the generator's Gaussian rounded to an integer, and a voltage is sensed with
+the rule of the section Cells and sensing. Read disturb has no term there, and a cell model with
+disturb is refused. ``spa.channel_llrs`` gives log(P(region | 0) / P(region | 1)) for each region, and
+``spa.hard_error_rate`` the raw bit error rate of the stage-T page. ``test_spa.py`` checks the check
+messages against the tanh rule, the raw error rate against its closed form, and the region likelihoods
+against regions counted on generated cells.
+
+Soft-decoder accuracy (make accuracy)
+-------------------------------------
+
+``make accuracy`` measures the correction limit of both soft decoders, which is the raw bit error
+rate at which 1 % of codewords fail. It is not part of CI, and it writes its report to
+``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes options to
+``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--only``, ``--low``, ``--high``,
+``--width`` and ``--jobs``).
+
+Every codeword carries random data and is written to page type 2 of the default code's word line.
+Each cell takes a random state that holds the codeword bit on that page. Every state, the erased one
+included, has the same sigma, with no retention shift and no read disturb. The four levels of page
+type 2 then lie halfway between states of equal spread, so the valley is at zero offsets, and the
+stage-T page is read there. The soft read has P = 3 strobe pairs and a step of 8 DAC steps. Among
+steps of 3 to 12, that step is within 0.0001 bit of the highest mutual information between bit and
+region at sigma 16 and 18.
+
+The sum-product decoder takes the channel LLRs of the regions at the sigma of the point. The min-sum
+decoder takes a table quantized from the same LLRs as round(scale x LLR), with offset 1, iteration
+limit 10 and early stop. A codeword fails when its decode does not converge or converges to another
+codeword. Each point decodes 2,000 codewords in batches of 125 over 8 processes, and both decoders see
+the same codewords at the same sigma.
+
+The limit is found by bisection over sigma from 15 to 21 DAC steps until the bracket is at most 0.1
+wide. Each point of the bisection decodes 2,000 codewords. The sigma of 1 % failures is interpolated
+linearly between the ends of the last bracket, and the limit is the raw bit error rate of the hard
+page at that sigma, computed from the cell model.
+
+===========================  ==========================  ===========  ================  =====
+Decoder                      LLR table (regions 0 to 7)  Limit sigma  Limit (raw BER)   Ratio
+===========================  ==========================  ===========  ================  =====
+sum-product                  real LLRs                   17.909       0.01852           1
+min-sum, scale 1.25, O = 1   10 5 3 1 -10 -5 -3 -1       17.490       0.01685           0.910
+min-sum, scale 1.0, O = 1    8 4 3 1 -8 -4 -3 -1         17.364       0.01636           0.884
+===========================  ==========================  ===========  ================  =====
+
+The target is a ratio of at least 0.90. The default scale of 1.25 meets it, and a scale of 1.0
+(``ACCURACY_ARGS="--scale 1.0"``) does not. The channel LLRs at the min-sum limit are 7.80, 4.11, 2.47 and 0.82 for regions 0 to 3 and the
+same with opposite sign for regions 4 to 7. The table values above are those at the limit.
+
+==========  ===========  ================  ================
+Sigma       sum-product  min-sum, 1.25     min-sum, 1.0
+==========  ===========  ================  ================
+15.000      0            5                 0
+16.500      0            13                1
+17.250      0            8                 0
+17.344                                     1
+17.438                   15                88
+17.531                   24
+17.625      0            81                560
+17.812      0
+17.906      19
+18.000      52           1,731             1,945
+21.000      2,000        2,000             2,000
+==========  ===========  ================  ================
+
+The table gives the failures out of 2,000 at each point that the bisection visited. The run with the
+default settings took 1,836 s on 8 processes of a machine that other jobs were loading at the same
+time (load average between about 6 and 60). The sum-product sweep took 1,531 s of it and the
+min-sum sweep, which ran when the load had dropped, 305 s.
+
+At a scale of 1.25, between 0.25 % and 0.75 % of codewords fail at every sigma from 15 to 17.44, so
+the limit lies close to this floor. Each of the five failures at sigma 15 ends with more than 35,000
+wrong bits. In the one that was traced iteration by iteration, the decisions formed the written
+codeword after iteration 2, which was not clean because a decision had changed in it. In iteration 3,
+Q took the wrong sign for bits whose decisions were still correct, and by iteration 4 almost every
+decision was wrong. The divergence follows from the saturation of the posteriors at 31, because a
+saturated posterior no longer holds all of the check message that is later subtracted from it.
+Larger tables saturate sooner. A table scaled so that the largest LLR is 15 (``--top 15``) failed 102
+of 125 codewords at sigma 17 in an early trial, against 8 of 2,000 at sigma 17.25 with the default
+scale.
+
 Escalation
 ----------
 
-``escalation.run_job`` follows the section Escalation of the chapter Algorithms for stages H and R. The
-completion holds tag, status, corrected_bits, iterations, steps, final_offsets, epoch and the two
-flags. A read that fails sets sense_error and counts as a failed decode, and the offsets, iterations
-and corrected bits stay those of the last decode that ran. A converged decode that fails the verifier
-ends the job UNCORRECTABLE at once. The information bytes of a verified decode are the expected DRAM
-contents.
+``escalation.run_job`` follows the section Escalation of the chapter Algorithms through stages H, R,
+T and S. The completion holds tag, status, corrected_bits, iterations, steps, final_offsets, epoch and
+the two flags. A read that fails sets sense_error and counts as a failed decode, and the offsets,
+iterations and corrected bits stay those of the last decode that ran. A converged decode that fails
+the verifier ends the job UNCORRECTABLE at once. The information bytes of a verified decode are the
+expected DRAM contents.
+
+Stage H reads at the offsets that the caller found in the history. Every read of stages H and R that
+reached a decode gives the job's estimator one observation (offsets, ones count, load syndrome
+weight), and stage T reads at the estimate from the estimator settings of the job's epoch and page
+type. A stage-T read that fails is repeated at the same offsets, ``T_READ_TRIES`` reads in all. Stage S
+senses 2P strobes around the stage-T offsets with the P and step of the epoch, forms the region of
+every bit from the stage-T page, maps it through the LLR row of the epoch, page type and bucket with
+``llr.map_regions`` and decodes with ``ms.decode`` at the epoch's min-sum settings. The stage-S read
+counts as one step. After a RETRY or SOFT verdict the completion carries the offsets to write to the
+history in ``history_write``, and the caller applies them.
+
+Read-level history and estimator
+--------------------------------
+
+``track.History`` keeps 1,024 sets of four ways, each with a valid bit, the key {die, ptype, group},
+four offsets and a rank (0 most recent). ``lookup`` returns the hit and the offsets and makes a hit
+the most recent, ``update`` writes a held key in place or takes the lowest invalid way, else the way
+of rank 3, and ``clear`` sets the rank of way w to w. ``ways(set)`` gives the ways for checks.
+``track.Estimator`` keeps the best and second-best observation of one job, and ``estimate`` applies the
+formula of the section Valley estimator with integer floor shifts.
+
+The case generator carries one history through the jobs of a case in their order in the case
+description, using the epoch-1 outcome of each job for its update. Jobs with distinct keys do not
+depend on that order. Every job has a block of its own unless the case names one, so only jobs that
+the case gives a shared die, block group and page type, or a shared set, meet in the history. A case
+in which they meet must fix their order through the stimulus, for example by a tag share of one on
+their channel and the request flag that waits for the previous job of the tag. A job whose update
+differs between epochs, or that may be aborted, must not be looked up again by a later job, and the
+generator refuses such a case.
+
+Statistics
+----------
+
+``stats.DieStats`` keeps the 16 counters of each die as the section Statistics of the chapter
+Interface defines them, saturating at 0xFFFFFFFF, with ``add(completion)``, ``counters(die)`` and
+``clear(die)``. A completion carries its die for this.
 
 Cells and sensing
 -----------------
@@ -166,7 +345,9 @@ The generator draws each cell's voltage from a Gaussian around its state, shifts
 adds read-disturb noise, and rounds the result to an integer. The mean of state s is 64s (the erased
 state is at -64). Its standard deviation is sigma for programmed states and sigma_erased for the
 erased state. Retention moves every programmed state down by ``retention[bucket] x s / 15`` DAC
-steps, so higher states lose more. Read disturb adds to each cell of states 0 to 3 an exponentially
+steps, so higher states lose more. The retention shifts of buckets 0 to 7 are 0, 6, 12, 18, 24, 32, 40
+and 48 unless the case sets them, so in bucket 7 the top state crosses its lower read level and a
+page reads well only near the offsets that ``cells.valley_offsets`` gives. Read disturb adds to each cell of states 0 to 3 an exponentially
 distributed upward step with mean ``disturb x (4 - s) / 4``. Every word line has a random generator of
 its own, seeded from the case seed, channel and job index, so a case gives the same files on every
 run.
@@ -188,7 +369,13 @@ retry         cells placed within a few steps of the levels of the requested pag
 erased        every cell in the erased state
 bad_crc       a clean word line whose codeword was encoded from data with an inverted CRC field
 hopeless      the Gaussian generator with sigma 48, which fails every stage
+placed        as retry, at the offsets the job names instead of a retry row
 ============  =====================================================================================
+
+A job group with ``want`` draws the word line again, from a generator seeded with an attempt number
+as well, until the model gives the wanted outcome: a status name, ``T`` for a RETRY decided by stage T
+or ``S`` for a SOFT completion. At most 64 word lines are drawn, and a case that none of them meets is
+refused. This shapes only the stimulus, since the expected completion is still the model's.
 
 The requested page holds a codeword. The other three pages of its word line hold random bits.
 
@@ -207,16 +394,29 @@ erased_threshold    ERASED_THRESH, 256 when absent
 bf                  table with thresholds, weight and iter_limit
 cells               table with sigma, sigma_erased, retention (8 values) and disturb
 retry.rows          four lists, one per page type, of retry rows of four offsets
-epochs              array of tables, each with retry.rows, giving the retry tables of epochs 2, 3
-                    and so on
+estimator.gains     four lists of ones gain, syndrome gain and limit, one per page type, zero when
+                    absent
+soft                pairs and step, four numbers each, one per page type; P = 1 and step 0 when
+                    absent
+llr                 default, the 8 region LLRs of every page type and bucket, and ptype, a table of
+                    rows for single page types; zero when absent
+ms                  min-sum offset, iter_limit and fixed
+history.group_shift HIST_CFG group shift, 0 when absent
+epochs              array of tables, each with any of retry.rows, estimator, soft and llr, giving the
+                    tables of epochs 2, 3 and so on; a table not named is that of epoch 1
 epoch_count         number of epochs the run may reach, 1 + the length of epochs when absent
 tag_share           four numbers of tags, one per channel, instead of the even split
 jobs                array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
-                    row (kind retry), fail_reads and abort
+                    row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
+                    fail_reads, abort, after_previous and defer_update
 ==================  =================================================================================
 
-Each job gets a word line of its own. Job n of a channel has die n mod 8, plane (n / 8) mod 4, block
-256 + n / 32 and a random word line, and a random page type unless the job fixes one. The tags are
+Each job gets a word line of its own. Job n of channel c has die n mod 8, plane (n / 8) mod 4, block
+1,024 c + n and a random word line, and a random page type, unless the job names a die, a block or a
+page type. ``after_previous`` sets request flag bit 1, so the request waits gap cycles after the
+completion of the previous job of its tag. ``defer_update`` holds the job's history update back
+until the next job of its channel is looked up, for a test that stretches the job's escalation
+across the updates of other jobs. The tags are
 split evenly among the channels in use, and job n takes tag n modulo its channel's share. The
 configuration script checks the block identifier, sets DATA_BASE to 0x10_0000_0000 and META_BASE to
 0x20_0000_0000, writes the tables and the decoder settings, commits, checks that epoch 1 is active,
@@ -274,8 +474,10 @@ File                          Content
 ``cpl.txt``                   expected completions of every channel
 ``reads.txt``                 offsets of every read of every job and epoch
 ``fail.txt``                  reads that the testbench makes fail
-``epoch<n>.txt``              shadow writes of the retry tables of epoch n (2 to epoch_count)
+``epoch<n>.txt``              shadow writes of the RETRY and LLR tables of epoch n (2 to
+                              epoch_count)
 ``dram.hex``                  expected DRAM images of the jobs that write data
+``stats.txt``                 expected per-die statistics counters, or empty
 ============================  =========================================================
 
 Every file is hexadecimal text without a ``0x`` prefix, one record per line, with the fields
@@ -323,7 +525,8 @@ page    12     page
 ptype   2      page type (page mod 4)
 bucket  3      retention bucket
 flags   8      bit 0: duplicate, presented while the tag is in flight and
-               expected to be dropped; other bits zero
+               expected to be dropped; bit 1: wait gap cycles after the
+               completion of the previous job of the tag as well; other bits zero
 ======  =====  ================================================================
 
 Tags are shared by the four channels. Unless the duplicate flag is set, the testbench holds a request
@@ -399,9 +602,17 @@ read    8      read number, 0 for stage H
 offset  8      four fields, the offsets of the read, signed
 ======  =====  ==============================================
 
-``fail.txt`` holds one line {chan, index, read} per read listed in a job's ``fail_reads``. The
+``fail.txt`` holds one line {chan, index, read} per read listed in a job's ``fail_reads``, in the
+order of the jobs in the case description. A stage-S read with its strobes is one read. The
 ``epoch<n>.txt`` files use the opcodes of the configuration script and hold only shadow writes, so
 that a test can replay one and then commit when it chooses.
+
+Expected statistics
+^^^^^^^^^^^^^^^^^^^
+
+``stats.txt`` holds one line per die, the die followed by its 16 counters in counter order, as the
+counters read after every job of the case has completed once. It is empty when a job has more than one
+possible outcome (a case with several epochs or with jobs that may be aborted).
 
 Expected DRAM image
 ^^^^^^^^^^^^^^^^^^^
@@ -420,7 +631,11 @@ The suite in ``dv/model/tests`` checks the code limits, the absence of 4-cycles,
 parity part, the ROM against the default matrix, the CRC check value (0xE3069283 for ``123456789``),
 a zero syndrome for encoded data of both codes, the sensing rule and the Gray code, error-free reads
 at zero noise, the directed word lines, the decoder against known patterns and against the bit-by-bit
-transcription, the stop rule with flips in flight, the escalation stages, and the case files, including the lines
-and read lists per epoch, the cycling of the epoch tables, failed reads, the ABORTED lines and the tag
-shares. It runs in about 20 seconds. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
+transcription, the stop rule with flips in flight, the escalation stages including stage T with a
+repeated read and stage S against a decode by hand, the history's set index, groups, victim choice,
+ranks and clear, the estimator's best and second observation, both terms, the limit and the
+saturation, the statistics counters with their histogram edges and saturation, and the case files, including the lines
+and read lists per epoch, the cycling of the epoch tables, failed reads, the ABORTED lines, the tag
+shares, the history carried through a case, the request flag, the statistics file and the refusal of
+table values that the registers cannot hold. It ran in 52 seconds on a loaded 8-core machine. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
 part of the suite.

@@ -76,7 +76,9 @@ stale before      a page under the read id of the next generation is sent before
 ================  ==================================================================================
 
 A hold setting stops a model from starting pages (flush markers still go), and a per-tag pass lets
-chosen reads through a hold. The latency and reset tests use them to line pages up.
+chosen reads through a hold. The latency and reset tests use them to line pages up. A second hold
+stops only soft reads (strobe count above 1), so a test can let the soft reads of four channels start
+together.
 
 APB, DRAM and request models
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -106,8 +108,10 @@ duplicates of its own: after a chosen line is accepted, a request with the same 
 chosen channel, and the job's completion is held back until the duplicate has been taken, so the
 duplicate always meets the job in flight.
 
-A test can pause a channel's list, hold back every line from a given index on, and rewind every list
-once all jobs have completed, so that the same traffic runs a second time.
+A line with request flag bit 1 also waits its gap after the completion of the previous job of its
+tag, which orders jobs that meet in the read-level history. A test can pause a channel's list, hold
+back every line from a given index on, and rewind every list once all jobs have completed, so that
+the same traffic runs a second time.
 
 Scoreboard
 ^^^^^^^^^^
@@ -142,6 +146,11 @@ verdict and must keep its real result, a job with a read owed or with no read is
 ABORTED, and any other job may end either way. A job that no abort found in flight must not end
 ABORTED. The scoreboard also reports a completion whose payload changes, or whose valid falls,
 before it is taken.
+
+The scoreboard also loads ``fail.txt`` and ``stats.txt``. A test gives each read of ``fail.txt`` a
+fault, and the test module attaches it to the job's tag once the read before it has been issued,
+which is at least tR before the named read can be. A test that uses the list checks at the end that
+every named read was issued.
 
 The scoreboard also measures hard-path latency: for a job that completes CLEAN or HARD after one read,
 the cycles from the last beat of that read to the first cycle of its completion.
@@ -182,7 +191,9 @@ must be reported.
 
 ``dv/tests/test_top_cases.py`` (pytest) checks that the cases still contain what their tests are named
 after: a zero syndrome with a flip in flight in the pending-flip case, a decode at the iteration
-limit ahead of hard pages in the latency case, and the retry depth of the escalation cases.
+limit ahead of hard pages in the latency case, the retry depth of the escalation cases, the hits and
+misses that the replacement order gives in the history cases, and the difference between the two
+epochs of the soft job in the soft commit case.
 
 Tests
 -----
@@ -229,6 +240,30 @@ top_flush                  a read that answers neither page nor cancel, sense an
 top_commit                 commits of epochs 2 and 3 under traffic with differing retry tables
 top_commit_rate            the top_throughput traffic run twice, the second time with a commit
                            every 9,000 cycles (20 us at 450 MHz)
+top_soft                   soft jobs with P = 1, 2 and 3 among hard traffic, with random DRAM,
+                           completion and sequencer backpressure; a SOFT completion for every P
+top_soft_commit            epoch 2 (other P, step and LLRs) swaps in while a soft job has its
+                           stage-T read out; the job completes SOFT in epoch 1
+top_soft_abort             channel 2 aborted with two soft jobs decoding and a hard page half
+                           landed, then a buffer fill and four soft jobs
+top_soft_fail              a malformed strobe read, a stage-S sense timeout (timeout 8), an erased
+                           page and a failed stage-T read, then a buffer fill with the timeout off
+top_soft_merge             the soft reads of four channels released together at the rated input;
+                           zero stall cycles
+top_soft_throughput        16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000; cycles per
+                           codeword at most 4,915
+top_latency_soft           rated hard traffic with soft jobs decoding and draining; hard latency at
+                           most 1,500 cycles and zero stall cycles
+top_soft_mixed             hard and soft jobs, 64 in flight while every read is held
+top_history                a second read of a block group that hits the history and completes CLEAN,
+                           a read of the next group that misses, stage T where every row fails, and
+                           a failed stage-T read repeated
+top_history_lru            nine jobs on five keys of one set, whose hits and misses follow the
+                           replacement order
+top_history_evict          an entry evicted while the job that hit it escalates, with the sense
+                           buffer full
+top_stats                  every outcome on four channels; all 128 statistics counters against the
+                           model, then a clear of die 0
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
@@ -269,12 +304,30 @@ jobs and RETIRED must read epoch 1 not retired, and after the swap RETIRED must 
 Jobs must have completed in each of the three epochs, and at least one RETRY job of epoch 1 must
 have completed after epoch 2 had swapped in.
 
-Two expectations are derived in the testbench from a rule of the specification rather than read from
-``cpl.txt``, because the case format cannot yet express them. In top_malformed and top_sense_timeout
-the failed read is always the stage-H read of a job that the model sends to a retry row, and a failed
-read counts as a failed decode of its stage, so the job ends exactly as the model says with sense_error
-set. In top_dup_tag a duplicate is dropped, so it has no completion, and the count of duplicates must
-equal ERR_DUP_TAG.
+In top_malformed and top_sense_timeout the failed reads are those of ``fail.txt``, so the model gives
+the whole completion of each such job, sense_error included. One expectation is derived in the
+testbench from a rule of the specification rather than read from ``cpl.txt``: in top_dup_tag a
+duplicate is dropped, so it has no completion, and the count of duplicates must equal ERR_DUP_TAG.
+
+top_soft_commit waits until the first job of channel 0 has issued its stage-T read (tR 3,000) and
+then commits. The swap window must lie between the job's last retry read and its soft read, and the
+job must complete SOFT in epoch 1. Epoch 2 has one strobe pair at step 3 and weaker LLRs, with which
+the model ends the same job UNCORRECTABLE, so a job that read or decoded with epoch 2's tables fails
+the comparison.
+
+top_soft_abort runs the case at a fixed 60 min-sum iterations. It lets the two soft jobs of channel 2
+finish their strobe reads, slows the channel to a quarter beat per cycle and aborts when the third
+job's page is half landed. A soft decode of 60 iterations cannot end within 21,720 cycles of its last
+strobe, so both soft jobs must end ABORTED. The channel must become idle, the other channels must
+complete jobs meanwhile, and after the channel is enabled again the buffer fill must admit exactly as
+many jobs as the buffer has planes (40 at C = 145) while every read is held. The four soft jobs
+after the fill must complete as the model says. top_soft_fail ends with the same fill.
+
+top_history_evict orders its jobs by the stimulus. Channel 0 writes key K, then a second job hits K
+and is held at its stage-H read. Channel 1 writes four other keys of the same set, so the fourth
+evicts K, and that fourth job completes while channels 2 and 3 hold the sense buffer full. The held
+job then escalates to its retry row and writes K into the least recently used way, so the third job
+of channel 0 hits it and the last job of channel 1, whose key was in that way, misses.
 
 Measured targets
 ----------------
@@ -282,7 +335,9 @@ Measured targets
 The throughput tests stream four channels at 2/3 beat per cycle, with the case's cells set so that
 hard decoding averages about three iterations, DRAM ready at 75 % on AW and W, and pages in read
 order. A stall cycle is a cycle with tvalid high and tready low on a sense port. Latency runs from
-the last beat of a hard codeword's read to the first cycle of its completion.
+the last beat of a hard codeword's read to the first cycle of its completion. The soft decode rate is the span from the
+first to the last SOFT completion divided by one less than their number. All 16 soft jobs are
+submitted at once, so the four soft slots stay taken and ugr_ms always has a job waiting.
 
 .. list-table::
    :header-rows: 1
@@ -329,11 +384,23 @@ the last beat of a hard codeword's read to the first cycle of its completion.
      - 2,048 to 3,072 cycles each
      - 2,086 and 2,112
      - test-bench-top_flush
+   * - soft decode, 16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000
+     - at most 4,915 cycles per codeword (3.0 Gb/s)
+     - 4,378 cycles per codeword (3.37 Gb/s)
+     - test-bench-top_soft_throughput
+   * - sense stall cycles, soft reads of four channels merged at once at 2/3 beat per cycle
+     - 0
+     - 0 on every port
+     - test-bench-top_soft_merge
+   * - hard latency with soft jobs decoding and draining, tR 2,000 to 3,000, 128 hard codewords
+     - at most 1,500 cycles
+     - average 958, maximum 2,094 (missed); 0 stall cycles on every port
+     - test-bench-top_latency_soft
 
 Not covered
 -----------
 
-Soft reads and every stage after R have no top-level test yet, and neither has a commit that
-changes the code or the decoder settings under traffic (the sequencer model takes C from the last
-commit). An abort with jobs in ugr_ms waits for the soft path. The abort and quiesce tests use one
-channel each, on seed 1.
+No top-level test has a commit that changes the code or the decoder settings under traffic (the
+sequencer model takes C from the last commit). The soft-load cycles inside ugr_ms are not measured at
+the top level, because they are not visible at the ports of ugr_top. The abort and quiesce tests use
+one channel each, on seed 1.

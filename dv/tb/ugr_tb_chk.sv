@@ -94,9 +94,18 @@ module ugr_tb_chk
       };
   assign w_payload = '{data: axi_wdata, strb: axi_wstrb, last: axi_wlast};
 
+  // A synchronized reset that starts low never falls, so the state sampled at the first clock edge
+  // is still the random initial state. The initial value that arms the check exists in simulation
+  // only.
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) armed <= 1'b1;
+
   // no port takes a transfer in reset or before the post-reset initialization has ended
   always @(posedge clk) begin
-    if (!rst_n || !top_init_done) begin
+    if (armed && (!rst_n || !top_init_done)) begin
       assert (req_ready == '0 && sense_tready == '0)
       else
         $error(

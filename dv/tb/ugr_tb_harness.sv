@@ -283,6 +283,24 @@ module ugr_tb_harness
     endcase
   endfunction
 
+  function automatic void set_hold_soft(int chan, bit value);
+    case (chan)
+      0: g_seq[0].u_bfm.hold_soft = value;
+      1: g_seq[1].u_bfm.hold_soft = value;
+      2: g_seq[2].u_bfm.hold_soft = value;
+      default: g_seq[3].u_bfm.hold_soft = value;
+    endcase
+  endfunction
+
+  function automatic bit sequencer_has_ready_soft(int chan);
+    case (chan)
+      0: return g_seq[0].u_bfm.has_ready_soft();
+      1: return g_seq[1].u_bfm.has_ready_soft();
+      2: return g_seq[2].u_bfm.has_ready_soft();
+      default: return g_seq[3].u_bfm.has_ready_soft();
+    endcase
+  endfunction
+
   function automatic void set_reset_with_block(int chan, bit value);
     case (chan)
       0: g_seq[0].u_bfm.reset_with_block = value;

@@ -51,6 +51,7 @@ package ugr_tb_pkg;
   localparam int unsigned CARE_DATA = 7;
   localparam logic [31:0] NO_IMAGE = 32'hffff_ffff;
   localparam int unsigned REQ_FLAG_DUPLICATE = 0;
+  localparam int unsigned REQ_FLAG_AFTER_PREVIOUS = 1;
 
   typedef logic signed [15:0] voltage_t;
   typedef logic [WL_KEY_W-1:0] wl_key_t;
@@ -95,6 +96,16 @@ package ugr_tb_pkg;
     req_t       req;
     logic [7:0] flags;
   } req_line_t;
+
+  // a read of a job that the test makes fail, from fail.txt
+  typedef struct {
+    int        chan;
+    int        index;
+    int        read;
+    inj_kind_e kind;
+    int        arg;
+    bit        done;
+  } fail_plan_t;
 
   function automatic bit level_moves(int level, int ptype);
     logic [NUM_PTYPES-1:0] changed = GRAY[level] ^ GRAY[level-1];
@@ -251,6 +262,7 @@ package ugr_tb_pkg;
   int job_chan[NUM_TAGS] = '{default: 0};
   int job_index[NUM_TAGS] = '{default: 0};
   longint job_accept_cycle[NUM_TAGS] = '{default: 0};
+  longint tag_done_cycle[NUM_TAGS] = '{default: 0};
   logic [NUM_TAGS-1:0] cpl_hold = '0;
   req_line_t req_lines[NUM_CHANS][$];
   int line_state[NUM_CHANS][$];
@@ -270,6 +282,7 @@ package ugr_tb_pkg;
 
   // reads of each job in issue order, and the last read end or write response of the job
   offsets_t job_reads[NUM_TAGS][$];
+  longint job_read_cycles[NUM_TAGS][$];
   longint job_first_read[NUM_TAGS] = '{default: -1};
   longint job_last_event[NUM_TAGS] = '{default: 0};
 

@@ -162,6 +162,7 @@ module ugr_tb_req
     job_accept_cycle[t] = cycle;
     reads_done[t] = 0;
     job_reads[t].delete();
+    job_read_cycles[t].delete();
     job_first_read[t] = -1;
     job_last_event[t] = cycle;
     abort_class[t] = ABORT_NOT_IN_FLIGHT;
@@ -203,6 +204,9 @@ module ugr_tb_req
       end
     end else begin
       if (tag_claimed[t]) return 0;
+      if (req_lines[c][index].flags[REQ_FLAG_AFTER_PREVIOUS] &&
+          cycle < tag_done_cycle[t] + longint'(req_lines[c][index].gap))
+        return 0;
       tag_claimed[t] = 1;
     end
     presenting[c] = 1;

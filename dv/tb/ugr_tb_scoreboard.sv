@@ -15,6 +15,9 @@ module ugr_tb_scoreboard
 
   // expected results
   cpl_expect_t expects[NUM_CHANS][int][$];
+  fail_plan_t fail_plan[$];
+  logic [STAT_W-1:0] stats_expected[NUM_DIES][STAT_COUNTERS];
+  bit stats_known = 0;
   offsets_t model_reads[NUM_CHANS][longint][$];
   logic [AXI_DATA_W-1:0] images[int];
 
@@ -39,6 +42,9 @@ module ugr_tb_scoreboard
     int          epoch;
     cpl_status_e status;
     longint      cycle;
+    tag_t        tag;
+    int          chan;
+    int          index;
   } cpl_record_t;
   cpl_record_t cpl_log[$];
 
@@ -110,6 +116,8 @@ module ugr_tb_scoreboard
     $fclose(fd);
 
     load_reads(dir);
+    load_fails(dir);
+    load_stats(dir);
 
     path = $sformatf("%s/dram.hex", dir);
     fd   = $fopen(path, "r");
@@ -161,6 +169,93 @@ module ugr_tb_scoreboard
     $fclose(fd);
   endtask
 
+  // fail.txt: chan index read, reads of a job that the test makes fail
+  task automatic load_fails(string dir);
+    string path;
+    int fd;
+    int code;
+    logic [31:0] f[3];
+    fail_plan_t item;
+
+    fail_plan.delete();
+    path = $sformatf("%s/fail.txt", dir);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%h %h %h\n", f[0], f[1], f[2]);
+      if (code <= 0) break;
+      if (code != 3) begin
+        tb_error($sformatf("%s line %0d: %0d fields", path, fail_plan.size() + 1, code));
+        break;
+      end
+      item.chan  = int'(f[0][1:0]);
+      item.index = int'(f[1]);
+      item.read  = int'(f[2]);
+      item.kind  = INJ_NONE;
+      item.arg   = 0;
+      item.done  = 0;
+      fail_plan.push_back(item);
+    end
+    $fclose(fd);
+  endtask
+
+  // stats.txt: die and its 16 counters, when the model knows every job's outcome
+  task automatic load_stats(string dir);
+    string path;
+    int fd;
+    int code;
+    logic [31:0] f[STAT_COUNTERS+1];
+    int dies;
+
+    stats_known = 0;
+    path = $sformatf("%s/stats.txt", dir);
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    dies = 0;
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          f[0],
+          f[1],
+          f[2],
+          f[3],
+          f[4],
+          f[5],
+          f[6],
+          f[7],
+          f[8],
+          f[9],
+          f[10],
+          f[11],
+          f[12],
+          f[13],
+          f[14],
+          f[15],
+          f[16]
+      );
+      if (code <= 0) break;
+      if (code != STAT_COUNTERS + 1 || f[0] >= NUM_DIES) begin
+        tb_error($sformatf("%s line %0d: %0d fields", path, dies + 1, code));
+        break;
+      end
+      for (int k = 0; k < STAT_COUNTERS; k++) stats_expected[f[0]][k] = f[k+1];
+      dies++;
+    end
+    $fclose(fd);
+    stats_known = (dies == NUM_DIES);
+  endtask
+
   // The reads of a job must be those of the model for the epoch it reports, and an aborted
   // job's reads a prefix of them. This is what finds a job that mixed the tables of two epochs.
   function automatic void check_reads(string job, int c, int index, int t, int epoch, bit aborted);
@@ -204,39 +299,6 @@ module ugr_tb_scoreboard
                epoch,
                job_last_event[t]
                ));
-  endfunction
-
-  // lines the model expects to end with a status, as channel and line index pairs
-  function automatic void find_lines(cpl_status_e status, int min_steps, ref int chans[$],
-                                     ref int lines[$]);
-    chans.delete();
-    lines.delete();
-    for (int c = 0; c < NUM_CHANS; c++) begin
-      foreach (expects[c][index]) begin
-        if (expects[c][index].size() == 1 && expects[c][index][0].status == status &&
-            expects[c][index][0].steps >= min_steps) begin
-          chans.push_back(c);
-          lines.push_back(index);
-        end
-      end
-    end
-  endfunction
-
-  // A read that fails counts as a failed decode of its stage. For a job whose stage-H decode
-  // fails anyway, failing its stage-H read changes only the sense_error flag.
-  function automatic void expect_sense_error(int c, int index);
-    foreach (expects[c][index][i]) begin
-      if (expects[c][index][i].status != CPL_RETRY || expects[c][index][i].steps < 1)
-        tb_error($sformatf(
-                 "channel %0d line %0d: the model gives %s, so a failed stage-H read changes more than a flag",
-                 c,
-                 index + 1,
-                 status_name(
-                     expects[c][index][i].status
-                 )
-                 ));
-      expects[c][index][i].flags[0] = 1'b1;
-    end
   endfunction
 
   function automatic void retag(int c, int index, tag_t tag);
@@ -414,12 +476,13 @@ module ugr_tb_scoreboard
     last_cpl_cycle[c] = cycle;
     if (!epoch_completions.exists(int'(cpl.epoch))) epoch_completions[int'(cpl.epoch)] = 0;
     epoch_completions[int'(cpl.epoch)]++;
-    cpl_log.push_back('{epoch: int'(cpl.epoch), status: cpl_status_e'(cpl.status), cycle: cycle
-                      });
+    cpl_log.push_back('{epoch: int'(cpl.epoch), status: cpl_status_e'(cpl.status), cycle: cycle,
+                      tag: cpl.tag, chan: c, index: job_index[t]});
     cpl_count++;
     status_count[cpl.status]++;
     if (!tag_live[t] || job_chan[t] != c) return;
     line_state[c][job_index[t]] = LINE_DONE;
+    tag_done_cycle[t] = cycle;
     tag_live[t] = 0;
     tag_claimed[t] = 0;
     in_flight--;

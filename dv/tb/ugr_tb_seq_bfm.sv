@@ -34,6 +34,7 @@ module ugr_tb_seq_bfm
   int                             cancel_ready_pct = 100;
   bit                             order_random = 1;
   bit                             hold = 0;
+  bit                             hold_soft = 0;
   bit                             pass                       [NUM_TAGS] = '{default: 0};
   bit                             reset_with_block = 1;
 
@@ -323,6 +324,7 @@ module ugr_tb_seq_bfm
     if (tag_live[t]) begin
       if (job_reads[t].size() == 0) job_first_read[t] = cycle;
       job_reads[t].push_back(req.offsets);
+      job_read_cycles[t].push_back(cycle);
     end
 
     unit.ready_cycle = cycle + random_between(tr_min, tr_max);
@@ -383,11 +385,24 @@ module ugr_tb_seq_bfm
     endcase
   endfunction
 
+  // a soft read whose tR has passed, held back by hold_soft
+  function automatic bit has_ready_soft();
+    foreach (owed[i]) begin
+      if (owed[i].kind == UNIT_READ && owed[i].req.strobes > 3'd1 && !owed[i].cancel_seen &&
+          owed[i].strobe_next == 0 && cycle >= owed[i].ready_cycle)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic ugr_tb_unit pick_unit();
     ugr_tb_unit candidates[$];
     foreach (owed[i]) begin
       if (hold && owed[i].kind != UNIT_FLUSH &&
           !(owed[i].kind == UNIT_READ && pass[owed[i].id.tag]))
+        continue;
+      if (hold_soft && owed[i].kind == UNIT_READ && owed[i].req.strobes > 3'd1 &&
+          !owed[i].cancel_seen)
         continue;
       // a flush goes only once everything older has ended
       if (owed[i].kind == UNIT_FLUSH) begin

@@ -9,8 +9,9 @@ top=$3
 
 mkdir -p "$out"
 rm -f "$out/status"
+# shellcheck disable=SC2086
 if verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps --build-jobs 0 --Mdir "$out/obj" -o sim \
+  --timescale 1ns/1ps --build-jobs 0 --Mdir "$out/obj" -o sim ${COVERAGE_FLAGS:-} \
   rtl/lint/verilator.vlt -f "$list" --top-module "$top" >"$out/build.log" 2>&1; then
   echo PASS >"$out/status"
 else

@@ -12,6 +12,7 @@ from ugr_model import bf  # noqa: E402
 from ugr_model.pkg import const  # noqa: E402
 from ugr_model.case import Case  # noqa: E402
 from ugr_model.escalation import run_job  # noqa: E402
+from ugr_model.track import History  # noqa: E402
 
 CASES = pathlib.Path(__file__).resolve().parent / "cases"
 FLIP_DELAY = const("BF_FLIP_DELAY")
@@ -79,7 +80,7 @@ def test_latency_case_starts_with_a_decode_at_the_iteration_limit():
 
 @pytest.mark.parametrize("name,status,steps", [("top_retry_one", "RETRY", 1),
                                                ("top_retry_many", "RETRY", 5),
-                                               ("top_uncorrectable", "UNCORRECTABLE", 3),
+                                               ("top_uncorrectable", "UNCORRECTABLE", 5),
                                                ("top_malformed", "RETRY", 1),
                                                ("top_sense_timeout", "RETRY", 1)])
 def test_escalation_cases_reach_their_stage(name, status, steps):
@@ -117,3 +118,60 @@ def test_flush_case_fails_the_stage_h_read_of_a_retry_job():
     assert (job.chan, job.index, job.kind, job.fail_reads) == (3, 0, "retry", frozenset({0}))
     completion = case.run(job, 1, None)
     assert (completion.status.name, completion.steps, completion.sense_error) == ("RETRY", 1, 1)
+
+
+def outcomes(name):
+    case = load(name)
+    return case, {(job.chan, job.index): by_table for job, by_table in case.outcomes()}
+
+
+def test_lru_case_follows_the_replacement_order():
+    # keys 0 to 3 fill the set, a hit on key 0 leaves key 1 least recent, key 4 evicts it,
+    # key 1 written again evicts key 2, and key 3 still hits
+    _, results = outcomes("top_history_lru")
+    seen = [(results[(0, i)][0].status.name, results[(0, i)][0].steps) for i in range(9)]
+    assert seen == [("RETRY", 1), ("RETRY", 2), ("RETRY", 3), ("RETRY", 4), ("CLEAN", 0),
+                    ("RETRY", 3), ("RETRY", 2), ("CLEAN", 0), ("RETRY", 3)]
+
+
+def test_evict_case_writes_the_evicted_key_again():
+    case, results = outcomes("top_history_evict")
+    sets = {History(0).set_of(job.request.die, job.request.block, job.request.ptype)
+            for job in case.jobs if job.chan in (0, 1)}
+    assert len(sets) == 1
+    assert [job.defer_update for job in case.jobs if job.chan == 0] == [False, True, False]
+    assert (results[(0, 1)][0].status.name, results[(0, 1)][0].steps) == ("RETRY", 2)
+    assert (results[(0, 2)][0].status.name, results[(0, 2)][0].steps) == ("CLEAN", 0)
+    assert (results[(1, 4)][0].status.name, results[(1, 4)][0].steps) == ("RETRY", 1)
+    filler = [job for job in case.jobs if job.chan in (2, 3)]
+    assert len(filler) + 2 > 40 and all(job.kind == "clean" for job in filler)
+
+
+def test_history_case_hits_within_a_group_only():
+    case, results = outcomes("top_history")
+    assert [(results[(0, i)][0].status.name, results[(0, i)][0].steps) for i in range(3)] == [
+        ("RETRY", 3), ("CLEAN", 0), ("RETRY", 1)]
+    rows = len(case.retry[3])
+    tracked = [results[(1, i)][0] for i in range(3)]
+    assert all(done.stages[-1][0] == "T" and done.status.name == "RETRY" for done in tracked)
+    assert [done.steps for done in tracked] == [rows + 1, rows + 1, rows + 2]
+    assert tracked[2].stages[-2][2] == "read failed" and tracked[2].sense_error == 1
+
+
+def test_soft_commit_case_differs_between_epochs():
+    case, results = outcomes("top_soft_commit")
+    first = results[(0, 0)]
+    assert first[0].status.name == "SOFT" and first[1].status.name != "SOFT"
+    assert case.tables_of(1)[2] != case.tables_of(2)[2]
+
+
+def test_soft_fail_case_loses_reads_in_stages_s_and_t():
+    _, results = outcomes("top_soft_fail")
+    for chan in (0, 1):
+        done = results[(chan, 0)][0]
+        assert (done.status.name, done.stages[-1][0], done.stages[-1][2]) == (
+            "UNCORRECTABLE", "S", "read failed")
+    assert results[(2, 0)][0].status.name == "ERASED"
+    tracked = results[(3, 0)][0]
+    assert (tracked.status.name, [stage for stage, _, _ in tracked.stages][-2:]) == (
+        "RETRY", ["T", "T"])

@@ -3,7 +3,8 @@
 TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pending_flip \
   dup_tag malformed stale sense_timeout axi_error full_buffer reset_traffic reset_first_cycle \
   random throughput throughput_short_tr latency stale_after_reset abort quiesce flush commit \
-  commit_rate
+  commit_rate soft soft_commit soft_abort soft_fail soft_merge soft_throughput latency_soft \
+  soft_mixed history history_lru history_evict stats
 TOP_LONG_TESTS := throughput_long commit_rate_long
 
 # case, scenario and time limit where they differ from the test name and 300 s
@@ -12,12 +13,17 @@ top_throughput_long_SCENARIO := throughput
 top_throughput_long_TIMEOUT := 1800
 top_commit_rate_long_SCENARIO := commit_rate
 top_commit_rate_long_TIMEOUT := 3600
+top_soft_mixed_SCENARIO := full_buffer
+top_soft_abort_TIMEOUT := 600
+top_soft_throughput_TIMEOUT := 600
+top_latency_soft_TIMEOUT := 600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) tb_selftest
-tb_selftest_SEEDS := 1
+tb_selftest_SEEDS := 1 2 3
+$(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := 1 2 3))
 
 .PHONY: top-build tb-selftest-build test-long
 

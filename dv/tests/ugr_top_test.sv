@@ -129,27 +129,52 @@ module ugr_top_test;
     check_irq(UGR_IRQ_DUP_TAG_LSB, "DUP_TAG");
   endtask
 
-  // Fail the stage-H read of jobs that the model sends to a retry row, one fault each. Such a
-  // job ends as the model says with sense_error set.
-  task automatic fail_stage_h_reads(inj_kind_e kinds[$], int args[$], int count);
-    int chans[$];
-    int lines[$];
-    tb.u_sb.find_lines(CPL_RETRY, 1, chans, lines);
-    if (chans.size() < count)
-      tb_error($sformatf("the case has %0d retry jobs, the test needs %0d", chans.size(), count));
-    for (int i = 0; i < count && i < chans.size(); i++) begin
-      tb.inject(chans[i], req_lines[chans[i]][lines[i]].tag, kinds[i%kinds.size()],
-                args[i%args.size()]);
-      tb.u_sb.expect_sense_error(chans[i], lines[i]);
+  // Faults on the reads that fail.txt names. Read k of a job gets its fault once read k - 1
+  // has been issued, which is at least tR before read k can be.
+  task automatic plan_fails(inj_kind_e kinds[$], int args[$]);
+    if (tb.u_sb.fail_plan.size() == 0) tb_error("the case names no read to fail");
+    foreach (tb.u_sb.fail_plan[i]) begin
+      tb.u_sb.fail_plan[i].kind = kinds[i%kinds.size()];
+      tb.u_sb.fail_plan[i].arg  = args[i%args.size()];
     end
   endtask
+
+  always @(posedge tb.clk) begin
+    int   c;
+    int   index;
+    tag_t t;
+    foreach (tb.u_sb.fail_plan[i]) begin
+      c = tb.u_sb.fail_plan[i].chan;
+      index = tb.u_sb.fail_plan[i].index;
+      if (tb.u_sb.fail_plan[i].done || tb.u_sb.fail_plan[i].kind == INJ_NONE) continue;
+      if (index >= req_lines[c].size()) continue;
+      t = req_lines[c][index].tag;
+      if (tag_live[t] && job_chan[t] == c && job_index[t] == index &&
+          job_reads[t].size() == tb.u_sb.fail_plan[i].read) begin
+        tb.inject(c, t, tb.u_sb.fail_plan[i].kind, tb.u_sb.fail_plan[i].arg);
+        tb.u_sb.fail_plan[i].done = 1;
+      end
+    end
+  end
+
+  function automatic void fails_done();
+    foreach (tb.u_sb.fail_plan[i])
+    if (!tb.u_sb.fail_plan[i].done)
+      tb_error($sformatf(
+               "channel %0d line %0d never issued read %0d, which the case makes fail",
+               tb.u_sb.fail_plan[i].chan,
+               tb.u_sb.fail_plan[i].index + 1,
+               tb.u_sb.fail_plan[i].read
+               ));
+  endfunction
 
   task automatic run_malformed();
     boot();
     tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 4);
-    fail_stage_h_reads('{INJ_SHORT, INJ_LONG, INJ_WRONG_STROBE, INJ_SHORT}, '{1, 4, 0, 300}, 4);
+    plan_fails('{INJ_SHORT, INJ_LONG, INJ_WRONG_STROBE, INJ_SHORT}, '{1, 4, 0, 300});
     start_script();
     finish_traffic();
+    fails_done();
     read_counter(UGR_REG_ERR_MALFORMED, "ERR_MALFORMED", malformed_injected);
     check_irq(UGR_IRQ_SENSE_ERROR_LSB, "SENSE_ERROR");
   endtask
@@ -171,9 +196,10 @@ module ugr_top_test;
   task automatic run_sense_timeout();
     boot();
     tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 2);
-    fail_stage_h_reads('{INJ_HANG, INJ_LATE}, '{0, 20_000}, 2);
+    plan_fails('{INJ_HANG, INJ_LATE}, '{0, 20_000});
     start_script();
     finish_traffic();
+    fails_done();
     read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 2);
     check_irq(UGR_IRQ_SENSE_ERROR_LSB, "SENSE_ERROR");
   endtask
@@ -937,6 +963,387 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // soft-path targets of the specification
+  localparam int SOFT_CYCLES_LIMIT = 4915;
+  localparam real USER_BITS = 4096.0 * 8.0;
+  localparam real CLOCK_HZ = 450.0e6;
+
+  function automatic int planes_in_buffer();
+    return int'(NUM_SEGS) / ((page_cols + int'(SEG_LINES) - 1) / int'(SEG_LINES));
+  endfunction
+
+  function automatic int jobs_admitted();
+    int count = 0;
+    for (int t = 0; t < NUM_TAGS; t++) if (tag_live[t] && job_reads[t].size() > 0) count++;
+    return count;
+  endfunction
+
+  // Every segment is back when the buffer takes exactly as many planes as it has. Reads are
+  // held, so nothing completes while the lines from first_line on are accepted and admitted.
+  task automatic fill_buffer_check(string after);
+    int     admitted = -1;
+    longint still = cycle;
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    while (cycle - still < 3000) begin
+      @(posedge tb.clk);
+      if (jobs_admitted() != admitted) begin
+        admitted = jobs_admitted();
+        still = cycle;
+      end
+      if (cycle > tb.max_cycles) break;
+    end
+    $display("FIGURE fill %s admitted %0d planes %0d in_flight %0d", after, admitted,
+             planes_in_buffer(), in_flight);
+    if (admitted != planes_in_buffer())
+      tb_error($sformatf(
+               "%s: %0d jobs were admitted into a buffer of %0d planes",
+               after,
+               admitted,
+               planes_in_buffer()
+               ));
+    if (in_flight <= admitted) tb_error($sformatf("%s: the buffer was not the limit", after));
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+  endtask
+
+  // strobe pairs of a page type, as the configuration wrote them
+  task automatic soft_pairs(int ptype, output int pairs);
+    logic [APB_DATA_W-1:0] data;
+    tb.u_apb.read(UGR_WIN_LLR_CFG + APB_ADDR_W'(ptype * UGR_WIN_LLR_CFG_PTYPE_STRIDE), data);
+    pairs = int'(data[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W]);
+  endtask
+
+  // SOFT completions for every strobe pair count, with backpressure everywhere
+  task automatic run_soft();
+    int per_pairs[4] = '{default: 0};
+    int pairs;
+    random_backpressure();
+    run_plain();
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].status != CPL_SOFT) continue;
+      soft_pairs(int'(req_lines[tb.u_sb.cpl_log[i].chan][tb.u_sb.cpl_log[i].index].req.ptype),
+                 pairs);
+      per_pairs[pairs]++;
+    end
+    for (int p = 1; p <= 3; p++) begin
+      $display("FIGURE soft completions with P = %0d: %0d", p, per_pairs[p]);
+      if (per_pairs[p] == 0) tb_error($sformatf("no SOFT completion read %0d strobe pairs", p));
+    end
+  endtask
+
+  // A commit swaps in epoch 2 while the first job of channel 0 has its stage-T read out, so
+  // its soft read, LLRs and decode must still come from epoch 1.
+  task automatic run_soft_commit();
+    localparam int T_READ = 2;
+    tag_t  tag = line_tag(0, 0);
+    swap_t swap;
+    bit    refused;
+    int    epoch = -1;
+    cpl_status_e status;
+
+    tb.set_sequencers(3000, 3000, 1, 1, 0, 100, 100);
+    boot();
+    start_script();
+    while (job_reads[tag].size() <= T_READ || !tag_live[tag]) begin
+      @(posedge tb.clk);
+      if (cycle > 400_000) begin
+        tb_error("the soft job never issued its stage-T read");
+        break;
+      end
+    end
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    wait_commit_done("commit of epoch 2");
+    finish_traffic();
+
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].chan == 0 && tb.u_sb.cpl_log[i].index == 0) begin
+        epoch  = tb.u_sb.cpl_log[i].epoch;
+        status = tb.u_sb.cpl_log[i].status;
+      end
+    end
+    if (!find_swap(2, swap)) tb_error("no swap to epoch 2 was seen");
+    else if (job_read_cycles[tag].size() <= T_READ + 1) tb_error("the job issued no soft read");
+    else begin
+      $display("FIGURE soft_commit stage_t_read %0d swap %0d to %0d soft_read %0d",
+               job_read_cycles[tag][T_READ], swap.lo, swap.hi, job_read_cycles[tag][T_READ+1]);
+      if (swap.lo < job_read_cycles[tag][T_READ-1] || swap.hi > job_read_cycles[tag][T_READ+1])
+        tb_error("the swap did not fall between the last retry read and the soft read");
+    end
+    if (epoch != 1 || status != CPL_SOFT)
+      tb_error(
+          $sformatf(
+          "the job completed %s in epoch %0d, expected SOFT in epoch 1", status_name(status), epoch
+          ));
+    if (!tb.u_sb.epoch_completions.exists(2)) tb_error("no job ran in epoch 2");
+  endtask
+
+  // Channel 2 aborted with both soft jobs decoding at a fixed 60 iterations and a hard page
+  // half landed; then the buffer must take all its planes again and the soft jobs after run.
+  task automatic run_soft_abort();
+    localparam int CHAN = 2;
+    localparam int SOFT_READS = 4;
+    // 60 fixed iterations of 725 circulants at two per cycle cannot end sooner
+    localparam longint DECODE_MIN = 60 * 362;
+    int     first_line                   [NUM_CHANS] = '{4, 4, 3, 4};
+    int     done_before                  [NUM_CHANS];
+    tag_t   soft_tags                    [        2];
+    tag_t   half_tag = line_tag(CHAN, 2);
+    longint abort_cycle;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.set_order_random(0);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = first_line[c];
+    tb.u_req.hold_from[CHAN] = 2;
+    soft_tags[0] = line_tag(CHAN, 0);
+    soft_tags[1] = line_tag(CHAN, 1);
+    boot();
+    start_script();
+    while (reads_done[soft_tags[0]] < SOFT_READS || reads_done[soft_tags[1]] < SOFT_READS) begin
+      @(posedge tb.clk);
+      if (cycle > 400_000) begin
+        tb_error("the soft jobs of channel 2 never finished their strobe reads");
+        break;
+      end
+    end
+
+    // the hard page of the third job streams slowly and is caught halfway
+    tb.g_seq[CHAN].u_bfm.rate_den = 4;
+    tb.u_req.hold_from[CHAN] = first_line[CHAN];
+    while (!(tb.g_seq[CHAN].u_bfm.current != null && tb.g_seq[CHAN].u_bfm.current.id.tag == half_tag &&
+             tb.g_seq[CHAN].u_bfm.beat_data.size() < page_cols * int'(BEATS_PER_COL) / 2)) begin
+      @(posedge tb.clk);
+      if (cycle > 600_000) begin
+        tb_error("the third job's page never started");
+        break;
+      end
+    end
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    abort_channel(CHAN, abort_cycle);
+    foreach (soft_tags[i]) begin
+      $display("FIGURE soft_abort tag %0d cycles_after_soft_read %0d decode_cannot_end_before %0d",
+               soft_tags[i], abort_cycle - job_last_event[soft_tags[i]], DECODE_MIN);
+      if (!tag_live[soft_tags[i]]) tb_error("a soft job completed before the abort");
+      else if (abort_cycle - job_last_event[soft_tags[i]] < DECODE_MIN)
+        abort_class[soft_tags[i]] = ABORT_MUST;
+      else tb_error("the abort came after a soft decode could have ended");
+    end
+    tb.g_seq[CHAN].u_bfm.rate_den = 1;
+    wait_chan_idle(CHAN);
+    $display("FIGURE soft_abort abort_to_idle cycles %0d", cycle - abort_cycle);
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    wait_cycles(4000);
+    others_flowing(CHAN, done_before, "after the abort");
+    for (int c = 0; c < NUM_CHANS; c++) wait_chan_idle(c);
+    fill_buffer_check("after the abort");
+    finish_traffic();
+    if (tb.u_sb.status_count[CPL_ABORTED] < 3) tb_error("fewer than three jobs ended ABORTED");
+  endtask
+
+  // A malformed strobe read, a stage-S timeout, an erased page and a failed stage-T read,
+  // then the buffer must take all its planes again.
+  task automatic run_soft_fail();
+    int first_line[NUM_CHANS] = '{3, 3, 3, 3};
+    boot();
+    // long enough that no read waiting behind the pages of others times out
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 8);
+    plan_fails('{INJ_SHORT, INJ_HANG, INJ_LONG}, '{5, 0, 2});
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = first_line[c];
+    start_script();
+    for (int c = 0; c < NUM_CHANS; c++)
+      for (int i = 0; i < first_line[c]; i++) wait_until_done(c, i, "before the fill");
+    fails_done();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
+    fill_buffer_check("after the failed reads");
+    finish_traffic();
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 1);
+    read_counter(UGR_REG_ERR_MALFORMED, "ERR_MALFORMED", 2);
+  endtask
+
+  function automatic void hold_soft_all(bit value);
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold_soft(c, value);
+  endfunction
+
+  // strobes of four channels merged at the rated input, all at once
+  task automatic run_soft_merge();
+    bit stalled = 0;
+    tb.set_sequencers(500, 500, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.set_order_random(0);
+    hold_soft_all(1);
+    boot();
+    start_script();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      while (!tb.sequencer_has_ready_soft(
+          c
+      )) begin
+        @(posedge tb.clk);
+        if (cycle > 400_000) break;
+      end
+      if (!tb.sequencer_has_ready_soft(c))
+        tb_error($sformatf("channel %0d has no soft read to send", c));
+    end
+    tb.clear_stall_counts();
+    hold_soft_all(0);
+    finish_traffic();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      $display("FIGURE soft_merge sense_port %0d stall_cycles %0d", c, tb.stall_cycles(c));
+      if (tb.stall_cycles(c) != 0) stalled = 1;
+    end
+    if (stalled) tb_error("sense ports stalled while four channels merged strobes");
+  endtask
+
+  // soft decode rate at a fixed 10 iterations, from the spacing of SOFT completions
+  task automatic run_soft_throughput();
+    longint times[$];
+    longint per_codeword;
+    real    rate;
+    tb.set_sequencers(2000, 3000, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.set_order_random(0);
+    tb.u_dram.aw_ready_pct = 75;
+    tb.u_dram.w_ready_pct  = 75;
+    $display("FIGURE soft_throughput_setup tR 2000 to 3000 cycles, fixed 10 iterations");
+    boot();
+    start_script();
+    finish_traffic();
+    foreach (tb.u_sb.cpl_log[i])
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) times.push_back(tb.u_sb.cpl_log[i].cycle);
+    if (times.size() < 8) begin
+      tb_error($sformatf("only %0d SOFT completions to measure", times.size()));
+      return;
+    end
+    times.sort();
+    per_codeword = (times[$] - times[0]) / (longint'(times.size()) - 1);
+    rate = USER_BITS * CLOCK_HZ / real'(per_codeword) / 1.0e9;
+    $display("FIGURE soft_throughput codewords %0d cycles_per_codeword %0d limit %0d gbps %0.2f",
+             times.size(), per_codeword, SOFT_CYCLES_LIMIT, rate);
+    if (per_codeword > longint'(SOFT_CYCLES_LIMIT))
+      tb_error($sformatf("soft decoding took %0d cycles per codeword", per_codeword));
+  endtask
+
+  // Rated hard traffic with soft jobs decoding and draining; every hard codeword must still
+  // complete within the hard latency limit, and no port may stall.
+  task automatic run_latency_soft();
+    bit stalled = 0;
+    tb.set_sequencers(2000, 3000, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.set_order_random(0);
+    tb.u_dram.aw_ready_pct  = 75;
+    tb.u_dram.w_ready_pct   = 75;
+    tb.u_dram.b_latency_min = 10;
+    tb.u_dram.b_latency_max = 30;
+    boot();
+    start_script();
+    finish_traffic();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      $display("FIGURE sense_port %0d stall_cycles %0d", c, tb.stall_cycles(c));
+      if (tb.stall_cycles(c) != 0) stalled = 1;
+    end
+    $display(
+        "FIGURE hard_latency_with_soft average %0d maximum %0d limit %0d codewords %0d soft %0d",
+        tb.u_sb.average_latency(), tb.u_sb.hard_latency_max, HARD_LATENCY_LIMIT,
+        tb.u_sb.hard_latency_count, tb.u_sb.status_count[CPL_SOFT]);
+    if (stalled) tb_error("sense ports stalled");
+    if (tb.u_sb.status_count[CPL_SOFT] == 0) tb_error("no soft job completed");
+    if (tb.u_sb.hard_latency_max > longint'(HARD_LATENCY_LIMIT))
+      tb_error($sformatf("a hard codeword took %0d cycles", tb.u_sb.hard_latency_max));
+  endtask
+
+  function automatic bit line_done(int c, int index);
+    return line_state[c].size() > index && line_state[c][index] == LINE_DONE;
+  endfunction
+
+  task automatic wait_until_done(int c, int index, string what);
+    longint start = cycle;
+    while (!line_done(
+        c, index
+    )) begin
+      @(posedge tb.clk);
+      if (cycle - start > 300_000) begin
+        tb_error($sformatf("channel %0d line %0d (%s) never completed", c, index + 1, what));
+        return;
+      end
+    end
+  endtask
+
+  // The job of channel 0 line 1 hits the entry of line 0 and is held in escalation while
+  // channel 1 writes four other keys of the set, the last while the buffer is full. Its own
+  // update then takes the least recently used way, so line 2 hits it and channel 1 line 4,
+  // whose key was evicted, misses.
+  task automatic run_history_evict();
+    tag_t x_tag = line_tag(0, 1);
+    tag_t d_tag = line_tag(1, 3);
+    int first_line[NUM_CHANS] = '{0, 0, 0, 0};
+    boot();
+    tb.u_req.pause[1] = 1;
+    tb.u_req.hold_from[1] = 4;
+    tb.u_req.hold_from[2] = 0;
+    tb.u_req.hold_from[3] = 0;
+    start_script();
+    wait_until_done(0, 0, "first write of the key");
+    while (!(tag_live[x_tag] && job_index[x_tag] == 1 && job_reads[x_tag].size() > 0)) begin
+      @(posedge tb.clk);
+      if (cycle > 400_000) break;
+    end
+    tb.set_hold(0, 1);
+    tb.u_req.pause[1] = 0;
+    wait_until_done(1, 2, "third key of the set");
+    while (!(tag_live[d_tag] && job_index[d_tag] == 3 && job_reads[d_tag].size() > 0)) begin
+      @(posedge tb.clk);
+      if (cycle > 600_000) break;
+    end
+    tb.set_hold(1, 1);
+
+    // fill the buffer behind held reads
+    for (int c = 2; c < NUM_CHANS; c++) begin
+      tb.set_hold(c, 1);
+      tb.u_req.hold_from[c] = -1;
+    end
+    wait_cycles(4000);
+    $display("FIGURE evict admitted %0d planes %0d in_flight %0d", jobs_admitted(),
+             planes_in_buffer(), in_flight);
+    if (jobs_admitted() != planes_in_buffer() || in_flight <= jobs_admitted())
+      tb_error("the sense buffer is not full");
+    tb.set_hold(1, 0);
+    wait_until_done(1, 3, "fourth key of the set");
+    if (jobs_admitted() != planes_in_buffer()) tb_error("the buffer emptied before the eviction");
+    tb.set_hold(0, 0);
+    wait_until_done(0, 1, "the job whose entry was evicted");
+    for (int c = 2; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    tb.u_req.hold_from[1] = -1;
+    finish_traffic();
+  endtask
+
+  // per-die counters against the model's totals, then a clear of one die
+  task automatic run_stats();
+    logic [APB_DATA_W-1:0] data;
+    run_plain();
+    if (!tb.u_sb.stats_known) begin
+      tb_error("the case gives no statistics");
+      return;
+    end
+    for (int d = 0; d < NUM_DIES; d++) begin
+      for (int k = 0; k < STAT_COUNTERS; k++) begin
+        tb.u_apb.read(UGR_WIN_STATS + APB_ADDR_W'(d * UGR_WIN_STATS_DIE_STRIDE + k * 4), data);
+        if (data != tb.u_sb.stats_expected[d][k])
+          tb_error($sformatf(
+                   "die %0d counter %0d reads %0d, the model gives %0d",
+                   d,
+                   k,
+                   data,
+                   tb.u_sb.stats_expected[d][k]
+                   ));
+      end
+      $display("FIGURE stats die %0d codewords %0d corrected %0d iterations %0d", d,
+               tb.u_sb.stats_expected[d][0], tb.u_sb.stats_expected[d][1],
+               tb.u_sb.stats_expected[d][3]);
+    end
+    tb.u_apb.write(UGR_WIN_STATS + APB_ADDR_W'(3 * 4), 32'h1234);
+    for (int k = 0; k < STAT_COUNTERS; k++) begin
+      tb.u_apb.read_check(UGR_WIN_STATS + APB_ADDR_W'(k * 4), 0, '1, "die 0 after its clear");
+      tb.u_apb.read_check(UGR_WIN_STATS + APB_ADDR_W'(UGR_WIN_STATS_DIE_STRIDE + k * 4),
+                          tb.u_sb.stats_expected[1][k], '1, "die 1 after the clear of die 0");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -987,6 +1394,31 @@ module ugr_top_test;
       "flush": run_flush();
       "commit": run_commit();
       "commit_rate": run_commit_rate();
+      "soft": begin
+        want_status = int'(CPL_SOFT);
+        run_soft();
+      end
+      "soft_commit": run_soft_commit();
+      "soft_abort": run_soft_abort();
+      "soft_fail": run_soft_fail();
+      "soft_merge": begin
+        want_status = int'(CPL_SOFT);
+        run_soft_merge();
+      end
+      "soft_throughput": run_soft_throughput();
+      "latency_soft": run_latency_soft();
+      "history": begin
+        want_status = int'(CPL_RETRY);
+        plan_fails('{INJ_SHORT}, '{2});
+        run_plain();
+        fails_done();
+      end
+      "history_lru": begin
+        want_status = int'(CPL_CLEAN);
+        run_plain();
+      end
+      "history_evict": run_history_evict();
+      "stats": run_stats();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

@@ -48,7 +48,8 @@ def test_outcome_of_each_kind(smoke):
                           Status.UNCORRECTABLE, Status.UNCORRECTABLE]
     assert records[5]["corrected"] == 60
     assert (records[6]["steps"], records[6]["o0"]) == (2, 0xE8)
-    assert records[8]["steps"] == 0 and records[9]["steps"] == 2
+    # the hopeless page also runs stages T and S
+    assert records[8]["steps"] == 0 and records[9]["steps"] == 4
     assert [record["image"] for record in records[7:]] == [0xFFFFFFFF] * 3
     assert all(record["epoch"] == 1 and record["care"] == 0xFF for record in records)
 
@@ -112,7 +113,7 @@ def test_every_case_builds(built):
     if name == "retry_rows":
         assert [(Status(r["status"]), r["steps"]) for r in records] == [
             (Status.RETRY, 1), (Status.RETRY, 4), (Status.RETRY, 5), (Status.RETRY, 32),
-            (Status.UNCORRECTABLE, 0), (Status.UNCORRECTABLE, 6)]
+            (Status.UNCORRECTABLE, 2), (Status.UNCORRECTABLE, 8)]
     if name == "code_r20":
         lines = (out / "apb.txt").read_text().splitlines()
         assert "W 1600 14 0" in lines
@@ -162,11 +163,12 @@ def test_one_line_per_epoch_and_cycling_tables(epochs):
     first = {r["epoch"]: (Status(r["status"]), r["steps"]) for r in records
              if (r["chan"], r["index"]) == (0, 0)}
     # epoch 4 takes the tables of epoch 2 again
-    assert first == {1: (Status.RETRY, 1), 2: (Status.RETRY, 2), 3: (Status.UNCORRECTABLE, 0),
+    assert first == {1: (Status.RETRY, 1), 2: (Status.RETRY, 2), 3: (Status.UNCORRECTABLE, 2),
                      4: (Status.RETRY, 2)}
     reads = reads_of(epochs)
     assert reads[(0, 0, 2)] == [(0, 0, 0, 0), (20, 20, 20, 20), (-12, -12, -12, -12)]
-    assert reads[(0, 0, 3)] == [(0, 0, 0, 0)]
+    # stages T and S read at the stage-H offsets, the only observation
+    assert reads[(0, 0, 3)] == [(0, 0, 0, 0)] * 3
     script = (epochs / "epoch2.txt").read_text().splitlines()
     assert script[0].startswith("W 1000 14141414") and "W 1200 2 0" in script
     assert not (epochs / "epoch5.txt").exists()

@@ -42,9 +42,12 @@ def noisy(word, ber, seed):
 
 
 def run(matrix, pages, rows=ROWS, hopeless=None):
-    def read(offsets):
+    def read(offsets, strobes=1, step=0):
         page = pages.get(tuple(offsets), "noise")
-        return hopeless if isinstance(page, str) else page
+        page = hopeless if isinstance(page, str) else page
+        if strobes == 1 or page is None:
+            return page
+        return [page] * strobes
     return run_job(REQUEST, epoch(matrix, rows), read, erased_threshold=256)
 
 
@@ -67,15 +70,20 @@ def test_retry_row_decides(matrix, codeword):
 
 
 def test_rows_exhausted(matrix, codeword):
-    done = run(matrix, {}, hopeless=noisy(codeword, 0.05, 4))
-    assert (done.status, done.steps, done.final_offsets) == (Status.UNCORRECTABLE, 3, ROWS[2])
-    assert done.iterations == BfSettings().iter_limit and done.corrected_bits > 0
-    assert done.info is None
+    # every read gives the same page, so the estimate is the stage-H offsets and the zero LLR
+    # table decodes to the all-zero word, whose CRC fails
+    hopeless = noisy(codeword, 0.05, 4)
+    done = run(matrix, {}, hopeless=hopeless)
+    assert [stage for stage, _, _ in done.stages] == ["H", "R0", "R1", "R2", "T", "S"]
+    assert (done.status, done.steps, done.final_offsets) == (Status.UNCORRECTABLE, 5, (0, 0, 0, 0))
+    assert done.iterations == 1 and done.corrected_bits == int(hopeless.sum())
+    assert done.info is None and done.history_write is None
 
 
 def test_no_retry_rows(matrix, codeword):
     done = run(matrix, {}, rows=(), hopeless=noisy(codeword, 0.05, 4))
-    assert (done.status, done.steps, done.final_offsets) == (Status.UNCORRECTABLE, 0, (0, 0, 0, 0))
+    assert [stage for stage, _, _ in done.stages] == ["H", "T", "S"]
+    assert (done.status, done.steps, done.final_offsets) == (Status.UNCORRECTABLE, 2, (0, 0, 0, 0))
 
 
 def test_bad_crc_stops_escalation(matrix):
@@ -102,9 +110,25 @@ def test_failed_read_sets_sense_error(matrix, codeword):
 
 
 def test_failed_last_read_reports_last_decode(matrix, codeword):
+    # the last row fails to read, stage T reads at the stage-H offsets and stage S decodes
     hopeless = noisy(codeword, 0.05, 8)
     pages = {(0, 0, 0, 0): hopeless, ROWS[0]: hopeless, ROWS[1]: hopeless}
     done = run(matrix, pages, hopeless=None)
-    assert (done.status, done.sense_error, done.steps) == (Status.UNCORRECTABLE, 1, 3)
-    assert done.final_offsets == ROWS[1]
+    assert [stage for stage, _, _ in done.stages] == ["H", "R0", "R1", "R2", "T", "S"]
+    assert (done.status, done.sense_error, done.steps) == (Status.UNCORRECTABLE, 1, 5)
+    assert done.final_offsets == (0, 0, 0, 0)
+    assert done.iterations == 1
+
+
+def test_failed_stage_t_reads_report_last_decode(matrix, codeword):
+    hopeless = noisy(codeword, 0.05, 8)
+    count = [0]
+
+    def read(offsets, strobes=1, step=0):
+        count[0] += 1
+        return None if count[0] > 4 else hopeless
+    done = run_job(REQUEST, epoch(matrix), read, erased_threshold=256)
+    assert [stage for stage, _, _ in done.stages] == ["H", "R0", "R1", "R2", "T", "T"]
+    assert (done.status, done.sense_error, done.steps) == (Status.UNCORRECTABLE, 1, 5)
+    assert done.final_offsets == ROWS[2]
     assert done.iterations == BfSettings().iter_limit

@@ -296,7 +296,9 @@ def test_rejects_out_of_range_llr(small_code):
         decode(small_code, llr, MsSettings(), channel_hard(llr))
 
 
-def test_rejects_row_without_circulant():
-    matrix = flat_matrix(2, 3, [(0, 1, 2), ()])
-    with pytest.raises(ValueError):
-        run(matrix, [1, 2, 3], MsSettings())
+def test_row_without_circulant_changes_nothing():
+    values = [1, -2, 3]
+    alone = run(flat_matrix(1, 3, [(0, 1, 2)]), values, MsSettings(fixed=True, iter_limit=3))
+    padded = run(flat_matrix(2, 3, [(0, 1, 2), ()]), values, MsSettings(fixed=True, iter_limit=3))
+    assert np.array_equal(alone.posterior, padded.posterior)
+    assert (alone.converged, alone.iterations) == (padded.converged, padded.iterations)

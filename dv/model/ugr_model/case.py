@@ -11,8 +11,11 @@ from .bf import BfSettings, decode
 from .cells import WL_CELLS
 from .code import BaseMatrix, LIFT
 from .codegen import CASES
-from .escalation import Completion, Epoch, Request, Status, history_offsets, run_job
+from .escalation import (NO_ESTIMATE, ONE_PAIR, ZERO_LLR, ZERO_OFFSETS, Completion, Epoch,
+                         MsConfig, Request, Status, run_job)
 from .pkg import const
+from .stats import DieStats
+from .track import History
 
 DEFAULT_CODE = "code_r16.txt"
 DATA_BASE = 0x10_0000_0000
@@ -20,12 +23,16 @@ META_BASE = 0x20_0000_0000
 HOPELESS_SIGMA = 48.0
 ERASED_THRESH_RESET = 256
 DECODE_BATCH = 128
-KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless")
+KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless", "placed")
 CASE_KEYS = {"seed", "code", "program_code", "erased_threshold", "bf", "cells", "retry", "jobs",
-             "epochs", "epoch_count", "tag_share"}
+             "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history"}
 JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row", "fail_reads",
-            "abort"}
-EPOCH_KEYS = {"retry"}
+            "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous"}
+EPOCH_KEYS = {"retry", "estimator", "soft", "llr"}
+# outcomes a job can be searched for: a status, or the stage that decides a RETRY or SOFT
+WANTS = {"T": (Status.RETRY, "T"), "S": (Status.SOFT, "S")}
+WANT_TRIES = 64
+JOB_BLOCK_STRIDE = 1 << 10
 
 
 def retry_table(description):
@@ -33,9 +40,67 @@ def retry_table(description):
     return tuple(tuple(tuple(int(o) for o in row) for row in table) for table in rows)
 
 
+def estimator_table(description):
+    gains = description.get("estimator", {}).get("gains")
+    return NO_ESTIMATE if gains is None else tuple(tuple(int(v) for v in item) for item in gains)
+
+
+def soft_table(description):
+    soft = description.get("soft", {})
+    if not soft:
+        return ONE_PAIR
+    return tuple((int(p), int(s)) for p, s in zip(soft["pairs"], soft["step"]))
+
+
+def llr_table(description):
+    """LLR rows per page type and bucket: a default row, overridden per page type."""
+    llr = description.get("llr", {})
+    if not llr:
+        return ZERO_LLR
+    default = tuple(int(v) for v in llr["default"])
+    by_ptype = llr.get("ptype", {})
+    return tuple(tuple(tuple(int(v) for v in by_ptype.get(str(p), default))
+                       for _ in range(const("NUM_BUCKETS")))
+                 for p in range(const("NUM_PTYPES")))
+
+
+def tables_of(description):
+    return (retry_table(description), estimator_table(description), soft_table(description),
+            llr_table(description))
+
+
+def epoch_tables(base, description):
+    """Tables of a later epoch: those it names, the others as in epoch 1."""
+    retry, estimator, soft, llr = base
+    return (retry_table(description) if "retry" in description else retry,
+            estimator_table(description) if "estimator" in description else estimator,
+            soft_table(description) if "soft" in description else soft,
+            llr_table(description) if "llr" in description else llr)
+
+
+def table_errors(tables):
+    """Refuse table values that the register fields cannot hold."""
+    retry, estimator, soft, llr = tables
+    gain_max = (1 << const("EST_GAIN_W")) - 1
+    if any(len(rows) > const("RETRY_ROWS_MAX") for rows in retry):
+        raise ValueError("more retry rows than a page type holds")
+    if any(not (0 <= go <= gain_max and 0 <= gs <= gain_max and 0 <= limit <= 255)
+           for go, gs, limit in estimator):
+        raise ValueError(f"estimator gains above {gain_max} or a limit outside 0 to 255")
+    if any(not (1 <= pairs <= 3 and 0 <= step <= 255) for pairs, step in soft):
+        raise ValueError("strobe pairs outside 1 to 3 or a step outside 0 to 255")
+    if any(not -16 <= value <= 15 for rows in llr for row in rows for value in row):
+        raise ValueError("an LLR outside -16 to 15")
+
+
 def aborted(request, number):
     """An aborted job: the steps and offsets depend on when the abort came."""
-    return Completion(tag=request.tag, status=Status.ABORTED, epoch=number)
+    return Completion(tag=request.tag, status=Status.ABORTED, epoch=number, die=request.die)
+
+
+def decided_by(completion):
+    """Status and stage of the read that decided a completion."""
+    return completion.status, completion.stages[-1][0] if completion.stages else None
 
 
 def load_matrix(name):
@@ -52,6 +117,11 @@ class Job:
     voltages: np.ndarray = None
     fail_reads: frozenset = frozenset()
     abort: bool = False
+    want: str = None
+    defer_update: bool = False
+    after_previous: bool = False
+    key: tuple = None
+    first_run: Completion = None
 
 
 class Case:
@@ -70,8 +140,16 @@ class Case:
         self.bf = BfSettings(thresholds=tuple(bf_cfg.get("thresholds", BfSettings.thresholds)),
                              weight=bf_cfg.get("weight", BfSettings.weight),
                              iter_limit=bf_cfg.get("iter_limit", BfSettings.iter_limit))
-        self.retry = retry_table(description)
-        self.later_retry = [retry_table(table) for table in description.get("epochs", [])]
+        self.tables = tables_of(description)
+        self.later_tables = [epoch_tables(self.tables, table)
+                             for table in description.get("epochs", [])]
+        self.retry = self.tables[0]
+        self.later_retry = [tables[0] for tables in self.later_tables]
+        ms_cfg = description.get("ms", {})
+        self.ms = MsConfig(offset=int(ms_cfg.get("offset", MsConfig.offset)),
+                           iter_limit=int(ms_cfg.get("iter_limit", MsConfig.iter_limit)),
+                           fixed=bool(ms_cfg.get("fixed", MsConfig.fixed)))
+        self.group_shift = int(description.get("history", {}).get("group_shift", 0))
         self.epoch_count = int(description.get("epoch_count", 1 + len(self.later_retry)))
         if self.epoch_count > 1 and not self.later_retry:
             raise ValueError("epoch_count above 1 needs an epochs table")
@@ -84,19 +162,28 @@ class Case:
             disturb=float(cell_cfg.get("disturb", voltage.CellModel.disturb)))
         if self.matrix.limit_errors() or self.bf.errors():
             raise ValueError("a commit would refuse this code or these settings")
+        for tables in [self.tables] + self.later_tables:
+            table_errors(tables)
         self.epoch = self.epoch_of(1)
         self.jobs = []
         self.wordlines = [dict() for _ in range(const("NUM_CHANS"))]
         self._build_jobs()
 
+    def table_index(self, number):
+        """Epochs after the first cycle through the epochs list."""
+        return 0 if number <= 1 else 1 + (number - 2) % len(self.later_tables)
+
+    def tables_of(self, number):
+        index = self.table_index(number)
+        return self.tables if index == 0 else self.later_tables[index - 1]
+
     def retry_of(self, number):
-        """Retry tables of an epoch; epochs after the first cycle through the epochs list."""
-        if number <= 1:
-            return self.retry
-        return self.later_retry[(number - 2) % len(self.later_retry)]
+        return self.tables_of(number)[0]
 
     def epoch_of(self, number):
-        return Epoch(number=number, code=self.matrix, bf=self.bf, retry=self.retry_of(number))
+        retry, estimator, soft, llr = self.tables_of(number)
+        return Epoch(number=number, code=self.matrix, bf=self.bf, retry=retry,
+                     estimator=estimator, llr=llr, soft=soft, ms=self.ms)
 
     def _rng(self, *keys):
         return np.random.default_rng(np.random.SeedSequence([self.seed, *keys]))
@@ -118,23 +205,50 @@ class Case:
             if kind not in KINDS:
                 raise ValueError(f"unknown job kind {kind}")
             chan = int(group.get("channel", 0))
+            want = group.get("want")
+            if want is not None and want not in WANTS and want not in Status.__members__:
+                raise ValueError(f"unknown outcome {want}")
             for _ in range(int(group.get("count", 1))):
                 n = counts[chan]
                 counts[chan] += 1
-                rng = self._rng(chan, n)
-                ptype = int(group["ptype"]) if "ptype" in group else int(rng.integers(4))
-                bucket = int(group.get("bucket", 0))
-                wl = cells.wordline_of(int(rng.integers(1 << const("PAGE_W"))))
-                request = Request(tag=first_tag[chan] + n % shares[chan],
-                                  die=n % 8, plane=(n >> 3) & 3, block=0x100 + (n >> 5),
-                                  page=wl * 4 + ptype, ptype=ptype, bucket=bucket)
-                job = Job(chan=chan, index=n, gap=int(group.get("gap", 0)), request=request,
-                          kind=kind, fail_reads=frozenset(int(k) for k in group.get("fail_reads", [])),
-                          abort=bool(group.get("abort", False)))
-                job.voltages = self._wordline(job, group, rng)
-                key = (request.die, request.plane, request.block, wl)
-                self.wordlines[chan][key] = job.voltages
+                job = None
+                for attempt in range(WANT_TRIES if want else 1):
+                    rng = self._rng(chan, n, attempt) if attempt else self._rng(chan, n)
+                    job = self._job(chan, n, group, kind, first_tag[chan] + n % shares[chan], rng)
+                    if want is None or self._reaches(job, want):
+                        break
+                else:
+                    raise ValueError(f"no word line of channel {chan} job {n} reaches {want}")
+                self.wordlines[chan][job.key] = job.voltages
                 self.jobs.append(job)
+
+    def _job(self, chan, n, group, kind, tag, rng):
+        ptype = int(group["ptype"]) if "ptype" in group else int(rng.integers(4))
+        bucket = int(group.get("bucket", 0))
+        wl = cells.wordline_of(int(rng.integers(1 << const("PAGE_W"))))
+        die = int(group.get("die", n % const("NUM_DIES")))
+        plane = (n >> 3) & 3
+        # a block of its own per job, so that no two jobs share a history key by accident
+        block = int(group.get("block", chan * JOB_BLOCK_STRIDE + n))
+        while (die, plane, block, wl) in self.wordlines[chan]:
+            wl = (wl + 1) % (1 << (const("PAGE_W") - 2))
+        request = Request(tag=tag, die=die, plane=plane, block=block, page=wl * 4 + ptype,
+                          ptype=ptype, bucket=bucket)
+        job = Job(chan=chan, index=n, gap=int(group.get("gap", 0)), request=request, kind=kind,
+                  fail_reads=frozenset(int(k) for k in group.get("fail_reads", [])),
+                  abort=bool(group.get("abort", False)), want=group.get("want"),
+                  defer_update=bool(group.get("defer_update", False)),
+                  after_previous=bool(group.get("after_previous", False)))
+        job.voltages = self._wordline(job, group, rng)
+        job.key = (die, plane, block, wl)
+        return job
+
+    def _reaches(self, job, want):
+        done = self.run(job, 1, None)
+        job.first_run = done
+        if want in WANTS:
+            return decided_by(done) == WANTS[want]
+        return done.status == Status[want]
 
     def _wordline(self, job, group, rng):
         request = job.request
@@ -149,7 +263,12 @@ class Case:
         states = voltage.states_of(pages)
 
         if job.kind == "noise":
-            return voltage.program(states, self.cell_model, request.bucket, rng)
+            model = self.cell_model
+            if "sigma" in group:
+                model = dataclasses.replace(model, sigma=float(group["sigma"]))
+            return voltage.program(states, model, request.bucket, rng)
+        if job.kind == "placed":
+            return voltage.placed(states, rng, {request.ptype: tuple(group["offsets"])})
         if job.kind == "hopeless":
             model = dataclasses.replace(self.cell_model, sigma=HOPELESS_SIGMA)
             return voltage.program(states, model, request.bucket, rng)
@@ -167,19 +286,21 @@ class Case:
         bits = self.matrix.bits
         count = [first]
 
-        def read(offsets):
+        def read(offsets, strobes=1, step=0):
             number = count[0]
             count[0] += 1
             if number in job.fail_reads:
                 return None
-            return cells.sense(job.voltages[:bits], job.request.ptype, offsets).reshape(-1, LIFT)
+            pages = [page.reshape(-1, LIFT) for page in cells.sense_read(
+                job.voltages[:bits], job.request.ptype, offsets, strobes, step)]
+            return pages[0] if strobes == 1 else pages
         return read
 
-    def run(self, job, number, stage_h):
-        """Completion of a job that captured epoch number."""
-        if 0 in job.fail_reads:
+    def run(self, job, number, stage_h, start=ZERO_OFFSETS):
+        """Completion of a job that captured epoch number and found start in the history."""
+        if stage_h is None or 0 in job.fail_reads or tuple(start) != ZERO_OFFSETS:
             return run_job(job.request, self.epoch_of(number), self.read_page(job),
-                           self.erased_threshold)
+                           self.erased_threshold, start=start)
         return run_job(job.request, self.epoch_of(number), self.read_page(job, first=1),
                        self.erased_threshold, stage_h=stage_h)
 
@@ -189,7 +310,7 @@ class Case:
         for first in range(0, len(self.jobs), DECODE_BATCH):
             jobs = self.jobs[first:first + DECODE_BATCH]
             pages = np.stack([cells.sense(job.voltages[:self.matrix.bits], job.request.ptype,
-                                          history_offsets(job.request)).reshape(-1, LIFT)
+                                          ZERO_OFFSETS).reshape(-1, LIFT)
                               for job in jobs])
             result = decode(self.matrix, pages, self.bf, erase_check=True,
                             erased_threshold=self.erased_threshold)
@@ -200,17 +321,72 @@ class Case:
         lines = regs.init_lines() + regs.base_lines(DATA_BASE, META_BASE)
         if self.erased_threshold != ERASED_THRESH_RESET:
             lines.append(regs.write(const("UGR_REG_ERASED_THRESH"), self.erased_threshold))
-        lines += self.retry_lines(1)
+        if self.group_shift:
+            lines.append(regs.hist_cfg(self.group_shift))
+        lines += self.table_lines(1)
         if self.description.get("program_code", False):
             lines += regs.code_lines(self.matrix)
         elif self.code_name != DEFAULT_CODE:
             lines += regs.code_lines(self.matrix, self.default_matrix)
         lines += regs.bf_lines(self.bf)
+        if "ms" in self.description:
+            lines += regs.ms_lines(self.ms)
         lines += regs.commit_lines(self.epoch.number)
         used = sorted({job.chan for job in self.jobs}) or [0]
         lines += regs.enable_lines(used)
         lines.append(regs.go())
         return lines
+
+    def outcomes(self):
+        """Completion of every job for every table set, with the history carried in job order.
+
+        Jobs whose history keys meet are taken in the order of the case, and a job with
+        defer_update writes the history only before the next job of its channel. The stimulus
+        of a test must keep that order.
+        """
+        history = History(self.group_shift)
+        deferred = {}
+        unsure = set()
+        results = []
+        for job, stage_h in zip(self.jobs, self.stage_h_outcomes()):
+            for item in deferred.pop(job.chan, []):
+                history.update(*item)
+            request = job.request
+            key = history.key(request.die, request.block, request.ptype)
+            if key in unsure:
+                raise ValueError(f"channel {job.chan} job {job.index} looks up a history entry "
+                                 "whose contents depend on the epoch or on an abort")
+            _, start = history.lookup(request.die, request.block, request.ptype)
+            by_table = {}
+            for number in range(1, self.epoch_count + 1):
+                index = self.table_index(number)
+                if index in by_table:
+                    continue
+                if index == 0 and job.first_run is not None and tuple(start) == ZERO_OFFSETS:
+                    by_table[index] = job.first_run
+                else:
+                    by_table[index] = self.run(job, number, stage_h, start)
+            writes = {done.history_write for done in by_table.values()}
+            if len(writes) > 1 or (job.abort and writes != {None}):
+                unsure.add(key)
+            write = by_table[0].history_write
+            if write is not None:
+                item = (request.die, request.block, request.ptype, write)
+                if job.defer_update:
+                    deferred.setdefault(job.chan, []).append(item)
+                else:
+                    history.update(*item)
+            results.append((job, by_table))
+        return results
+
+    def die_stats(self, results):
+        """Counters after every job has completed, when each job has one outcome."""
+        if self.epoch_count != 1 or any(job.abort for job in self.jobs):
+            return None
+        stats = DieStats()
+        for _, by_table in results:
+            stats.add(by_table[0])
+        return stats
 
     def write(self, out):
         out = pathlib.Path(out)
@@ -219,26 +395,25 @@ class Case:
             wordlines = sorted(self.wordlines[chan].items())
             files.write_array(out / f"array{chan}.idx", out / f"array{chan}.hex", wordlines)
             files.write_lines(out / f"req{chan}.txt",
-                              [files.request_line(job.gap, job.request)
+                              [files.request_line(job.gap, job.request,
+                                                  files.REQ_AFTER_PREVIOUS * job.after_previous)
                                for job in self.jobs if job.chan == chan])
         files.write_lines(out / "apb.txt", [files.script_line(op) for op in self.script()])
         for number in range(2, self.epoch_count + 1):
             files.write_lines(out / f"epoch{number}.txt",
-                              [files.script_line(op) for op in self.retry_lines(number)])
+                              [files.script_line(op) for op in self.table_lines(number)])
 
         expected = []
         reads = []
         images = []
         failing = []
-        for job, stage_h in zip(self.jobs, self.stage_h_outcomes()):
-            outcomes = {}
+        results = self.outcomes()
+        for job, by_table in results:
             image_of = {}
             for number in range(1, self.epoch_count + 1):
                 # epochs with equal tables give equal outcomes
-                key = id(self.retry_of(number))
-                if key not in outcomes:
-                    outcomes[key] = self.run(job, number, stage_h)
-                completion = dataclasses.replace(outcomes[key], epoch=number)
+                key = self.table_index(number)
+                completion = dataclasses.replace(by_table[key], epoch=number)
                 if completion.info is not None and key not in image_of:
                     image_of[key] = len(images) // files.IMAGE_WORDS
                     images += files.image_lines(completion.info)
@@ -255,14 +430,26 @@ class Case:
         files.write_lines(out / "reads.txt", reads)
         files.write_lines(out / "fail.txt", failing)
         files.write_lines(out / "dram.hex", images)
+        stats = self.die_stats(results)
+        files.write_lines(out / "stats.txt", [] if stats is None else files.stats_lines(stats))
 
-    def retry_lines(self, number):
-        """Shadow writes that hold the retry tables of epoch number."""
+    def table_lines(self, number):
+        """Shadow writes that hold the RETRY and LLR tables of epoch number."""
+        retry, estimator, soft, llr = self.tables_of(number)
         lines = []
-        for ptype, rows in enumerate(self.retry_of(number)):
+        for ptype, rows in enumerate(retry):
             for row, offsets in enumerate(rows):
                 lines.append(regs.retry_row(ptype, row, offsets))
-            lines.append(regs.retry_cfg(ptype, len(rows)))
+            lines.append(regs.retry_cfg(ptype, len(rows), *estimator[ptype]))
+        if "llr" in self.description or any("llr" in item
+                                             for item in self.description.get("epochs", [])):
+            for ptype in range(const("NUM_PTYPES")):
+                for bucket in range(const("NUM_BUCKETS")):
+                    lines += regs.llr_rows(ptype, bucket, llr[ptype][bucket])
+        if "soft" in self.description or any("soft" in item
+                                              for item in self.description.get("epochs", [])):
+            for ptype, (pairs, step) in enumerate(soft):
+                lines.append(regs.llr_cfg(ptype, pairs, step))
         return lines
 
 

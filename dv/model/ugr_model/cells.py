@@ -73,6 +73,13 @@ def sense_read(voltages, ptype, offsets, strobes=1, step=0):
     return [sense(voltages, ptype, item) for item in strobe_offsets(offsets, strobes, step)]
 
 
+def valley_offsets(ptype, retention):
+    """Offsets that put each read level of a page type back in the middle of its valley after
+    a retention shift that moves state s down by retention x s / 15."""
+    return tuple(saturate(round(-retention * (level - 0.5) / (NUM_STATES - 1)))
+                 for level in PAGE_LEVELS[ptype]) + (0,) * (4 - len(PAGE_LEVELS[ptype]))
+
+
 def soft_region(hard, strobe_pages):
     """3-bit region {h, d} of every bit from the stage-T page and its strobes."""
     differ = np.zeros(hard.shape, dtype=np.uint8)

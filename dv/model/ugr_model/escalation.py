@@ -1,14 +1,22 @@
 import dataclasses
 import enum
 
+from . import cells
 from .bf import BfSettings, decode
 from .code import BaseMatrix
 from .pkg import const
+from .track import Estimator
 from .verify import verify
 
 NUM_PTYPES = const("NUM_PTYPES")
+NUM_BUCKETS = const("NUM_BUCKETS")
+NUM_REGIONS = const("NUM_REGIONS")
 RETRY_ROWS_MAX = const("RETRY_ROWS_MAX")
+T_READ_TRIES = const("T_READ_TRIES")
 ZERO_OFFSETS = (0, 0, 0, 0)
+NO_ESTIMATE = ((0, 0, 0),) * NUM_PTYPES
+ZERO_LLR = ((((0,) * NUM_REGIONS),) * NUM_BUCKETS,) * NUM_PTYPES
+ONE_PAIR = ((1, 0),) * NUM_PTYPES
 
 
 class Status(enum.IntEnum):
@@ -21,13 +29,32 @@ class Status(enum.IntEnum):
     ABORTED = const("CPL_ABORTED")
 
 
+@dataclasses.dataclass(frozen=True)
+class MsConfig:
+    offset: int = const("MS_OFFSET_DEFAULT")
+    iter_limit: int = const("MS_ITER_LIMIT_DEFAULT")
+    fixed: bool = False
+
+    def settings(self):
+        from .ms import MsSettings
+        return MsSettings(offset=self.offset, iter_limit=self.iter_limit, fixed=self.fixed)
+
+
 @dataclasses.dataclass
 class Epoch:
-    """Tables that a job captures at admission."""
+    """Tables that a job captures at admission.
+
+    estimator holds (ones gain, syndrome gain, limit) per page type, llr the 8 region LLRs per
+    page type and bucket, soft (strobe pairs P, step) per page type.
+    """
     number: int
     code: BaseMatrix
     bf: BfSettings = BfSettings()
     retry: tuple = ((), (), (), ())
+    estimator: tuple = NO_ESTIMATE
+    llr: tuple = ZERO_LLR
+    soft: tuple = ONE_PAIR
+    ms: MsConfig = MsConfig()
 
     def retry_rows(self, ptype):
         return self.retry[ptype]
@@ -57,26 +84,27 @@ class Completion:
     xfer_error: int = 0
     info: bytes = None
     stages: list = dataclasses.field(default_factory=list)
+    die: int = 0
+    history_write: tuple = None
 
     @property
     def flags(self):
         return (self.xfer_error << 1) | self.sense_error
 
 
-def history_offsets(request):
-    """Stage H offsets; the read-level history is not modelled yet, so every lookup misses."""
-    return ZERO_OFFSETS
-
-
-def run_job(request, epoch, read_page, erased_threshold, stage_h=None):
-    """Escalate one job through stages H and R.
+def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZERO_OFFSETS):
+    """Escalate one job through stages H, R, T and S.
 
     read_page(offsets) returns the hard page [C, Z] sensed at the offsets, or None when the
-    read fails. stage_h, when given, is the outcome of the stage-H decode, computed beforehand
-    in a batch.
+    read fails, and read_page(offsets, strobes, step) the list of strobe pages of a soft read,
+    or None. start holds the stage-H offsets from the history lookup. stage_h, when given, is
+    the outcome of the stage-H decode, computed beforehand in a batch. The completion's
+    history_write holds the offsets that the verdict writes to the history, or None.
     """
     matrix = epoch.code
-    done = Completion(tag=request.tag, status=Status.UNCORRECTABLE, epoch=epoch.number)
+    done = Completion(tag=request.tag, status=Status.UNCORRECTABLE, epoch=epoch.number,
+                      die=request.die)
+    estimator = Estimator()
 
     def attempt(stage, offsets, erase_check, result=None):
         if result is None:
@@ -84,41 +112,78 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None):
             if page is None:
                 done.sense_error = 1
                 done.stages.append((stage, offsets, "read failed"))
-                return None
+                return None, None
             result = decode(matrix, page, epoch.bf, erase_check=erase_check,
                             erased_threshold=erased_threshold).item()
+        else:
+            page = None
         done.stages.append((stage, offsets, result))
         done.final_offsets = tuple(offsets)
         if not result.erased:
             done.iterations = result.iterations
             done.corrected_bits = result.corrected_bits
-        return result
+            if stage != "T":
+                estimator.observe(estimator.best is None, offsets, result.ones,
+                                  result.syndrome_weight)
+        return result, page
 
     # stage H
-    result = attempt("H", history_offsets(request), erase_check=True, result=stage_h)
+    result, _ = attempt("H", tuple(start), erase_check=True, result=stage_h)
     if result is not None and result.erased:
         done.status = Status.ERASED
         return done
     if result is not None and result.converged:
-        return _verdict(done, matrix, result, Status.CLEAN if result.clean else Status.HARD)
+        return _verdict(done, matrix, result.word, Status.CLEAN if result.clean else Status.HARD)
 
     # stage R
     for row, offsets in enumerate(epoch.retry_rows(request.ptype)):
         done.steps += 1
-        result = attempt(f"R{row}", offsets, erase_check=False)
+        result, _ = attempt(f"R{row}", tuple(offsets), erase_check=False)
         if result is not None and result.converged:
-            return _verdict(done, matrix, result, Status.RETRY)
+            return _verdict(done, matrix, result.word, Status.RETRY)
 
-    # stages T and S are not built, so the retry rows were the last stage
-    done.status = Status.UNCORRECTABLE
+    # stage T, repeated while its read fails
+    gain_ones, gain_syn, limit = epoch.estimator[request.ptype]
+    tracked = estimator.estimate(matrix.cols, gain_ones, gain_syn, limit)
+    hard = None
+    for _ in range(T_READ_TRIES):
+        done.steps += 1
+        result, hard = attempt("T", tracked, erase_check=False)
+        if result is not None:
+            break
+    if result is None:
+        return done
+    if result.converged:
+        return _verdict(done, matrix, result.word, Status.RETRY)
+
+    # stage S
+    pairs, step = epoch.soft[request.ptype]
+    done.steps += 1
+    strobes = read_page(tracked, 2 * pairs, step)
+    if strobes is None:
+        done.sense_error = 1
+        done.stages.append(("S", tracked, "read failed"))
+        return done
+    from . import llr as llr_map
+    from . import ms
+    regions = cells.soft_region(hard, strobes)
+    channel = llr_map.map_regions(regions, epoch.llr[request.ptype][request.bucket])
+    soft = ms.decode(matrix, channel, epoch.ms.settings(), hard)
+    done.stages.append(("S", tracked, soft))
+    done.iterations = soft.iterations
+    done.corrected_bits = soft.corrected_bits
+    if soft.converged:
+        return _verdict(done, matrix, soft.word, Status.SOFT)
     return done
 
 
-def _verdict(done, matrix, result, status):
-    verdict = verify(matrix, result.word)
+def _verdict(done, matrix, word, status):
+    verdict = verify(matrix, word)
     if verdict.ok:
         done.status = status
         done.info = verdict.info
+        if status in (Status.RETRY, Status.SOFT):
+            done.history_write = done.final_offsets
     else:
         done.status = Status.UNCORRECTABLE
     return done

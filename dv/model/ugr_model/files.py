@@ -7,6 +7,7 @@ NUM_CHANS = const("NUM_CHANS")
 AXI_BYTES = const("AXI_DATA_W") // 8
 IMAGE_WORDS = const("INFO_COLS") * const("LIFT") // 8 // AXI_BYTES
 NO_IMAGE = 0xFFFFFFFF
+REQ_AFTER_PREVIOUS = 0x02
 CARE_ALL = 0xFF
 CARE_STATUS = 0x01
 CARE_CORRECTED = 0x02
@@ -79,3 +80,9 @@ def write_lines(path, lines):
     with open(path, "w") as handle:
         for line in lines:
             handle.write(line + "\n")
+
+
+def stats_lines(stats):
+    """One line per die: the die and its 16 counters."""
+    return [" ".join([f"{die:x}"] + [f"{value:x}" for value in stats.counters(die)])
+            for die in range(len(stats.values))]

@@ -46,8 +46,6 @@ def _layer_index(matrix):
         cached = []
         for r in range(matrix.rows):
             cols = np.flatnonzero(matrix.shifts[r] >= 0)
-            if not len(cols):
-                raise ValueError(f"block row {r} has no circulant")
             shifts = matrix.shifts[r, cols]
             cached.append(cols[:, None] * LIFT + (lanes[None, :] + shifts[:, None]) % LIFT)
         matrix._ms_layer_index = cached
@@ -100,6 +98,8 @@ def _run(matrix, llr, settings, hard, abort_at):
                 retire(stop)
             if not len(live):
                 break
+            if not index.shape[0]:
+                continue
 
             old_post = np.take(post, index, axis=0)
             q = np.clip(old_post - messages[r], -POST_MAX, POST_MAX)

@@ -108,3 +108,36 @@ def enable_lines(channels):
     for channel in channels:
         mask |= 1 << channel
     return [write(C("UGR_REG_CHAN_ENABLE"), mask)]
+
+
+def llr_rows(ptype, bucket, llrs):
+    """The two words of one LLR row, regions 4h to 4h + 3 in bytes 0 to 3 of word h."""
+    base = C("UGR_WIN_LLR") + ptype * C("UGR_WIN_LLR_PTYPE_STRIDE") + bucket * C(
+        "UGR_WIN_LLR_BUCKET_STRIDE")
+    lines = []
+    for h in range(2):
+        word = 0
+        for k in range(4):
+            word |= (llrs[4 * h + k] & ((1 << C("LLR_W")) - 1)) << (8 * k)
+        lines.append(write(base + 4 * h, word))
+    return lines
+
+
+def llr_cfg(ptype, pairs, step):
+    address = C("UGR_WIN_LLR_CFG") + ptype * C("UGR_WIN_LLR_CFG_PTYPE_STRIDE")
+    return write(address, _field(pairs, C("UGR_LLR_CFG_PAIRS_LSB"))
+                 | _field(step & 0xFF, C("UGR_LLR_CFG_STEP_LSB")))
+
+
+def ms_lines(settings):
+    return [write(C("UGR_REG_CODE_MS"), _field(settings.iter_limit, C("UGR_CODE_MS_ITER_LSB"))
+                  | _field(settings.offset, C("UGR_CODE_MS_OFFSET_LSB"))
+                  | _field(int(settings.fixed), C("UGR_CODE_MS_FIXED_LSB")))]
+
+
+def hist_cfg(group_shift):
+    return write(C("UGR_REG_HIST_CFG"), group_shift)
+
+
+def stats_address(die, counter):
+    return C("UGR_WIN_STATS") + die * C("UGR_WIN_STATS_DIE_STRIDE") + 4 * counter

@@ -13,7 +13,8 @@ VOLTAGE_MAX = 32767
 class CellModel:
     sigma: float = 10.0
     sigma_erased: float = 24.0
-    retention: tuple = (0, 0, 0, 0, 0, 0, 0, 0)
+    # bucket 0 is fresh, and bucket 7 moves the top state past its lower read level
+    retention: tuple = (0, 6, 12, 18, 24, 32, 40, 48)
     disturb: float = 0.0
 
 
