@@ -4,7 +4,7 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   dup_tag malformed stale sense_timeout axi_error full_buffer reset_traffic reset_first_cycle \
   random throughput throughput_short_tr latency stale_after_reset abort quiesce flush commit \
   commit_rate soft soft_commit soft_abort soft_fail soft_merge soft_throughput latency_soft \
-  soft_mixed history history_lru history_evict stats
+  latency_soft_cluster soft_mixed history history_lru history_evict stats
 TOP_LONG_TESTS := throughput_long commit_rate_long
 
 # case, scenario and time limit where they differ from the test name and 300 s

@@ -442,9 +442,10 @@ module ugr_top_test;
   longint cancel_cycle[NUM_CHANS][NUM_TAGS];
   longint req_taken_cycle[NUM_CHANS] = '{default: -1};
 
+  // the output flops hold their random initial state until the first edge in reset
   always @(posedge tb.clk) begin
-    if (tb.irq && !irq_before) irq_rise_cycle = cycle;
-    irq_before = tb.irq;
+    if (tb.rst_n && tb.irq && !irq_before) irq_rise_cycle = cycle;
+    irq_before = tb.rst_n && tb.irq;
     for (int c = 0; c < NUM_CHANS; c++) begin
       if (tb.rd_cancel_valid[c] && tb.rd_cancel_ready[c])
         cancel_cycle[c][tb.rd_cancel_id[c].tag] = cycle;
@@ -1220,10 +1221,94 @@ module ugr_top_test;
       tb_error($sformatf("soft decoding took %0d cycles per codeword", per_codeword));
   endtask
 
-  // Rated hard traffic with soft jobs decoding and draining; every hard codeword must still
-  // complete within the hard latency limit, and no port may stall.
-  task automatic run_latency_soft();
-    bit stalled = 0;
+  // soft load and drain windows, seen at the ports
+  typedef struct {
+    longint first;
+    longint last;
+  } span_t;
+
+  localparam longint LIMIT_DECODE_SPACING = 750;
+
+  logic [STROBE_W-1:0] port_strobes[NUM_TAGS];
+  int port_reads_ended[NUM_TAGS] = '{default: 0};
+  longint port_read_end[NUM_TAGS] = '{default: 0};
+  longint port_soft_end[NUM_TAGS] = '{default: -1};
+  longint port_hard_ends[NUM_TAGS][$];
+  span_t hard_spans[$];
+  span_t soft_spans[$];
+  longint limit_decode_ends[$];
+  longint bf_decodes = 0;
+  longint bf_iterations = 0;
+  int uncounted = 0;
+
+  always @(posedge tb.clk) begin
+    tag_t t;
+    if (tb.rst_n) begin
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        if (tb.req_valid[c] && tb.req_ready[c]) begin
+          t = tb.req_data[c].tag;
+          port_reads_ended[t] = 0;
+          port_soft_end[t] = -1;
+          port_hard_ends[t].delete();
+        end
+
+        if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_READ)
+          port_strobes[tb.rd_data[c].id.tag] = tb.rd_data[c].strobes;
+
+        if (tb.sense_tvalid[c] && tb.sense_tready[c] && tb.sense_tlast[c] &&
+            tb.sense_tuser[c].kind == SENSE_PAGE) begin
+          t = tb.sense_tid[c].tag;
+          if (tb.sense_tuser[c].strobe == port_strobes[t] - 1'b1) begin
+            port_reads_ended[t]++;
+            port_read_end[t] = cycle;
+            if (port_strobes[t] > 1) port_soft_end[t] = cycle;
+            else port_hard_ends[t].push_back(cycle);
+          end
+        end
+
+        if (tb.cpl_valid[c] && tb.cpl_ready[c]) count_decodes(tb.cpl_data[c]);
+      end
+    end
+  end
+
+  // Every ugr_bf decode of a job counts, the failed ones at the iteration limit. A CLEAN page
+  // has a zero load syndrome and runs no decode.
+  function automatic void count_decodes(cpl_t cpl);
+    tag_t   t = cpl.tag;
+    longint limit = longint'(BF_ITER_LIMIT_DEFAULT);
+    case (cpl.status)
+      CPL_CLEAN: ;
+      CPL_HARD: begin
+        bf_decodes++;
+        bf_iterations += longint'(cpl.iterations);
+      end
+      CPL_RETRY: begin
+        bf_decodes += longint'(cpl.steps) + 1;
+        bf_iterations += limit * longint'(cpl.steps) + longint'(cpl.iterations);
+      end
+      CPL_SOFT: begin
+        bf_decodes += longint'(cpl.steps);
+        bf_iterations += limit * longint'(cpl.steps);
+        if (port_soft_end[t] >= 0) soft_spans.push_back('{first: port_soft_end[t], last: cycle});
+        foreach (port_hard_ends[t][i]) limit_decode_ends.push_back(port_hard_ends[t][i]);
+      end
+      default:   uncounted++;
+    endcase
+    if ((cpl.status == CPL_CLEAN || cpl.status == CPL_HARD) && port_reads_ended[t] == 1)
+      hard_spans.push_back('{first: port_read_end[t], last: cycle});
+  endfunction
+
+  // Rated hard traffic with soft jobs decoding and draining. Every hard codeword must complete
+  // within the hard latency limit, and no port may stall. The rated case must also meet the
+  // conditions of the limit and put hard codewords inside the soft windows.
+  task automatic run_latency_soft(bit rated);
+    bit     stalled = 0;
+    int     overlapped = 0;
+    int     after_soft = 0;
+    longint last_soft = 0;
+    longint spacing = -1;
+    real    average_iterations;
+
     tb.set_sequencers(2000, 3000, RATE_NUM, RATE_DEN, 0, 100, 100);
     tb.set_order_random(0);
     tb.u_dram.aw_ready_pct  = 75;
@@ -1233,6 +1318,7 @@ module ugr_top_test;
     boot();
     start_script();
     finish_traffic();
+
     for (int c = 0; c < NUM_CHANS; c++) begin
       $display("FIGURE sense_port %0d stall_cycles %0d", c, tb.stall_cycles(c));
       if (tb.stall_cycles(c) != 0) stalled = 1;
@@ -1241,10 +1327,51 @@ module ugr_top_test;
         "FIGURE hard_latency_with_soft average %0d maximum %0d limit %0d codewords %0d soft %0d",
         tb.u_sb.average_latency(), tb.u_sb.hard_latency_max, HARD_LATENCY_LIMIT,
         tb.u_sb.hard_latency_count, tb.u_sb.status_count[CPL_SOFT]);
+
+    foreach (soft_spans[i]) if (soft_spans[i].last > last_soft) last_soft = soft_spans[i].last;
+    foreach (hard_spans[i]) begin
+      bit inside_window = 0;
+      foreach (soft_spans[j])
+      if (hard_spans[i].first < soft_spans[j].last && soft_spans[j].first < hard_spans[i].last)
+        inside_window = 1;
+      if (inside_window) overlapped++;
+      if (hard_spans[i].first > last_soft) after_soft++;
+    end
+    $display("FIGURE hard_in_soft_window codewords %0d of %0d windows %0d after_last_soft %0d",
+             overlapped, hard_spans.size(), soft_spans.size(), after_soft);
+
+    average_iterations = (bf_decodes > 0) ? real'(bf_iterations) / real'(bf_decodes) : 0.0;
+    limit_decode_ends.sort();
+    for (int i = 1; i < limit_decode_ends.size(); i++) begin
+      if (spacing < 0 || limit_decode_ends[i] - limit_decode_ends[i-1] < spacing)
+        spacing = limit_decode_ends[i] - limit_decode_ends[i-1];
+    end
+    $display("FIGURE bf_decodes %0d average_iterations %0.2f at_limit %0d minimum_spacing %0d",
+             bf_decodes, average_iterations, limit_decode_ends.size(), spacing);
+
     if (stalled) tb_error("sense ports stalled");
     if (tb.u_sb.status_count[CPL_SOFT] == 0) tb_error("no soft job completed");
+    if (soft_spans.size() != tb.u_sb.status_count[CPL_SOFT])
+      tb_error($sformatf(
+               "%0d SOFT completions but %0d soft reads seen ending",
+               tb.u_sb.status_count[CPL_SOFT],
+               soft_spans.size()
+               ));
+    if (tb.u_sb.hard_latency_count == 0) tb_error("no hard codeword was measured");
     if (tb.u_sb.hard_latency_max > longint'(HARD_LATENCY_LIMIT))
       tb_error($sformatf("a hard codeword took %0d cycles", tb.u_sb.hard_latency_max));
+    if (!rated) return;
+
+    if (uncounted > 0)
+      tb_error($sformatf("%0d completions whose decodes cannot be counted", uncounted));
+    if (average_iterations > 3.0)
+      tb_error($sformatf("ugr_bf averaged %0.2f iterations, above the rated 3", average_iterations
+               ));
+    if (spacing >= 0 && spacing < LIMIT_DECODE_SPACING)
+      tb_error($sformatf(
+               "two reads feeding decodes at the iteration limit ended %0d cycles apart", spacing));
+    if (overlapped == 0) tb_error("no hard codeword overlapped a soft load or drain");
+    if (after_soft == 0) tb_error("hard traffic ended before the last SOFT completion");
   endtask
 
   function automatic bit line_done(int c, int index);
@@ -1406,7 +1533,8 @@ module ugr_top_test;
         run_soft_merge();
       end
       "soft_throughput": run_soft_throughput();
-      "latency_soft": run_latency_soft();
+      "latency_soft": run_latency_soft(1);
+      "latency_soft_cluster": run_latency_soft(0);
       "history": begin
         want_status = int'(CPL_RETRY);
         plan_fails('{INJ_SHORT}, '{2});
