@@ -63,7 +63,9 @@ help:
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
+	@echo "make coverage  every test with line and user coverage, against the targets"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
+	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make clean     remove build/"
 
 lint:
@@ -107,3 +109,27 @@ clean:
 .PHONY: formal
 formal:
 	dv/formal/run.sh $(BUILD)/formal
+
+# the benches of make test on their seeds, built with line and user coverage, in $(BUILD)/cov
+# every run gets COVERAGE_TIMEOUT seconds, because the instrumented builds run slower, and the
+# top-level tests go first so that their long build starts at once
+COVERAGE_BENCHES ?= $(TESTS)
+COVERAGE_TIMEOUT ?= 1800
+
+.PHONY: coverage
+coverage:
+	rm -rf $(BUILD)/cov/test
+	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD)/cov \
+	  COVERAGE_FLAGS="--coverage-line --coverage-user" \
+	  $(foreach bench,$(COVERAGE_BENCHES),$(bench)_TIMEOUT=$(COVERAGE_TIMEOUT)) \
+	  $(addprefix test-bench-,$(filter top_%,$(COVERAGE_BENCHES))) \
+	  $(addprefix test-bench-,$(filter-out top_%,$(COVERAGE_BENCHES))) || true
+	dv/scripts/coverage.sh $(BUILD)/cov/test dv/coverage/exclusions.txt \
+	  dv/coverage/cover_points.txt dv/known_failing.txt \
+	  $(foreach bench,$(COVERAGE_BENCHES),$(addprefix $(bench)/,$(call test_seeds,$(bench))))
+
+# min-sum and sum-product correction limits, not part of CI
+.PHONY: accuracy
+accuracy:
+	mkdir -p $(BUILD)/accuracy
+	PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS) | tee $(BUILD)/accuracy/report.txt

@@ -39,7 +39,7 @@ done
 
 # shellcheck disable=SC2086
 if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps --build-jobs 2 --Mdir "$out/obj" -o sim \
+  --timescale 1ns/1ps --build-jobs 2 --Mdir "$out/obj" -o sim ${COVERAGE_FLAGS:-} \
   rtl/lint/verilator.vlt -f "$list" --top-module "$top" "${waive_flags[@]}" $flags \
   >"$out/build.log" 2>&1; then
   for seed in "${seeds[@]}"; do
@@ -48,13 +48,15 @@ if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
   exit 0
 fi
 
-for seed in "${seeds[@]}"; do
+# seeds run side by side, each in its own folder
+run_seed() {
+  local seed=$1
   mkdir -p "$out/$seed"
-  log=$out/$seed/run.log
+  local log=$out/$seed/run.log
   # shellcheck disable=SC2086
   (cd "$out/$seed" && timeout "$timeout_s" ../obj/sim +verilator+seed+"$seed" \
     +verilator+rand+reset+2 $plusargs </dev/null) >"$log" 2>&1
-  status=$?
+  local status=$?
   if ((status == 124)); then
     result "$seed" "FAIL time-out after ${timeout_s} s"
   elif ((status != 0)); then
@@ -66,4 +68,16 @@ for seed in "${seeds[@]}"; do
   else
     result "$seed" "PASS"
   fi
+}
+
+jobs=${SIM_SEED_JOBS:-3}
+running=0
+for seed in "${seeds[@]}"; do
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_seed "$seed" &
+  running=$((running + 1))
 done
+wait

@@ -1,0 +1,183 @@
+Test plan
+=========
+
+Ugra-LDPC is verified by simulation against the transaction-level reference model, at two levels.
+The hardest units (ugr_intake, ugr_regs, ugr_code, ugr_sbuf, ugr_track, ugr_bf, ugr_ms, ugr_verify,
+ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr_llr are tested
+inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
+testbench chapter and check every completion, every DRAM word and every read against the model.
+SymbiYosys proves the tag table and the epoch handover (chapter Formal verification). The bound
+checkers of every unit run in every test.
+
+A feature is tested when a self-checking test exercises it and, where the event is not visible at
+the ports, a cover point shows that it happened at the top level. The cover points are cover
+properties in ``ugr_top_cover_chk``, which is bound into ``ugr_top``. Each is a plain boolean over
+the internals of the design, sampled at the clock, and ``dv/coverage/cover_points.txt`` lists them.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - request ports, tag table, duplicate tags and admission with a sense-buffer reservation
+     - intake, top_dup_tag, top_full_buffer, top_soft_mixed
+     - cov_sbuf_full
+   * - hard read and bit-flipping decode with early stop
+     - tb_bf, top_clean, top_hard, top_bf_pending_flip
+     - cov_cpl_clean, cov_cpl_hard
+   * - erased-page detection
+     - tb_bf, sbuf, top_erased
+     - cov_cpl_erased
+   * - retry rows of the page type
+     - top_retry_one, top_retry_many, top_uncorrectable
+     - cov_cpl_retry, cov_cpl_uncorrectable
+   * - read-level history and valley estimator (stage T)
+     - track, top_history, top_history_lru, top_history_evict
+     - cov_history_hit, cov_history_evict, cov_stage_t_repeat
+   * - soft reads with 2, 4 and 6 extra strobes, strobe merge and soft slots
+     - sbuf, top_soft, top_soft_merge
+     - cov_read_strobes_2, cov_read_strobes_4, cov_read_strobes_6, cov_sense_merge_four,
+       cov_soft_slots_held
+   * - layered min-sum decode (stage S)
+     - tb_ms, top_soft, top_soft_throughput
+     - cov_cpl_soft, cov_ms_scoreboard_stall
+   * - syndrome recheck and CRC-32C
+     - verify, top_bad_crc
+     - cov_verify_miscorrection
+   * - AXI4 writes and completion queues
+     - tb_out, top_axi_error, top_random
+     -
+   * - registers, shadow tables, code compile and epoch commit
+     - regs, code, top_commit, top_commit_rate, top_soft_commit
+     - cov_commit_swap_live
+   * - channel quiesce, abort and flush
+     - top_abort, top_quiesce, top_flush, top_soft_abort
+     - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
+   * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
+     - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,
+       top_soft_fail
+     -
+   * - per-die statistics
+     - verify, regs, top_stats
+     - cov_stats_read
+   * - reset in traffic and an access in the first cycle after it
+     - every unit bench, top_reset_traffic, top_reset_first_cycle
+     -
+
+The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
+top_latency, top_latency_soft, top_soft_throughput and top_commit_rate (chapter Top-level testbench,
+section Measured targets). The scoreboard checks the invariants in every top-level test. Each
+admitted tag completes once, each read carries the offsets of one epoch, and each corrected codeword
+matches the model bit for bit.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Corner case
+     - Test
+     - Cover points
+   * - a commit lands between a job's last retry and its first soft read
+     - top_soft_commit
+     - cov_commit_swap_live
+   * - channel 2 is aborted with two of its jobs in ugr_ms and one sense page half landed
+     - top_soft_abort
+     - cov_chan_abort_in_ms, cov_ms_abort_layer, cov_cpl_aborted
+   * - a decode converges to a valid codeword with a bad CRC
+     - top_bad_crc, verify
+     - cov_verify_miscorrection
+   * - adjacent layers share a block column at pipeline depth
+     - tb_ms, top_soft
+     - cov_ms_scoreboard_stall
+   * - a history entry is evicted mid-escalation while the sense buffer is full
+     - top_history_evict
+     - cov_history_evict, cov_sbuf_full
+
+Coverage
+--------
+
+``make coverage`` builds every simulation bench of ``make test`` with Verilator ``--coverage-line
+--coverage-user`` in ``$(BUILD)/cov`` and runs it on the same seeds. Each run leaves a
+``coverage.dat`` in its seed folder, and ``dv/scripts/coverage.sh`` merges them with
+``verilator_coverage``. ``COVERAGE_BENCHES`` restricts the run to a list of benches (for example
+``make coverage COVERAGE_BENCHES="verify track"``). Every run gets a time limit of 1,800 s
+(``COVERAGE_TIMEOUT``), because the instrumented builds run slower. A run that fails still
+contributes its data, and the report names it. The target fails when a figure is under its target, a
+cover point is not hit, a run failed that ``dv/known_failing.txt`` does not list, or a run left no
+data.
+
+Only the shipped RTL counts, that is the files ``rtl/*.sv`` other than the bound checkers
+(``*_chk.sv``) and the packages. The points of the testbenches, the macro models and the checkers
+are dropped. A line counts as reached when any point on it was reached, as in the lcov file that
+``verilator_coverage --write-info`` writes. A branch is one arm of an ``if`` or ``else``, a ``case``
+item or one side of a conditional operator, as Verilator records it. Branches are read from the data
+file, because the lcov file merges the arms of a line.
+
+Each exclusion in ``dv/coverage/exclusions.txt`` names a file, a line range or a function, and the
+reason. An exclusion that matches no point fails the target. Only code that cannot run in simulation
+is excluded, which is the constant functions below. Verilator instruments them, but they run only
+while the design is elaborated.
+
+==================  ==============================  ============================================
+File                Excluded functions              Reason
+==================  ==============================  ============================================
+ugr_verify_crc.sv   zero_step, state_masks,         constant functions that build the CRC masks
+                    data_masks                      at elaboration
+ugr_track_hist.sv   cleared_word                    constant function for the cleared set word
+ugr_ram_sp.sv       macro_depth, macro_width,       constant functions that pick the macro at
+                    macro_area, pick_macro          elaboration
+ugr_ram_1r1w.sv     macro_depth, macro_width,       as above
+                    macro_area, pick_macro
+==================  ==============================  ============================================
+
+Results
+^^^^^^^
+
+One run of ``make coverage`` gave the figures below, over 153 runs on the seeds of ``make test``.
+Two of them, top_flush on seeds 2 and 3, failed their checks in this run and are counted. Verilator
+records one point per block of statements, so every line of a reached block counts as reached. The
+generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines, and without it
+the line figure is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover
+property held.
+
+=========  ======  ================================  ===========
+Figure     Target  Measured                          make target
+=========  ======  ================================  ===========
+lines      90 %    99.8 % (5,091 of 5,102)           coverage
+branches   90 %    99.2 % (2,790 of 2,813)           coverage
+=========  ======  ================================  ===========
+
+========================  =======================================================  =======
+Cover point               Event                                                    Hits
+========================  =======================================================  =======
+cov_cpl_clean             a CLEAN completion is taken                              267
+cov_cpl_hard              a HARD completion is taken                               5,124
+cov_cpl_retry             a RETRY completion is taken                              205
+cov_cpl_soft              a SOFT completion is taken                               165
+cov_cpl_uncorrectable     an UNCORRECTABLE completion is taken                     141
+cov_cpl_erased            an ERASED completion is taken                            45
+cov_cpl_aborted           an ABORTED completion is taken                           39
+cov_read_strobes_2        a sequencer takes a read of 2 strobes                    147
+cov_read_strobes_4        a sequencer takes a read of 4 strobes                    81
+cov_read_strobes_6        a sequencer takes a read of 6 strobes                    45
+cov_stage_t_repeat        a stage-T read is issued again after a failed one        6
+cov_sense_merge_four      four sense ports take later-strobe beats in one cycle    2,018
+cov_history_hit           a history lookup hits                                    15
+cov_history_evict         an update evicts a valid entry of a full history set     18
+cov_ms_scoreboard_stall   every entry of the ugr_ms issue window waits on a write  68,001
+cov_ms_abort_layer        ugr_ms stops an aborted decode at a layer boundary       6
+cov_chan_abort_in_ms      a channel is aborted while ugr_ms holds one of its jobs  3
+cov_commit_swap_live      a commit swaps banks while old-epoch jobs are live       18
+cov_soft_slots_held       all four soft slots are held                             253,740
+cov_sbuf_full             the sense buffer has no room for a plane                 649,043
+cov_verify_miscorrection  ugr_verify fails a converged codeword                    129
+cov_stats_read            a statistics counter is read over APB                    480
+========================  =======================================================  =======
