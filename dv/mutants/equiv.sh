@@ -28,6 +28,8 @@ expand() {
     ((${#words[@]} == 0)) && continue
     if [[ ${words[0]} == -f ]]; then
       expand "${words[1]}"
+    elif [[ ${words[0]} == -v ]]; then
+      echo "${words[1]}"
     else
       echo "${words[0]}"
     fi
@@ -68,7 +70,11 @@ for id in "$@"; do
   NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
     "$file" >"$dir/gate/$(basename "$file")"
 
-  gold_files=$(expand "$list" | awk '!seen[$0]++' | xargs realpath | tr '\n' ' ')
+  # the macro models only stand in for the platform macros, which are black boxes below
+  gold_files=$({
+    expand "$list"
+    expand dv/macros/macros.f
+  } | awk '!seen[$0]++' | xargs realpath | tr '\n' ' ')
   gate_files=$(for source in $gold_files; do
     if [[ $source == "$(realpath "$file")" ]]; then
       realpath "$dir/gate/$(basename "$file")"
@@ -77,21 +83,22 @@ for id in "$@"; do
     fi
   done | tr '\n' ' ')
 
-  # Flops are matched by name, so each partition is proved with the state as free inputs. The
-  # submodules that the mutant leaves alone are black boxes, to keep thousands of ram bits out.
+  # The proof is of the mutated module alone, which is enough for the unit around it. Flops are
+  # matched by name, so each partition is proved with the state as free inputs. The submodules
+  # that the mutant leaves alone are black boxes, to keep thousands of ram bits out.
   # Equal expressions are not merged, because gold and gate could keep different ones and each
   # would then be cut at the other.
   module=$(sed -n 's/^module \([a-z_0-9]*\).*/\1/p' "$file" | head -n 1)
   others=$(for source in $gold_files; do
     sed -n 's/^module \([a-z_0-9]*\).*/\1/p' "$source"
-  done | grep -v -x -e "$module" -e "$unit" | sed 's/$/*/' | tr '\n' ' ')
+  done | grep -v -x -e "$module" | sed 's/.*/& &$*/' | tr '\n' ' ')
   for side in gold gate; do
     files=$gold_files
     [[ $side == gate ]] && files=$gate_files
     cat <<EOF
 [$side]
-read_slang --keep-hierarchy --top $unit $files
-hierarchy -top $unit
+read_slang --keep-hierarchy --top $module $files
+hierarchy -top $module
 ${others:+blackbox $others}
 proc
 opt_clean

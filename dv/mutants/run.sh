@@ -79,18 +79,34 @@ outcome() {
   fi
 }
 
-# every test target must pass unmutated first, which also sets its time-out
-declare -A limit=()
-for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
-  tree=$out/base_$test
+# every test target must pass unmutated first, which also sets its time-out; the bases run side by
+# side, so their times are taken under the same load as the mutants
+run_base() {
+  local test=$1
+  local tree=$out/base_$test
   copy "$tree"
-  start=$SECONDS
+  local start=$SECONDS
+  local verdict
   verdict=$(outcome "$tree" "$test" 1800)
+  echo "$test $verdict $((SECONDS - start))"
+}
+
+export -f copy outcome run_base
+export out
+bases=$(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
+declare -A limit=()
+while read -r test verdict seconds; do
   if [[ $verdict != pass ]]; then
-    echo "mutants: test $test does not pass unmutated ($verdict), see $tree/mutant.log"
+    echo "mutants: test $test does not pass unmutated ($verdict), see $out/base_$test/mutant.log"
     exit 1
   fi
-  limit[$test]=$((3 * (SECONDS - start) + 60))
+  limit[$test]=$((3 * seconds + 60))
+done <<<"$bases"
+for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
+  if [[ -z ${limit[$test]:-} ]]; then
+    echo "mutants: test $test has no unmutated run"
+    exit 1
+  fi
 done
 
 run_row() {
@@ -112,8 +128,7 @@ run_row() {
   echo "$id $(outcome "$tree" "$test" "$2")"
 }
 
-export -f copy outcome run_row
-export out
+export -f run_row
 verdicts=$(for row in "${rows[@]}"; do
   test=$(cut -f8 <<<"$row")
   printf '%s\0%s\0' "$row" "${limit[$test]}"
