@@ -44,20 +44,23 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
    * - Planes and soft slots freed only at a decode verdict leak on ERASED, a failed strobe read, a
        timeout or an abort, and quiesce never reports idle.
      - critical
-     - Every terminal transition releases the job's segments after its queued line writes drain.
-       Free plus held segments equal 768 as an asserted invariant.
-     - tb_sbuf, and the segment assertion in every top-level test
+     - Every terminal transition releases the job's segments and soft slot after its queued line
+       writes drain. Free plus held segments equal 768 and free plus held slots equal four, both as
+       asserted invariants.
+     - tb_sbuf, top_soft_abort, top_soft_fail (each followed by a run that fills the buffer), and the
+       segment and slot assertions in every top-level test
    * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
        soft load is slow and four ports merging strobes overload a bank.
      - major
      - Four soft slots get eight banks of their own, with the d bits of a column as one 512-bit word.
-     - not built yet (soft path)
+     - tb_sbuf (four channels merging strobes with no tready-low cycle, soft load cycle count),
+       top_soft_merge
    * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
        draining at one column per cycle, put the fourth codeword past 1,500 cycles.
      - major
      - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
        a function of the iteration limit.
-     - top_latency
+     - top_latency, top_latency_soft (ugr_ms draining at the same time)
    * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
        and a pass takes twice as long.
      - major
@@ -67,7 +70,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - major
      - The soft slot is freed once the ugr_ms load has read it, and the hard plane is kept until the
        drain.
-     - not built yet (soft path)
+     - top_soft_throughput (four soft jobs queued, tR 2,000 to 3,000 cycles, fixed 10 iterations)
    * - Live counts that end at the completion handshake let one stalled completion port hold up every
        commit.
      - major
@@ -93,7 +96,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - major
      - A failed stage-T read is repeated at the same offsets, up to two tries in all, and stage S
        starts only with a complete stage-T page.
-     - not built yet (stage T and the soft path); rule in the Algorithms chapter
+     - top_history, top_soft_fail
    * - A tag freed one cycle after its completion handshake makes a request that reuses it in the
        next cycle look like a duplicate, and it is dropped.
      - major
@@ -118,3 +121,25 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - ugr_intake takes the epoch in the cycle its admission outputs leave, the cycle that carries
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test
+   * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
+       the check message that is later subtracted from it, and a few decodes that had reached the
+       codeword walk away from it to nearly every bit wrong.
+     - major
+     - None in the design, because the posterior width is part of the requirements. The correction
+       limit still meets its target at the LLR table scale given in the Reference model chapter, and
+       the floor of 0.25 to 0.75 % of codewords is listed as a known issue.
+     - make accuracy (outside CI)
+   * - An admission made in the cycle of a commit swap reaches the live count one cycle late, so
+       RETIRED and DRAIN showed the new draining epoch as retired for a cycle while a job of it was
+       live.
+     - major
+     - ugr_regs adds the admission still on its way to the draining epoch's count, and RETIRED is
+       computed from that count.
+     - ugr_regs_tb (reads in the swap cycle and the three after), make formal (epoch handover), the
+       ugr_regs_retired_not_live assertion in every test
+   * - In-order issue of the layer list leaves ugr_ms about 1 % of margin on the soft-decode rate,
+       because a read of a column whose write is still in the pipeline stalls the whole layer.
+     - major
+     - ugr_ms issues the entries of a layer out of order from a six-entry window, and the pending-write
+       scoreboard stalls only when no window entry of the front layer is free of a hazard.
+     - tb_ms (hazard codes with stalls counted and results still exact, cycles per codeword)

@@ -384,32 +384,32 @@ Case descriptions
 
 A case description is a TOML file in ``dv/tests/cases``. Every key is optional.
 
-==================  =================================================================================
-Key                 Meaning
-==================  =================================================================================
-seed                seed of every random choice
-code                matrix file of the code, ``code_r16.txt`` when absent
-program_code        write the CODE window even for the default code
-erased_threshold    ERASED_THRESH, 256 when absent
-bf                  table with thresholds, weight and iter_limit
-cells               table with sigma, sigma_erased, retention (8 values) and disturb
-retry.rows          four lists, one per page type, of retry rows of four offsets
-estimator.gains     four lists of ones gain, syndrome gain and limit, one per page type, zero when
-                    absent
-soft                pairs and step, four numbers each, one per page type; P = 1 and step 0 when
-                    absent
-llr                 default, the 8 region LLRs of every page type and bucket, and ptype, a table of
-                    rows for single page types; zero when absent
-ms                  min-sum offset, iter_limit and fixed
-history.group_shift HIST_CFG group shift, 0 when absent
-epochs              array of tables, each with any of retry.rows, estimator, soft and llr, giving the
-                    tables of epochs 2, 3 and so on; a table not named is that of epoch 1
-epoch_count         number of epochs the run may reach, 1 + the length of epochs when absent
-tag_share           four numbers of tags, one per channel, instead of the even split
-jobs                array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
-                    row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
-                    fail_reads, abort, after_previous and defer_update
-==================  =================================================================================
+====================  =================================================================================
+Key                   Meaning
+====================  =================================================================================
+seed                  seed of every random choice
+code                  matrix file of the code, ``code_r16.txt`` when absent
+program_code          write the CODE window even for the default code
+erased_threshold      ERASED_THRESH, 256 when absent
+bf                    table with thresholds, weight and iter_limit
+cells                 table with sigma, sigma_erased, retention (8 values) and disturb
+retry.rows            four lists, one per page type, of retry rows of four offsets
+estimator.gains       four lists of ones gain, syndrome gain and limit, one per page type, zero when
+                      absent
+soft                  pairs and step, four numbers each, one per page type; P = 1 and step 0 when
+                      absent
+llr                   default, the 8 region LLRs of every page type and bucket, and ptype, a table of
+                      rows for single page types; zero when absent
+ms                    min-sum offset, iter_limit and fixed
+history.group_shift   HIST_CFG group shift, 0 when absent
+epochs                array of tables, each with any of retry.rows, estimator, soft and llr, giving the
+                      tables of epochs 2, 3 and so on; a table not named is that of epoch 1
+epoch_count           number of epochs the run may reach, 1 + the length of epochs when absent
+tag_share             four numbers of tags, one per channel, instead of the even split
+jobs                  array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
+                      row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
+                      fail_reads, abort, after_previous and defer_update
+====================  =================================================================================
 
 Each job gets a word line of its own. Job n of channel c has die n mod 8, plane (n / 8) mod 4, block
 1,024 c + n and a random word line, and a random page type, unless the job names a die, a block or a

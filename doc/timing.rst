@@ -3,7 +3,11 @@ Timing
 
 Every unit is synthesized on its own for ASAP7 by ``make synth`` and timed at the slow corner
 against one clock of 2,222 ps (450 MHz). No unit misses 450 MHz after synthesis. The smallest margin
-is ugr_seq with +618 ps, and ugr_bf, timed whole, has +967 ps.
+is the phase-2 stage of ugr_ms with +537 ps, and ugr_bf, timed whole, has +967 ps. The ugr_code and
+ugr_verify rows were taken before the min-sum layer list and the statistics were added, and the
+whole-unit ugr_ms row before its last two changes (a three-entry summary queue and the end of an
+iteration at the last list entry). Those changes have been timed only in the two ugr_ms stages they
+touch.
 
 Method
 ------
@@ -52,10 +56,12 @@ Unit        ``make synth`` variables             Cells    Macros                
 =========== ==================================== ======== ===================== ====== ======
 ugr_intake  ``UNIT=ugr_intake``                  25,761   none                  +745   1 min
 ugr_regs    ``UNIT=ugr_regs``                    13,547   5 fakeregfile_128x64  +730   7 min
-ugr_seq     ``UNIT=ugr_seq``                     109,016  none                  +618   5 min
-ugr_sbuf    ``UNIT=ugr_sbuf``                    90,505   24 fakeram7_256x256,  +739   3 min
+ugr_seq     ``UNIT=ugr_seq``                     163,228  none                  +678   9 min
+ugr_track   ``UNIT=ugr_track``                   16,789   32 fakeram7_128x64,   +924   4 min
+                                                          2 fakeregfile_64x64
+ugr_sbuf    ``UNIT=ugr_sbuf``                    140,707  256 fakeram7_128x64,  +765   6 min
                                                           1 fakeregfile_128x64,
-                                                          6 fakeregfile_64x64
+                                                          9 fakeregfile_64x64
 ugr_llr     ``UNIT=ugr_llr``                     6,197    none                  +1,134 1 min
 ugr_out     ``UNIT=ugr_out``                     28,450   112 fakeregfile_32x46 +896   1 min
 ugr_code    ``UNIT=ugr_code``                    21,787   27 fakeram7_64x21,    +1,029 2 min
@@ -69,6 +75,12 @@ ugr_bf_load ``UNIT=ugr_bf_load``                 196,482  none                  
             ``SYN_F=rtl/ugr_bf.f``
 ugr_bf_dec  ``UNIT=ugr_bf_dec``                  323,271  none                  +1,232 13 min
             ``SYN_F=rtl/ugr_bf.f``
+ugr_ms      ``UNIT=ugr_ms``                      465,628  315 fakeregfile,      +607   45 min
+            ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``           three sizes
+ugr_ms      ``UNIT=ugr_ms_phase2``               128,113  see ugr_ms            +537   n/a
+            ``SYN_F=rtl/ugr_ms.f``
+ugr_ms      ``UNIT=ugr_ms_issue``                7,292    none                  +547   n/a
+            ``SYN_F=rtl/ugr_ms.f``
 =========== ==================================== ======== ===================== ====== ======
 
 Worst paths

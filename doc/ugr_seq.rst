@@ -248,12 +248,3 @@ The unit has no testbench of its own and is tested at the top level. Verilator `
 ``-Wextra`` report nothing for ugr_seq with its checker or for the whole of ugr_top, and synthesis
 of the unit alone on ASAP7 gives 163,228 cells with a worst setup slack of +678 ps (hold +74 ps) at
 the slow corner and 2,222 ps.
-
-All 38 top-level tests were run once on seed 1 with every bound checker on. The hard-path tests
-pass except ``flush``, in which a read queued behind two other pages of its channel outlasts the
-two-unit sense timeout of the test and fails as the Reads section of the interface chapter states.
-``commit_rate`` and ``soft_commit`` pass when given 1,500 s instead of the usual 300 s on a loaded
-machine. Of the soft-path tests, ``soft``, ``soft_merge``, ``soft_mixed``, ``soft_throughput``,
-``history``, ``history_lru``, ``history_evict`` and ``stats`` pass. ``soft_fail`` and ``soft_abort``
-fail in their buffer fill check, ``soft_fail`` also on stage-H reads that outlast its sense
-timeout, and ``latency_soft`` measures one hard codeword at 2,094 cycles against the 1,500 allowed.

@@ -6,128 +6,156 @@ flight. Each codeword of the quasi-cyclic code (Z = 256, 16 to 20 block rows, 4 
 32 bytes of metadata ending in a CRC-32C) is read through the channel sequencer, decoded by a
 bit-flipping decoder that takes two block columns per cycle, checked, and written to DRAM over AXI4
 before its completion is returned. A codeword that fails is read again at the retry rows of its page
-type. Firmware configures the block over APB4, and every table can be rewritten under traffic through
-a shadow copy and an epoch commit.
+type, then at a level estimated from the earlier reads, and then with soft strobes that a layered
+min-sum decoder corrects. Firmware configures the block over APB4, and every table can be rewritten
+under traffic through a shadow copy and an epoch commit.
 
 ```
- req[4] ---> ugr_intake ---admit---> ugr_seq ---------- rd[4], cancel[4] ---> channel sequencers
-              tag table               |  job contexts, age order                     |
-                  ^                   |  escalation H, R                  sense[4] AXI4-Stream
- APB ---> ugr_regs (tables, epochs)   |                                              v
-              |                       +--- decode requests            ugr_sbuf (sense buffer)
-              v                                 |                                    |
-          ugr_code ---column lists--->  ugr_bf (load engine, 2 decode engines) <-- ugr_llr
-                                                | converged codewords
-                                                v
-                                        ugr_verify (syndrome, CRC-32C)
-                                                |
-                                                v
-                                        ugr_out ---> AXI4 write (256 bit) ---> DRAM
-                                                ---> cpl[4] completions
+ req[4] ---> ugr_intake ---admit---> ugr_seq <--history, estimate--> ugr_track
+              tag table               |  job contexts, age order, escalation H, R, T, S
+                  ^                   |
+ APB ---> ugr_regs (tables, epochs)   +--- rd[4], cancel[4] -------------> channel sequencers
+              |                       |                                          |
+              v                       +--- decode requests          sense[4] AXI4-Stream
+          ugr_code --column lists--+             |                               v
+              |                    v             v                  ugr_sbuf (planes, soft slots,
+              +--layer lists--> ugr_bf (load, 2 decode engines)     strobe merge)
+                                ugr_ms (layered min-sum)  <------------ ugr_llr (hard bits,
+                                       | decoded codewords                 region to LLR)
+                                       v
+                                ugr_verify (syndrome, CRC-32C, per-die statistics)
+                                       |
+                                       v
+                                ugr_out ---> AXI4 write (256 bit) ---> DRAM
+                                        ---> cpl[4] completions
 ```
 
 ## Features
-
-What is built and runs end to end at the top level is the hard path:
 
 - Four request ports with round-robin acceptance into a 64-entry tag table, duplicate-tag drop, and
   admission oldest first with a sense-buffer plane reservation and epoch capture.
 - Read issue per channel, oldest job first, with read ids that carry a generation, one read per tag,
   a cancel channel, a flush handshake after reset and on request, a sense timeout and a cancel
   timeout.
-- A sense buffer of 24 banks (6,144 lines of 256 bits) with a segment free list, line assembly from
-  four 64-bit AXI4-Stream ports, and discard of stale, malformed and aborted pages.
+- A sense buffer of 24 general banks (6,144 lines of 256 bits) with a segment free list, line
+  assembly from four 64-bit AXI4-Stream ports, discard of stale, malformed and aborted pages, and four
+  soft slots in eight banks of their own into which strobe pages are merged as 2-bit counts.
 - Erased-page detection, and a bit-flipping decoder with one load engine and two decode engines, each
   two block columns per cycle, with a fixed flip-to-syndrome delay and early stop in mid-pass.
-- Escalation through stage H and every retry row of the page type, then UNCORRECTABLE.
-- An independent syndrome recheck and CRC-32C check that turns a miscorrection into UNCORRECTABLE.
+- Escalation through stage H (at the offsets of the read-level history), every retry row of the page
+  type, stage T (a valley estimate from the ones counts and load syndrome weights of the earlier
+  reads, repeated once if the read fails) and stage S (2, 4 or 6 strobes around the stage-T offsets).
+- A read-level history of 4,096 entries (1,024 sets of four ways with LRU) keyed by die, block group
+  and page type, written after every RETRY or SOFT success, with a firmware clear.
+- A layered offset min-sum decoder with 256 lanes, two circulants per cycle, 6-bit posteriors,
+  compressed check messages, out-of-order issue within a layer behind a pending-write scoreboard,
+  early stop or a fixed iteration count, and load and drain overlapped with the next decode. The
+  layer lists are compiled with each commit, ordered to keep read-after-write hazards rare.
+- An independent syndrome recheck and CRC-32C check that turns a miscorrection into UNCORRECTABLE,
+  and 16 counters per die (codewords, corrected bits, iterations with a histogram, one count per
+  status) readable and clearable over APB.
 - An AXI4 write manager (256 bits, 16 writes outstanding) and four completion queues that a stalled
   port cannot block for the others.
-- APB4 registers with RETRY, LLR and CODE shadow tables, a compile of the base matrix with limit
-  checks, a commit through three rotating table slots, epoch retirement, channel enable, quiesce,
-  abort and flush, interrupts and error counters. `sw/ugr_regs.h` is the register header.
-
-Not built yet: the read-level history and valley estimator (ugr_track, stage T), the soft path (soft
-slots, strobe merge, LLR mapping, ugr_ms, stage S) and the per-die statistics. Until they are, stage H
-reads at zero offsets and a job whose retry rows are exhausted completes UNCORRECTABLE.
+- APB4 registers with RETRY, LLR and CODE shadow tables (the RETRY and LLR slots in RAM), a compile
+  of the base matrix with limit checks, a commit through three rotating table slots, epoch
+  retirement, channel enable, quiesce, abort and flush, interrupts and error counters.
+  `sw/ugr_regs.h` is the register header.
 
 ## Build and test
 
-The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and Icarus Verilog on
-PATH, and Python 3 with NumPy and pytest. The continuous-integration script `.ci/run` installs the
+The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys, eqy and Icarus Verilog
+on PATH, and Python 3 with NumPy and pytest. The continuous-integration script `.ci/run` installs the
 Debian and Python packages and checks the rest.
 
 | Command | What it does |
 | --- | --- |
-| `make -k lint test elab` | the test command: lint, every test, Yosys elaboration; `.ci/run` runs it and then `make mutants` |
+| `make -k lint test elab` | the test command: lint, every test, Yosys elaboration; `.ci/run` runs it and then `make formal coverage mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
-| `make test` | unit testbenches, top-level tests and the model's pytest suite |
+| `make test` | unit testbenches, top-level tests on three seeds and the model's pytest suite |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
+| `make coverage` | every test again with Verilator line and user coverage, against 90 % and the cover points |
 | `make mutants` | deliberate one-line faults applied to copies, each run against its test |
+| `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7 |
 
 ## Documents
 
 The reference manual is in `doc/`: the interface (ports, registers, protocols), the algorithms, the
-microarchitecture, one chapter per unit, the reference model, the testbench and the design review.
+microarchitecture, one chapter per unit, the reference model, the testbench, the test plan, the
+formal proofs, timing and the design review.
 
 ## Measured results
 
-Figures from simulation of ugr_top (Verilator, the top-level testbench) and from synthesis of each
-unit alone. The make target that measured each is given; `doc/testbench.rst` and `doc/timing.rst`
-have the details.
+Figures from simulation of ugr_top (Verilator, the top-level testbench, seed 1), from unit
+testbenches, from the reference model and from synthesis of each unit alone. The make target that
+measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst` have the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
 | sense-port stall cycles, four channels at 2.4 GB/s, hard decoding at about three iterations, tR 2,000 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput` |
 | the same at tR 500 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput_short_tr` |
-| cycles from a hard codeword's last input beat to its completion, same runs | at most 1,500 | at most 834 | `test-bench-top_throughput_short_tr` |
-| the same over 800 codewords | at most 1,500 | average 632, maximum 748 | `test-long` |
-| latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 957 | `test-bench-top_latency` |
-| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.07 % lower | `test-bench-top_commit_rate` |
-| the same over 800 codewords, 19 commits, no job lost, duplicated or run with mixed epochs | within 2 % | 0.02 % lower | `test-long` |
+| cycles from a hard codeword's last input beat to its completion, same runs | at most 1,500 | at most 1,065 | `test-bench-top_throughput` |
+| latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
+| the same under rated hard traffic while ugr_ms loads and drains soft jobs (23 to 28 hard codewords inside a ugr_ms window) | at most 1,500 | at most 1,073 on seeds 1 to 3 | `test-bench-top_latency_soft` |
+| soft decode, fixed 10 iterations, default code, four soft jobs queued, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
+| the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
+| sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
+| soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
+| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point | at least 90 % | 91.0 % (raw BER 0.01685 against 0.01852) | `accuracy` |
+| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.5 % higher | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
-| code compile of the default code | at most 8,000 cycles | 157 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, every unit | 0 or more | +618 ps (ugr_seq); ugr_bf +941 ps | `synth UNIT=<unit>` |
+| code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, every unit | 0 or more | +537 ps (ugr_ms phase 2); ugr_seq +678 ps | `synth UNIT=<unit>` |
+| line and branch coverage of the RTL (Verilator block points), every test on its seeds | 90 % each, every cover point of the test plan hit | 99.8 % lines, 99.2 % branches, 22 of 22 cover points | `coverage` |
 
-The soft-decode throughput and accuracy targets belong to the soft path, which is not built, so they
-are not measured. The synthesis figures are without placement or wire parasitics, and no unit has
-been placed and routed.
+The synthesis figures are without placement or wire parasitics, and no unit has been placed and
+routed.
 
 ## Known issues
 
 Each line is a known issue, a missed or unmeasured target, or a feature not yet built.
 
-- Not built: the read-level history and valley estimator (ugr_track), stage T and its repeat of a
-  failed read, the soft path (soft slots, strobe merge, LLR mapping, ugr_ms and its layer lists,
-  stage S) and the per-die statistics, whose APB window answers PSLVERR. Stage H reads at zero
-  offsets, and a job whose retry rows are exhausted completes UNCORRECTABLE.
-- Not measured, because the soft path is not built: soft-decode throughput (3.0 Gb/s) and soft-decoder
-  accuracy (90 % of sum-product).
-- Coverage is not set up, and `make formal` is not yet part of CI, which adds both once every unit
-  runs at the top level. The formal proofs of admission order, progress and the admission epoch are
-  bounded (depths 9 to 15), and the unbounded tag-table proof assumes that a full acceptance queue
-  takes no push.
-- RETIRED and DRAIN can show an epoch as retired for up to two cycles after a commit swap while an
-  admission of that epoch, made in the swap cycle, is still being counted, because ugr_regs registers
-  the live-count events before it applies them. The swap itself is proved safe. The mutants of ugr_ms and ugr_track (5 of the 30) are not drawn yet.
-- Two mutants survive their tests and still need a test that kills them: M021 (ugr_sbuf_port) and
-  M025 (ugr_seq), listed in `dv/mutants/known_survivors.tsv`.
-- With a random initial state, the bound checkers of some units and of the RAM wrappers can fire at
-  the first clock edge, before the synchronized reset has cleared the state they sample. The
-  top-level tests run on seed 1, where this does not happen.
-- ugr_regs holds its RETRY and LLR table slots in flops (about 17,000) rather than in one macro.
+- top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
+  limit land together they hold both decode engines, and hard codewords behind them take up to 2,428
+  cycles. The latency budget covers one engine held by a failing decode, and the decodes of that case
+  average 4.15 iterations, outside the requirement's condition of at most three. Meeting 1,500 cycles
+  there would need a lower iteration limit, preemption or a third decode engine.
+- The layered min-sum decoder with the specified 6-bit posteriors has an error floor: between 0.25
+  and 0.75 % of codewords fail at noise levels below the correction limit, because a saturated
+  posterior no longer holds the check message that is later subtracted, and such a decode walks away
+  from the codeword to nearly every bit wrong. The accuracy target is met only with the LLR table
+  scaled by 1.25 (91.0 %); at scale 1.0 the ratio is 88.4 %. A model run with 7-bit posteriors showed
+  no floor; the width is set by the requirements, so it was not changed.
+- Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
+  waivers. M012 is waived with its eqy proof; M027 (a cast of a one-bit operand to a narrower width)
+  and M028 (a clamp comparison that gives the same value at the boundary) are listed in
+  `dv/mutants/known_survivors.tsv` with the reason. The three proofs are run by hand with
+  `dv/mutants/equiv.sh` (M027's takes about 20 minutes), not in CI.
+- The whole design has not been synthesized at once: `make synth UNIT=ugr_top` ran out of memory on
+  the 24 GiB machine after 75 minutes. The last two changes to ugr_ms were timed only in the two
+  stages they touch, because its whole-unit rerun also ran out of memory, and ugr_code and ugr_verify
+  were not synthesized again after the layer list and the statistics were added.
 - No unit has been placed and routed (`make pnr`), and the gate-level check of the synthesized
   netlist from unknown initial values has not been run. The platform's simulation models of the
   fakeregfile macros do not match their LEF and liberty views, so that check must use the models in
   `dv/macros`.
-- `make -k lint test elab` took about 12 minutes on a shared eight-core machine, against an aim of
-  ten.
-- ugr_sbuf has no assertion on the depth of its segment-map fill queue, and the per-channel flush
-  counters of ugr_seq are 3 bits wide with no assertion against more than seven flushes outstanding.
-- Test limitations: top_malformed and top_sense_timeout take their expectations for a failed read
-  from the testbench rather than from the model's case files, top_dup_tag makes its own duplicates,
-  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
-  pytest check fails if a model change loses it), and the sequencer model takes C from the last
-  CODE_DIM write, so no case changes R across a commit under traffic.
+- The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
+  update pipeline and the APB read each need a read port in the same cycle and reset must clear them
+  without a walk.
+- The RAM wrappers pick macros by liberty area, which maps the read-level history to 32
+  fakeram7_128x64 and the sense-buffer banks to 128x64 macros rather than 256x256 ones; the area
+  difference is below 0.01 %.
+- The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
+  15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. Under
+  load, two proofs need more than the default 480 s per proof; CI runs them with a longer limit.
+- Test limitations: the soft jobs of the top-level tests use page types 1 to 3, because with one strobe
+  pair a page-type-0 page of the case generator almost never decodes; the soft-load cycle count is
+  measured only in the ugr_sbuf testbench; top_soft_fail fills the buffer once after all its failures
+  rather than after each; cases in which jobs meet in the history depend on the order of the stimulus;
+  the tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
+  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a pytest
+  check fails if a model change loses it); the sequencer model takes C from the last CODE_DIM write,
+  so no case changes R across a commit under traffic.
+- `make -k lint test elab` takes about 15 minutes on an eight-core machine, against an aim of ten,
+  and `.ci/run` with formal, coverage and mutants takes longer than its aim of thirty minutes.
