@@ -106,8 +106,9 @@ measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.5 % higher | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, every unit | 0 or more | +537 ps (ugr_ms phase 2); ugr_seq +678 ps | `synth UNIT=<unit>` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +537 ps (ugr_ms phase 2), ugr_seq +678 ps; ugr_ms whole, ugr_code and ugr_verify last timed before their latest changes (known issues) | `synth UNIT=<unit>` |
 | line and branch coverage of the RTL (Verilator block points), every test on its seeds | 90 % each, every cover point of the test plan hit | 99.8 % lines, 99.2 % branches, 22 of 22 cover points | `coverage` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 27 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
 
 The synthesis figures are without placement or wire parasitics, and no unit has been placed and
 routed.
@@ -157,5 +158,6 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a pytest
   check fails if a model change loses it); the sequencer model takes C from the last CODE_DIM write,
   so no case changes R across a commit under traffic.
-- `make -k lint test elab` takes about 15 minutes on an eight-core machine, against an aim of ten,
-  and `.ci/run` with formal, coverage and mutants takes longer than its aim of thirty minutes.
+- `make -k lint test elab` takes about 11 minutes on an eight-core machine, against an aim of ten,
+  and the whole `.ci/run` with formal, coverage and mutants about 60 minutes, against an aim of
+  thirty.
