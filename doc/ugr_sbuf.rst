@@ -21,6 +21,7 @@ ugr_sbuf_port          read table of its channel, packet decode, line slots, rea
 ugr_sbuf_segs          free count, fill and release queues, three copies of the segment map
 ugr_sbuf_freelist      segment free list, packed six ids to a word
 ugr_sbuf_fifo          queue on a 1R1W wrapper with a head register
+ugr_sbuf_req_queue     request queue in flops, one in each read pipeline
 ugr_sbuf_rd            plane read pipeline
 ugr_sbuf_soft_rd       soft column read pipeline
 =====================  ==================================================================
@@ -236,12 +237,13 @@ Rules for verification
 Assertions
 ----------
 
-The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk`` and
-``ugr_sbuf_freelist_chk`` hold the segment count invariant, the slot count invariant, the free list
-id count, the fill and release queue depths, the handshake holds on the sense ports and the plane and
-soft read ports, the reservation limit, the plane ready and slot rules above, one write per cycle, one
-access per bank and cycle in the general and the soft banks, line slot overflow and underflow, one
-read per tag and responses only for requests.
+The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk``,
+``ugr_sbuf_freelist_chk`` and ``ugr_sbuf_req_queue_chk`` hold the segment count invariant, the slot
+count invariant, the free list id count, the fill and release queue depths, the handshake holds on the
+sense ports and the plane and soft read ports, the reservation limit, the plane ready and slot rules
+above, one write per cycle, one access per bank and cycle in the general and the soft banks, line slot
+overflow and underflow, the order and count of the request queues, one read per tag and responses only
+for requests.
 
 Verification
 ------------

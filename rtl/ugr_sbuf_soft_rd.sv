@@ -36,8 +36,6 @@ module ugr_sbuf_soft_rd
 );
 
   localparam int unsigned REQ_SLOTS = 2;
-  localparam int unsigned REQ_SLOT_W = $clog2(REQ_SLOTS);
-  localparam int unsigned REQ_COUNT_W = REQ_SLOT_W + 1;
   localparam int unsigned GROUP_W = SEG_W - ROW_ADDR_W;
   localparam int unsigned SEG_OFFSET_W = $clog2(SEG_LINES);
 
@@ -51,11 +49,7 @@ module ugr_sbuf_soft_rd
   typedef seg_id_t [PLANE_SEGS_MAX-1:0] seg_map_t;
 
   // request queue
-  soft_rd_req_t                    req_slot         [REQ_SLOTS];
-  logic         [  REQ_SLOT_W-1:0] req_wr_ptr;
-  logic         [  REQ_SLOT_W-1:0] req_rd_ptr;
-  logic         [ REQ_COUNT_W-1:0] req_count;
-  logic                            req_push;
+  logic                            req_valid;
   logic                            req_pop;
   soft_rd_req_t                    req_head;
 
@@ -81,44 +75,25 @@ module ugr_sbuf_soft_rd
   logic         [    2*LINE_W-1:0] data_diff;
 
   // request queue
-  assign sbuf_ms_soft_rd_ready = req_count != REQ_COUNT_W'(REQ_SLOTS);
-  assign req_push = ms_sbuf_soft_rd_valid && sbuf_ms_soft_rd_ready;
-  assign req_head = req_slot[req_rd_ptr];
-  assign req_pop = req_count != 0 && (!map_valid || map_go);
+  ugr_sbuf_req_queue #(
+      .WIDTH($bits(soft_rd_req_t)),
+      .DEPTH(REQ_SLOTS)
+  ) u_req_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ms_sbuf_soft_rd_valid),
+      .push_ready(sbuf_ms_soft_rd_ready),
+      .push_data (ms_sbuf_soft_rd_req),
+      .head_valid(req_valid),
+      .head_data (req_head),
+      .pop       (req_pop)
+  );
 
-  always_ff @(posedge clk) begin
-    if (req_push) begin
-      req_slot[req_wr_ptr] <= ms_sbuf_soft_rd_req;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_wr_ptr <= '0;
-    end else if (req_push) begin
-      req_wr_ptr <= req_wr_ptr + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_rd_ptr <= '0;
-    end else if (req_pop) begin
-      req_rd_ptr <= req_rd_ptr + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_count <= '0;
-    end else if (req_push != req_pop) begin
-      req_count <= req_push ? req_count + 1'b1 : req_count - 1'b1;
-    end
-  end
+  assign req_pop = req_valid && (!map_valid || map_go);
 
   // Every column reads the map row of its tag. The copy has a read port of its own and the row
   // stays on the RAM output while the stage waits.
-  assign map_rd_en  = req_pop;
+  assign map_rd_en = req_pop;
   assign map_rd_tag = req_head.tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
