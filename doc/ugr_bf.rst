@@ -10,8 +10,9 @@ lists through its own port of ugr_code. The algorithm is the one in the chapter 
 Bit-flipping decode, including the flip delay D = ``BF_FLIP_DELAY`` = 4.
 
 Sources: ``ugr_bf`` (pool, dispatch, results), ``ugr_bf_load``, ``ugr_bf_dec``, ``ugr_bf_drain``,
-``ugr_bf_buf`` (the RAMs of one buffer) and the package ``ugr_bf_pkg``. The bound checker is
-``ugr_bf_chk``.
+``ugr_drain_fifo`` (the output FIFO of every drain, shared with ugr_ms), ``ugr_bf_buf`` (the RAMs of
+one buffer) and the packages ``ugr_bf_pkg`` and ``ugr_line_pkg`` (line rotation and ones counts,
+shared with ugr_ms). The bound checkers are ``ugr_bf_chk`` and ``ugr_drain_fifo_chk``.
 
 Codeword buffers
 ----------------
@@ -167,7 +168,10 @@ port, that each accepted request gets one result before its tag is used again, t
 only after a converged result that was neither erased nor aborted and exactly once, that drained
 pairs are in order with ``last`` on the last pair, that pairs and counts from ugr_llr arrive only for
 the codeword being loaded and in order, that every engine and stream owns exactly the buffer it works
-on, and that no decode runs longer than 63 passes of the largest code.
+on, and that no decode runs longer than 63 passes of the largest code. The checker
+``ugr_drain_fifo_chk`` is bound into the output FIFO of every drain, in ugr_bf and ugr_ms. It checks
+that a landing read always finds a free entry, that the count agrees with the pointers and that the
+head is held while ready is low.
 
 The testbench ``tb_bf`` (in ``dv/bf``) drives ugr_bf with models of ugr_code, ugr_sbuf with ugr_llr,
 ugr_seq and ugr_verify, and compares every result field and every drained word with the reference

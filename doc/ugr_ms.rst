@@ -10,8 +10,10 @@ chapter Microarchitecture, sections Soft load and the LLR table and Min-sum deco
 
 Sources: ``ugr_ms`` (set pool, results, port multiplexing), ``ugr_ms_load``, ``ugr_ms_dec`` (decode
 control) with ``ugr_ms_issue``, ``ugr_ms_phase1``, ``ugr_ms_qfifo`` and ``ugr_ms_phase2``,
-``ugr_ms_drain``, ``ugr_ms_post`` (the RAMs of one set) and the package ``ugr_ms_pkg``. The bound
-checkers are ``ugr_ms_chk`` and ``ugr_ms_issue_chk``.
+``ugr_ms_drain`` with the output FIFO ``ugr_drain_fifo`` that the ugr_bf drains also use,
+``ugr_ms_post`` (the RAMs of one set) and the packages ``ugr_ms_pkg`` and ``ugr_line_pkg``. The
+bound checkers are ``ugr_ms_chk``, ``ugr_ms_issue_chk`` and ``ugr_drain_fifo_chk`` (described in the
+chapter ugr_bf, section Verification).
 
 Ports
 -----

@@ -1,1 +1,2 @@
+rtl/ugr_drain_fifo_chk.sv
 rtl/ugr_bf_chk.sv

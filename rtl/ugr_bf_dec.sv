@@ -1,6 +1,7 @@
 module ugr_bf_dec
   import ugr_pkg::*;
   import ugr_bf_pkg::*;
+  import ugr_line_pkg::*;
 (
     input logic clk,
     input logic rst_n,

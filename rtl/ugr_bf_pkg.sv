@@ -1,6 +1,7 @@
 package ugr_bf_pkg;
 
   import ugr_pkg::*;
+  import ugr_line_pkg::*;
 
   // codeword buffers
   localparam int unsigned BF_BUFFERS = 4;
@@ -17,10 +18,6 @@ package ugr_bf_pkg;
   localparam int unsigned PAIR_CIRCS = 2 * COL_WEIGHT_MAX;
   localparam int unsigned UNSAT_W = $clog2(COL_WEIGHT_MAX + 1);
   localparam int unsigned ENERGY_W = UNSAT_W + 1;
-  localparam int unsigned LANE_COUNT_W = $clog2(LIFT + 1);
-  localparam int unsigned POP_GROUP = 16;
-  localparam int unsigned POP_GROUP_W = $clog2(POP_GROUP + 1);
-  localparam int unsigned LINE_GROUPS = LIFT / POP_GROUP;
   localparam int unsigned PAIR_COUNT_W = $clog2(2 * LIFT + 1);
 
   // rotator split between pipeline stages
@@ -29,8 +26,6 @@ package ugr_bf_pkg;
 
   typedef logic [ROWS_MAX-1:0] row_hot_t;
   typedef logic [UNSAT_W-1:0] unsat_t;
-  typedef logic [LANE_COUNT_W-1:0] lane_count_t;
-  typedef logic [POP_GROUP_W-1:0] group_count_t;
 
   // decision word: x XOR y of a column and its number of ones
   typedef struct packed {
@@ -49,18 +44,6 @@ package ugr_bf_pkg;
     BUF_DRAIN_WAIT = 3'd5,
     BUF_DRAIN      = 3'd6
   } buf_state_e;
-
-  // out[l] = value[(l - shift) mod LIFT]
-  function automatic line_t rotate_up(line_t value, logic [SHIFT_W-1:0] shift);
-    line_t result;
-    result = value;
-    for (int unsigned b = 0; b < SHIFT_W; b++) begin
-      if (shift[b]) begin
-        result = (result << (1 << b)) | (result >> (LIFT - (1 << b)));
-      end
-    end
-    return result;
-  endfunction
 
   // out[i] = value[(i + shift) mod LIFT]
   function automatic line_t rotate_down(line_t value, logic [SHIFT_W-1:0] shift);
@@ -81,39 +64,6 @@ package ugr_bf_pkg;
       hot[r] = valid && (row == ROW_W'(r));
     end
     return hot;
-  endfunction
-
-  // balanced adder trees, so the counts take log depth
-  function automatic group_count_t group_ones(logic [POP_GROUP-1:0] value);
-    logic [1:0] level1[POP_GROUP/2];
-    logic [2:0] level2[POP_GROUP/4];
-    logic [3:0] level3[POP_GROUP/8];
-    for (int unsigned i = 0; i < POP_GROUP / 2; i++) begin
-      level1[i] = {1'b0, value[2*i]} + {1'b0, value[2*i+1]};
-    end
-    for (int unsigned i = 0; i < POP_GROUP / 4; i++) begin
-      level2[i] = {1'b0, level1[2*i]} + {1'b0, level1[2*i+1]};
-    end
-    for (int unsigned i = 0; i < POP_GROUP / 8; i++) begin
-      level3[i] = {1'b0, level2[2*i]} + {1'b0, level2[2*i+1]};
-    end
-    return {1'b0, level3[0]} + {1'b0, level3[1]};
-  endfunction
-
-  function automatic lane_count_t line_ones(group_count_t [LINE_GROUPS-1:0] groups);
-    logic [  POP_GROUP_W:0] level1[LINE_GROUPS/2];
-    logic [POP_GROUP_W+1:0] level2[LINE_GROUPS/4];
-    logic [POP_GROUP_W+2:0] level3[LINE_GROUPS/8];
-    for (int unsigned i = 0; i < LINE_GROUPS / 2; i++) begin
-      level1[i] = {1'b0, groups[2*i]} + {1'b0, groups[2*i+1]};
-    end
-    for (int unsigned i = 0; i < LINE_GROUPS / 4; i++) begin
-      level2[i] = {1'b0, level1[2*i]} + {1'b0, level1[2*i+1]};
-    end
-    for (int unsigned i = 0; i < LINE_GROUPS / 8; i++) begin
-      level3[i] = {1'b0, level2[2*i]} + {1'b0, level2[2*i+1]};
-    end
-    return {1'b0, level3[0]} + {1'b0, level3[1]};
   endfunction
 
 endpackage

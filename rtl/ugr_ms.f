@@ -1,4 +1,5 @@
 rtl/ugr_pkg.sv
+rtl/ugr_line_pkg.sv
 rtl/ugr_ms_pkg.sv
 -f rtl/ugr_ram.f
 rtl/ugr_ms_post.sv
@@ -8,5 +9,6 @@ rtl/ugr_ms_phase1.sv
 rtl/ugr_ms_qfifo.sv
 rtl/ugr_ms_phase2.sv
 rtl/ugr_ms_dec.sv
+rtl/ugr_drain_fifo.sv
 rtl/ugr_ms_drain.sv
 rtl/ugr_ms.sv

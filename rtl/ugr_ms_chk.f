@@ -1,3 +1,4 @@
+rtl/ugr_drain_fifo_chk.sv
 rtl/ugr_ms_chk.sv
 rtl/ugr_ms_issue_chk.sv
 rtl/ugr_ms_qfifo_chk.sv

@@ -1,6 +1,7 @@
 module ugr_ms_drain
   import ugr_pkg::*;
   import ugr_ms_pkg::*;
+  import ugr_line_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -26,20 +27,11 @@ module ugr_ms_drain
     input  logic      verify_ms_dec_ready
 );
 
-  localparam int unsigned FIFO_DEPTH = 2;
-  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-
   typedef struct packed {
     pair_t       pair;
     pair_valid_t cols_valid;
     logic        last;
   } place_t;
-
-  typedef struct packed {
-    place_t     place;
-    pair_data_t data;
-  } entry_t;
 
   logic busy_q;
   tag_t tag_q;
@@ -52,24 +44,14 @@ module ugr_ms_drain
   logic inflight_q;
   place_t inflight_place_q;
   logic [1:0][SHIFT_W-1:0] inflight_frame_q;
-  entry_t push_entry;
-  entry_t [FIFO_DEPTH-1:0] fifo_q;
-  logic [FIFO_PTR_W-1:0] head_q;
-  logic [FIFO_PTR_W-1:0] tail_q;
-  logic [FIFO_COUNT_W-1:0] count_q;
+  pair_data_t push_data;
+  logic fifo_room;
   logic start;
-  logic pop;
   logic rd_issue;
-  logic [FIFO_COUNT_W:0] reserved;
 
   assign start = pool_drain_start_valid && !busy_q;
   assign drain_pool_idle = !busy_q;
-  assign pop = ms_verify_dec_valid && verify_ms_dec_ready;
-
-  // a read is issued only when its pair has a fifo entry once it lands
-  assign reserved = (FIFO_COUNT_W + 1)'(count_q) + (FIFO_COUNT_W + 1)'(inflight_q) -
-      (FIFO_COUNT_W + 1)'(pop);
-  assign rd_issue = busy_q && !rd_done_q && (reserved < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
+  assign rd_issue = busy_q && !rd_done_q && fifo_room;
 
   assign drain_post_rd_en = rd_issue;
   assign drain_post_rd_addr = bank_addr_t'(rd_pair_q);
@@ -124,58 +106,39 @@ module ugr_ms_drain
 
   // decisions back in column order
   always_comb begin
-    push_entry.place = inflight_place_q;
     for (int unsigned h = 0; h < 2; h++) begin
       line_t decision;
       for (int unsigned l = 0; l < LIFT; l++) begin
         decision[l] = post_drain_rd_data[h][l].post[MS_POST_W-1];
       end
-      push_entry.data[h] = inflight_place_q.cols_valid[h] ?
-          rotate_up(decision, inflight_frame_q[h]) : '0;
+      push_data[h] = inflight_place_q.cols_valid[h] ? rotate_up(decision, inflight_frame_q[h]) : '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (inflight_q) begin
-      fifo_q[tail_q] <= push_entry;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else if (inflight_q || pop) begin
-      if (inflight_q) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
-      count_q <= count_q + FIFO_COUNT_W'(inflight_q) - FIFO_COUNT_W'(pop);
-    end
-  end
+  ugr_drain_fifo u_fifo (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .drain_fifo_tag            (tag_q),
+      .drain_fifo_slot           (slot_q),
+      .drain_fifo_age            (age_q),
+      .drain_fifo_push_valid     (inflight_q),
+      .drain_fifo_push_pair      (inflight_place_q.pair),
+      .drain_fifo_push_cols_valid(inflight_place_q.cols_valid),
+      .drain_fifo_push_last      (inflight_place_q.last),
+      .drain_fifo_push_data      (push_data),
+      .fifo_drain_room           (fifo_room),
+      .fifo_drain_done_valid     (drain_pool_done_valid),
+      .fifo_verify_dec_valid     (ms_verify_dec_valid),
+      .fifo_verify_dec           (ms_verify_dec),
+      .verify_fifo_dec_ready     (verify_ms_dec_ready)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
-    end else if (start || (pop && fifo_q[head_q].place.last)) begin
+    end else if (start || drain_pool_done_valid) begin
       busy_q <= start;
     end
-  end
-
-  assign drain_pool_done_valid = pop && fifo_q[head_q].place.last;
-
-  assign ms_verify_dec_valid   = (count_q != '0);
-  always_comb begin
-    ms_verify_dec.tag = tag_q;
-    ms_verify_dec.slot = slot_q;
-    ms_verify_dec.age = age_q;
-    ms_verify_dec.pair = fifo_q[head_q].place.pair;
-    ms_verify_dec.cols_valid = fifo_q[head_q].place.cols_valid;
-    ms_verify_dec.last = fifo_q[head_q].place.last;
-    ms_verify_dec.data = fifo_q[head_q].data;
   end
 
 endmodule

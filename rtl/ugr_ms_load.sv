@@ -1,6 +1,7 @@
 module ugr_ms_load
   import ugr_pkg::*;
   import ugr_ms_pkg::*;
+  import ugr_line_pkg::*;
 (
     input logic clk,
     input logic rst_n,

@@ -1,5 +1,6 @@
 rtl/ugr_pkg.sv
 rtl/ugr_seq_pkg.sv
+rtl/ugr_line_pkg.sv
 rtl/ugr_bf_pkg.sv
 rtl/ugr_ms_pkg.sv
 rtl/ugr_ram_sp.sv
@@ -44,6 +45,7 @@ rtl/ugr_code.sv
 rtl/ugr_bf_buf.sv
 rtl/ugr_bf_load.sv
 rtl/ugr_bf_dec.sv
+rtl/ugr_drain_fifo.sv
 rtl/ugr_bf_drain.sv
 rtl/ugr_bf.sv
 rtl/ugr_ms_post.sv

@@ -14,6 +14,7 @@ rtl/ugr_sbuf_chk.sv
 rtl/ugr_llr_chk.sv
 rtl/ugr_code_chk.sv
 rtl/ugr_code_layers_chk.sv
+rtl/ugr_drain_fifo_chk.sv
 rtl/ugr_bf_chk.sv
 rtl/ugr_ms_issue_chk.sv
 rtl/ugr_ms_qfifo_chk.sv

@@ -1,0 +1,1 @@
+rtl/ugr_drain_fifo_chk.sv
