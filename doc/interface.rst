@@ -407,4 +407,7 @@ read of a statistics counter and a completion of its   the read returns the coun
 die counted in the same cycle                          completion, which shows from the next read on
 clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
 die counted in the same cycle                          then hold that completion alone
+stage-H lookup of a history key while another job of   the order of the lookup and the update is
+that key reaches its RETRY or SOFT verdict             free, so the lookup returns the offsets from
+                                                       before or after the update
 =====================================================  =============================================

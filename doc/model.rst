@@ -402,13 +402,15 @@ llr                   default, the 8 region LLRs of every page type and bucket, 
                       rows for single page types; zero when absent
 ms                    min-sum offset, iter_limit and fixed
 history.group_shift   HIST_CFG group shift, 0 when absent
-epochs                array of tables, each with any of retry.rows, estimator, soft and llr, giving the
-                      tables of epochs 2, 3 and so on; a table not named is that of epoch 1
+epochs                array of tables, each with any of retry.rows, estimator, soft, llr, code, bf and
+                      ms, giving the tables of epochs 2, 3 and so on; a table not named is that of
+                      epoch 1, and code, bf and ms not named are those of the epoch before
 epoch_count           number of epochs the run may reach, 1 + the length of epochs when absent
 tag_share             four numbers of tags, one per channel, instead of the even split
 jobs                  array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
                       row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
-                      fail_reads, abort, after_previous and defer_update
+                      fail_reads, abort, after_previous, defer_update and code (the code the page
+                      is written with, the case code when absent)
 ====================  =================================================================================
 
 Each job gets a word line of its own. Job n of channel c has die n mod 8, plane (n / 8) mod 4, block
@@ -424,10 +426,16 @@ enables the channels in use and starts the request lists. A case whose code or s
 refuse, or that has a key not listed above, is rejected.
 
 Epoch 1 takes the top-level retry rows. Epoch n from 2 on takes entry (n - 2) mod k of the k tables
-of ``epochs``, so a long run can commit often with a few tables. Every epoch shares the code and the
-decoder settings. A job gets one expected completion and one read list for every epoch from 1 to
-epoch_count, because the model cannot know which epoch a job captures when a commit falls inside
-the traffic. The row of a retry job names a row of epoch 1.
+of ``epochs``, so a long run can commit often with a few tables. The CODE shadow (the matrix,
+CODE_BF and CODE_MS) is kept from one commit to the next, so ``epoch<n>.txt`` writes CODE_DIM and
+only the entries inside the new R x C that differ from the shadow, and entries outside it keep stale
+values that the compile must ignore. A case whose list of epochs, taken round again, would give an
+epoch other code settings than the shadow holds is rejected. A job whose page was written with
+another code than its epoch's reads C x 256 cells of its word line all the same, and a job with
+``want`` is searched in the first epoch with the code of its page. A job gets one expected
+completion and one read list for every epoch from 1 to epoch_count, because the model cannot know
+which epoch a job captures when a commit falls inside the traffic. The row of a retry job names a
+row of epoch 1.
 
 ``fail_reads`` lists reads of the job, counted from 0 for the stage-H read, that the testbench will
 make fail (by a timeout, a malformed page or a flush). The model treats them as the Escalation
@@ -454,6 +462,8 @@ Case                   Content
                        rows 2, 1 and 0, and a row that only epoch 1 has
 ``top_commit_rate``    the hard traffic of ``top_throughput`` with 12 epochs of two alternating
                        retry tables (``top_commit_rate_long``: 200 jobs per channel, 32 epochs)
+``top_commit_code``    four epochs with R = 16, 20, 16 and 20, and four phases of jobs per channel
+                       whose pages are written with the code of the matching epoch
 =====================  ==========================================================================
 
 The top-level cases, named after their tests, are described in the Testbench chapter. The table
@@ -474,7 +484,7 @@ File                          Content
 ``cpl.txt``                   expected completions of every channel
 ``reads.txt``                 offsets of every read of every job and epoch
 ``fail.txt``                  reads that the testbench makes fail
-``epoch<n>.txt``              shadow writes of the RETRY and LLR tables of epoch n (2 to
+``epoch<n>.txt``              shadow writes of the tables and code of epoch n (2 to
                               epoch_count)
 ``dram.hex``                  expected DRAM images of the jobs that write data
 ``stats.txt``                 expected per-die statistics counters, or empty

@@ -40,9 +40,8 @@ Channel sequencer model
 Each model loads ``array<n>.idx`` and ``array<n>.hex`` of its channel and senses a page exactly as the
 Reference model chapter states: read level j of the page type at ``64 x level - 32`` plus offset j,
 and the bit is 1 XOR the parity of the number of levels at or below the cell voltage. A read of N
-strobes returns N pages in strobe order at the saturated strobe offsets. The number of columns C is
-taken from the last CODE_DIM written before a commit, so a case that changes R must not have traffic
-across that commit.
+strobes returns N pages in strobe order at the saturated strobe offsets. Each page has the number
+of columns C that its read request carries.
 
 A read becomes ready ``tR`` cycles after it is accepted, with ``tR`` uniform between two settings.
 Among ready reads the model sends either the oldest or a random one, a page at a time, so pages of
@@ -193,7 +192,10 @@ must be reported.
 after: a zero syndrome with a flip in flight in the pending-flip case, a decode at the iteration
 limit ahead of hard pages in the latency case, the retry depth of the escalation cases, the hits and
 misses that the replacement order gives in the history cases, and the difference between the two
-epochs of the soft job in the soft commit case.
+epochs of the soft job in the soft commit case. ``dv/tests/test_top_soft_history_cases.py`` checks
+that page-type-0 jobs succeed and fail at six strobes and decode less often at two, the failures and
+soft jobs of the refill case, and that every outcome and the history contents of the history order
+case stay the same when the jobs of a phase are shuffled.
 
 Tests
 -----
@@ -240,6 +242,8 @@ top_flush                  a read that answers neither page nor cancel, sense an
 top_commit                 commits of epochs 2 and 3 under traffic with differing retry tables
 top_commit_rate            the top_throughput traffic run twice, the second time with a commit
                            every 9,000 cycles (20 us at 450 MHz)
+top_commit_code            R changes from 16 to 20, back to 16 and to 20 again in three commits
+                           under hard and soft traffic on four channels (see below)
 top_soft                   soft jobs with P = 1, 2 and 3 among hard traffic, with random DRAM,
                            completion and sequencer backpressure; a SOFT completion for every P
 top_soft_commit            epoch 2 (other P, step and LLRs) swaps in while a soft job has its
@@ -267,6 +271,13 @@ top_history_evict          an entry evicted while the job that hit it escalates,
                            buffer full
 top_stats                  every outcome on four channels; all 128 statistics counters against the
                            model, then a clear of die 0
+top_soft_page_types        soft jobs of every page type, page type 0 at six strobes; strobe count
+                           and step of every soft read, and SOFT and UNCORRECTABLE counts per page
+                           type as the model gives them
+top_soft_fail_refill       the failures of top_soft_fail one at a time, each followed by five soft
+                           jobs with soft reads held (exactly four may issue one) and a buffer fill
+top_history_order          five keys of one history set in five phases, channels let go in random
+                           order inside a phase; the case makes every outcome free of that order
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
@@ -306,6 +317,18 @@ While COMMIT_STATUS shows it waiting (confirmed by a read after), DRAIN must nam
 jobs and RETIRED must read epoch 1 not retired, and after the swap RETIRED must read it retired.
 Jobs must have completed in each of the three epochs, and at least one RETRY job of epoch 1 must
 have completed after epoch 2 had swapped in.
+
+top_commit_code holds pages of the code of one epoch in each phase of a channel's request list.
+Every phase starts with a soft job (page type 1 to 3), and its last two lines are let go 2,500
+cycles after the next commit request, 1,200 cycles apart, so they may be admitted on either side of
+the swap, and for every swap at least one of them must be admitted after it. A job whose page was
+written with the other code completes as the model says, which is UNCORRECTABLE after stage S.
+Before each later commit, firmware writes RETIRED with the epoch before last and polls it until it
+reads 1. DRAIN, read just before, must name that epoch with live jobs whenever RETIRED reads 0, and
+must show no draining epoch afterwards. No commit may then wait. R must change at every commit,
+epoch 4 must take the slot of epoch 1, and each epoch must have a SOFT completion and a job that
+completes after the next swap. No job of an epoch may complete more than 64 cycles after RETIRED
+read it retired, and every read must carry C = R + 129 of the epoch its job reports.
 
 In top_malformed and top_sense_timeout the failed reads are those of ``fail.txt``, so the model gives
 the whole completion of each such job, sense_error included. One expectation is derived in the

@@ -37,10 +37,10 @@ Features
      - top_retry_one, top_retry_many, top_uncorrectable
      - cov_cpl_retry, cov_cpl_uncorrectable
    * - read-level history and valley estimator (stage T)
-     - track, top_history, top_history_lru, top_history_evict
+     - track, top_history, top_history_lru, top_history_evict, top_history_order
      - cov_history_hit, cov_history_evict, cov_stage_t_repeat
    * - soft reads with 2, 4 and 6 extra strobes, strobe merge and soft slots
-     - sbuf, top_soft, top_soft_merge
+     - sbuf, top_soft, top_soft_merge, top_soft_page_types, top_soft_fail_refill
      - cov_read_strobes_2, cov_read_strobes_4, cov_read_strobes_6, cov_sense_merge_four,
        cov_soft_slots_held
    * - layered min-sum decode (stage S)
@@ -53,14 +53,14 @@ Features
      - tb_out, top_axi_error, top_random
      -
    * - registers, shadow tables, code compile and epoch commit
-     - regs, code, top_commit, top_commit_rate, top_soft_commit
+     - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,
-       top_soft_fail
+       top_soft_fail, top_soft_fail_refill
      -
    * - per-die statistics
      - verify, regs, top_stats

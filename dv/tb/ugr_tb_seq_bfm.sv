@@ -160,7 +160,7 @@ module ugr_tb_seq_bfm
     for (int k = 0; k < beat_count; k++) begin
       for (int i = 0; i < SENSE_DATA_W; i++) begin
         int n = k * SENSE_DATA_W + i;
-        if (base < 0 || n >= page_cols * int'(LIFT)) word[i] = 1'b0;
+        if (base < 0 || n >= int'(req.cols) * int'(LIFT)) word[i] = 1'b0;
         else word[i] = sense_bit(cells[base+n], thresholds, level_total);
       end
       beats.push_back(word);
@@ -211,6 +211,7 @@ module ugr_tb_seq_bfm
     stray.kind = UNIT_STALE;
     stray.req = '0;
     stray.req.strobes = 3'd1;
+    stray.req.cols = COL_W'(page_cols);
     stray.id = '{gen: '0, tag: tag};
     stray.era = era;
     stray.ready_cycle = cycle;
@@ -447,7 +448,7 @@ module ugr_tb_seq_bfm
       beat_data.push_back('0);
       return;
     end
-    beat_count = page_cols * BEATS_PER_COL;
+    beat_count = int'(unit.req.cols) * BEATS_PER_COL;
     beat_user  = '{kind: SENSE_PAGE, strobe: STROBE_W'(unit.strobe_next)};
     if (unit.kind == UNIT_READ && unit.strobe_next == 0) begin
       case (unit.inj)

@@ -964,6 +964,248 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // code dimensions across commits
+  localparam int CODE_EPOCHS = 4;
+  localparam int CODE_PHASE_FIRST[CODE_EPOCHS] = '{0, 7, 14, 21};
+  localparam int CODE_TAIL_LINES = 2;
+
+  bit code_watch = 0;
+  int code_read_cols [NUM_CHANS][int][$];
+
+  always @(posedge tb.clk) begin
+    tag_t t;
+    if (code_watch) begin
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        t = tb.rd_data[c].id.tag;
+        if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_READ && tag_live[t])
+          code_read_cols[job_chan[t]][job_index[t]].push_back(int'(tb.rd_data[c].cols));
+      end
+    end
+  end
+
+  // Firmware polls RETIRED until the epoch has retired. DRAIN is read first, and because a
+  // draining epoch only loses jobs, it must still show the epoch live when RETIRED reads 0.
+  task automatic wait_retired(int epoch, output longint retired_at, output longint live_at,
+                              output int polls);
+    logic [APB_DATA_W-1:0] drain;
+    bit                    retired = 0;
+    polls   = 0;
+    live_at = -1;
+    while (!retired) begin
+      tb.u_apb.read(UGR_REG_DRAIN, drain);
+      tb.u_apb.epoch_retired(epoch, retired);
+      if (retired) break;
+      polls++;
+      live_at = cycle;
+      if (drain[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'(epoch) ||
+          !drain[UGR_DRAIN_VALID_LSB] || drain[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] == '0)
+        tb_error($sformatf("DRAIN reads %h before RETIRED reads epoch %0d live", drain, epoch));
+      if (cycle > tb.max_cycles) begin
+        tb_error($sformatf("epoch %0d never retired", epoch));
+        break;
+      end
+    end
+    retired_at = cycle;
+    tb.u_apb.read_check(UGR_REG_DRAIN, 0, 32'(1) << UGR_DRAIN_VALID_LSB, $sformatf(
+                        "DRAIN after epoch %0d retired", epoch));
+  endtask
+
+  function automatic void code_hold(int index);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = index;
+  endfunction
+
+  function automatic bit code_lines_taken(int index);
+    for (int c = 0; c < NUM_CHANS; c++) if (line_state[c][index] == LINE_WAITING) return 0;
+    return 1;
+  endfunction
+
+  // The code goes from 16 to 20 block rows and back in three commits under traffic. Each
+  // phase of a channel holds pages of the code of one epoch, headed by a soft job. The last
+  // lines of a phase are let go while the next commit compiles, so they may be admitted on
+  // either side of the swap. Epoch 4 is compiled into the slot that epoch 1 used.
+  task automatic run_commit_code();
+    localparam longint STRADDLE_DELAY = 2500;
+    // a queued completion may wait behind others of its channel before it is presented
+    localparam longint QUEUE_SLACK = 64;
+    logic   [APB_DATA_W-1:0] data;
+    bit                      error;
+    int                      rows_of       [CODE_EPOCHS+1];
+    int                      slot_of       [CODE_EPOCHS+1];
+    longint                  retired_at    [CODE_EPOCHS+1];
+    longint                  live_at       [CODE_EPOCHS+1];
+    int                      polls;
+    int                      soft_of       [CODE_EPOCHS+1] = '{default: 0};
+    longint                  last_of       [CODE_EPOCHS+1] = '{default: -1};
+    int                      expected_cols;
+    longint                  request_cycle;
+    bit                      released;
+
+    tb.set_sequencers(2000, 3000, 1, 1, 20, 80, 80);
+    tb.u_dram.aw_ready_pct  = 70;
+    tb.u_dram.w_ready_pct   = 70;
+    tb.u_dram.b_latency_min = 1;
+    tb.u_dram.b_latency_max = 40;
+    code_hold(CODE_PHASE_FIRST[1] - CODE_TAIL_LINES);
+    code_watch = 1;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    tb.u_apb.read(UGR_REG_EPOCH, data);
+    rows_of[1] = tb.u_apb.shadow_rows;
+    slot_of[1] = int'(data[UGR_EPOCH_SLOT_LSB+:UGR_EPOCH_SLOT_W]);
+
+    for (int epoch = 2; epoch <= CODE_EPOCHS; epoch++) begin
+      // the epoch before last retires before its slot is reused
+      if (epoch > 2) begin
+        wait_retired(epoch - 2, retired_at[epoch-2], live_at[epoch-2], polls);
+        $display("FIGURE commit_code epoch %0d retired at %0d after %0d live polls", epoch - 2,
+                 retired_at[epoch-2], polls);
+      end
+
+      // shadow writes under traffic, then the commit once the phase head is in
+      tb.u_apb.replay($sformatf("%s/epoch%0d.txt", case_dir, epoch), 0);
+      rows_of[epoch] = tb.u_apb.shadow_rows;
+      while (!code_lines_taken(
+          CODE_PHASE_FIRST[epoch-1] - CODE_TAIL_LINES - 1
+      )) begin
+        @(posedge tb.clk);
+        if (cycle > tb.max_cycles) break;
+      end
+      request_cycle = cycle;
+      $display("FIGURE commit_code epoch %0d R %0d requested at %0d with %0d jobs in flight",
+               epoch, rows_of[epoch], request_cycle, in_flight);
+      tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, data, error);
+      if (error) tb_error($sformatf("the commit of epoch %0d was refused", epoch));
+      released = 0;
+      forever begin
+        tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+        if (data[UGR_COMMIT_STATUS_WAITING_LSB])
+          tb_error($sformatf(
+                   "the commit of epoch %0d waits although the epoch before retired", epoch));
+        if (!released && (cycle >= request_cycle + STRADDLE_DELAY || !data[UGR_COMMIT_STATUS_BUSY_LSB])) begin
+          code_hold(CODE_PHASE_FIRST[epoch-1]);
+          released = 1;
+        end
+        if (!data[UGR_COMMIT_STATUS_BUSY_LSB]) break;
+        if (cycle > tb.max_cycles) begin
+          tb_error($sformatf("the commit of epoch %0d never finished", epoch));
+          break;
+        end
+      end
+      if (data[UGR_COMMIT_STATUS_ERROR_LSB])
+        tb_error($sformatf("the commit of epoch %0d ended with an error", epoch));
+      tb.u_apb.read(UGR_REG_EPOCH, data);
+      slot_of[epoch] = int'(data[UGR_EPOCH_SLOT_LSB+:UGR_EPOCH_SLOT_W]);
+      if (data[UGR_EPOCH_NUMBER_LSB+:UGR_EPOCH_NUMBER_W] != 16'(epoch) || !data[UGR_EPOCH_VALID_LSB])
+        tb_error($sformatf("EPOCH reads %h after the commit of epoch %0d", data, epoch));
+      $display("FIGURE commit_code epoch %0d swapped in by %0d into slot %0d", epoch, swap_hi(epoch
+               ), slot_of[epoch]);
+      code_hold(epoch == CODE_EPOCHS ? -1 : CODE_PHASE_FIRST[epoch] - CODE_TAIL_LINES);
+    end
+    wait_retired(CODE_EPOCHS - 1, retired_at[CODE_EPOCHS-1], live_at[CODE_EPOCHS-1], polls);
+    finish_traffic();
+    code_watch = 0;
+
+    // R changes at every commit, and epoch 4 reuses the slot of epoch 1
+    for (int epoch = 2; epoch <= CODE_EPOCHS; epoch++) begin
+      if (rows_of[epoch] == rows_of[epoch-1])
+        tb_error($sformatf("epochs %0d and %0d have the same R", epoch - 1, epoch));
+    end
+    if (slot_of[4] != slot_of[1] || slot_of[1] == slot_of[2] || slot_of[2] == slot_of[3] ||
+        slot_of[3] == slot_of[1])
+      tb_error($sformatf(
+               "slots %0d %0d %0d %0d, expected epoch 4 in the slot of epoch 1",
+               slot_of[1],
+               slot_of[2],
+               slot_of[3],
+               slot_of[4]
+               ));
+
+    // every read of a job carries the C of its own epoch
+    foreach (tb.u_sb.cpl_log[i]) begin
+      int c = tb.u_sb.cpl_log[i].chan;
+      int index = tb.u_sb.cpl_log[i].index;
+      int epoch = tb.u_sb.cpl_log[i].epoch;
+      if (epoch < 1 || epoch > CODE_EPOCHS) continue;
+      expected_cols = rows_of[epoch] + int'(INFO_COLS);
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) soft_of[epoch]++;
+      if (tb.u_sb.cpl_log[i].cycle > last_of[epoch]) last_of[epoch] = tb.u_sb.cpl_log[i].cycle;
+      if (!code_read_cols[c].exists(index)) continue;
+      foreach (code_read_cols[c][index][k])
+      if (code_read_cols[c][index][k] != expected_cols)
+        tb_error($sformatf(
+                 "channel %0d line %0d of epoch %0d: read %0d carries %0d columns, expected %0d",
+                 c,
+                 index + 1,
+                 epoch,
+                 k,
+                 code_read_cols[c][index][k],
+                 expected_cols
+                 ));
+    end
+
+    // jobs of every epoch ran soft, outlived the next swap, and none completed after RETIRED
+    for (int epoch = 1; epoch <= CODE_EPOCHS; epoch++) begin
+      int count = 0;
+      if (tb.u_sb.epoch_completions.exists(epoch)) count = tb.u_sb.epoch_completions[epoch];
+      $display("FIGURE commit_code epoch %0d R %0d completions %0d soft %0d last %0d", epoch,
+               rows_of[epoch], count, soft_of[epoch], last_of[epoch]);
+      if (soft_of[epoch] == 0) tb_error($sformatf("no SOFT completion in epoch %0d", epoch));
+      if (epoch < CODE_EPOCHS && last_of[epoch] <= swap_hi(epoch + 1))
+        tb_error($sformatf(
+                 "no job of epoch %0d was live across the swap to epoch %0d", epoch, epoch + 1));
+      if (epoch < CODE_EPOCHS) begin
+        if (last_of[epoch] > retired_at[epoch] + QUEUE_SLACK)
+          tb_error($sformatf(
+                   "a job of epoch %0d completed at %0d, after RETIRED read 1 at %0d",
+                   epoch,
+                   last_of[epoch],
+                   retired_at[epoch]
+                   ));
+        if (live_at[epoch] > last_of[epoch] + QUEUE_SLACK)
+          tb_error($sformatf(
+                   "RETIRED read epoch %0d live at %0d, after its last job at %0d",
+                   epoch,
+                   live_at[epoch],
+                   last_of[epoch]
+                   ));
+      end
+    end
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      for (int phase = 0; phase < CODE_EPOCHS - 1; phase++) begin
+        for (int k = 1; k <= CODE_TAIL_LINES; k++) begin
+          int index = CODE_PHASE_FIRST[phase+1] - k;
+          foreach (tb.u_sb.cpl_log[i])
+          if (tb.u_sb.cpl_log[i].chan == c && tb.u_sb.cpl_log[i].index == index)
+            $display(
+                "FIGURE commit_code channel %0d line %0d of epoch %0d pages: epoch %0d %s",
+                c,
+                index + 1,
+                phase + 1,
+                tb.u_sb.cpl_log[i].epoch,
+                status_name(
+                    tb.u_sb.cpl_log[i].status
+                )
+            );
+        end
+      end
+    end
+
+    // some pages of the old code were admitted after each swap
+    for (int phase = 0; phase < CODE_EPOCHS - 1; phase++) begin
+      int crossed = 0;
+      foreach (tb.u_sb.cpl_log[i])
+      if (tb.u_sb.cpl_log[i].index >= CODE_PHASE_FIRST[phase+1] - CODE_TAIL_LINES &&
+          tb.u_sb.cpl_log[i].index < CODE_PHASE_FIRST[phase+1] &&
+          tb.u_sb.cpl_log[i].epoch == phase + 2)
+        crossed++;
+      $display("FIGURE commit_code epoch %0d pages admitted in epoch %0d: %0d", phase + 1,
+               phase + 2, crossed);
+      if (crossed == 0)
+        tb_error($sformatf("no page of epoch %0d was admitted in epoch %0d", phase + 1, phase + 2));
+    end
+  endtask
+
   // soft-path targets of the specification
   localparam int SOFT_CYCLES_LIMIT = 4915;
   localparam real USER_BITS = 4096.0 * 8.0;
@@ -1471,6 +1713,263 @@ module ugr_top_test;
     end
   endtask
 
+  // strobe count and step of every soft read, by channel and request line
+  typedef struct {
+    int strobes;
+    int step;
+  } soft_read_t;
+  soft_read_t soft_reads[NUM_CHANS][int][$];
+  int soft_reads_taken = 0;
+  longint read_taken_cycle = 0;
+
+  always @(posedge tb.clk) begin
+    tag_t t;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_READ) begin
+        read_taken_cycle = cycle;
+        if (tb.rd_data[c].strobes > 1) begin
+          t = tb.rd_data[c].id.tag;
+          soft_reads[c][job_index[t]].push_back('{strobes: int'(tb.rd_data[c].strobes),
+                                                step: int'(tb.rd_data[c].step)});
+          soft_reads_taken++;
+        end
+      end
+    end
+  end
+
+  // Soft jobs of every page type, page type 0 at three strobe pairs. Each soft read must carry
+  // its page type's strobe count and step, and each page type must end SOFT and UNCORRECTABLE
+  // at stage S as often as the model says.
+  task automatic run_soft_page_types();
+    logic [APB_DATA_W-1:0] data;
+    int pairs[NUM_PTYPES];
+    int step[NUM_PTYPES];
+    int rows[NUM_PTYPES];
+    int expected[NUM_PTYPES][2] = '{default: 0};
+    int seen[NUM_PTYPES][2] = '{default: 0};
+    int p;
+    int outcome;
+    bit reached;
+    cpl_expect_t exp;
+    random_backpressure();
+    run_plain();
+    for (int k = 0; k < NUM_PTYPES; k++) begin
+      tb.u_apb.read(UGR_WIN_LLR_CFG + APB_ADDR_W'(k * UGR_WIN_LLR_CFG_PTYPE_STRIDE), data);
+      pairs[k] = int'(data[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W]);
+      step[k]  = int'(data[UGR_LLR_CFG_STEP_LSB+:UGR_LLR_CFG_STEP_W]);
+      tb.u_apb.read(UGR_WIN_RETRY_CFG + APB_ADDR_W'(k * UGR_WIN_RETRY_CFG_PTYPE_STRIDE), data);
+      rows[k] = int'(data[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W]);
+    end
+
+    // jobs that the model takes to stage S
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        p = int'(req_lines[c][i].req.ptype);
+        exp = tb.u_sb.expects[c][i][0];
+        // without a failed read, stage S follows every retry row and one stage-T read
+        reached = exp.status == CPL_SOFT ||
+            (exp.status == CPL_UNCORRECTABLE && exp.flags == 0 && exp.steps == rows[p] + 2);
+        outcome = (exp.status == CPL_SOFT) ? 0 : 1;
+        if (reached) expected[p][outcome]++;
+        if (!soft_reads[c].exists(i)) begin
+          if (reached) tb_error($sformatf("channel %0d line %0d issued no soft read", c, i + 1));
+          continue;
+        end
+        if (!reached || soft_reads[c][i].size() != 1)
+          tb_error($sformatf(
+                   "channel %0d line %0d issued %0d soft reads, the model %0d",
+                   c,
+                   i + 1,
+                   soft_reads[c][i].size(),
+                   reached
+                   ));
+        foreach (soft_reads[c][i][r]) begin
+          if (soft_reads[c][i][r].strobes != 2 * pairs[p] || soft_reads[c][i][r].step != step[p])
+            tb_error($sformatf(
+                     "channel %0d line %0d, page type %0d: %0d strobes at step %0d, expected %0d at %0d",
+                     c,
+                     i + 1,
+                     p,
+                     soft_reads[c][i][r].strobes,
+                     soft_reads[c][i][r].step,
+                     2 * pairs[p],
+                     step[p]
+                     ));
+        end
+      end
+    end
+
+    // outcomes of the jobs that read strobes
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (!soft_reads[tb.u_sb.cpl_log[i].chan].exists(tb.u_sb.cpl_log[i].index)) continue;
+      p = int'(req_lines[tb.u_sb.cpl_log[i].chan][tb.u_sb.cpl_log[i].index].req.ptype);
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) seen[p][0]++;
+      else if (tb.u_sb.cpl_log[i].status == CPL_UNCORRECTABLE) seen[p][1]++;
+    end
+    for (int k = 0; k < NUM_PTYPES; k++) begin
+      $display("FIGURE page type %0d, %0d strobes: SOFT %0d, UNCORRECTABLE %0d (model %0d, %0d)",
+               k, 2 * pairs[k], seen[k][0], seen[k][1], expected[k][0], expected[k][1]);
+      if (seen[k][0] != expected[k][0] || seen[k][1] != expected[k][1])
+        tb_error($sformatf("page type %0d soft outcomes differ from the model", k));
+    end
+    if (pairs[0] < 2 || expected[0][0] == 0 || expected[0][1] == 0)
+      tb_error(
+          "the case lacks page-type-0 soft jobs that succeed and fail at four or more strobes");
+  endtask
+
+  // Lines of each channel in the refill case: per stage, eleven fill lines on every channel,
+  // and on the stage's own channel the failing job and five soft jobs ahead of them.
+  localparam int REFILL_FILL_LINES = 11;
+  localparam int REFILL_SOFT_LINES = 5;
+  localparam int REFILL_OWN_LINES = 1 + REFILL_SOFT_LINES;
+
+  function automatic int refill_end(int c, int stage);
+    return REFILL_FILL_LINES * (stage + 1) + (c <= stage ? REFILL_OWN_LINES : 0);
+  endfunction
+
+  function automatic int line_reads(int c, int index);
+    tag_t t = line_tag(c, index);
+    if (line_done(c, index)) return -1;
+    if (!tag_live[t] || job_chan[t] != c || job_index[t] != index) return 0;
+    return job_reads[t].size();
+  endfunction
+
+  // Soft reads are held while the soft jobs of one channel reach stage S, so exactly as many
+  // of them as there are soft slots may issue one.
+  task automatic soft_slot_check(int c, int first, string after);
+    int taken = soft_reads_taken;
+    bit waiting;
+    longint start = cycle;
+    hold_soft_all(1);
+    tb.u_req.hold_from[c] = first + REFILL_SOFT_LINES;
+    do begin
+      @(posedge tb.clk);
+      waiting = 0;
+      for (int i = first; i < first + REFILL_SOFT_LINES; i++) begin
+        if (line_reads(c, i) >= 0 && line_reads(c, i) < 3) waiting = 1;
+      end
+    end while ((waiting || cycle - read_taken_cycle < 8000) && cycle - start < 300_000);
+    $display("FIGURE %s: %0d soft reads held", after, soft_reads_taken - taken);
+    if (waiting) tb_error($sformatf("%s: a soft job never reached stage S", after));
+    if (soft_reads_taken - taken != int'(SOFT_SLOTS))
+      tb_error($sformatf(
+               "%s: %0d soft reads with %0d soft slots", after, soft_reads_taken - taken, SOFT_SLOTS
+               ));
+    hold_soft_all(0);
+    for (int i = first; i < first + REFILL_SOFT_LINES; i++) wait_until_done(c, i, after);
+  endtask
+
+  // every plane back after the jobs of one stage, with the fill lines of that stage
+  task automatic refill_buffer_check(int stage, string after);
+    int     admitted = -1;
+    longint still = cycle;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      tb.set_hold(c, 1);
+      tb.u_req.hold_from[c] = refill_end(c, stage);
+    end
+    while (cycle - still < 3000 && cycle < tb.max_cycles) begin
+      @(posedge tb.clk);
+      if (jobs_admitted() != admitted) begin
+        admitted = jobs_admitted();
+        still = cycle;
+      end
+    end
+    $display("FIGURE fill %s admitted %0d planes %0d in_flight %0d", after, admitted,
+             planes_in_buffer(), in_flight);
+    if (admitted != planes_in_buffer())
+      tb_error($sformatf(
+               "%s: %0d jobs were admitted into a buffer of %0d planes",
+               after,
+               admitted,
+               planes_in_buffer()
+               ));
+    if (in_flight <= admitted) tb_error($sformatf("%s: the buffer was not the limit", after));
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      for (int i = 0; i < refill_end(c, stage); i++) wait_until_done(c, i, after);
+    end
+  endtask
+
+  // The failures of top_soft_fail one at a time, channel 0 to 3, each followed by a soft-slot
+  // check and a buffer fill.
+  task automatic run_soft_fail_refill();
+    string after;
+    int    own;
+    boot();
+    plan_fails('{INJ_SHORT, INJ_HANG, INJ_LONG}, '{5, 0, 2});
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
+    start_script();
+    for (int stage = 0; stage < NUM_CHANS; stage++) begin
+      own   = REFILL_FILL_LINES * stage;
+      after = $sformatf("after the failure on channel %0d", stage);
+
+      // the hung strobe read of channel 1 needs the sense timeout
+      if (stage == 1) tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 8);
+      tb.u_req.hold_from[stage] = own + 1;
+      wait_until_done(stage, own, "failing job");
+      if (stage == 1) tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
+
+      soft_slot_check(stage, own + 1, after);
+      refill_buffer_check(stage, after);
+    end
+    fails_done();
+    finish_traffic();
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 1);
+    read_counter(UGR_REG_ERR_MALFORMED, "ERR_MALFORMED", 2);
+  endtask
+
+  // Five keys of one history set in five phases. Each phase starts once the one before has
+  // completed, and inside a phase the channels are let go in a random order with random gaps,
+  // which the case makes irrelevant.
+  localparam int HISTORY_PHASES = 5;
+
+  task automatic run_history_order();
+    int phase_end[HISTORY_PHASES][NUM_CHANS] = '{
+        '{1, 1, 1, 1},
+        '{4, 4, 4, 4},
+        '{5, 5, 5, 5},
+        '{7, 7, 7, 7},
+        '{7, 7, 7, 8}
+    };
+    longint first_read[$];
+    int channels[$] = '{0, 1, 2, 3};
+    string order;
+    tag_t t;
+    random_backpressure();
+    tb.set_order_random(1);
+    boot();
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
+    start_script();
+    for (int phase = 0; phase < HISTORY_PHASES; phase++) begin
+      channels.shuffle();
+      foreach (channels[k]) begin
+        wait_cycles($urandom_range(0, 1500));
+        tb.u_req.hold_from[channels[k]] = phase_end[phase][channels[k]];
+      end
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        for (int i = 0; i < phase_end[phase][c]; i++) begin
+          wait_until_done(c, i, $sformatf("phase %0d", phase + 1));
+        end
+      end
+
+      // lines of the phase in the order of their stage-H reads
+      first_read.delete();
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        for (int i = (phase > 0) ? phase_end[phase-1][c] : 0; i < phase_end[phase][c]; i++) begin
+          t = line_tag(c, i);
+          first_read.push_back(job_first_read[t] * 64 + longint'(c) * 16 + longint'(i));
+        end
+      end
+      first_read.sort();
+      order = "";
+      foreach (first_read[k]) begin
+        order = {order, $sformatf(" %0d.%0d", first_read[k] % 64 / 16, first_read[k] % 16 + 1)};
+      end
+      $display("FIGURE history phase %0d order%s", phase + 1, order);
+    end
+    finish_traffic();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -1521,6 +2020,7 @@ module ugr_top_test;
       "flush": run_flush();
       "commit": run_commit();
       "commit_rate": run_commit_rate();
+      "commit_code": run_commit_code();
       "soft": begin
         want_status = int'(CPL_SOFT);
         run_soft();
@@ -1547,6 +2047,15 @@ module ugr_top_test;
       end
       "history_evict": run_history_evict();
       "stats": run_stats();
+      "soft_page_types": begin
+        want_status = int'(CPL_SOFT);
+        run_soft_page_types();
+      end
+      "soft_fail_refill": run_soft_fail_refill();
+      "history_order": begin
+        want_status = int'(CPL_CLEAN);
+        run_history_order();
+      end
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

@@ -9,7 +9,7 @@ import numpy as np
 from . import cells, encoder, files, regs, voltage
 from .bf import BfSettings, decode
 from .cells import WL_CELLS
-from .code import BaseMatrix, LIFT
+from .code import EMPTY, BaseMatrix, LIFT
 from .codegen import CASES
 from .escalation import (NO_ESTIMATE, ONE_PAIR, ZERO_LLR, ZERO_OFFSETS, Completion, Epoch,
                          MsConfig, Request, Status, run_job)
@@ -27,8 +27,9 @@ KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless", "
 CASE_KEYS = {"seed", "code", "program_code", "erased_threshold", "bf", "cells", "retry", "jobs",
              "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history"}
 JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row", "fail_reads",
-            "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous"}
-EPOCH_KEYS = {"retry", "estimator", "soft", "llr"}
+            "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous",
+            "code"}
+EPOCH_KEYS = {"retry", "estimator", "soft", "llr", "code", "bf", "ms"}
 # outcomes a job can be searched for: a status, or the stage that decides a RETRY or SOFT
 WANTS = {"T": (Status.RETRY, "T"), "S": (Status.SOFT, "S")}
 WANT_TRIES = 64
@@ -107,6 +108,49 @@ def load_matrix(name):
     return BaseMatrix.from_text((CASES / name).read_text())
 
 
+def bf_settings(description, base=BfSettings()):
+    cfg = description.get("bf", {})
+    return BfSettings(thresholds=tuple(cfg.get("thresholds", base.thresholds)),
+                      weight=cfg.get("weight", base.weight),
+                      iter_limit=cfg.get("iter_limit", base.iter_limit))
+
+
+def ms_settings(description, base=MsConfig()):
+    cfg = description.get("ms", {})
+    return MsConfig(offset=int(cfg.get("offset", base.offset)),
+                    iter_limit=int(cfg.get("iter_limit", base.iter_limit)),
+                    fixed=bool(cfg.get("fixed", base.fixed)))
+
+
+@dataclasses.dataclass(frozen=True)
+class CodeSettings:
+    """The CODE shadow that a commit compiles: the matrix, CODE_BF and CODE_MS."""
+    name: str
+    bf: BfSettings
+    ms: MsConfig
+
+
+def code_image(matrix):
+    image = np.full((const("ROWS_MAX"), const("COLS_MAX")), EMPTY, dtype=np.int64)
+    image[:matrix.rows, :matrix.cols] = matrix.shifts
+    return image
+
+
+def code_window_lines(image, matrix):
+    """CODE_DIM and the entries inside its R x C that differ from the shadow image.
+
+    Entries outside R x C keep what the shadow held, since the compile ignores them.
+    """
+    lines = [regs.write(const("UGR_REG_CODE_DIM"), matrix.rows << const("UGR_CODE_DIM_ROWS_LSB"))]
+    for row in range(matrix.rows):
+        for col in range(matrix.cols):
+            shift = int(matrix.shifts[row, col])
+            if image[row, col] != shift:
+                lines.append(regs.code_entry(row, col, shift))
+                image[row, col] = shift
+    return lines
+
+
 @dataclasses.dataclass
 class Job:
     chan: int
@@ -122,6 +166,7 @@ class Job:
     after_previous: bool = False
     key: tuple = None
     first_run: Completion = None
+    code: str = None
 
 
 class Case:
@@ -136,19 +181,26 @@ class Case:
         self.code_name = description.get("code", DEFAULT_CODE)
         self.matrix = load_matrix(self.code_name)
         self.default_matrix = load_matrix(DEFAULT_CODE)
-        bf_cfg = description.get("bf", {})
-        self.bf = BfSettings(thresholds=tuple(bf_cfg.get("thresholds", BfSettings.thresholds)),
-                             weight=bf_cfg.get("weight", BfSettings.weight),
-                             iter_limit=bf_cfg.get("iter_limit", BfSettings.iter_limit))
+        self.matrices = {self.code_name: self.matrix, DEFAULT_CODE: self.default_matrix}
+        self.bf = bf_settings(description)
         self.tables = tables_of(description)
         self.later_tables = [epoch_tables(self.tables, table)
                              for table in description.get("epochs", [])]
         self.retry = self.tables[0]
         self.later_retry = [tables[0] for tables in self.later_tables]
-        ms_cfg = description.get("ms", {})
-        self.ms = MsConfig(offset=int(ms_cfg.get("offset", MsConfig.offset)),
-                           iter_limit=int(ms_cfg.get("iter_limit", MsConfig.iter_limit)),
-                           fixed=bool(ms_cfg.get("fixed", MsConfig.fixed)))
+        self.ms = ms_settings(description)
+
+        # a later epoch keeps the CODE shadow of the epoch before it unless it names its own
+        self.codes = [CodeSettings(self.code_name, self.bf, self.ms)]
+        for table in description.get("epochs", []):
+            last = self.codes[-1]
+            name = table.get("code", last.name)
+            self.matrices.setdefault(name, None)
+            self.codes.append(CodeSettings(name, bf_settings(table, last.bf),
+                                           ms_settings(table, last.ms)))
+        for name in self.matrices:
+            if self.matrices[name] is None:
+                self.matrices[name] = load_matrix(name)
         self.group_shift = int(description.get("history", {}).get("group_shift", 0))
         self.epoch_count = int(description.get("epoch_count", 1 + len(self.later_retry)))
         if self.epoch_count > 1 and not self.later_retry:
@@ -160,10 +212,18 @@ class Case:
             sigma_erased=float(cell_cfg.get("sigma_erased", voltage.CellModel.sigma_erased)),
             retention=tuple(cell_cfg.get("retention", voltage.CellModel.retention)),
             disturb=float(cell_cfg.get("disturb", voltage.CellModel.disturb)))
-        if self.matrix.limit_errors() or self.bf.errors():
+        if any(self.matrices[code.name].limit_errors() or code.bf.errors() for code in self.codes):
             raise ValueError("a commit would refuse this code or these settings")
         for tables in [self.tables] + self.later_tables:
             table_errors(tables)
+        for number in range(2, self.epoch_count + 1):
+            table = description["epochs"][self.table_index(number) - 1]
+            before = self.code_of(number - 1)
+            carried = CodeSettings(table.get("code", before.name), bf_settings(table, before.bf),
+                                   ms_settings(table, before.ms))
+            if carried != self.code_of(number):
+                raise ValueError(f"epoch {number} comes back round the epochs list with CODE "
+                                 "settings that depend on the epoch before it")
         self.epoch = self.epoch_of(1)
         self.jobs = []
         self.wordlines = [dict() for _ in range(const("NUM_CHANS"))]
@@ -180,10 +240,24 @@ class Case:
     def retry_of(self, number):
         return self.tables_of(number)[0]
 
+    def code_of(self, number):
+        return self.codes[self.table_index(number)]
+
+    def matrix_of(self, number):
+        return self.matrices[self.code_of(number).name]
+
     def epoch_of(self, number):
         retry, estimator, soft, llr = self.tables_of(number)
-        return Epoch(number=number, code=self.matrix, bf=self.bf, retry=retry,
-                     estimator=estimator, llr=llr, soft=soft, ms=self.ms)
+        code = self.code_of(number)
+        return Epoch(number=number, code=self.matrices[code.name], bf=code.bf, retry=retry,
+                     estimator=estimator, llr=llr, soft=soft, ms=code.ms)
+
+    def home_epoch(self, job):
+        """The first epoch whose code is the one the job's page was written with."""
+        for number in range(1, self.epoch_count + 1):
+            if self.code_of(number).name == job.code:
+                return number
+        return 1
 
     def _rng(self, *keys):
         return np.random.default_rng(np.random.SeedSequence([self.seed, *keys]))
@@ -238,28 +312,34 @@ class Case:
                   fail_reads=frozenset(int(k) for k in group.get("fail_reads", [])),
                   abort=bool(group.get("abort", False)), want=group.get("want"),
                   defer_update=bool(group.get("defer_update", False)),
-                  after_previous=bool(group.get("after_previous", False)))
+                  after_previous=bool(group.get("after_previous", False)),
+                  code=group.get("code", self.code_name))
+        if job.code not in self.matrices:
+            self.matrices[job.code] = load_matrix(job.code)
         job.voltages = self._wordline(job, group, rng)
         job.key = (die, plane, block, wl)
         return job
 
     def _reaches(self, job, want):
-        done = self.run(job, 1, None)
-        job.first_run = done
+        home = self.home_epoch(job)
+        done = self.run(job, home, None)
+        if home == 1:
+            job.first_run = done
         if want in WANTS:
             return decided_by(done) == WANTS[want]
         return done.status == Status[want]
 
     def _wordline(self, job, group, rng):
         request = job.request
-        bits = self.matrix.bits
+        matrix = self.matrices[job.code]
+        bits = matrix.bits
         if job.kind == "erased":
             return voltage.erased(rng, self.cell_model)
 
         # the requested page holds a codeword, the other pages random data
         pages = [rng.integers(0, 2, WL_CELLS, dtype=np.uint8) for _ in range(cells.NUM_PTYPES)]
         info = encoder.random_info(rng, good_crc=job.kind != "bad_crc")
-        pages[request.ptype][:bits] = encoder.encode(self.matrix, info).reshape(-1)
+        pages[request.ptype][:bits] = encoder.encode(matrix, info).reshape(-1)
         states = voltage.states_of(pages)
 
         if job.kind == "noise":
@@ -281,9 +361,12 @@ class Case:
                                          cols_bits=bits)
         return base
 
-    def read_page(self, job, first=0):
-        """Reader of the job's page; read number first + k of the job fails when listed."""
-        bits = self.matrix.bits
+    def read_page(self, job, first=0, bits=None):
+        """Reader of the job's page; read number first + k of the job fails when listed.
+
+        A read senses bits cells, the C x 256 of the code of the job's epoch.
+        """
+        bits = self.matrix.bits if bits is None else bits
         count = [first]
 
         def read(offsets, strobes=1, step=0):
@@ -297,11 +380,19 @@ class Case:
         return read
 
     def run(self, job, number, stage_h, start=ZERO_OFFSETS):
-        """Completion of a job that captured epoch number and found start in the history."""
+        """Completion of a job that captured epoch number and found start in the history.
+
+        stage_h is the stage-H decode under the code and settings of epoch 1, so it is not used
+        for an epoch with other ones.
+        """
+        epoch = self.epoch_of(number)
+        bits = epoch.code.bits
+        if epoch.code is not self.matrix or epoch.bf != self.bf:
+            stage_h = None
         if stage_h is None or 0 in job.fail_reads or tuple(start) != ZERO_OFFSETS:
-            return run_job(job.request, self.epoch_of(number), self.read_page(job),
+            return run_job(job.request, epoch, self.read_page(job, bits=bits),
                            self.erased_threshold, start=start)
-        return run_job(job.request, self.epoch_of(number), self.read_page(job, first=1),
+        return run_job(job.request, epoch, self.read_page(job, first=1, bits=bits),
                        self.erased_threshold, stage_h=stage_h)
 
     def stage_h_outcomes(self):
@@ -358,14 +449,19 @@ class Case:
                                  "whose contents depend on the epoch or on an abort")
             _, start = history.lookup(request.die, request.block, request.ptype)
             by_table = {}
+            by_contents = {}
             for number in range(1, self.epoch_count + 1):
                 index = self.table_index(number)
                 if index in by_table:
                     continue
-                if index == 0 and job.first_run is not None and tuple(start) == ZERO_OFFSETS:
+                contents = (self.tables_of(number), self.code_of(number))
+                if contents in by_contents:
+                    by_table[index] = by_contents[contents]
+                elif index == 0 and job.first_run is not None and tuple(start) == ZERO_OFFSETS:
                     by_table[index] = job.first_run
                 else:
                     by_table[index] = self.run(job, number, stage_h, start)
+                by_contents[contents] = by_table[index]
             writes = {done.history_write for done in by_table.values()}
             if len(writes) > 1 or (job.abort and writes != {None}):
                 unsure.add(key)
@@ -433,10 +529,24 @@ class Case:
         stats = self.die_stats(results)
         files.write_lines(out / "stats.txt", [] if stats is None else files.stats_lines(stats))
 
+    def code_shadow_lines(self, number):
+        """CODE shadow writes between the commit of epoch number - 1 and that of epoch number."""
+        image = code_image(self.matrix)
+        for later in range(2, number + 1):
+            lines = []
+            before, after = self.code_of(later - 1), self.code_of(later)
+            if after.name != before.name:
+                lines += code_window_lines(image, self.matrix_of(later))
+            if after.bf != before.bf:
+                lines += regs.bf_lines(after.bf)
+            if after.ms != before.ms:
+                lines += regs.ms_lines(after.ms)
+        return lines
+
     def table_lines(self, number):
-        """Shadow writes that hold the RETRY and LLR tables of epoch number."""
+        """Shadow writes that hold the tables of epoch number."""
         retry, estimator, soft, llr = self.tables_of(number)
-        lines = []
+        lines = [] if number <= 1 else self.code_shadow_lines(number)
         for ptype, rows in enumerate(retry):
             for row, offsets in enumerate(rows):
                 lines.append(regs.retry_row(ptype, row, offsets))
