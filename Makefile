@@ -40,6 +40,7 @@ SYN_PARAMS ?=
 #   (each seed runs in its own folder, so paths in plusargs start from $(CURDIR))
 #   <bench>_WAIVE := Verilator warnings turned off, each with its reason
 #   <bench>_TIMEOUT := seconds per run (default 600)
+#   TEST_FIRST += <bench> starts it ahead of the others, for a long build or long seeds
 # A run passes when it exits 0, prints a line with PASS and no error or FAIL line.
 TESTS :=
 include $(sort $(wildcard dv/*/tests.mk))
@@ -79,10 +80,13 @@ test:
 	$(MAKE) --no-print-directory -j$(JOBS) -k test-run || true
 	dv/scripts/summary.sh $(BUILD)/test dv/known_failing.txt $(TEST_NAMES)
 
-test-run: $(addprefix test-bench-,$(TESTS)) $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none)
+test_order = $(filter $(1),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(1))
+
+test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) \
+  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none)
 
 test-bench-%:
-	dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
+	+dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
 	  "$(or $($*_TIMEOUT),600)" "$($*_FLAGS)" "$($*_WAIVE)" "$($*_ARGS)" $(call test_seeds,$*)
 
 test-pytest/none:
@@ -101,7 +105,7 @@ pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
 
 mutants:
-	dv/mutants/run.sh
+	dv/mutants/run.sh $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
@@ -122,8 +126,7 @@ coverage:
 	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD)/cov \
 	  COVERAGE_FLAGS="--coverage-line --coverage-user" \
 	  $(foreach bench,$(COVERAGE_BENCHES),$(bench)_TIMEOUT=$(COVERAGE_TIMEOUT)) \
-	  $(addprefix test-bench-,$(filter top_%,$(COVERAGE_BENCHES))) \
-	  $(addprefix test-bench-,$(filter-out top_%,$(COVERAGE_BENCHES))) || true
+	  $(addprefix test-bench-,$(call test_order,$(COVERAGE_BENCHES))) || true
 	dv/scripts/coverage.sh $(BUILD)/cov/test dv/coverage/exclusions.txt \
 	  dv/coverage/cover_points.txt dv/known_failing.txt \
 	  $(foreach bench,$(COVERAGE_BENCHES),$(addprefix $(bench)/,$(call test_seeds,$(bench))))

@@ -74,8 +74,11 @@ run_one() {
     *) method="unknown mode '$mode'" ;;
   esac
 
-  timeout "$limit" sby -f -d "$dir" "$file" "$task" >"$out/$name.log" 2>&1
-  status=$?
+  local TIMEFORMAT="$name %R %U %S"
+  {
+    time timeout "$limit" sby -f -d "$dir" "$file" "$task" >"$out/$name.log" 2>&1
+    status=$?
+  } 2>"$out/$name.time"
   if ((status == 124)); then
     result="FAIL time-out after $limit s"
   elif ((status != 0)); then
@@ -92,6 +95,7 @@ run_one() {
 export -f run_one setting
 export out limit
 
+# unbounded proofs usually run longest, so they start first, then bounded ones, then covers
 for file in "${files[@]}"; do
   mapfile -t tasks < <(tasks_of "$file")
   if ((${#tasks[@]} == 0)); then
@@ -99,9 +103,15 @@ for file in "${files[@]}"; do
     continue
   fi
   for task in "${tasks[@]}"; do
-    printf '%s\n%s\n' "$file" "$task"
+    case $(setting "$file" options mode "$task") in
+      prove) rank=0 ;;
+      bmc) rank=1 ;;
+      *) rank=2 ;;
+    esac
+    printf '%s\t%s\t%s\n' "$rank" "$file" "$task"
   done
-done | xargs -d '\n' -n 2 -P "$jobs" bash -c 'run_one "$0" "$1"'
+done | sort -s -t$'\t' -k1,1n | cut -f2- | tr '\t' '\n' |
+  xargs -d '\n' -n 2 -P "$jobs" bash -c 'run_one "$0" "$1"'
 
 failed=0
 for result in "$out"/*.result; do

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
+# usage: run.sh [out_dir]
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
-out=build/mutants
-jobs=${MUTANT_JOBS:-$((($(nproc) + 1) / 2))}
+out=${1:-build/mutants}
+# rows side by side, each a make call with its own few jobs
+row_jobs=${MUTANT_ROW_JOBS:-2}
+jobs=${MUTANT_JOBS:-$((($(nproc) + row_jobs - 1) / row_jobs))}
 
 if [[ ! -f $table ]]; then
   echo "mutants: $table is missing"
@@ -59,8 +62,9 @@ copy() {
 # outcome of one test target in a tree: pass, fail, build or timeout
 outcome() {
   local tree=$1 test=$2 timeout=$3
-  if ! make -C "$tree" --no-print-directory "test-bench-$test" "${test}_TIMEOUT=$timeout" \
-    >"$tree/mutant.log" 2>&1; then
+  shift 3
+  if ! make -C "$tree" --no-print-directory -j"$row_jobs" "$@" "test-bench-$test" \
+    "${test}_TIMEOUT=$timeout" >"$tree/mutant.$test.log" 2>&1; then
     echo "error"
     return
   fi
@@ -79,25 +83,50 @@ outcome() {
   fi
 }
 
+# tests of the top-level build first, because their builds are the longest
+mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u |
+  awk '{ print (/^top_/ ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2)
+mapfile -t queue < <(for test in "${tests[@]}"; do
+  printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$8 == test'
+done)
+
+# The unmutated top-level tests share one build in base_top, and its time is added to each of
+# theirs. The build runs alone on every core before the other bases start.
+top_seconds=0
+if [[ ${tests[0]} == top_* ]]; then
+  copy "$out/base_top"
+  start=$SECONDS
+  make -C "$out/base_top" --no-print-directory -j"$((jobs * row_jobs))" top-build \
+    >"$out/base_top/mutant.top-build.log" 2>&1 || true
+  top_seconds=$((SECONDS - start))
+fi
+
 # every test target must pass unmutated first, which also sets its time-out; the bases run side by
 # side, so their times are taken under the same load as the mutants
 run_base() {
   local test=$1
   local tree=$out/base_$test
+  local start verdict
+  if [[ $test == top_* ]]; then
+    tree=$out/base_top
+    start=$SECONDS
+    verdict=$(outcome "$tree" "$test" 1800 -o top-build)
+    echo "$test $verdict $((SECONDS - start + top_seconds)) $tree"
+    return
+  fi
   copy "$tree"
-  local start=$SECONDS
-  local verdict
+  start=$SECONDS
   verdict=$(outcome "$tree" "$test" 1800)
-  echo "$test $verdict $((SECONDS - start))"
+  echo "$test $verdict $((SECONDS - start)) $tree"
 }
 
 export -f copy outcome run_base
-export out
-bases=$(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
+export out row_jobs top_seconds
+bases=$(printf '%s\n' "${tests[@]}" | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
 declare -A limit=()
-while read -r test verdict seconds; do
+while read -r test verdict seconds tree; do
   if [[ $verdict != pass ]]; then
-    echo "mutants: test $test does not pass unmutated ($verdict), see $out/base_$test/mutant.log"
+    echo "mutants: test $test does not pass unmutated ($verdict), see $tree/mutant.$test.log"
     exit 1
   fi
   limit[$test]=$((3 * seconds + 60))
@@ -129,7 +158,7 @@ run_row() {
 }
 
 export -f run_row
-verdicts=$(for row in "${rows[@]}"; do
+verdicts=$(for row in "${queue[@]}"; do
   test=$(cut -f8 <<<"$row")
   printf '%s\0%s\0' "$row" "${limit[$test]}"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_row "$0" "$1"')

@@ -38,10 +38,9 @@ for warning in $waived; do
 done
 
 # shellcheck disable=SC2086
-if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps --build-jobs 2 --Mdir "$out/obj" -o sim ${COVERAGE_FLAGS:-} \
-  rtl/lint/verilator.vlt -f "$list" --top-module "$top" "${waive_flags[@]}" $flags \
-  >"$out/build.log" 2>&1; then
+if ! dv/scripts/verilate.sh "$out/obj" "$top" --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps ${COVERAGE_FLAGS:-} rtl/lint/verilator.vlt -f "$list" \
+  "${waive_flags[@]}" $flags >"$out/build.log" 2>&1; then
   for seed in "${seeds[@]}"; do
     result "$seed" "FAIL build error, see $out/build.log"
   done
@@ -53,10 +52,15 @@ run_seed() {
   local seed=$1
   mkdir -p "$out/$seed"
   local log=$out/$seed/run.log
+  local TIMEFORMAT='run %R %U %S' status
   # shellcheck disable=SC2086
-  (cd "$out/$seed" && timeout "$timeout_s" ../obj/sim +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 $plusargs </dev/null) >"$log" 2>&1
-  local status=$?
+  {
+    time {
+      (cd "$out/$seed" && timeout "$timeout_s" ../obj/sim +verilator+seed+"$seed" \
+        +verilator+rand+reset+2 $plusargs </dev/null) >"$log" 2>&1
+    }
+    status=$?
+  } 2>"$out/$seed/time"
   if ((status == 124)); then
     result "$seed" "FAIL time-out after ${timeout_s} s"
   elif ((status != 0)); then

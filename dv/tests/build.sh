@@ -10,9 +10,9 @@ top=$3
 mkdir -p "$out"
 rm -f "$out/status"
 # shellcheck disable=SC2086
-if verilator --binary --timing --assert --x-assign unique --x-initial unique \
-  --timescale 1ns/1ps --build-jobs 0 --Mdir "$out/obj" -o sim ${COVERAGE_FLAGS:-} \
-  rtl/lint/verilator.vlt -f "$list" --top-module "$top" >"$out/build.log" 2>&1; then
+if dv/scripts/verilate.sh "$out/obj" "$top" --assert --x-assign unique --x-initial unique \
+  --timescale 1ns/1ps ${COVERAGE_FLAGS:-} rtl/lint/verilator.vlt -f "$list" \
+  >"$out/build.log" 2>&1; then
   echo PASS >"$out/status"
 else
   echo "FAIL build error, see $out/build.log" >"$out/status"

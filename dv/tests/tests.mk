@@ -27,22 +27,48 @@ TESTS += $(addprefix top_,$(TOP_TESTS)) tb_selftest
 tb_selftest_SEEDS := 1 2 3
 $(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := 1 2 3))
 
+# tests with the longest seeds start first, the rest follow in list order
+TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate soft_throughput \
+  commit_code history_order latency_soft_cluster throughput throughput_short_tr soft_page_types \
+  soft_mixed history_evict history_lru
+TEST_FIRST += $(addprefix top_,$(filter $(TOP_TESTS),$(TOP_SLOW)) \
+  $(filter-out $(TOP_SLOW),$(TOP_TESTS)))
+
 .PHONY: top-build tb-selftest-build test-long
 
+top_case = $(TOP_MODEL) dv/tests/cases/top_$(or $(top_$(1)_CASE),$(1)).toml
+top_limits = "$(or $(top_$(1)_TIMEOUT),300)" "+test=$(or $(top_$(1)_SCENARIO),$(1))"
+
+# the builds draw on make's job server
 top-build:
-	dv/tests/build.sh $(TOP_BUILD) dv/tests/top.f ugr_top_test
+	+dv/tests/build.sh $(TOP_BUILD) dv/tests/top.f ugr_top_test
 
 tb-selftest-build:
-	dv/tests/build.sh $(BUILD)/tb_selftest dv/tb/selftest.f ugr_tb_selftest
+	+dv/tests/build.sh $(BUILD)/tb_selftest dv/tb/selftest.f ugr_tb_selftest
 
+# every seed is a job of its own, and the cases are generated while the model builds
+$(foreach test,$(TOP_TESTS),$(eval test-bench-top_$(test): \
+  $(addprefix test-seed-top_$(test).,$(or $(top_$(test)_SEEDS),1))))
+$(foreach test,$(TOP_TESTS),$(foreach seed,$(or $(top_$(test)_SEEDS),1), \
+  $(eval test-seed-top_$(test).$(seed): test-case-top_$(test))))
+
+test-case-top_%:
+	dv/tests/run.sh case $(BUILD)/test/top_$* "$(call top_case,$*)"
+
+test-seed-top_%: top-build
+	dv/tests/run.sh seed $(BUILD)/test/top_$(basename $*) $(TOP_BUILD) \
+	  $(call top_limits,$(basename $*)) $(subst .,,$(suffix $*))
+
+# a test outside TOP_TESTS runs its seeds in one job
 test-bench-top_%: top-build
-	dv/tests/run.sh $(BUILD)/test/top_$* $(TOP_BUILD) \
-	  "$(TOP_MODEL) dv/tests/cases/top_$(or $(top_$*_CASE),$*).toml" "$(or $(top_$*_TIMEOUT),300)" \
-	  "+test=$(or $(top_$*_SCENARIO),$*)" $(call test_seeds,top_$*)
+	$(if $(filter $*,$(TOP_TESTS)),,dv/tests/run.sh case $(BUILD)/test/top_$* "$(call top_case,$*)")
+	$(if $(filter $*,$(TOP_TESTS)),,dv/tests/run.sh seed $(BUILD)/test/top_$* $(TOP_BUILD) \
+	  $(call top_limits,$*) $(call test_seeds,top_$*))
 
 test-bench-tb_selftest: tb-selftest-build
-	dv/tests/run.sh $(BUILD)/test/tb_selftest $(BUILD)/tb_selftest \
-	  "python3 dv/tb/selftest_case.py" 120 "" $(tb_selftest_SEEDS)
+	dv/tests/run.sh case $(BUILD)/test/tb_selftest "python3 dv/tb/selftest_case.py"
+	dv/tests/run.sh seed $(BUILD)/test/tb_selftest $(BUILD)/tb_selftest 120 "" \
+	  $(tb_selftest_SEEDS)
 
 test-long:
 	rm -rf $(BUILD)/test-long
@@ -52,6 +78,5 @@ test-long:
 	  $(addsuffix /1,$(addprefix top_,$(TOP_LONG_TESTS)))
 
 test-long-top_%: top-build
-	dv/tests/run.sh $(BUILD)/test-long/top_$* $(TOP_BUILD) \
-	  "$(TOP_MODEL) dv/tests/cases/top_$(or $(top_$*_CASE),$*).toml" "$(or $(top_$*_TIMEOUT),300)" \
-	  "+test=$(or $(top_$*_SCENARIO),$*)" 1
+	dv/tests/run.sh case $(BUILD)/test-long/top_$* "$(call top_case,$*)"
+	dv/tests/run.sh seed $(BUILD)/test-long/top_$* $(TOP_BUILD) $(call top_limits,$*) 1

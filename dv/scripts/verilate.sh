@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# usage: verilate.sh obj_dir top_module verilator_argument...
+# Builds obj_dir/sim and writes its wall, user and system seconds to obj_dir/time.
+set -euo pipefail
+
+obj=$1
+top=$2
+shift 2
+
+mkdir -p "$obj"
+
+# Under make the compile draws on make's job server, so the builds and runs of one make call
+# never hold more than its -j together. The caller's variable overrides stay out of the
+# generated makefile.
+jobs=(-j "${BUILD_JOBS:-4}")
+if [[ ${MAKEFLAGS:-} == *jobserver-auth* ]]; then
+  jobs=()
+  export MAKEFLAGS=${MAKEFLAGS%% -- *}
+  unset MAKEOVERRIDES
+fi
+
+# A testbench process with its tasks inlined can become one coroutine of 100,000 lines, which
+# takes gcc many minutes at -Os but little of the run time. Files holding such a coroutine are
+# compiled at -O0. They read the plain header, because the precompiled one is built at -Os and
+# gcc refuses it, and private keeps their settings off that shared header.
+unoptimized() {
+  awk '
+    FNR == 1 { start = 0 }
+    /^VlCoroutine .*___eval_initial__.*\) \{$/ { start = FNR; next }
+    /^}$/ && start { if (FNR - start > 20000) print FILENAME; start = 0 }
+  ' "$obj"/*.cpp | sort -u | while read -r file; do
+    echo "$(basename "$file" .cpp).o: private OPT_FAST := -O0"
+    echo "$(basename "$file" .cpp).o: private VK_PCH_I_FAST := \$(CFG_CXXFLAGS_PCH_I) \$(VK_PCH_H)"
+  done
+}
+
+TIMEFORMAT='%R %U %S'
+{
+  time {
+    verilator --cc --exe --main --timing --Mdir "$obj" -o sim --top-module "$top" "$@"
+    unoptimized >"$obj/unoptimized.mk"
+    make --no-print-directory -C "$obj" -f "V$top.mk" -f unoptimized.mk "${jobs[@]}"
+  } 2>&1
+} 2>"$obj/time.raw"
+read -r wall user sys < <(tail -n 1 "$obj/time.raw")
+echo "build $wall $user $sys" >"$obj/time"
+rm -f "$obj/time.raw"
