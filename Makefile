@@ -63,6 +63,7 @@ help:
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
+	@echo "make gate      Icarus run of the synthesized UNIT from unknown values through reset"
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make coverage  every test with line and user coverage, against the targets"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
@@ -103,6 +104,12 @@ synth:
 
 pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
+
+# the netlist of make synth from unknown flop values, through reset
+.PHONY: gate
+gate:
+	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v \
+	  dv/gate/tb_gate_$(UNIT:ugr_%=%).sv
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants
