@@ -100,7 +100,7 @@ elab:
 	dv/scripts/elab.sh $(BUILD)/elab $(ELAB_F) $(ELAB_TOPS)
 
 synth:
-	syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
+	$(if $(filter ugr_top,$(UNIT)),syn/top.sh $(BUILD)/syn/$(UNIT),syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
 
 pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)

@@ -1,13 +1,11 @@
 Timing
 ======
 
-Every unit is synthesized on its own for ASAP7 by ``make synth`` and timed at the slow corner
-against one clock of 2,222 ps (450 MHz). No unit misses 450 MHz after synthesis. The smallest margin
-is the phase-2 stage of ugr_ms with +537 ps, and ugr_bf, timed whole, has +967 ps. The ugr_code and
-ugr_verify rows were taken before the min-sum layer list and the statistics were added, and the
-whole-unit ugr_ms row before its last two changes (a three-entry summary queue and the end of an
-iteration at the last list entry). Those changes have been timed only in the two ugr_ms stages they
-touch.
+The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
+MHz), unit by unit and as a whole (ugr_top). The figures in this chapter come from the RTL of commit
+e1f0ec0 unless a table says otherwise. Every unit meets 450 MHz after synthesis. The smallest margin
+is +592 ps, on a register path of ugr_ms from the issue window into phase 1, and ugr_bf, synthesized
+flat, has +967 ps.
 
 Method
 ------
@@ -18,9 +16,10 @@ where one exists and ``rtl/ugr_top.f`` otherwise, elaborates with slang, maps to
 the slow corner (WC, SS libraries) with the flow's ABC speed script and leaves every array over
 4,096 bits to the fakeram7 and fakeregfile macros that the RAM wrappers name. ``SYN_F`` names
 another file list, and flow variables such as ``SYNTH_HIERARCHICAL`` and ``ABC_AREA`` pass through
-to the flow.
+to the flow. A second ``make synth`` of an unchanged unit takes its figures from the last timing
+report and does not time the unit again.
 
-The constraints are the same for every unit:
+The constraints are the same for every unit and for ugr_top:
 
 ================================  ===============================================================
 Constraint                        Value
@@ -29,11 +28,13 @@ clock ``clk``                     2,222 ps, ideal before placement
 input delay, every input          555.5 ps maximum (a quarter period), 222.2 ps minimum
 output delay, every output        555.5 ps maximum, 0 minimum
 ``rst_n``                         false path before placement, because the reset is not buffered
+``sync_rst_n`` in ugr_top         false path before placement, for the same reason (it is the
+                                  reset synchronizer output that resets every unit)
 ================================  ===============================================================
 
 Each unit may therefore take three quarters of the period from a register to an output or from an
-input to a register, and half the period from an input to an output. Paths between units are
-estimated separately below.
+input to a register, and half the period from an input to an output. In ugr_top the paths between
+units are timed as they are, and only the ports of ugr_top carry these delays.
 
 Before the figure is taken, ``syn/sta.tcl`` runs ``repair_design -pre_placement``, which buffers
 nets with high fanout and resizes their drivers. This is needed because Yosys leaves nets into macro
@@ -43,41 +44,84 @@ any case. The figures include pin loads but no wire parasitics, and the clock is
 reported in four groups: input to register, register to register, register to output and input to
 output.
 
+Whole design
+~~~~~~~~~~~~
+
+``make synth UNIT=ugr_top`` (``syn/top.sh``) builds the design from the bottom up, because one
+Yosys run over the whole design does not fit in 24 GiB. A hierarchical run with the area script
+(``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``) was stopped by the out-of-memory
+killer after 75 minutes, while ABC mapped the first decode engine of ugr_bf. The script works in
+three steps:
+
+1. Every unit that ugr_top instantiates is synthesized and timed by ``syn/flow.sh``, one after the
+   other, in the folder that ``make synth UNIT=<unit>`` uses. A unit that is up to date is not run
+   again. ugr_ms is synthesized with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1`` and every other unit flat.
+2. ugr_top is synthesized with every unit as a black box (``SYNTH_BLACKBOXES``), which leaves the
+   glue logic between the units.
+3. The glue netlist and the twelve unit netlists are joined through ``SYNTH_NETLIST_FILES`` into
+   one ``1_synth.odb``, which ``syn/sta.tcl`` times exactly as it times a unit.
+
+The flow keeps the first of two modules with the same name and drops the other without a warning,
+so the script stops if a module name occurs in more than one netlist. Slang writes the parameters
+of every black box onto its instance, and the Verilog reader of OpenROAD does not accept parameter
+values, so the script removes them from the glue netlist. No instance in ugr_top overrides a
+parameter, and the unit netlists have none.
+
+Logic is not optimized across a unit boundary. As a check of the method, ugr_track was joined in
+the same way from its two submodules and gave 16,792 cells and +886 ps, against 16,789 cells and
++924 ps for the flat synthesis of the unit.
+
 Results
 -------
 
-Cells are counted by Yosys after mapping, before buffering. Slack is the worst setup slack at the
-slow corner. Hold slack at the slow corner is positive in every unit (54 ps or more). The run time
-is that of the whole ``make synth`` on an eight-core machine shared with other jobs.
+Cells are counted after mapping and before buffering. Area is the footprint of the cells and macros
+in the LEF, also before buffering. Slack is the worst setup slack at the slow corner. Hold slack at
+the slow corner is positive in every unit (54 ps or more). The run time is that of the whole
+``make synth`` on an eight-core machine shared with other jobs (a load average of 15 to 50 during
+these runs). Peak memory is the largest
+resident size of one process (Yosys or OpenROAD), as GNU time reports it.
+
+============== ======================== ======= ======================= ======= ====== ===== ======
+Unit           ``make synth`` variables Cells   Macros                  Area    Slack  Run   Peak
+                                                                        (um2)   (ps)   time  memory
+                                                                                       (min) (GiB)
+============== ======================== ======= ======================= ======= ====== ===== ======
+ugr_reset_sync ``UNIT=ugr_reset_sync``  5       none                    1       +1,565 1     0.3
+ugr_regs       ``UNIT=ugr_regs``        13,547  5 fakeregfile_128x64    3,269   +730   2     0.4
+ugr_intake     ``UNIT=ugr_intake``      26,593  none                    3,697   +648   4     0.4
+ugr_seq        ``UNIT=ugr_seq``         163,228 none                    21,540  +678   22    1.1
+ugr_track      ``UNIT=ugr_track``       16,789  32 fakeram7_128x64,     14,062  +924   3     0.4
+                                                2 fakeregfile_64x64
+ugr_ms         ``UNIT=ugr_ms``          502,887 160 fakeregfile_128x64, 129,077 +592   20    3.6
+               ``SYNTH_HIERARCHICAL=1``         90 fakeregfile_32x46,
+               ``ABC_AREA=1``                   65 fakeregfile_64x64
+ugr_sbuf       ``UNIT=ugr_sbuf``        140,707 256 fakeram7_128x64,    112,416 +766   12    1.0
+                                                1 fakeregfile_128x64,
+                                                9 fakeregfile_64x64
+ugr_llr        ``UNIT=ugr_llr``         27,018  none                    3,226   +1,090 3     0.4
+ugr_code       ``UNIT=ugr_code``        18,889  60 fakeregfile_128x64,  20,922  +1,012 3     0.4
+                                                27 fakeram7_64x21
+ugr_bf         ``UNIT=ugr_bf``          882,967 40 fakeregfile_128x64,  128,072 +967   83    4.1
+                                                32 fakeram7_128x64
+ugr_verify     ``UNIT=ugr_verify``      164,524 none                    21,986  +656   15    1.2
+ugr_out        ``UNIT=ugr_out``         20,718  24 fakeregfile_128x64,  9,869   +801   2     0.4
+                                                4 fakeregfile_32x46
+============== ======================== ======= ======================= ======= ====== ===== ======
+
+The rows below were taken on earlier RTL and were not repeated in this run. Their cells are those
+that Yosys counts, and their run times were measured on a machine with less load.
 
 =========== ==================================== ======== ===================== ====== ======
 Unit        ``make synth`` variables             Cells    Macros                Slack  Run
                                                                                 (ps)   time
 =========== ==================================== ======== ===================== ====== ======
-ugr_intake  ``UNIT=ugr_intake``                  25,761   none                  +745   1 min
-ugr_regs    ``UNIT=ugr_regs``                    13,547   5 fakeregfile_128x64  +730   7 min
-ugr_seq     ``UNIT=ugr_seq``                     163,228  none                  +678   9 min
-ugr_track   ``UNIT=ugr_track``                   16,789   32 fakeram7_128x64,   +924   4 min
-                                                          2 fakeregfile_64x64
-ugr_sbuf    ``UNIT=ugr_sbuf``                    140,707  256 fakeram7_128x64,  +765   6 min
-                                                          1 fakeregfile_128x64,
-                                                          9 fakeregfile_64x64
-ugr_llr     ``UNIT=ugr_llr``                     6,197    none                  +1,134 1 min
-ugr_out     ``UNIT=ugr_out``                     28,450   112 fakeregfile_32x46 +896   1 min
-ugr_code    ``UNIT=ugr_code``                    21,787   27 fakeram7_64x21,    +1,029 2 min
-                                                          128 fakeregfile_32x46
-ugr_verify  ``UNIT=ugr_verify``                  127,834  none                  +929   8 min
-ugr_bf      ``UNIT=ugr_bf``                      882,882  32 fakeram7_128x64,   +967   35 min
-                                                          40 fakeregfile_128x64
 ugr_bf      ``UNIT=ugr_bf``                      910,358  32 fakeram7_128x64,   +941   24 min
             ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``           40 fakeregfile_128x64
 ugr_bf_load ``UNIT=ugr_bf_load``                 196,482  none                  +800   6 min
             ``SYN_F=rtl/ugr_bf.f``
 ugr_bf_dec  ``UNIT=ugr_bf_dec``                  323,271  none                  +1,232 13 min
             ``SYN_F=rtl/ugr_bf.f``
-ugr_ms      ``UNIT=ugr_ms``                      465,628  315 fakeregfile,      +607   45 min
-            ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``           three sizes
-ugr_ms      ``UNIT=ugr_ms_phase2``               128,113  see ugr_ms            +537   n/a
+ugr_ms      ``UNIT=ugr_ms_phase2``               128,113  not listed            +537   n/a
             ``SYN_F=rtl/ugr_ms.f``
 ugr_ms      ``UNIT=ugr_ms_issue``                7,292    none                  +547   n/a
             ``SYN_F=rtl/ugr_ms.f``
@@ -94,12 +138,13 @@ ugr_intake
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +745       ``regs_intake_chan_cmd`` (quiesce, abort) through the accepting
+in to out       +648       ``regs_intake_chan_cmd`` (quiesce, abort) through the accepting
                            mask and the round-robin grant to ``req_ready``
-in to reg       +832       ``regs_epoch_valid`` through the admission decision, the queue pop
-                           and the next read pointer to the head read of a channel queue
-reg to out      +1,095     ``s1_req`` tag through the duplicate check to ``intake_regs_dup_tag``
-reg to reg      +1,184     ``s1_req`` tag through the duplicate check to the tag table
+in to reg       +910       ``regs_epoch_valid`` through the admission decision and the queue
+                           pop to the bypass register of a channel queue
+reg to out      +1,082     ``s1_req`` tag through the duplicate check to ``intake_regs_dup_tag``
+reg to reg      +1,251     the entry count of a channel queue to the arrival order
+                           ``order_chan_q``
 ==============  =========  ===================================================================
 
 ugr_regs
@@ -107,8 +152,7 @@ ugr_regs
 
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
 fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
-of area, and now it has 13,547 cells and five macros in 3,241 um2, of which the macros take
-1,376 um2. Both figures are from ``make synth UNIT=ugr_regs``.
+of area (``make synth UNIT=ugr_regs`` on earlier RTL).
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -127,13 +171,14 @@ ugr_seq
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +618       ``intake_abort_vec`` through the per-channel first-set pick of a
+in to reg       +678       ``intake_abort_vec`` through the per-channel first-set pick of a
                            tag to cancel (64 tags) to the tag's cancel state ``cancel_q``
-in to out       +709       ``intake_seq_flush`` through the read placement to
+in to out       +680       ``top_init_done`` through the read placement to
                            ``seq_sbuf_read_valid``
-reg to out      +734       ``fire_tag`` of the read stage through the tag's read fields to
+reg to out      +736       ``fire_tag`` of the read stage through the tag's read fields to
                            ``seq_sbuf_read``
-reg to reg      +994       ``e1_tag_q`` through the tag decode to the escalation state
+reg to reg      +961       ``r1_tag`` through the tag decode to the estimate wait state
+                           ``est_wait_q``
 ==============  =========  ===================================================================
 
 ugr_sbuf
@@ -142,12 +187,11 @@ ugr_sbuf
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +739       ``sense_tid`` of a first beat through the read-table lookup and the
+in to reg       +766       ``sense_tid`` of a first beat through the read-table lookup and the
                            packet classification to the line-slot control
-in to out       +964       ``top_init_done`` to ``sense_tready``
-reg to reg      +1,219     a port's ``row_tag`` through the map-ready lookup and the row grant
-                           to the release-queue pop
-reg to out      +1,296     ``in_packet`` of a port to ``sense_tready``
+in to out       +966       ``top_init_done`` to ``sense_tready``
+reg to reg      +1,239     ``in_packet`` of a port to its line-slot control
+reg to out      +1,322     ``in_packet`` of a port to ``sense_tready``
 ==============  =========  ===================================================================
 
 ugr_llr
@@ -156,10 +200,11 @@ ugr_llr
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +1,134     ``regs_llr_erased_thresh`` through the erased compare to
+in to out       +1,090     ``ms_llr_table_req`` to ``llr_regs_table_req``
+in to reg       +1,171     ``regs_llr_erased_thresh`` through the erased compare to
                            ``llr_bf_count``
-reg to reg      +1,369     chunk counts to the group sums
-reg to out      +1,417     output registers to ``llr_bf_pair_valid``
+reg to out      +1,383     output registers to ``llr_bf_pair_valid``
+reg to reg      +1,413     chunk counts to the group sums
 ==============  =========  ===================================================================
 
 ugr_out
@@ -168,11 +213,10 @@ ugr_out
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +896       ``seq_out_cmd_valid`` to ``out_regs_live_dec_valid``
-in to reg       +1,068     ``seq_out_cmd_valid`` to a completion queue entry
-reg to out      +1,141     write response pointer to ``out_regs_live_dec_slot``
-reg to reg      +1,444     ``w_ptr_q`` through the output slot address to the write address
-                           pins of the slot macros
+in to out       +801       ``seq_out_cmd_valid`` to ``out_regs_live_dec_valid``
+in to reg       +1,012     ``seq_out_cmd_valid`` to a completion queue entry
+reg to out      +1,083     write response pointer to ``out_regs_live_dec_slot``
+reg to reg      +1,466     ``aw_ptr_q`` to ``axi_awaddr``
 ==============  =========  ===================================================================
 
 ugr_code
@@ -181,10 +225,10 @@ ugr_code
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +1,029     ``bf_code_load_req`` through the list address add to the read address
-                           pins of the load engine's list macros
-reg to reg      +1,211     ``init_col_q`` to the address pins of the CODE shadow macros
-reg to out      +1,463     ``state_q`` to ``code_regs_shadow_ready``
+in to reg       +1,012     ``verify_code_req`` to the read address pins of a list macro of the
+                           verify copy
+reg to reg      +1,090     ``init_col_q`` to the address pins of the CODE shadow macros
+reg to out      +1,454     ``state_q`` to ``code_regs_shadow_ready``
 ==============  =========  ===================================================================
 
 ugr_verify
@@ -193,37 +237,48 @@ ugr_verify
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +929       ``bf_verify_dec_valid`` through the stream pick to
-                           ``verify_code_valid``
-reg to out      +995       ``s1_pair_q`` to ``verify_out_wr_valid``
-in to reg       +1,040     ``code_verify_list`` shift through the rotator to ``r1_rotated_q``
-reg to reg      +1,484     ``s1_pair_q`` to the first-word flag of the CRC
+in to out       +656       ``bf_verify_dec`` through the stream pick to
+                           ``verify_out_alloc_valid``
+reg to out      +792       ``s1_pair_q`` to ``verify_out_wr_valid``
+in to reg       +1,065     ``code_verify_list`` shift through the rotator to ``r1_rotated_q``
+reg to reg      +1,213     ``s1_pair_q`` to a partial sum of the CRC
+==============  =========  ===================================================================
+
+ugr_ms
+~~~~~~
+
+==============  =========  ===================================================================
+Group           Slack      Path
+==============  =========  ===================================================================
+reg to reg      +592       ``window_q`` of the issue stage to ``token_s1_q`` of phase 1
+reg to out      +1,109     the iteration count of a phase-2 verdict to ``ms_code_layer_valid``
+in to reg       +1,116     ``verify_ms_dec_ready`` to the pins of a post-processing RAM macro
 ==============  =========  ===================================================================
 
 ugr_bf
 ~~~~~~
 
-A flat synthesis of the whole ugr_bf spends 20 of its 27 minutes in ABC, and its timing analysis
-takes another 8 minutes. Hierarchical synthesis with the speed script maps the two decode engines
-one after the other and is slower, and it had not finished the second engine after 30 minutes.
-Hierarchical synthesis with the area script (``ABC_AREA=1``) finishes in 24 minutes with +941 ps,
-26 ps less than the flat run, and is the quicker way to time the unit. The load engine and the
-decode engine were also synthesized alone with the speed script. The table gives the flat run.
+The flat synthesis of ugr_bf spent 69 minutes in Yosys in this run (35 minutes of processor time,
+most of it in ABC, and 3.0 GiB at most), and its timing analysis took another 12 minutes. On earlier
+RTL and a less loaded machine, hierarchical synthesis with the speed script mapped the two decode
+engines one after the other and had not finished the second engine after 30 minutes, while
+hierarchical synthesis with the area script (``ABC_AREA=1``) finished in 24 minutes with +941 ps.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
 in to reg       +967       ``code_bf_load_list`` shift through the load engine's rotator to
                            ``rot_s3_q``
-reg to reg      +1,082     the ones count written back by a decode engine to its corrected-bit
-                           total
+reg to reg      +1,009     the buffer state ``buf_state_q`` to ``last_pair_q`` of a drain
+                           stream
 in to out       +1,090     ``llr_bf_pair`` pair index to ``bf_code_load_req``
-reg to out      +1,205     ``pair_q`` of a decode engine to ``bf_code_dec_valid``
+reg to out      +1,183     ``pair_q`` of a decode engine to ``bf_code_dec_valid``
 ==============  =========  ===================================================================
 
-The decode engine alone (speed script) has the slack below in each stage of its slot pipeline, taken
-as the worst path into the registers that the stage writes. Stage 6 closes the loop through the
-syndrome register that sets the flip delay, and it has more than half a period to spare.
+The decode engine alone (``make synth UNIT=ugr_bf_dec SYN_F=rtl/ugr_bf.f``, speed script, earlier
+RTL) has the slack below in each stage of its slot pipeline, taken as the worst path into the
+registers that the stage writes. Stage 6 closes the loop through the syndrome register that sets
+the flip delay, and it has more than half a period to spare.
 
 =====  ==========================================================  =========
 Stage  Work                                                        Slack
@@ -237,37 +292,38 @@ Stage  Work                                                        Slack
 =====  ==========================================================  =========
 
 The load engine's worst register path is the sum of the syndrome weight groups (+1,098 ps), and its
-worst port path is ``llr_bf_pair_valid`` to the page RAM write enable (+800 ps).
+worst port path is ``llr_bf_pair_valid`` to the page RAM write enable (+800 ps), both from
+``make synth UNIT=ugr_bf_load SYN_F=rtl/ugr_bf.f`` on earlier RTL.
 
 Paths between units
 -------------------
 
 ``syn/sta.tcl`` also writes the worst slack of every port into ``ugr_synth_ports.rpt`` beside the
-timing report. A path between two units is estimated by adding the slacks of an output and of the
-input of the same name and taking away the 1,111 ps that the two port delays reserve. Over the 4,432
-bit connections between the units, with ugr_bf from its flat synthesis, the worst estimate is
-+775 ps, from ``intake_seq_flush`` through ugr_seq to the flush input of ugr_sbuf. The estimate
-ignores wires between units, and it checks a path that crosses three units, through the
-input-to-output path of the middle one, only as two separate pairs.
+timing report. On earlier RTL, a path between two units was estimated by adding the slacks of an
+output and of the input of the same name and taking away the 1,111 ps that the two port delays
+reserve. Over the 4,432 bit connections between the units, with ugr_bf from its flat synthesis, the
+worst estimate was +775 ps, from ``intake_seq_flush`` through ugr_seq to the flush input of
+ugr_sbuf. The estimate ignores wires between units, and it checks a path that crosses three units,
+through the input-to-output path of the middle one, only as two separate pairs. The timing of
+ugr_top replaces it.
 
 Placement
 ---------
 
-Two units were placed with the flow's own place step and the same configuration, which repairs setup
-by resizing and buffering, to see what wires take. ugr_intake, after detailed placement, has +435 ps
-(+745 ps after synthesis), and its register to register slack falls from +1,184 to +726 ps. ugr_seq,
-after global placement and resizing (its detailed placement did not finish within 30 minutes), has
-+280 ps (+618 ps after synthesis), on a path from ``intake_abort_vec`` into the read issue stage.
-Both still meet 450 MHz without a clock tree.
+Two units were placed on earlier RTL with the flow's own place step and the same configuration,
+which repairs setup by resizing and buffering, to see what wires take. ugr_intake, after detailed
+placement, has +435 ps (+745 ps after synthesis), and its register to register slack falls from
++1,184 to +726 ps. ugr_seq, after global placement and resizing (its detailed placement did not
+finish within 30 minutes), has +280 ps (+618 ps after synthesis), on a path from
+``intake_abort_vec`` into the read issue stage. Both still meet 450 MHz without a clock tree.
 
 Not run
 -------
 
-Placement and routing of the units (``make pnr``), the fast corner and hold after clock tree
-synthesis were not run. No timing exception is set other than the reset false path before
-placement.
+Placement and routing (``make pnr``) are described in the chapter Layout, which has run ugr_llr
+alone. The fast corner and hold after clock tree synthesis were not run for the figures of this
+chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
+timing exception is set other than the two reset false paths before placement.
 
-ugr_top has no synthesis figure. Because ugr_bf alone takes 35 minutes flat, the hierarchical run
-with the area script was used (``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``). On a
-24 GiB machine shared with other jobs the out-of-memory killer stopped it after 75 minutes, while
-ABC mapped the first decode engine of ugr_bf. The flat run was not tried.
+ugr_top has no figure yet. Its bottom-up run on commit e1f0ec0 had synthesized every unit and joined
+the netlists, and it was still timing the joined design when this chapter was written.

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: flow.sh synth|pnr out_dir unit file_list [NAME=value ...]
+# usage: flow.sh synth|pnr|netlist out_dir unit file_list [NAME=value ...]
 set -euo pipefail
 
 stage=$1
@@ -67,22 +67,53 @@ sta() {
   grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
 }
 
+# netlist only, for a design whose units are black boxes
+if [[ $stage == netlist ]]; then
+  echo "flow: netlist of $unit, log in $logs"
+  "${orfs[@]}" "$results/1_2_yosys.v" >"$out/synth.log" 2>&1 || {
+    tail -20 "$out/synth.log"
+    echo "flow: synthesis failed"
+    exit 1
+  }
+  if [[ ! -s $results/1_2_yosys.v ]]; then
+    echo "flow: $results/1_2_yosys.v is missing"
+    exit 1
+  fi
+  exit 0
+fi
+
+# timing is taken again only when the netlist or the timing scripts have changed
+timing=$reports/ugr_synth_timing.rpt
+if [[ $stage == synth && -s $timing ]] && "${orfs[@]}" -q synth >/dev/null 2>&1 &&
+  [[ $timing -nt $results/1_synth.odb && $timing -nt syn/sta.tcl && $timing -nt syn/constraint.sdc ]]; then
+  echo "flow: $unit is up to date"
+  grep '^ugr ' "$timing" | sed 's/^ugr /flow: /'
+  exit 0
+fi
+
 echo "flow: synthesis of $unit, log in $logs"
 "${orfs[@]}" synth >"$out/synth.log" 2>&1 || {
   tail -20 "$out/synth.log"
   echo "flow: synthesis failed"
   exit 1
 }
-for file in "$results/1_synth.odb" "$results/1_synth.sdc" "$reports/synth_stat.txt"; do
+for file in "$results/1_synth.odb" "$results/1_synth.sdc"; do
   if [[ ! -s $file ]]; then
     echo "flow: $file is missing"
     exit 1
   fi
 done
-# a hierarchical synthesis reports every module, then the totals under its design hierarchy
-first=$(grep -n '^=== design hierarchy ===' "$reports/synth_stat.txt" | cut -d: -f1 || true)
-tail -n +"${first:-1}" "$reports/synth_stat.txt" | grep -E 'Chip area|cells$|fake' |
-  sed -E 's/^ +/flow: /'
+# An assembled netlist has no Yosys report, so its cells are counted by syn/sta.tcl alone.
+if [[ -z ${SYNTH_NETLIST_FILES:-} ]]; then
+  if [[ ! -s $reports/synth_stat.txt ]]; then
+    echo "flow: $reports/synth_stat.txt is missing"
+    exit 1
+  fi
+  # a hierarchical synthesis reports every module, then the totals under its design hierarchy
+  first=$(grep -n '^=== design hierarchy ===' "$reports/synth_stat.txt" | cut -d: -f1 || true)
+  tail -n +"${first:-1}" "$reports/synth_stat.txt" | grep -E 'Chip area|cells$|fake' |
+    sed -E 's/^ +/flow: /'
+fi
 sta synth 1_synth.odb 1_synth.sdc WC
 
 if [[ $stage == synth ]]; then

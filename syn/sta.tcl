@@ -7,7 +7,28 @@ if { $::env(UGR_STA_STAGE) == "synth" } {
   if { [llength $reset_ports] > 0 } {
     set_false_path -from $reset_ports
   }
+  # The units of ugr_top take their reset from the synchronizer, which is just as unbuffered.
+  set reset_nets [get_nets -quiet sync_rst_n]
+  if { [llength $reset_nets] > 0 } {
+    set_false_path -through $reset_nets
+  }
 }
+
+# cells and macros as read
+set block [ord::get_db_block]
+set cell_count 0
+set cell_area 0
+set macros [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cell_count
+  set cell_area [expr { $cell_area + [$master getWidth] * [$master getHeight] }]
+  if { [$master isBlock] } {
+    dict incr macros [$master getName]
+  }
+}
+set microns [$block getDbUnitsPerMicron]
+set cell_area [expr { double($cell_area) / ($microns * $microns) }]
 
 # Yosys leaves nets into macro pins unbuffered (one gate driving 100 or more regfile address pins),
 # and placement buffers them anyway, so they are buffered here before the synthesis figure is taken.
@@ -40,6 +61,11 @@ close $channel
 
 set report $::env(REPORTS_DIR)/ugr_$::env(UGR_STA_STAGE)_timing.rpt
 set channel [open $report w]
+puts $channel "ugr cells $cell_count"
+puts $channel "ugr cell_area [format %.1f $cell_area]"
+dict for {name count} $macros {
+  puts $channel "ugr macro $name $count"
+}
 close $channel
 foreach corner $::env(UGR_STA_CORNERS) {
   report_checks -scenes $corner -path_delay max -group_path_count 5 \
