@@ -6,6 +6,8 @@ MHz), unit by unit and as a whole (ugr_top). The figures in this chapter come fr
 e1f0ec0 unless a table says otherwise. Every unit meets 450 MHz after synthesis. The smallest margin
 is +592 ps, on a register path of ugr_ms from the issue window into phase 1, and ugr_bf, synthesized
 flat, has +967 ps.
+The whole design has been joined from the unit netlists and timed without buffering, but its
+timing after buffering did not finish (see Not run).
 
 Method
 ------
@@ -126,6 +128,36 @@ ugr_ms      ``UNIT=ugr_ms_phase2``               128,113  not listed            
 ugr_ms      ``UNIT=ugr_ms_issue``                7,292    none                  +547   n/a
             ``SYN_F=rtl/ugr_ms.f``
 =========== ==================================== ======== ===================== ====== ======
+
+Whole design, results
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=ugr_top`` on commit e1f0ec0 joined the twelve unit netlists of the table above
+and the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
+fakeram7_64x21, 290 fakeregfile_128x64, 76 fakeregfile_64x64 and 94 fakeregfile_32x46), with a
+footprint of 468,137 um2 before buffering. These counts are the sums of the unit runs, so no cell
+was lost in the join.
+
+The joined netlist was timed by hand with ``syn/sta.tcl`` with its ``repair_design`` step left
+out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its figures are not the
+requirement's figure, which needs the buffering step:
+
+==============  =========  ===================================================================
+Group           Slack      Path
+==============  =========  ===================================================================
+in to out       +755       ``apb_pwdata`` through the refusal check of ugr_regs to ``apb_pready``
+in to reg       +853       ``sense_tid`` through the read-table lookup of ugr_sbuf to a line slot
+reg to out      +993       ``addr_q`` of ugr_regs through the read multiplexer to ``apb_prdata``
+reg to reg      -2,022     ``valid_q`` of the ugr_ms phase 1 through an unbuffered net of fanout
+                           90 to the write enables of its row RAMs (a slew of 4.7 ns)
+==============  =========  ===================================================================
+
+The negative register path is the unbuffered macro-pin net that the Method section describes. In
+the ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz with +592 ps. Hold
+slack is +48 ps. In the same hand run, the worst register-to-register path from each unit to each
+other unit was reported separately. Every such path has +880 ps or more, and the smallest is from
+the fetch index of the ugr_ms issue window to the read address of the layer-list RAMs in ugr_code,
+which is again a macro-pin net without buffers.
 
 Worst paths
 -----------
@@ -325,5 +357,8 @@ alone. The fast corner and hold after clock tree synthesis were not run for the 
 chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
 timing exception is set other than the two reset false paths before placement.
 
-ugr_top has no figure yet. Its bottom-up run on commit e1f0ec0 had synthesized every unit and joined
-the netlists, and it was still timing the joined design when this chapter was written.
+The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
+in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
+e1f0ec0 was still in that step after 80 minutes at 9.3 GiB when this chapter was written. A first
+attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures below are
+therefore without buffering (see Whole design, results).

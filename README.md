@@ -69,7 +69,7 @@ Debian and Python packages and checks the rest.
 
 | Command | What it does |
 | --- | --- |
-| `make -k lint test elab` | the test command: lint, every test, Yosys elaboration; `.ci/run` runs it and then `make formal coverage mutants` |
+| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it and then `make formal` beside `make coverage` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
 | `make test` | unit testbenches, top-level tests on three seeds and the model's pytest suite |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
@@ -77,13 +77,15 @@ Debian and Python packages and checks the rest.
 | `make coverage` | every test again with Verilator line and user coverage, against 90 % and the cover points |
 | `make mutants` | deliberate one-line faults applied to copies, each run against its test |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
-| `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7 |
+| `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
+| `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
+| `make gate UNIT=name` | Icarus run of a unit's synthesized netlist from unknown values through reset (outside CI) |
 
 ## Documents
 
 The reference manual is in `doc/`: the interface (ports, registers, protocols), the algorithms, the
 microarchitecture, one chapter per unit, the reference model, the testbench, the test plan, the
-formal proofs, timing and the design review.
+formal proofs, timing, layout and the design review.
 
 ## Measured results
 
@@ -106,12 +108,14 @@ measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.5 % higher | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +537 ps (ugr_ms phase 2), ugr_seq +678 ps; ugr_ms whole, ugr_code and ugr_verify last timed before their latest changes (known issues) | `synth UNIT=<unit>` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone (all twelve from one commit) | 0 or more | +592 ps (ugr_ms), next ugr_intake +648 ps and ugr_verify +656 ps | `synth UNIT=<unit>` |
+| ugr_llr placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
 | line and branch coverage of the RTL (Verilator block points), every test on its seeds | 90 % each, every cover point of the test plan hit | 99.8 % lines, 99.2 % branches, 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 27 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
 
-The synthesis figures are without placement or wire parasitics, and no unit has been placed and
-routed.
+The synthesis figures are without placement or wire parasitics. They were taken on the RTL before
+the drain FIFO, the read request queue and the line helpers were shared between units; eqy proves
+every module those changes touched equivalent to its earlier version.
 
 ## Known issues
 
@@ -129,18 +133,22 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   scaled by 1.25 (91.0 %); at scale 1.0 the ratio is 88.4 %. A model run with 7-bit posteriors showed
   no floor; the width is set by the requirements, so it was not changed.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
-  waivers. M012 is waived with its eqy proof; M027 (a cast of a one-bit operand to a narrower width)
-  and M028 (a clamp comparison that gives the same value at the boundary) are listed in
+  waivers. M012 and M027 (a cast of a one-bit operand to a narrower width) are waived with their eqy
+  proofs, and M028 (a clamp comparison that gives the same value at the boundary) is listed in
   `dv/mutants/known_survivors.tsv` with the reason. The three proofs are run by hand with
-  `dv/mutants/equiv.sh` (M027's takes about 20 minutes), not in CI.
-- The whole design has not been synthesized at once: `make synth UNIT=ugr_top` ran out of memory on
-  the 24 GiB machine after 75 minutes. The last two changes to ugr_ms were timed only in the two
-  stages they touch, because its whole-unit rerun also ran out of memory, and ugr_code and ugr_verify
-  were not synthesized again after the layer list and the statistics were added.
-- No unit has been placed and routed (`make pnr`), and the gate-level check of the synthesized
-  netlist from unknown initial values has not been run. The platform's simulation models of the
-  fakeregfile macros do not match their LEF and liberty views, so that check must use the models in
-  `dv/macros`.
+  `dv/mutants/equiv.sh` (M027's, on `ugr_drain_fifo` alone, takes about a minute), not in CI.
+- The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` now synthesizes
+  every unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros,
+  468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB. Timing the joined
+  netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without that step, the
+  port paths meet 450 MHz with +755 ps or more and every path between two units has +880 ps or more,
+  but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run,
+  which meets +592 ps). Two attempts have been made; `doc/timing.rst` has the figures.
+- Only ugr_llr has been placed and routed: `make pnr UNIT=ugr_llr` passes (every net routed, no
+  router DRC violation, +951 ps setup and +29 ps hold slack at the worse corner). ugr_regs was stopped
+  in detailed routing, and ugr_track, ugr_code, ugr_intake, ugr_out and the units past 40,000 cells
+  have not been run. The gate-level check from unknown values (`make gate`) has a testbench for
+  ugr_llr alone, which passes, and no top-level test has been run on the synthesized netlist.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
@@ -150,14 +158,12 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
 - The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
   15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. Under
   load, two proofs need more than the default 480 s per proof; CI runs them with a longer limit.
-- Test limitations: the soft jobs of the top-level tests use page types 1 to 3, because with one strobe
-  pair a page-type-0 page of the case generator almost never decodes; the soft-load cycle count is
-  measured only in the ugr_sbuf testbench; top_soft_fail fills the buffer once after all its failures
-  rather than after each; cases in which jobs meet in the history depend on the order of the stimulus;
-  the tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
-  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a pytest
-  check fails if a model change loses it); the sequencer model takes C from the last CODE_DIM write,
-  so no case changes R across a commit under traffic.
-- `make -k lint test elab` takes about 11 minutes on an eight-core machine, against an aim of ten,
-  and the whole `.ci/run` with formal, coverage and mutants about 60 minutes, against an aim of
-  thirty.
+- Test limitations: the soft-load cycle count is measured only in the ugr_sbuf testbench;
+  top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
+  stimulus, and only top_history_order has meetings whose outcome does not depend on order; the
+  tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
+  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
+  pytest check fails if a model change loses it).
+- The whole `.ci/run` took 39 minutes on a clean clone with an empty HOME, against an aim of thirty,
+  on an eight-core machine that was also timing a synthesis. Its first stage, the test command with
+  the package installs, took about nine and a half minutes, within the aim of ten.
