@@ -228,3 +228,27 @@ M012   enable of the tag table entries of         equivalent, all 1,451 partitio
 M011, which compares the flush command of ``ugr_intake`` with all ones instead of zero, is not
 equivalent, because it loses a flush of all four channels at once. Half of the flush commands of the
 intake testbench name every channel, and the mutant fails that testbench.
+
+Equivalence after a split
+-------------------------
+
+A module that is split without a change of behaviour is proved equivalent to its earlier version
+with eqy. The earlier module is the gold design and the new hierarchy, flattened, is the gate. The
+submodules that did not change are black boxes on both sides. After flattening, the flops of the new
+submodule take their earlier names, so every flop is matched by name, each partition is proved with
+the state as free inputs and the proof holds without bound. The run is made by hand from the
+repository root and is not part of ``make formal`` or CI::
+
+   mkdir -p build/regs_split
+   git show ffe68d3:rtl/ugr_regs.sv >build/regs_split/ugr_regs.sv
+   eqy -f -d build/regs_split/work dv/formal/regs_split.eqy
+
+The run passes only when the log ends with ``DONE (PASS``. A fault planted in a copy of the gate (the
+commit flag of the COMMIT decode forced to 0) made the same run fail.
+
+==========================================  ======================  ===============================
+Split                                       Gold                    Result
+==========================================  ======================  ===============================
+``ugr_regs`` into ``ugr_regs`` and          ``ugr_regs`` at         equivalent, all 278 partitions
+``ugr_regs_apb``                            ffe68d3                 proved by the sat strategy
+==========================================  ======================  ===============================

@@ -5,13 +5,15 @@ ugr_regs
 tables (a shadow and three slots each), the commit sequence with the epoch counter and the live-job
 counts per slot, the interrupt status and the error counters. The CODE window and the CODE settings
 registers are passed on to ``ugr_code``, the statistics window to ``ugr_verify`` and the history
-clear to ``ugr_track``. The unit is split into four modules.
+clear to ``ugr_track``. The unit is split into five modules.
 
 ================  ===============================================================================
 Module            Contents
 ================  ===============================================================================
-ugr_regs          APB transfer control, address decode, plain registers, channel commands and
-                  status
+ugr_regs          plain registers, channel command pulses, history clear pulse, configuration
+                  outputs
+ugr_regs_apb      APB transfer control, address decode, refusals, read multiplexer, register
+                  write strobes, requests to ``ugr_code``, ``ugr_verify`` and the table shadows
 ugr_regs_events   interrupt status and enables, error counters, cancel-timeout status, channel
                   idle cause
 ugr_regs_tables   table RAMs, per-page-type settings, post-reset walk, copy engine, slot read
@@ -19,6 +21,10 @@ ugr_regs_tables   table RAMs, per-page-type settings, post-reset walk, copy engi
 ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts per slot, DRAIN
                   count and RETIRED flag
 ================  ===============================================================================
+
+``ugr_regs_apb`` holds the registered address of a transfer. It reads the plain registers and the
+state of the other modules through its read multiplexer and returns one write strobe per register to
+``ugr_regs``.
 
 APB transfers
 -------------

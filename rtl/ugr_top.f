@@ -11,6 +11,7 @@ rtl/ugr_reset_sync.sv
 rtl/ugr_regs_epoch.sv
 rtl/ugr_regs_tables.sv
 rtl/ugr_regs_events.sv
+rtl/ugr_regs_apb.sv
 rtl/ugr_regs.sv
 rtl/ugr_intake_queue.sv
 rtl/ugr_intake.sv
