@@ -93,10 +93,13 @@ from the acceptance of its request until the handshake of its completion.
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
 round-robin over the ports that have one. A request whose tag is already in flight is accepted and
 dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
-is not touched. A tag becomes free in the cycle of its completion handshake, so a request that reuses
-it is accepted from the next cycle on. A request on a disabled or quiescing channel waits with
-``req_ready`` low. Up to 64
-jobs are in flight whatever the state of the sense buffer.
+is not touched. A tag is still in flight in the cycle of its completion handshake and becomes free
+at the end of that cycle. A request with that tag accepted in the same cycle is therefore dropped as
+a duplicate, and one accepted from the next cycle on starts a new job. A request on a disabled or
+quiescing channel waits with ``req_ready`` low. Up to 64 jobs are in flight whatever the state of the
+sense buffer. With 64 jobs in flight every tag is taken, so any further request is accepted and
+dropped as a duplicate. ``req_ready`` of an enabled channel never waits for a free tag or for buffer
+space.
 
 Completions
 -----------
@@ -176,9 +179,16 @@ A page with an unexpected strobe index does not end its read, so with the sense 
 read waits until firmware flushes the channel. A cancel sent because of an abort does not set
 sense_error.
 
+A cancel can cross the last page of its read. When the read ends with its last page before the
+sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is counted.
+The read still counts as cancelled. After a sense timeout it fails as if it had ended with a marker,
+and after an abort its job completes ABORTED.
+
 A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
 states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
-(T + 1) x 1,024 cycles after the read was issued or the cancel was sent.
+(T + 1) x 1,024 cycles after the sequencer took the read request or the cancel. A new value written to
+SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads issued and cancels sent after the write. Whether a
+read or cancel already under way is timed with the old or the new value is free.
 
 DRAM writes
 -----------
@@ -190,8 +200,11 @@ and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi
 16 write addresses are outstanding without a response. The order of writes among jobs is free. The
 completion is presented after the last write response of the job. A response other than OKAY sets
 the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
-interrupt, and the status is kept. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are
-taken as zero.
+interrupt, and the status is kept. Each such response counts once, so a job with several failed
+bursts adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not
+OKAY. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero. The base
+registers are read when each write address is issued, so firmware changes them only while no job has
+data to write.
 
 Registers
 ---------
@@ -199,10 +212,13 @@ Registers
 Registers are 32 bits wide at word addresses. Register accesses complete without wait states, except
 the CODE registers (0x1600 to 0x160C), which are held in ugr_code and may insert wait states like the
 table windows. An access to an unmapped address, a write to a read-only register, a shadow table write
-while a commit is copying, a commit request while one is pending and a write of an out-of-range value
-listed below end with ``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no
-error. Reads of write-only registers return zero. An interrupt cause raised in the same cycle as a
-write that clears it stays set, and a counter cleared in the cycle of an event keeps that event.
+(the CODE registers included) while a commit is copying, a commit request while one is pending and a
+write of an out-of-range value listed below end with ``apb_pslverr`` and have no effect. A write of 0
+to COMMIT has no effect and no error. Reads of write-only registers return zero. Bits that no field
+names read as zero and ignore writes. The ERR registers (type RC) are read-only counters that a read
+leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. An interrupt cause
+raised in the same cycle as a write that clears it stays set, and a counter cleared in the cycle of an
+event keeps that event.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
@@ -223,9 +239,9 @@ Offset      Name                 Type  Reset       Fields
 0x0034      CHAN_QUIESCE         WO    0           [3:0] write 1 to quiesce a channel
 0x0038      CHAN_ABORT           WO    0           [3:0] write 1 to abort a channel
 0x003C      CHAN_FLUSH           WO    0           [3:0] write 1 to flush a channel
-0x0040      CHAN_STATUS          RO    see text    byte per channel: [0] enabled, [1] quiescing,
+0x0040      CHAN_STATUS          RO    0x08080808  byte per channel: [0] enabled, [1] quiescing,
                                                    [2] aborting, [3] idle, [4] synced,
-                                                   [5] cancel timeout
+                                                   [5] cancel_error (cancel timeout)
 0x0050      IRQ_STATUS           W1C   0           interrupt causes, below
 0x0054      IRQ_ENABLE           RW    0           interrupt enables, same bits
 0x0060      DATA_BASE_LO         RW    0           DATA_BASE bits 31:0
@@ -234,27 +250,27 @@ Offset      Name                 Type  Reset       Fields
 0x006C      META_BASE_HI         RW    0           [7:0] META_BASE bits 39:32
 0x0070      SENSE_TIMEOUT        RW    0           [15:0] units of 1,024 cycles, 0 disables
 0x0074      CANCEL_TIMEOUT       RW    0           [15:0] units of 1,024 cycles, 0 disables
-0x0078      ERASED_THRESH        RW    256         [15:0] erased when the zero count is at or below
+0x0078      ERASED_THRESH        RW    0x100       [15:0] erased when the zero count is at or below
 0x007C      HIST_CFG             RW    0           [3:0] group shift (log2 of the blocks per
-                                                   block group), [8] write 1 to clear the
-                                                   history, [9] clear in progress (RO)
-0x0080      ERR_DUP_TAG          RC    0           [15:0] saturating count, any write clears
+                                                   block group), [8] clear, write 1 to clear
+                                                   the history (reads 0), [9] clear_busy,
+                                                   clear in progress (RO)
+0x0080      ERR_DUP_TAG          RC    0           [15:0] dropped duplicate requests
 0x0084      ERR_STALE            RC    0           [15:0] stale pages
 0x0088      ERR_MALFORMED        RC    0           [15:0] malformed pages
 0x008C      ERR_SENSE_TIMEOUT    RC    0           [15:0] sense timeouts
 0x0090      ERR_CANCEL_TIMEOUT   RC    0           [15:0] cancel timeouts
 0x0094      ERR_XFER             RC    0           [15:0] write responses other than OKAY
-0x1600      CODE_DIM             RW    16          [4:0] R, block rows; C = R + 129
-0x1604      CODE_BF              RW    see text    [5:0] iteration limit, [9:8] weight W
-0x1608      CODE_BF_THRESH       RW    see text    T[k] in bits [3k+2:3k], k = 0 to 7
-0x160C      CODE_MS              RW    see text    [5:0] iteration limit, [10:8] offset,
+0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows; C = R + 129
+0x1604      CODE_BF              RW    0x10A       [5:0] iteration limit, [9:8] weight W
+0x1608      CODE_BF_THRESH       RW    0x6DB6E5    T[k] in bits [3k+2:3k], k = 0 to 7
+0x160C      CODE_MS              RW    0x10A       [5:0] iteration limit, [10:8] offset,
                                                    [16] fixed-iteration mode
 ==========  ===================  ====  ==========  ================================================
 
-CHAN_STATUS resets to 0 for every channel except the idle bits, which are 1. The CODE registers are
-part of the CODE shadow. Their reset values are the package defaults: a limit of 10 with W = 1 and
-thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of 10 with offset 1 for the
-min-sum decoder.
+The CODE registers are part of the CODE shadow. Their reset values are the package defaults: a limit
+of 10 with W = 1 and thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of
+10 with offset 1 for the min-sum decoder.
 
 =====  ===============  ==========================================================================
 Bit    Interrupt        Cause
@@ -265,7 +281,7 @@ Bit    Interrupt        Cause
 3      SENSE_ERROR      a malformed page or a sense timeout
 4      CANCEL_TIMEOUT   a cancelled read did not end within the cancel timeout
 5      XFER_ERROR       a write response other than OKAY
-6      CHAN_IDLE        a quiescing channel became idle
+6      CHAN_IDLE        a quiesced or aborted channel is idle
 7      FLUSH_DONE       a channel's flush marker returned
 8      STALE_PAGE       a stale page was discarded
 =====  ===============  ==========================================================================
@@ -342,9 +358,16 @@ becomes draining and the retired slot becomes the next staging slot, the epoch n
 clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy, or waits for the interrupt, to
 know that its commit has taken effect.
 
+Shadow reads are served during the copy, possibly with wait states, and return the shadow. Once the
+copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
+writes made then are accepted, read back at once and go into the next commit, never into the one
+that is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error
+also clears busy. Writes to registers outside the shadows are accepted during the whole commit.
+
 =====  =====================  ============================================================
 Cause  Name                   Rule broken
 =====  =====================  ============================================================
+0      CODE_ERR_NONE          none, the last commit succeeded or none has run
 1      CODE_ERR_ROWS          R outside 16 to 20
 2      CODE_ERR_COL_WEIGHT    a block column with more than 5 circulants
 3      CODE_ERR_LAYER_WEIGHT  a block row with more than 48 circulants
@@ -358,29 +381,69 @@ only the shadow entries inside the R x C of CODE_DIM and ignores the rest. An it
 accepted and runs no pass, so only a codeword with a zero load syndrome succeeds.
 
 After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
-completed, which makes epoch 1 active. A job captures the active epoch when it is admitted. A job is
-live from admission until its completion is queued on its channel, which is after its last write
-response. An epoch is retired when it is not active and none of its jobs is live. RETIRED reads 1 for
-a written epoch e when e is not the active epoch, e is not a draining epoch with live jobs, and
-``(active - e) mod 65536`` is between 1 and 32,767.
+completed, which makes epoch 1 active. Epoch numbers count modulo 65,536. A job captures the active
+epoch when it is admitted. A job is live from admission until its completion is queued on its
+channel, which is after its last write response. An epoch is retired when it is not active and none
+of its jobs is live. RETIRED reads 1 for a written epoch e when e is not the active epoch, e is not
+a draining epoch with live jobs, and ``(active - e) mod 65536`` is between 1 and 32,767.
 
 Channels
 --------
 
 Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting,
 and returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
-channel reports idle when none of its jobs is in flight, and CHAN_IDLE is raised when a quiescing
-channel becomes idle. CHAN_ABORT quiesces the channel and makes every job of the channel in flight at
-that time complete ABORTED unless it is already past its final decode verdict. A waiting job completes
-at once. A decode in progress is dropped at its next pass or layer boundary. A job with a read
-outstanding gets a cancel and completes when the read has ended, and the rest of a page already half
-landed is discarded. Jobs past the verdict complete with their real status.
+channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiesced or
+aborted channel becomes idle, and also when the quiesce or abort finds the channel idle already, so
+firmware can always wait for the interrupt. CHAN_ABORT quiesces the channel and makes every job of the
+channel in flight at that time complete ABORTED unless it is already past its final decode verdict.
+Where the abort finds a job decides how it ends.
 
-CHAN_FLUSH declares every read of the channel ended, failing each one, and sends a FLUSH request.
-CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
-After a cancel timeout, firmware resets the channel sequencer and then flushes the channel, which also
-clears the channel's cancel-timeout status bit. Nothing in any of these sequences stalls another
-channel's acceptance, admission, reads, decodes, writes or completions.
+=====================================================  =============================================
+Job at the abort                                       Outcome
+=====================================================  =============================================
+accepted and not yet admitted                          ABORTED at once, no read issued
+between reads, waiting for the read port, a soft       ABORTED without a further read
+slot or a decoder
+read request presented on ``rd`` and not yet taken     the request is still transferred, as the
+                                                       handshake rule requires, then cancelled
+read outstanding                                       cancel sent, ABORTED once the read has ended
+                                                       by its last page or its cancel marker, and
+                                                       the rest of a page already half landed is
+                                                       discarded
+decoding                                               decode dropped at its next pass or layer
+                                                       boundary, ABORTED
+decode converged or verdict reached, DRAM writes       real status, data written as usual
+under way or completion queued
+=====================================================  =============================================
+
+A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT takes effect at the end of its APB access phase. A
+request accepted in that cycle or earlier belongs to the channel's jobs in flight at that time, so
+after a quiesce it finishes normally and after an abort it completes ABORTED. From the next cycle on a
+quiesced or aborted channel accepts nothing until CHAN_ENABLE, and requests waiting on an enabled
+channel are accepted from the cycle after the enable. A quiesce of an aborting channel leaves it
+aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
+channel has no effect. A write naming several channels acts on each of them as if written alone.
+
+CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
+channel and sends a FLUSH request. CHAN_STATUS.synced is clear from the flush until its marker returns,
+and FLUSH_DONE is raised then. Firmware waits for the marker before it flushes the channel again,
+because the outcome of a second flush while a marker is owed is not specified. After a cancel
+timeout, firmware resets the channel sequencer and then flushes the channel, which also clears the
+channel's cancel_error status bit. Nothing in any of these sequences stalls another channel's
+acceptance, admission, reads, decodes, writes or completions.
+
+Read-level history
+------------------
+
+A job looks up the history entry of its key (die, block group and page type) before its stage-H
+read, and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter
+states. A write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until
+the clear has ended. A lookup made after the write of the clear never returns an entry written
+before it, whether or not the clear has ended, so such a job reads stage H at offsets of zero.
+Whether an update that meets the clear is kept or dropped is free. A write of 1 to clear while a
+clear is in progress has no further effect. A change of the group shift applies to lookups and
+updates after the write and does not clear the entries, so firmware clears the history with the same
+write.
 
 Requests that meet
 ------------------
@@ -410,4 +473,18 @@ die counted in the same cycle                          then hold that completion
 stage-H lookup of a history key while another job of   the order of the lookup and the update is
 that key reaches its RETRY or SOFT verdict             free, so the lookup returns the offsets from
                                                        before or after the update
+request reusing a tag in the cycle of that tag's       dropped with DUP_TAG, the completing job
+completion handshake                                   completes once
+request while 64 jobs are in flight                    accepted and dropped with DUP_TAG
+requests with one tag on two ports in one cycle        the first accepted starts the job, the other
+                                                       is accepted later and dropped with DUP_TAG
+quiesce or abort write and a request accepted on that  the request is one of the channel's jobs in
+channel in the same cycle                              flight at the quiesce or abort
+shadow write while a commit waits for the draining     accepted, read back at once, taken by the
+epoch                                                  next commit and not by the waiting one
+history clear and a later stage-H lookup               the lookup misses, even before the clear ends
+history clear and an update                            the update is kept or dropped, the order is
+                                                       free
+cancel and the last page of its read                   the read ends with the page, no marker is
+                                                       owed and the read counts as cancelled
 =====================================================  =============================================
