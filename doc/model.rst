@@ -409,8 +409,8 @@ epoch_count           number of epochs the run may reach, 1 + the length of epoc
 tag_share             four numbers of tags, one per channel, instead of the even split
 jobs                  array of tables: channel, kind, count, ptype, bucket, gap, errors (kind errors),
                       row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
-                      fail_reads, abort, after_previous, defer_update and code (the code the page
-                      is written with, the case code when absent)
+                      fail_reads, abort, after_previous, defer_update, clear_history and code (the
+                      code the page is written with, the case code when absent)
 ====================  =================================================================================
 
 Each job gets a word line of its own. Job n of channel c has die n mod 8, plane (n / 8) mod 4, block
@@ -418,7 +418,8 @@ Each job gets a word line of its own. Job n of channel c has die n mod 8, plane 
 page type. ``after_previous`` sets request flag bit 1, so the request waits gap cycles after the
 completion of the previous job of its tag. ``defer_update`` holds the job's history update back
 until the next job of its channel is looked up, for a test that stretches the job's escalation
-across the updates of other jobs. The tags are
+across the updates of other jobs. ``clear_history`` empties the history before the job is looked
+up, for a test that clears it once every earlier job has completed. The tags are
 split evenly among the channels in use, and job n takes tag n modulo its channel's share. The
 configuration script checks the block identifier, sets DATA_BASE to 0x10_0000_0000 and META_BASE to
 0x20_0000_0000, writes the tables and the decoder settings, commits, checks that epoch 1 is active,

@@ -278,6 +278,17 @@ top_soft_fail_refill       the failures of top_soft_fail one at a time, each fol
                            jobs with soft reads held (exactly four may issue one) and a buffer fill
 top_history_order          five keys of one history set in five phases, channels let go in random
                            order inside a phase; the case makes every outcome free of that order
+top_tag_handshake          a tag presented on channel 1 in the cycle its completion on channel 0 is
+                           taken is dropped as a duplicate, and its reuse a cycle later runs
+top_full_tags              one request more with all 64 tags in flight is taken and dropped
+top_chan_meet              channel 2 takes a request every cycle while it is quiesced and again
+                           while it is aborted; the requests taken up to the write are its jobs in
+                           flight, and a quiesce of an idle channel raises CHAN_IDLE
+top_history_clear          a history clear just before a lookup of the same key, which must miss
+top_commit_shadow          the shadow tables of epoch 4 written while the commit of epoch 3 waits;
+                           epoch 3 runs its own tables and epoch 4 the ones written
+top_err_saturate           ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
+top_cancel_cross           a timed-out read whose page lands while its cancel waits at the port
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel

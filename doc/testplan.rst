@@ -25,7 +25,8 @@ Features
      - Tests
      - Cover points
    * - request ports, tag table, duplicate tags and admission with a sense-buffer reservation
-     - intake, top_dup_tag, top_full_buffer, top_soft_mixed
+     - intake, top_dup_tag, top_full_buffer, top_soft_mixed, top_tag_handshake, top_full_tags,
+       top_err_saturate
      - cov_sbuf_full
    * - hard read and bit-flipping decode with early stop
      - tb_bf, top_clean, top_hard, top_bf_pending_flip
@@ -37,7 +38,8 @@ Features
      - top_retry_one, top_retry_many, top_uncorrectable
      - cov_cpl_retry, cov_cpl_uncorrectable
    * - read-level history and valley estimator (stage T)
-     - track, top_history, top_history_lru, top_history_evict, top_history_order
+     - track, top_history, top_history_lru, top_history_evict, top_history_order,
+       top_history_clear
      - cov_history_hit, cov_history_evict, cov_stage_t_repeat
    * - soft reads with 2, 4 and 6 extra strobes, strobe merge and soft slots
      - sbuf, top_soft, top_soft_merge, top_soft_page_types, top_soft_fail_refill
@@ -53,14 +55,15 @@ Features
      - tb_out, top_axi_error, top_random
      -
    * - registers, shadow tables, code compile and epoch commit
-     - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code
+     - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
+       top_commit_shadow
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
-     - top_abort, top_quiesce, top_flush, top_soft_abort
+     - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,
-       top_soft_fail, top_soft_fail_refill
+       top_soft_fail, top_soft_fail_refill, top_cancel_cross
      -
    * - per-die statistics
      - verify, regs, top_stats

@@ -5,7 +5,8 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   random throughput throughput_short_tr latency stale_after_reset abort quiesce flush commit \
   commit_rate soft soft_commit soft_abort soft_fail soft_merge soft_throughput latency_soft \
   latency_soft_cluster soft_mixed history history_lru history_evict stats soft_page_types \
-  soft_fail_refill history_order commit_code
+  soft_fail_refill history_order commit_code tag_handshake full_tags chan_meet history_clear \
+  commit_shadow err_saturate cancel_cross
 TOP_LONG_TESTS := throughput_long commit_rate_long
 
 # case, scenario and time limit where they differ from the test name and 300 s
@@ -19,6 +20,7 @@ top_soft_abort_TIMEOUT := 600
 top_soft_throughput_TIMEOUT := 600
 top_latency_soft_TIMEOUT := 600
 top_soft_fail_refill_TIMEOUT := 600
+top_commit_shadow_TIMEOUT := 600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case

@@ -1970,6 +1970,458 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // handshakes of the meeting tests, by cycle
+  longint apb_write_at  [int];
+  longint cpl_taken_at  [ NUM_TAGS] = '{default: -1};
+  longint req_first_at  [NUM_CHANS] = '{default: -1};
+  bit     req_watch = 0;
+  bit     req_held_at   [NUM_CHANS]                  [longint];
+
+  always @(posedge tb.clk) begin
+    if (tb.rst_n && tb.apb_psel && tb.apb_penable && tb.apb_pready && tb.apb_pwrite &&
+        !tb.apb_pslverr)
+      apb_write_at[int'(tb.apb_paddr)] = cycle;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (tb.rst_n && tb.cpl_valid[c] && tb.cpl_ready[c]) cpl_taken_at[tb.cpl_data[c].tag] = cycle;
+      if (tb.rst_n && tb.req_valid[c] && tb.req_ready[c] && req_first_at[c] < 0)
+        req_first_at[c] = cycle;
+      if (req_watch && tb.req_valid[c] && !tb.req_ready[c] && (tb.req_valid & tb.req_ready) == '0)
+        req_held_at[c][cycle] = 1;
+    end
+  end
+
+  function automatic req_t request_again(int c, int index);
+    req_t again = req_lines[c][index].req;
+    again.page   = again.page ^ PAGE_W'(4);
+    again.bucket = ~again.bucket;
+    return again;
+  endfunction
+
+  task automatic wait_dups(int count, string what);
+    longint start = cycle;
+    while (dups_accepted < count) begin
+      @(posedge tb.clk);
+      if (cycle - start > 4 * longint'(count) + 1000) begin
+        tb_error($sformatf("%s: %0d of %0d requests taken", what, dups_accepted, count));
+        return;
+      end
+    end
+  endtask
+
+  // Channel 1 presents the tag of channel 0's first job in the cycle that job's completion is
+  // taken, and then its own first line, which carries the same tag.
+  task automatic run_tag_handshake();
+    tag_t   tag = line_tag(0, 0);
+    longint handshake;
+    longint start;
+
+    tb.u_req.retag(1, 0, tag);
+    tb.u_sb.retag(1, 0, tag);
+    tb.u_req.hold_from[1] = 0;
+    tb.u_sb.cpl_ready_pct = 100;
+    boot();
+    cpl_hold[tag] = 1'b1;
+    start_script();
+    while (!(tb.cpl_valid[0] && tb.cpl_data[0].tag == tag)) begin
+      @(posedge tb.clk);
+      if (cycle > 400_000) begin
+        tb_error("the first job of channel 0 never presented its completion");
+        break;
+      end
+    end
+    wait_cycles(20);
+
+    // the request goes out on the next edge and meets the completion on the one after
+    req_first_at[1] = -1;
+    @(negedge tb.clk);
+    tb.u_req.dup_queue[1].push_back(request_again(0, 0));
+    tb.u_req.hold_from[1] = -1;
+    @(posedge tb.clk);
+    @(negedge tb.clk);
+    cpl_hold[tag] = 1'b0;
+    wait_dups(1, "request meeting the completion");
+    wait_cycles(2);
+    handshake = cpl_taken_at[tag];
+    $display("FIGURE tag_handshake completion %0d request %0d", handshake, req_first_at[1]);
+    if (handshake < 0 || req_first_at[1] != handshake)
+      tb_error($sformatf(
+               "the request on channel 1 was taken at cycle %0d and the completion at %0d, with no other request presented",
+               req_first_at[1],
+               handshake
+               ));
+
+    // the reuse from a later cycle is a new job
+    start = cycle;
+    while (!(tag_live[tag] && job_chan[tag] == 1)) begin
+      @(posedge tb.clk);
+      if (cycle - start > 1000) begin
+        tb_error("channel 1 never reused the tag");
+        break;
+      end
+    end
+    $display("FIGURE tag_handshake reuse %0d", job_accept_cycle[tag]);
+    if (job_accept_cycle[tag] <= handshake) tb_error("the reuse was taken before the completion");
+    finish_traffic();
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG", 1);
+    check_irq(UGR_IRQ_DUP_TAG_LSB, "DUP_TAG");
+  endtask
+
+  // every tag in flight with the reads held, then one request more
+  task automatic run_full_tags();
+    boot();
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
+    start_script();
+    while (in_flight < NUM_TAGS) begin
+      @(posedge tb.clk);
+      if (cycle > 200_000) break;
+    end
+    if (in_flight < NUM_TAGS) tb_error($sformatf("only %0d jobs were accepted", in_flight));
+    wait_cycles(200);
+
+    tb.u_req.dup_queue[2].push_back(request_again(0, 0));
+    wait_dups(1, "request with every tag in flight");
+    wait_cycles(20);
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG", 1);
+    check_irq(UGR_IRQ_DUP_TAG_LSB, "DUP_TAG");
+    if (in_flight != NUM_TAGS || tb.u_sb.completions != 0)
+      tb_error($sformatf(
+               "%0d jobs in flight and %0d completions after the extra request",
+               in_flight,
+               tb.u_sb.completions
+               ));
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    finish_traffic();
+  endtask
+
+  // Lines first to last - 1 of a channel go back to back while a write to one of the channel
+  // registers is made, so one of them is taken in the cycle the write ends.
+  task automatic stream_meets_write(int c, int last, logic [APB_ADDR_W-1:0] addr,
+                                    output longint write_at);
+    int taken = 0;
+    apb_write_at.delete(int'(addr));
+    for (int other = 0; other < NUM_CHANS; other++) tb.u_req.pause[other] = (other != c);
+    wait_cycles(50);
+    req_watch = 1;
+    @(negedge tb.clk);
+    tb.u_req.hold_from[c] = last;
+    tb.u_apb.write(addr, APB_DATA_W'(1 << c));
+    wait_cycles(4);
+    write_at  = apb_write_at.exists(int'(addr)) ? apb_write_at[int'(addr)] : -1;
+    req_watch = 0;
+    for (int other = 0; other < NUM_CHANS; other++) tb.u_req.pause[other] = 0;
+    for (int t = 0; t < NUM_TAGS; t++)
+      if (tag_live[t] && job_chan[t] == c && job_accept_cycle[t] == write_at) taken++;
+    $display("FIGURE chan_meet write %h at %0d, requests taken in that cycle %0d", addr, write_at,
+             taken);
+    if (req_held_at[c].exists(write_at))
+      tb_error($sformatf(
+               "channel %0d held a request back in the cycle of the write to %h, with nothing else taken",
+               c,
+               addr
+               ));
+    else if (taken == 0)
+      tb_error($sformatf("no request of channel %0d met the write to %h", c, addr));
+  endtask
+
+  function automatic int lines_taken(int c, int first, int last);
+    int count = 0;
+    for (int i = first; i < last; i++) if (line_state[c][i] != LINE_WAITING) count++;
+    return count;
+  endfunction
+
+  // Channel 2 takes a request every cycle while it is quiesced, and again while it is aborted.
+  // Requests taken up to the cycle of the write are its jobs in flight, the others wait.
+  task automatic run_chan_meet();
+    localparam int CHAN = 2;
+    localparam int QUIESCE_END = 8;
+    localparam int ABORT_END = 16;
+    localparam int IDLE_CHAN = 0;
+    longint quiesce_at;
+    longint abort_at;
+    int     taken;
+    int     must = 0;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_sb.cpl_ready_pct = 100;
+    tb.u_req.hold_from[CHAN] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(2000);
+
+    // quiesce: the jobs taken finish with their real status
+    tb.set_hold(CHAN, 1);
+    stream_meets_write(CHAN, QUIESCE_END, UGR_REG_CHAN_QUIESCE, quiesce_at);
+    wait_cycles(300);
+    taken = lines_taken(CHAN, 0, QUIESCE_END);
+    $display("FIGURE chan_meet quiesce lines taken %0d of %0d", taken, QUIESCE_END);
+    if (taken == QUIESCE_END) tb_error("every line was taken before the quiesce");
+    if (req_taken_cycle[CHAN] > quiesce_at)
+      tb_error($sformatf(
+               "channel 2 took a request at cycle %0d while quiescing", req_taken_cycle[CHAN]));
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 1, "channel 2 idle after the quiesce");
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    for (int i = 0; i < QUIESCE_END; i++) wait_until_done(CHAN, i, "quiesce phase");
+
+    // abort: the jobs taken up to the write end ABORTED, none is past its verdict
+    tb.set_hold(CHAN, 1);
+    stream_meets_write(CHAN, ABORT_END, UGR_REG_CHAN_ABORT, abort_at);
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (!tag_live[t] || job_chan[t] != CHAN) continue;
+      if (job_accept_cycle[t] <= abort_at) begin
+        abort_class[t] = ABORT_MUST;
+        must++;
+      end else
+        tb_error($sformatf("tag %0d was taken at cycle %0d, after the abort", t, job_accept_cycle[t]
+                 ));
+    end
+    $display("FIGURE chan_meet abort jobs in flight %0d", must);
+    wait_cycles(300);
+    if (req_taken_cycle[CHAN] > abort_at)
+      tb_error($sformatf(
+               "channel 2 took a request at cycle %0d while aborting", req_taken_cycle[CHAN]));
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    if (tb.u_sb.status_count[CPL_ABORTED] != must)
+      tb_error($sformatf(
+               "%0d jobs ended ABORTED, %0d were in flight at the abort",
+               tb.u_sb.status_count[CPL_ABORTED],
+               must
+               ));
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 1, "channel 2 idle after the abort");
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+
+    // a quiesce that finds its channel idle raises CHAN_IDLE as well
+    tb.u_apb.chan_quiesce(4'(1 << IDLE_CHAN));
+    wait_cycles(20);
+    chan_status_check(IDLE_CHAN, UGR_CHAN_STATUS_IDLE_LSB, 1, "quiesce of an idle channel");
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 1, "quiesce of an idle channel");
+  endtask
+
+  // Channel 0's second job looks up the key of its first right after a history clear, which
+  // must miss. The third job of the key then hits the entry of the second.
+  task automatic run_history_clear();
+    localparam logic [APB_DATA_W-1:0] BUSY = 32'(1) << UGR_HIST_CFG_CLEAR_BUSY_LSB;
+    logic   [APB_DATA_W-1:0] data;
+    tag_t                    tag = line_tag(0, 1);
+    longint                  clear_at;
+    longint                  clear_end = -1;
+    bit                      busy_seen = 0;
+
+    tb.u_req.hold_from[0] = 1;
+    boot();
+    start_script();
+    wait_until_done(0, 0, "the job that writes the key");
+    wait_cycles(200);
+
+    tb.u_apb.read(UGR_REG_HIST_CFG, data);
+    data = (APB_DATA_W'(data[UGR_HIST_CFG_GROUP_SHIFT_LSB+:UGR_HIST_CFG_GROUP_SHIFT_W]) <<
+            UGR_HIST_CFG_GROUP_SHIFT_LSB) | (32'(1) << UGR_HIST_CFG_CLEAR_LSB);
+    tb.u_apb.write(UGR_REG_HIST_CFG, data);
+    clear_at = cycle;
+    tb.u_req.hold_from[0] = 2;
+    while (clear_end < 0) begin
+      tb.u_apb.read(UGR_REG_HIST_CFG, data);
+      if ((data & BUSY) != '0) busy_seen = 1;
+      else clear_end = cycle;
+      if (cycle - clear_at > 100_000) begin
+        tb_error("the history clear never ended");
+        break;
+      end
+    end
+    wait_until_done(0, 1, "the job that looks up after the clear");
+    $display("FIGURE history_clear write %0d busy_seen %0d end %0d first_read %0d done %0d",
+             clear_at, busy_seen, clear_end, job_first_read[tag], tag_done_cycle[tag]);
+    if (data[UGR_HIST_CFG_CLEAR_LSB]) tb_error("HIST_CFG.clear reads 1");
+    // the update of the second job must come after the clear for the third job to hit it
+    if (job_read_cycles[tag].size() < 2 || job_read_cycles[tag][$] < clear_end)
+      tb_error("the second job issued its last read before the clear ended");
+    tb.u_req.hold_from[0] = -1;
+    finish_traffic();
+  endtask
+
+  // A shadow row of epoch 4, as the case writes it, to read back while epoch 3 waits.
+  task automatic first_retry_write(string path, output logic [APB_ADDR_W-1:0] addr,
+                                   output logic [APB_DATA_W-1:0] value);
+    int           fd;
+    string        opcode;
+    logic  [31:0] field1;
+    logic  [31:0] field2;
+    logic  [31:0] field3;
+    addr  = '0;
+    value = '0;
+    fd    = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %h %h %h\n", opcode, field1, field2, field3
+    ) == 4) begin
+      if (opcode == "W" && field1 >= UGR_WIN_RETRY && field1 < UGR_WIN_RETRY_CFG) begin
+        addr  = field1[APB_ADDR_W-1:0];
+        value = field2;
+        break;
+      end
+    end
+    $fclose(fd);
+    if (addr == '0) tb_error($sformatf("%s writes no retry row", path));
+  endtask
+
+  // The shadow tables of epoch 4 are written while the commit of epoch 3 waits for epoch 1,
+  // whose jobs on channel 3 have their pages held. Jobs of epoch 3 must read with its own
+  // tables, and epoch 4 with the ones written during the wait.
+  task automatic run_commit_shadow();
+    localparam int HELD = 3;
+    logic   [APB_DATA_W-1:0] data;
+    logic   [APB_ADDR_W-1:0] row_addr;
+    logic   [APB_DATA_W-1:0] row_value;
+    bit                      refused;
+    longint                  start;
+    int                      retry_jobs;
+
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(2000);
+    tb.set_hold(HELD, 1);
+    while (chan_in_flight(
+        HELD
+    ) == 0) begin
+      @(posedge tb.clk);
+      if (cycle > 400_000) break;
+    end
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    wait_commit_done("commit of epoch 2");
+    commit_next(3, refused);
+    if (refused) tb_error("the commit of epoch 3 was refused");
+    start = cycle;
+    do begin
+      tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+      if (!data[UGR_COMMIT_STATUS_BUSY_LSB]) begin
+        tb_error("the commit of epoch 3 did not wait for epoch 1");
+        break;
+      end
+      if (cycle - start > 100_000) begin
+        tb_error("the commit of epoch 3 never reached its wait");
+        break;
+      end
+    end while (!data[UGR_COMMIT_STATUS_WAITING_LSB]);
+
+    // epoch 4 into the shadow during the wait
+    tb.u_apb.replay($sformatf("%s/epoch4.txt", case_dir), 0);
+    first_retry_write($sformatf("%s/epoch4.txt", case_dir), row_addr, row_value);
+    tb.u_apb.read_check(row_addr, row_value, '1, "shadow row written during the wait");
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+    $display("FIGURE commit_shadow writes_from %0d to %0d status %h", start, cycle, data);
+    if (!data[UGR_COMMIT_STATUS_WAITING_LSB])
+      tb_error("the commit of epoch 3 stopped waiting during the shadow writes");
+    tb.set_hold(HELD, 0);
+    wait_commit_done("commit of epoch 3");
+    tb.u_apb.read_check(UGR_REG_EPOCH, (32'(1) << UGR_EPOCH_VALID_LSB) | 32'd3,
+                        (32'(1) << UGR_EPOCH_VALID_LSB) | 32'hffff, "epoch after the wait");
+    tb.u_apb.read_check(row_addr, row_value, '1, "shadow row after the swap");
+
+    // epoch 4 takes the shadow as it stands
+    wait_cycles(8000);
+    tb.u_apb.write_check(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, 0);
+    wait_commit_done("commit of epoch 4");
+    finish_traffic();
+    for (int e = 1; e <= 4; e++) begin
+      retry_jobs = 0;
+      foreach (tb.u_sb.cpl_log[i])
+      if (tb.u_sb.cpl_log[i].epoch == e && tb.u_sb.cpl_log[i].status == CPL_RETRY) retry_jobs++;
+      $display("FIGURE commit_shadow epoch %0d retry_completions %0d", e, retry_jobs);
+      if (e >= 3 && retry_jobs == 0) tb_error($sformatf("no RETRY job ran in epoch %0d", e));
+    end
+  endtask
+
+  // ERR_DUP_TAG up to its limit and past it, read twice, cleared by a write
+  task automatic run_err_saturate();
+    localparam int COUNT_MAX = (1 << UGR_ERR_COUNT_W) - 1;
+    tag_t tag = line_tag(0, 0);
+    req_t again;
+
+    tb.u_req.hold_from[0] = 1;
+    tb.u_req.hold_from[1] = 0;
+    tb.set_hold(0, 1);
+    boot();
+    start_script();
+    while (!tag_live[tag]) begin
+      @(posedge tb.clk);
+      if (cycle > 200_000) break;
+    end
+    again = request_again(0, 0);
+    repeat (COUNT_MAX - 1) tb.u_req.dup_queue[1].push_back(again);
+    wait_dups(COUNT_MAX - 1, "duplicates below the limit");
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG", COUNT_MAX - 1);
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG read again", COUNT_MAX - 1);
+    repeat (3) tb.u_req.dup_queue[1].push_back(again);
+    wait_dups(COUNT_MAX + 2, "duplicates past the limit");
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG saturated", COUNT_MAX);
+    tb.u_apb.write(UGR_REG_ERR_DUP_TAG, 32'h5a5a_0000);
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG cleared", 0);
+    tb.u_req.dup_queue[1].push_back(again);
+    wait_dups(COUNT_MAX + 3, "duplicate after the clear");
+    read_counter(UGR_REG_ERR_DUP_TAG, "ERR_DUP_TAG after the clear", 1);
+    check_irq(UGR_IRQ_DUP_TAG_LSB, "DUP_TAG");
+    tb.set_hold(0, 0);
+    tb.u_req.hold_from[0] = -1;
+    tb.u_req.hold_from[1] = -1;
+    finish_traffic();
+  endtask
+
+  // The stage-H read of channel 0's first job times out, and its cancel waits at the port until
+  // the late page has landed. The read must fail without a cancel marker or a cancel timeout.
+  task automatic run_cancel_cross();
+    localparam int CHAN = 0;
+    localparam int SENSE_UNITS = 4;
+    localparam int CANCEL_UNITS = 8;
+    tag_t   tag = line_tag(CHAN, 0);
+    longint page_end;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = 1;
+    boot();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, SENSE_UNITS);
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, CANCEL_UNITS);
+    tb.g_seq[CHAN].u_bfm.cancel_ready_pct = 0;
+    cancel_cycle[CHAN][tag] = -1;
+    plan_fails('{INJ_LATE}, '{(SENSE_UNITS + 2) * TIMEOUT_UNIT_CYCLES});
+    start_script();
+    while (reads_done[tag] == 0) begin
+      @(posedge tb.clk);
+      if (cycle > 200_000) begin
+        tb_error("the late page never landed");
+        break;
+      end
+    end
+    page_end = cycle;
+    if (!(tb.rd_cancel_valid[CHAN] && tb.rd_cancel_id[CHAN].tag == tag))
+      tb_error("no cancel of the late read was waiting when its page landed");
+    wait_cycles(50);
+    @(negedge tb.clk);
+    tb.g_seq[CHAN].u_bfm.cancel_ready_pct = 100;
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    fails_done();
+    $display("FIGURE cancel_cross read %0d page_end %0d cancel_taken %0d", job_first_read[tag],
+             page_end, cancel_cycle[CHAN][tag]);
+    if (cancel_cycle[CHAN][tag] < page_end) tb_error("the cancel was taken before the page landed");
+    wait_cycles((CANCEL_UNITS + 2) * TIMEOUT_UNIT_CYCLES);
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 1);
+    read_counter(UGR_REG_ERR_CANCEL_TIMEOUT, "ERR_CANCEL_TIMEOUT", 0);
+    read_counter(UGR_REG_ERR_STALE, "ERR_STALE", 0);
+    check_irq(UGR_IRQ_SENSE_ERROR_LSB, "SENSE_ERROR");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -2056,6 +2508,13 @@ module ugr_top_test;
         want_status = int'(CPL_CLEAN);
         run_history_order();
       end
+      "tag_handshake": run_tag_handshake();
+      "full_tags": run_full_tags();
+      "chan_meet": run_chan_meet();
+      "history_clear": run_history_clear();
+      "commit_shadow": run_commit_shadow();
+      "err_saturate": run_err_saturate();
+      "cancel_cross": run_cancel_cross();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

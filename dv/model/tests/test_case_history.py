@@ -34,6 +34,16 @@ def test_second_job_of_a_group_hits():
     assert done[(0, 1)][0].stages[0][1] == (8, 8, 8, 8)
 
 
+def test_cleared_history_misses():
+    _, done = results({"retry": {"rows": ROWS}, "history": {"group_shift": 1},
+                       "tag_share": [1, 21, 21, 21],
+                       "jobs": [retry_job(0, 1, die=3, block=10),
+                                retry_job(0, 1, die=3, block=11, clear_history=True),
+                                retry_job(0, 1, die=3, block=10)]})
+    outcome = [(done[(0, i)][0].status, done[(0, i)][0].steps) for i in range(3)]
+    assert outcome == [(Status.RETRY, 2), (Status.RETRY, 2), (Status.CLEAN, 0)]
+    assert done[(0, 1)][0].stages[0][1] == (0, 0, 0, 0)
+
 def test_deferred_update_lands_before_the_next_job_of_the_channel():
     description = {"retry": {"rows": ROWS}, "tag_share": [1, 1, 31, 31],
                    "jobs": [retry_job(0, 1, die=1, block=5, defer_update=True),

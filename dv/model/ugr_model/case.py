@@ -28,7 +28,7 @@ CASE_KEYS = {"seed", "code", "program_code", "erased_threshold", "bf", "cells", 
              "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history"}
 JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row", "fail_reads",
             "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous",
-            "code"}
+            "code", "clear_history"}
 EPOCH_KEYS = {"retry", "estimator", "soft", "llr", "code", "bf", "ms"}
 # outcomes a job can be searched for: a status, or the stage that decides a RETRY or SOFT
 WANTS = {"T": (Status.RETRY, "T"), "S": (Status.SOFT, "S")}
@@ -164,6 +164,7 @@ class Job:
     want: str = None
     defer_update: bool = False
     after_previous: bool = False
+    clear_history: bool = False
     key: tuple = None
     first_run: Completion = None
     code: str = None
@@ -313,6 +314,7 @@ class Case:
                   abort=bool(group.get("abort", False)), want=group.get("want"),
                   defer_update=bool(group.get("defer_update", False)),
                   after_previous=bool(group.get("after_previous", False)),
+                  clear_history=bool(group.get("clear_history", False)),
                   code=group.get("code", self.code_name))
         if job.code not in self.matrices:
             self.matrices[job.code] = load_matrix(job.code)
@@ -442,6 +444,10 @@ class Case:
         for job, stage_h in zip(self.jobs, self.stage_h_outcomes()):
             for item in deferred.pop(job.chan, []):
                 history.update(*item)
+            # firmware clears the history once every job before this one has completed
+            if job.clear_history:
+                history.clear()
+                unsure.clear()
             request = job.request
             key = history.key(request.die, request.block, request.ptype)
             if key in unsure:
