@@ -289,6 +289,8 @@ top_commit_shadow          the shadow tables of epoch 4 written while the commit
                            epoch 3 runs its own tables and epoch 4 the ones written
 top_err_saturate           ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
 top_cancel_cross           a timed-out read whose page lands while its cancel waits at the port
+top_quiesce_abort          channel 2 quiesced with eight jobs whose reads are held, then aborted
+                           and quiesced again; every job ends ABORTED and the channel stays aborting
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel

@@ -59,7 +59,7 @@ Features
        top_commit_shadow
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
-     - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet
+     - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,

@@ -2422,6 +2422,55 @@ module ugr_top_test;
     check_irq(UGR_IRQ_SENSE_ERROR_LSB, "SENSE_ERROR");
   endtask
 
+  // Channel 2 is quiesced with eight jobs whose reads are held, then aborted, then quiesced
+  // again. The abort must still end every job ABORTED, and the second quiesce must leave the
+  // channel aborting.
+  task automatic run_quiesce_abort();
+    localparam int CHAN = 2;
+    localparam int ABORT_LINES = 8;
+    int must = 0;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    tb.set_hold(CHAN, 1);
+    tb.u_req.hold_from[CHAN] = ABORT_LINES;
+    for (int i = 0; i < ABORT_LINES; i++) wait_line_live(CHAN, i, "before the quiesce");
+    wait_cycles(500);
+
+    tb.u_apb.chan_quiesce(4'(1 << CHAN));
+    chan_status_check(CHAN, UGR_CHAN_STATUS_QUIESCING_LSB, 1, "quiesce");
+    wait_cycles(200);
+    tb.u_apb.chan_abort(4'(1 << CHAN));
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_live[t] && job_chan[t] == CHAN) begin
+        abort_class[t] = ABORT_MUST;
+        must++;
+      end
+    end
+    $display("FIGURE quiesce_abort jobs in flight %0d", must);
+    if (must == 0) tb_error("no job of channel 2 was in flight at the abort");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 1, "abort of a quiescing channel");
+    tb.u_apb.chan_quiesce(4'(1 << CHAN));
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 1, "quiesce of an aborting channel");
+
+    wait_cycles(200);
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    if (tb.u_sb.status_count[CPL_ABORTED] != must)
+      tb_error($sformatf(
+               "%0d jobs ended ABORTED, %0d were in flight at the abort",
+               tb.u_sb.status_count[CPL_ABORTED],
+               must
+               ));
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 0, "enable after the abort");
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -2515,6 +2564,7 @@ module ugr_top_test;
       "commit_shadow": run_commit_shadow();
       "err_saturate": run_err_saturate();
       "cancel_cross": run_cancel_cross();
+      "quiesce_abort": run_quiesce_abort();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
