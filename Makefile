@@ -63,7 +63,7 @@ help:
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
-	@echo "make gate      Icarus run of the synthesized UNIT from unknown values through reset"
+	@echo "make gate      Icarus replay of the UNIT testbench on its netlist from unknown values"
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make coverage  every test with line and user coverage, against the targets"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
@@ -105,11 +105,26 @@ synth:
 pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
 
-# the netlist of make synth from unknown flop values, through reset
+# The netlist of make synth, or NETLIST, replays GATE_CYCLES cycles of its unit testbench from
+# unknown flop values and is compared with the rtl outputs of the same run (0 replays all).
+GATE_BENCH_ugr_intake := intake
+GATE_BENCH_ugr_regs := regs
+GATE_BENCH_ugr_out := tb_out
+GATE_BENCH_ugr_code := code
+GATE_BENCH_ugr_track := track
+GATE_BENCH_ugr_llr := sbuf
+GATE_CYCLES_ugr_intake := 12000
+GATE_CYCLES_ugr_out := 10000
+GATE_CYCLES_ugr_llr := 12000
+GATE_CYCLES ?= $(or $(GATE_CYCLES_$(UNIT)),20000)
+NETLIST ?= $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
+gate_bench = $(GATE_BENCH_$(UNIT))
+
 .PHONY: gate
 gate:
-	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v \
-	  dv/gate/tb_gate_$(UNIT:ugr_%=%).sv
+	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) $(NETLIST) "$(call test_file_list,$(gate_bench))" \
+	  "$($(gate_bench)_TOP)" "$($(gate_bench)_FLAGS)" "$($(gate_bench)_WAIVE)" \
+	  "$($(gate_bench)_ARGS)" $(GATE_CYCLES)
 
 mutants:
 	dv/mutants/run.sh $(BUILD)/mutants

@@ -1,39 +1,86 @@
 #!/usr/bin/env bash
-# usage: run.sh out_dir netlist testbench
+# usage: run.sh out_dir unit netlist file_list top "verilator flags" "waived warnings" "plusargs" cycles
 set -uo pipefail
 
 out=$1
-netlist=$2
-bench=$3
+unit=$2
+netlist=$3
+list=$4
+top=$5
+flags=$6
+waived=$7
+plusargs=$8
+cycles=$9
 
 mkdir -p "$out"
-if [[ -z ${FLOW_HOME:-} || ! -d $FLOW_HOME/platforms/asap7/verilog/stdcell ]]; then
-  echo "FAIL FLOW_HOME does not point at the OpenROAD flow" | tee "$out/result"
-  exit 1
-fi
-for file in "$netlist" "$bench"; do
-  if [[ ! -s $file ]]; then
-    echo "FAIL no file $file" | tee "$out/result"
-    exit 1
-  fi
-done
+out=$(realpath "$out")
+replay=$out/$(basename "$netlist" .v)
+mkdir -p "$replay"
+rm -f "$replay/result"
 
+fail() {
+  echo "FAIL $unit $*" | tee "$replay/result"
+  exit 1
+}
+
+# tools and inputs
+for tool in iverilog vvp verilator python3; do
+  command -v "$tool" >/dev/null || fail "no $tool on PATH"
+done
+if [[ -z ${FLOW_HOME:-} || ! -d $FLOW_HOME/platforms/asap7/verilog/stdcell ]]; then
+  fail "FLOW_HOME does not point at the OpenROAD flow"
+fi
+[[ -s $netlist ]] || fail "no netlist $netlist"
+[[ -n $top && -f $list ]] || fail "no testbench for the unit (top '$top', file list '$list')"
+[[ $cycles =~ ^[0-9]+$ ]] || fail "cycle count '$cycles' is not a number"
+
+# recorder and replay bench from the netlist ports
+python3 dv/gate/gen_gate.py "$unit" "$netlist" "$replay/gen" >"$replay/gen.log" 2>&1 ||
+  fail "port list not read, see $replay/gen.log"
+
+# rtl run of the unit testbench with the recorder bound in
+vectors=$replay/vectors.txt
+rm -f "$vectors"
+printf -- '-f %s\n%s\n' "$list" "$replay/gen/ugr_gate_rec.sv" >"$replay/rtl.f"
+dv/scripts/sim.sh "$replay/rtl" "$replay/rtl.f" "$top" 600 "$flags" "$waived" \
+  "$plusargs +gate_vectors=$vectors" 1
+rtl_result=$(cat "$replay/rtl/1/result" 2>/dev/null)
+[[ $rtl_result == PASS ]] || fail "rtl run: ${rtl_result:-no result}, see $replay/rtl"
+[[ -s $vectors ]] || fail "rtl run wrote no vectors"
+
+# netlist replay
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=()
 for file in "$cells"/*RVT*.v "$cells"/empty.v; do
   models+=(-l "$file")
 done
-
-if ! iverilog -g2012 -o "$out/sim" -s "$(basename "$bench" .sv)" -f dv/macros/macros.f \
-  "${models[@]}" "$netlist" "$bench" >"$out/build.log" 2>&1; then
-  echo "FAIL build error, see $out/build.log" | tee "$out/result"
-  exit 1
+if ! iverilog -g2012 -o "$replay/sim" -s tb_gate_replay -f dv/macros/macros.f "${models[@]}" \
+  "$netlist" "$replay/gen/tb_gate_replay.sv" >"$replay/build.log" 2>&1; then
+  fail "netlist build error, see $replay/build.log"
 fi
 
-timeout 600 vvp -n "$out/sim" >"$out/run.log" 2>&1
-status=$?
-if ((status != 0)) || grep -q '^FAIL' "$out/run.log" || ! grep -q '^PASS' "$out/run.log"; then
-  echo "FAIL exit $status, see $out/run.log" | tee "$out/result"
-  exit 1
-fi
-grep '^PASS' "$out/run.log" | tee "$out/result"
+# The first window starts at cycle 0. A reset asserted after it starts a window of its own from
+# unknown flop values, because the netlist cannot be brought to the rtl state of that cycle.
+windows=(0)
+while read -r first; do
+  windows+=("$first")
+done < <(awk -v length_="$cycles" 'NR > 1 && $1 == "0" && previous == "1" && NR - 1 >= start + length_ \
+  { start = NR - 1; print start } { previous = $1 }' "$vectors")
+((cycles == 0)) && windows=(0)
+
+rm -f "$replay"/run_*.log "$replay/time"
+failed=()
+for first in "${windows[@]}"; do
+  log=$replay/run_$first.log
+  TIMEFORMAT="replay from $first %R s"
+  { time timeout "${GATE_TIMEOUT:-3600}" vvp -n "$replay/sim" "+gate_vectors=$vectors" \
+    "+gate_first=$first" "+gate_cycles=$cycles" >"$log" 2>&1; } 2>>"$replay/time"
+  status=$?
+  if ((status == 124)); then
+    failed+=("$first (time-out)")
+  elif ((status != 0)) || grep -q 'FAIL' "$log" || ! grep -q '^PASS' "$log"; then
+    failed+=("$first")
+  fi
+done
+((${#failed[@]} == 0)) || fail "replay from cycle ${failed[*]}, see $replay/run_<cycle>.log"
+grep -h '^PASS' "$replay"/run_*.log | tee "$replay/result"
