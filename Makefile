@@ -116,6 +116,7 @@ GATE_BENCH_ugr_llr := sbuf
 GATE_CYCLES_ugr_intake := 12000
 GATE_CYCLES_ugr_out := 10000
 GATE_CYCLES_ugr_llr := 12000
+GATE_CYCLES_ugr_code := 10000
 GATE_CYCLES ?= $(or $(GATE_CYCLES_$(UNIT)),20000)
 NETLIST ?= $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
 gate_bench = $(GATE_BENCH_$(UNIT))

@@ -31,6 +31,17 @@ def read_ports(netlist, unit):
     return ports
 
 
+# read data that follows a request input by a fixed latency (CODE_LIST_LATENCY)
+READS = {
+    "ugr_code": {
+        "code_bf_load_list": ("bf_code_load_valid", 2),
+        "code_bf_dec_list": ("bf_code_dec_valid", 2),
+        "code_verify_list": ("verify_code_valid", 2),
+        "code_ms_layer": ("ms_code_layer_valid", 2),
+    },
+}
+
+
 def qualifier(name, valids):
     # a data output is compared while the longest valid output that shares its stem is asserted
     if name.endswith(("valid", "ready")):
@@ -122,6 +133,11 @@ def replay(unit, ports):
     lines += [f"  wire {vector(w)}{n};" for n, w in outputs]
     lines += [f"  logic {vector(w)}expected_{n};" for n, w in outputs]
     lines += [f"  int unsigned compared_{n} = 0;" for n, _ in outputs]
+    reads = READS.get(unit, {})
+    widths = dict(inputs + outputs)
+    requests = sorted({(valid, latency) for valid, latency in reads.values()})
+    for valid, latency in requests:
+        lines.append(f"  logic {vector(widths[valid])}history_{valid}[0:{latency}];")
     lines += ["", "  always #5 clk = ~clk;", "", f"  {unit} dut ("]
     lines += [f"      .{n}({n})," for _, n, _ in ports]
     lines[-1] = lines[-1].rstrip(",")
@@ -157,10 +173,37 @@ def replay(unit, ports):
         "        break;",
         "      end",
         "",
+    ]
+    for valid, latency in requests:
+        lines += [f"      history_{valid}[{i}] = history_{valid}[{i - 1}];"
+                  for i in range(latency, 0, -1)]
+        lines.append(f"      history_{valid}[0] = {valid};")
+    lines += [
+        "",
         "      #4;",
         "      if (in_reset_seen) begin",
     ]
-    for n, _ in outputs:
+    for n, width in outputs:
+        if n in reads:
+            valid, latency = reads[n]
+            lanes = widths[valid]
+            lane_width = width // lanes
+            for lane in range(lanes):
+                bit = f"[{lane}]" if lanes > 1 else ""
+                part = f"[{lane * lane_width} +: {lane_width}]" if lanes > 1 else ""
+                lines += [
+                    f"        if (history_{valid}[{latency}]{bit} === 1'b1) begin",
+                    f"          compared_{n}++;",
+                    f"          if ({n}{part} !== expected_{n}{part}) begin",
+                    "            errors++;",
+                    "            if (errors <= 20) begin",
+                    f'              $display("FAIL cycle %0d {n}{part} netlist %h rtl %h", first + cycle,',
+                    f"                       {n}{part}, expected_{n}{part});",
+                    "            end",
+                    "          end",
+                    "        end",
+                ]
+            continue
         valid = qualifier(n, valids)
         check = [
             f"compared_{n}++;",
@@ -192,6 +235,8 @@ def replay(unit, ports):
     for n, _ in outputs:
         valid = qualifier(n, valids)
         when = f"while {valid}" if valid else "every cycle"
+        if n in reads:
+            when = f"{reads[n][1]} cycles after {reads[n][0]}"
         lines.append(f'    $display("output {n} compared %0d times, {when}", compared_{n});')
     lines += [
         "",
