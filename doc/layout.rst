@@ -71,19 +71,78 @@ The following were not run, because the run above took the time available:
 Reset from unknown values
 -------------------------
 
-``make gate UNIT=<unit>`` simulates the netlist of ``make synth`` in Icarus with the platform's RVT
-cell models and the macro models in ``dv/macros``. ``dv/gate/run.sh`` takes the routed netlist
-(``6_final.v``) in the same way. Every flop starts unknown, the valid inputs
-are held low and every data input is unknown. The testbench ``dv/gate/tb_gate_<name>.sv`` checks
-that every control output is known in the last cycle of reset and in each of the 32 cycles after it.
-The target fails for a unit without a testbench or without a netlist.
+``make gate UNIT=<unit>`` runs the netlist of ``make synth`` in Icarus on the stimulus of the unit's
+own testbench and compares its outputs with those of the RTL in the same run. The RTL run is the
+testbench of ``make test`` on seed 1, built in Verilator with a recorder bound into the unit. The
+recorder writes the value of every port at each rising clock edge to a vector file in
+``build/gate/<unit>``. That run must pass its own checks, so the recorded outputs are the values
+that the testbench has already compared with its expected results. The netlist is then simulated
+with the platform's RVT cell models and the macro models in ``dv/macros``, in which every flop and
+every macro word starts unknown. The replay testbench drives the recorded inputs from the falling
+clock edge and compares each output with the RTL value just before the rising edge. An unknown bit
+in the netlist counts as a mismatch (the comparison uses ``!==``).
 
-=========  =============================  ======================================================
-Unit       Netlist                        Result
-=========  =============================  ======================================================
-ugr_llr    ``make synth``, 27,018 cells   pass, the four valid outputs known in the last reset
-                                          cycle and in the 32 cycles after it
-ugr_llr    routed, 29,845 cells           pass, as above
-=========  =============================  ======================================================
+The outputs are compared as follows:
 
-The check was run on ugr_llr only, which has no macros. No other unit has a testbench yet.
+- Comparison starts after the first rising edge with ``rst_n`` low.
+- An output whose name ends in ``valid`` or ``ready``, and every output that has no valid output of
+  the same stem, is compared in every cycle.
+- Any other output is compared only in the cycles in which the RTL asserts the valid output of its
+  stem (``llr_ms_col`` while ``llr_ms_col_valid``, ``axi_awaddr`` while ``axi_awvalid``).
+- The list outputs of ugr_code hold RAM data and are compared two cycles (``CODE_LIST_LATENCY``)
+  after their request input is asserted, ``code_bf_dec_list`` per engine.
+
+The replay starts at cycle 0 and runs ``GATE_CYCLES`` cycles (0 for the whole run), which defaults
+to the value in the table below. A reset that the testbench asserts after that window starts a window of its own of the same length.
+In that window the netlist starts from unknown values again, because it cannot be brought to the
+RTL state of that cycle. ``NETLIST=<path>`` replays another netlist of the unit, such as the routed
+``6_final.v``. The recorder and the replay testbench are generated from the netlist's port list by
+``dv/gate/gen_gate.py`` into the build folder. The target fails when the netlist, the testbench or
+the vector file is missing, when the RTL run fails, when a vector line cannot be read, when reset is
+never asserted, and on any mismatch.
+
+=========== ============ ===============
+Unit        Testbench    ``GATE_CYCLES``
+=========== ============ ===============
+ugr_intake  ``intake``   12,000
+ugr_regs    ``regs``     20,000
+ugr_out     ``tb_out``   10,000
+ugr_code    ``code``     10,000
+ugr_track   ``track``    20,000
+ugr_llr     ``sbuf``     12,000
+=========== ============ ===============
+
+Icarus replays these netlists at 10 to 30 cycles a second on the shared machine, so the whole run
+of a testbench is not replayed. The table gives the replayed cycles of each unit, as the range of
+recorded cycles of each window, out of the length of the RTL run. Every run below passes with
+``make gate UNIT=<unit>`` and its default ``GATE_CYCLES``. An output counts as compared when it was
+compared in at least one cycle.
+
+=========== ========================== ============================ ======== ======
+Unit        Netlist                    Replayed cycles              Outputs  Result
+                                                                    compared
+=========== ========================== ============================ ======== ======
+ugr_intake  ``make synth``, 26,593     0 to 11,999 of 30,002        11 of 11 pass
+            cells, no macro
+ugr_regs    ``make synth``, 13,547     0 to 19,999 and 46,917 to    25 of 26 pass
+            cells, 5 macros            48,575 of 48,576
+ugr_out     ``make synth``, 20,718     0 to 9,999 of 40,763         23 of 23 pass
+            cells, 28 macros
+ugr_code    ``make synth``, 18,889     0 to 9,999 and 255,904 to    11 of 11 pass
+            cells, 87 macros           262,742 of 262,743
+ugr_track   ``make synth``, 16,789     0 to 19,999 and 624,420 to   9 of 9   pass
+            cells, 34 macros           630,467 of 630,468
+ugr_llr     ``make synth``, 27,018     0 to 11,999 of 81,941        6 of 8   pass
+            cells, no macro
+=========== ========================== ============================ ======== ======
+
+The second window of ugr_regs starts at the reset during a commit, that of ugr_code at the reset in
+the middle of a compile, and that of ugr_track at the second reset of its testbench. The following
+outputs were not compared, because the replayed cycles contain no valid cycle for them:
+
+- ``regs_verify_stat_req`` of ugr_regs.
+- ``llr_regs_table_req`` and ``llr_ms_col`` of ugr_llr. The soft loads of the ``sbuf`` testbench start
+  at cycle 48,794.
+
+The ugr_code list outputs were compared in the second window only, because the first 10,000 cycles
+contain no list read. No routed netlist of these units has been replayed.
