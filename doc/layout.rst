@@ -112,8 +112,8 @@ ugr_track   ``track``    20,000
 ugr_llr     ``sbuf``     12,000
 =========== ============ ===============
 
-Icarus replays these netlists at 10 to 30 cycles a second on the shared machine, so the whole run
-of a testbench is not replayed. The table gives the replayed cycles of each unit, as the range of
+Icarus replayed these netlists at 12 (ugr_intake) to 180 (ugr_track) cycles a second on the shared
+machine, so the whole run of a testbench is not replayed. The table gives the replayed cycles of each unit, as the range of
 recorded cycles of each window, out of the length of the RTL run. Every run below passes with
 ``make gate UNIT=<unit>`` and its default ``GATE_CYCLES``. An output counts as compared when it was
 compared in at least one cycle.
