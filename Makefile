@@ -68,6 +68,7 @@ help:
 	@echo "make coverage  every test with line and user coverage, against the targets"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
+	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
 
 lint:
@@ -143,3 +144,9 @@ coverage:
 accuracy:
 	mkdir -p $(BUILD)/accuracy
 	PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS) | tee $(BUILD)/accuracy/report.txt
+
+# min-sum failures at 0.7, 0.8 and 0.9 of the limit's raw bit error rate, not part of CI
+.PHONY: floor
+floor:
+	mkdir -p $(BUILD)/floor
+	PYTHONPATH=dv/model python3 -m ugr_model.floor $(FLOOR_ARGS) | tee $(BUILD)/floor/report.txt

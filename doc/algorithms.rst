@@ -139,8 +139,8 @@ integers, and ``sat(v, m)`` clamps v to the range -m to m.
 
 State. Each bit n has a posterior P[n], 6-bit with the range -31 to 31, loaded as the channel LLR
 clamped to -15 to 15. Each block row r and check lane i keeps the check message of every circulant of
-the row in compressed form (the two smallest magnitudes, the position of the smallest and one sign per
-circulant). Every check message is zero before the first iteration.
+the row in compressed form (the two smallest magnitudes of 3 bits each, the position of the smallest
+and one sign per circulant). Every check message is zero before the first iteration.
 
 Layer. An iteration visits the block rows r = 0 to R - 1 in order, and each block row is one layer.
 For check lane i of layer r and each circulant (c, s) of the row, the bit is n = c x 256 + (i + s) mod
@@ -148,15 +148,20 @@ For check lane i of layer r and each circulant (c, s) of the row, the bit is n =
 
 - ``Q = sat(P[n] - Rold, 31)``, where Rold is the message of this row to bit n from the previous
   iteration;
-- ``m = min(|Q|, 15)`` is the magnitude that the row compares, and the sign of Q is 1 when Q is
+- ``m = min(|Q|, 7)`` is the magnitude that the row compares, and the sign of Q is 1 when Q is
   negative;
 - ``min1`` and ``min2`` are the smallest and second-smallest m over the row's circulants (equal when the
-  smallest occurs twice, and 15 for min2 in a row of one circulant), and ``S`` is the XOR of the signs;
+  smallest occurs twice, and 7 for min2 in a row of one circulant), and ``S`` is the XOR of the signs;
 - the new message to bit n has magnitude ``max(k - O, 0)``, where k is min2 for the circulant at which
   min1 occurred and min1 for the others, and its sign is S XOR the sign of Q;
 - ``P[n] = sat(Q + Rnew, 31)``.
 
 A block row without circulants is a layer that changes nothing and whose checks are satisfied.
+
+The cap of 7 limits a message to 6 at an offset of 1, so the messages of a bit (at most five) sum to
+at most 30, and a posterior that saturates at 31 still exceeds them with the sign of its decision.
+With a larger cap a saturated posterior can hold less than its messages. When they later shrink, the
+posterior falls below one of them, and Q takes the wrong sign for a bit whose decision is right.
 
 Every P[n] of layer r is computed from the posteriors as they were after layer r - 1, so the result
 of a layer does not depend on the order of its circulants, and a later layer always sees the writes

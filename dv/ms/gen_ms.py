@@ -13,7 +13,7 @@ import numpy as np
 REPO = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
-from ugr_model import code, codegen, encoder, ms  # noqa: E402
+from ugr_model import code, codegen, encoder, floor, ms  # noqa: E402
 from ugr_model.pkg import const  # noqa: E402
 
 LIFT = const("LIFT")
@@ -219,6 +219,12 @@ def main():
     fixed_converging = add(PHASE_DIRECTED, fixed, 0.40)
     add(PHASE_DIRECTED, early, 0.55)
 
+    # a codeword that a magnitude cap of 15 lost to posterior saturation
+    _, floor_hard, floor_llr = floor.regression_codeword(matrices[16])
+    jobs.append(dict(phase=PHASE_DIRECTED, cfg=early, llr=floor_llr, hard=floor_hard, abort=None,
+                     gap=0))
+    saturating = len(jobs) - 1
+
     # random rates and modes, back to back with random gaps
     for _ in range(24):
         cfg = int(rng.choice([early, early, fixed, wide]))
@@ -267,6 +273,7 @@ def main():
                                jobs[j]["hard"], abort_before_layer=jobs[j]["abort"])
     assert results[converging].converged and not results[converging].aborted
     assert results[fixed_converging].aborted
+    assert results[saturating].converged
 
     with open(out / "jobs.txt", "w") as table, open(out / "llr.hex", "w") as llr_file, \
             open(out / "hard.hex", "w") as hard_file, open(out / "words.hex", "w") as words_file:

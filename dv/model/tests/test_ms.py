@@ -1,10 +1,10 @@
 import numpy as np
 import pytest
 
-from ugr_model import encoder, pkg
+from ugr_model import encoder, floor, pkg
 from ugr_model.case import load_matrix
 from ugr_model.code import EMPTY, BaseMatrix
-from ugr_model.ms import MsSettings, decode, decode_batch
+from ugr_model.ms import MAG_MAX, WIDE_MAG_MAX, MsSettings, decode, decode_batch
 
 LIFT = 256
 
@@ -25,9 +25,10 @@ def channel_hard(llr):
     return (np.asarray(llr) < 0).astype(np.uint8)
 
 
-def run(matrix, values, settings, abort=None):
+def run(matrix, values, settings, abort=None, magnitude_max=MAG_MAX):
     llr = column_llrs(values)
-    return decode(matrix, llr, settings, channel_hard(llr), abort_before_layer=abort)
+    return decode(matrix, llr, settings, channel_hard(llr), abort_before_layer=abort,
+                  magnitude_max=magnitude_max)
 
 
 def assert_posterior(result, values):
@@ -38,7 +39,7 @@ def sat(value, limit):
     return max(-limit, min(limit, value))
 
 
-def reference_decode(matrix, llr, settings, hard, abort_before_layer=None):
+def reference_decode(matrix, llr, settings, hard, abort_before_layer=None, cap=7):
     """Check-by-check transcription of the min-sum rules, independent of the vectorized model."""
     post = {(c, l): sat(int(llr[c, l]), 15) for c in range(matrix.cols) for l in range(LIFT)}
     circulants = [[(c, int(matrix.shifts[r, c])) for c in range(matrix.cols)
@@ -58,9 +59,9 @@ def reference_decode(matrix, llr, settings, hard, abort_before_layer=None):
             for i in range(LIFT):
                 bits = [(c, (i + s) % LIFT) for c, s in circulants[r]]
                 q = [sat(post[bit] - message.get((r, i, bit), 0), 31) for bit in bits]
-                m = [min(abs(value), 15) for value in q]
+                m = [min(abs(value), cap) for value in q]
                 ordered = sorted(m)
-                min1, min2 = ordered[0], (ordered + [15])[1]
+                min1, min2 = ordered[0], (ordered + [cap])[1]
                 first = m.index(min1)
                 parity = sum(value < 0 for value in q) % 2
                 decisions = 0
@@ -155,44 +156,67 @@ def test_offset_floor_at_zero():
 
 
 def test_channel_llr_clamped_to_15():
+    # -16 loads as -15, and both -15 and 9 compare as 7, so bit 1 takes -7 and flips
     matrix = flat_matrix(1, 3, [(0, 1, 2)])
     result = run(matrix, [-16, 5, 9], MsSettings(offset=0, iter_limit=1))
-    assert_posterior(result, [-10, -4, 4])
+    assert_posterior(result, [-10, -2, 4])
     assert (result.converged, result.iterations) == (False, 1)
 
 
-def test_single_circulant_row_takes_min2_as_15():
-    # row 1 holds column 0 alone, so it sends 15 - 1 with the sign of Q = 1
+def test_compared_magnitude_stops_at_7():
+    # m = 7, 7, 7 for Q = 8, -7, 12, so min1 = min2 = 7 and every message is 7 - 1
+    matrix = flat_matrix(1, 3, [(0, 1, 2)])
+    result = run(matrix, [8, -7, 12], MsSettings(iter_limit=1))
+    assert_posterior(result, [2, -1, 6])
+    assert (result.converged, result.iterations) == (False, 1)
+
+    # m = 6 against 7 still picks out the smallest
+    result = run(matrix, [6, -7, 12], MsSettings(iter_limit=1))
+    assert_posterior(result, [0, -2, 7])
+
+
+def test_single_circulant_row_takes_min2_as_7():
+    # row 1 holds column 0 alone, so it sends 7 - 1 with the sign of Q = 1
     matrix = flat_matrix(2, 2, [(0, 1), (0,)])
     result = run(matrix, [-3, 5], MsSettings(iter_limit=1))
-    assert_posterior(result, [15, 3])
+    assert_posterior(result, [7, 3])
     assert (result.converged, result.iterations) == (False, 1)
 
 
-def test_magnitude_cap_and_posterior_saturation():
-    # row 0 takes 15, 15, 12 to 26; row 1 compares 26 as 15 and saturates at 31
-    matrix = flat_matrix(2, 3, [(0, 1, 2), (0, 1, 2)])
+def test_posterior_saturates_at_31():
+    # three rows add 6 each to 15, 15 and 12; 33 saturates and the rows are satisfied
+    matrix = flat_matrix(3, 3, [(0, 1, 2)] * 3)
     result = run(matrix, [15, 15, 12], MsSettings())
-    assert_posterior(result, [31, 31, 31])
+    assert_posterior(result, [31, 31, 30])
     assert (result.converged, result.iterations, result.corrected_bits) == (True, 1, 0)
 
 
 def test_fixed_mode_runs_every_iteration():
     matrix = flat_matrix(2, 3, [(0, 1, 2), (0, 1, 2)])
     result = run(matrix, [15, 15, 12], MsSettings(iter_limit=3, fixed=True))
-    assert_posterior(result, [31, 31, 31])
+    assert_posterior(result, [27, 27, 24])
     assert (result.converged, result.iterations) == (True, 3)
 
 
 def test_q_saturates_at_31():
-    # bit 0 ends iteration 1 at -31 with +14 from row 0; Q = -45 saturates to -31, so row 0
-    # leaves -17 (not -31) and rows 1 to 3 then see Q = -3
-    matrix = flat_matrix(4, 5, [(0, 1), (0, 2), (0, 3), (0, 4)])
-    result = run(matrix, [-15, 15, -15, -15, -15], MsSettings(iter_limit=1))
-    assert_posterior(result, [-31, 1, -15, -29, -29])
-    result = run(matrix, [-15, 15, -15, -15, -15], MsSettings(iter_limit=2, fixed=True))
-    assert_posterior(result, [-17, 1, -17, -17, -17])
+    # bit 0 ends iteration 1 at -31 holding +6 from row 0; Q = -37 saturates to -31, so row 0
+    # leaves -25 and rows 1 to 4 then see Q = -19
+    matrix = flat_matrix(5, 6, [(0, 1), (0, 2), (0, 3), (0, 4), (0, 5)])
+    values = [-15, 15, -15, -15, -15, -15]
+    result = run(matrix, values, MsSettings(iter_limit=1))
+    assert_posterior(result, [-31, 9, -21, -21, -21, -21])
+    result = run(matrix, values, MsSettings(iter_limit=2, fixed=True))
+    assert_posterior(result, [-25, 9, -21, -21, -21, -21])
     assert (result.converged, result.iterations, result.corrected_bits) == (False, 2, 0)
+
+
+def test_wide_messages_of_the_earlier_rule():
+    # with a cap of 15 the same rows send 14 and the posteriors reach 31 in two layers
+    matrix = flat_matrix(2, 3, [(0, 1, 2), (0, 1, 2)])
+    result = run(matrix, [15, 15, 12], MsSettings(), magnitude_max=WIDE_MAG_MAX)
+    assert_posterior(result, [31, 31, 31])
+    result = run(matrix, [15, 15, 12], MsSettings(), abort=1, magnitude_max=WIDE_MAG_MAX)
+    assert_posterior(result, [26, 26, 26])
 
 
 def test_abort_before_a_layer():
@@ -204,7 +228,7 @@ def test_abort_before_a_layer():
 
     result = run(matrix, [15, 15, 12], MsSettings(), abort=1)
     assert (result.aborted, result.converged, result.iterations) == (True, False, 0)
-    assert_posterior(result, [26, 26, 26])
+    assert_posterior(result, [21, 21, 18])
 
     # fixed mode does not stop at the clean iteration, so the boundary abort is taken
     result = run(matrix, [15, 15, 12], MsSettings(iter_limit=3, fixed=True), abort=2)
@@ -245,6 +269,16 @@ def test_corrects_noisy_codeword(default_code):
     assert result.converged and 1 < result.iterations < 10
     assert np.array_equal(result.word, word)
     assert result.corrected_bits == (hard != word).sum()
+
+
+def test_codeword_lost_to_saturation_with_wide_messages(default_code):
+    word, hard, llr = floor.regression_codeword(default_code)
+    assert 250 < (hard != word).sum() < 400
+    wide = decode(default_code, llr, MsSettings(), hard, magnitude_max=WIDE_MAG_MAX)
+    assert not wide.converged and (wide.word != word).sum() > 30000
+    result = decode(default_code, llr, MsSettings(), hard)
+    assert result.converged and result.iterations < 10
+    assert np.array_equal(result.word, word)
 
 
 @pytest.mark.parametrize("settings", [MsSettings(iter_limit=6),

@@ -59,7 +59,7 @@ def _start_worker(code):
 
 
 def run_chunk(task):
-    kind, sigma, chunk, table, settings = task
+    kind, sigma, chunk, table, settings, magnitude_max = task
     rng = np.random.default_rng([int(round(sigma * 1000)), chunk])
     words, hard, regions = soft_pages(_matrix, sigma, rng, CHUNK)
     if kind == "spa":
@@ -67,17 +67,19 @@ def run_chunk(task):
         result = spa.decode_batch(_matrix, llrs[regions], settings.iter_limit)
         failed = ~result.converged | (result.word != words).any(axis=(1, 2))
     else:
-        results = ms.decode_batch(_matrix, map_regions(regions, table), settings, hard)
+        results = ms.decode_batch(_matrix, map_regions(regions, table), settings, hard,
+                                  magnitude_max=magnitude_max)
         failed = np.array([not item.converged or (item.word != words[b]).any()
                            for b, item in enumerate(results)])
     return int(failed.sum()), int((hard != words).sum())
 
 
 class Sweep:
-    def __init__(self, pool, kind, settings, scale, top, log):
+    def __init__(self, pool, kind, settings, magnitude_max, scale, top, log):
         self.pool = pool
         self.kind = kind
         self.settings = settings
+        self.magnitude_max = magnitude_max
         self.scale = scale
         self.top = top
         self.log = log
@@ -87,7 +89,7 @@ class Sweep:
         sigma = round(sigma, 3)
         if sigma not in self.points:
             table = fixed_table(sigma, self.scale, self.top) if self.kind == "ms" else None
-            tasks = [(self.kind, sigma, chunk, table, self.settings)
+            tasks = [(self.kind, sigma, chunk, table, self.settings, self.magnitude_max)
                      for chunk in range(COUNT // CHUNK)]
             outcome = self.pool.map(run_chunk, tasks)
             failures = sum(item[0] for item in outcome)
@@ -118,6 +120,8 @@ def main(argv=None):
     parser.add_argument("--offset", type=int, default=ms.MsSettings().offset)
     parser.add_argument("--scale", type=float, default=1.25, help="LLR table steps per nat")
     parser.add_argument("--top", type=int, help="scale the largest LLR to this table value instead")
+    parser.add_argument("--magnitude-max", type=int, default=ms.MAG_MAX,
+                        help=f"cap of compared magnitudes, {ms.WIDE_MAG_MAX} for the earlier rule")
     parser.add_argument("--low", type=float, default=15.0)
     parser.add_argument("--high", type=float, default=21.0)
     parser.add_argument("--width", type=float, default=0.1)
@@ -137,14 +141,15 @@ def main(argv=None):
     limits = {}
     with multiprocessing.Pool(args.jobs, initializer=_start_worker, initargs=(args.code,)) as pool:
         for kind in ("spa", "ms") if args.only is None else (args.only,):
-            sweep = Sweep(pool, kind, ms_settings, args.scale, args.top, log)
+            sweep = Sweep(pool, kind, ms_settings, args.magnitude_max, args.scale, args.top, log)
             sigma = sweep.limit(args.low, args.high, args.width)
             limits[kind] = (sigma, channel(sigma)[1])
             log(f"{kind} limit sigma {sigma:.3f} raw bit error rate {limits[kind][1]:.5f}")
 
     print()
     scaling = f"largest LLR to {args.top}" if args.top is not None else f"{args.scale} per nat"
-    print(f"offset {ms_settings.offset}, iteration limit {ms_settings.iter_limit}, scale {scaling}")
+    print(f"offset {ms_settings.offset}, iteration limit {ms_settings.iter_limit}, scale {scaling}, "
+          f"magnitude cap {args.magnitude_max}")
     for kind, (sigma, ber) in limits.items():
         print(f"{kind:3s} limit: sigma {sigma:.3f}, raw bit error rate {ber:.5f}")
     if "ms" in limits:

@@ -8,8 +8,12 @@ from .pkg import const
 LLR_MIN = -(1 << (const("LLR_W") - 1))
 LLR_MAX = (1 << (const("LLR_W") - 1)) - 1
 POST_MAX = (1 << (const("MS_POST_W") - 1)) - 1
-MAG_MAX = (1 << const("MS_MAG_W")) - 1
-CHANNEL_MAX = MAG_MAX
+CHANNEL_MAX = LLR_MAX
+
+# Compared magnitudes stop at 7, so five messages of at most 6 fit in a posterior of 31. The cap
+# of 15 is kept only to measure the error floor it caused.
+MAG_MAX = 7
+WIDE_MAG_MAX = 15
 
 
 @dataclasses.dataclass(frozen=True)
@@ -63,13 +67,14 @@ def _check_inputs(matrix, llr, hard, batch_shape):
     return llr, hard
 
 
-def _run(matrix, llr, settings, hard, abort_at):
+def _run(matrix, llr, settings, hard, abort_at, magnitude_max):
     """Layered offset min-sum over a batch llr[N, C, Z]; abort_at[N] is -1 for no abort."""
     layers = _layer_index(matrix)
     rows = matrix.rows
     batch = llr.shape[0]
     bits = matrix.cols * LIFT
     offset = np.int16(settings.offset)
+    cap = np.int16(magnitude_max)
 
     # load; the batch is the last axis so that a gather moves whole rows
     post = np.clip(llr.reshape(batch, bits), -CHANNEL_MAX, CHANNEL_MAX).astype(np.int16).T.copy()
@@ -103,13 +108,13 @@ def _run(matrix, llr, settings, hard, abort_at):
 
             old_post = np.take(post, index, axis=0)
             q = np.clip(old_post - messages[r], -POST_MAX, POST_MAX)
-            magnitude = np.minimum(np.abs(q), MAG_MAX)
+            magnitude = np.minimum(np.abs(q), cap)
             negative = q < 0
 
-            # a repeated min1 is also min2, and a lone circulant sees min2 = 15
+            # a repeated min1 is also min2, and a lone circulant sees min2 = 7
             min1 = magnitude.min(axis=0)
             at_min1 = magnitude == min1
-            min2 = np.where(at_min1, np.int16(MAG_MAX), magnitude).min(axis=0)
+            min2 = np.where(at_min1, cap, magnitude).min(axis=0)
             min2 = np.where(at_min1.sum(axis=0) > 1, min1, min2)
             parity = np.bitwise_xor.reduce(negative, axis=0)
 
@@ -152,18 +157,18 @@ def _run(matrix, llr, settings, hard, abort_at):
     return results
 
 
-def decode(matrix, llr, settings, hard, abort_before_layer=None):
+def decode(matrix, llr, settings, hard, abort_before_layer=None, magnitude_max=MAG_MAX):
     """Min-sum decode of one codeword from its 5-bit channel LLRs llr[C, Z].
 
     abort_before_layer is the number of layers run (iteration x R + row) before which the
-    abort bit is seen, None for no abort.
+    abort bit is seen, None for no abort. magnitude_max is for analysis only (WIDE_MAG_MAX).
     """
     llr, hard = _check_inputs(matrix, llr, hard, ())
     abort_at = np.array([-1 if abort_before_layer is None else abort_before_layer])
-    return _run(matrix, llr[None], settings, hard[None], abort_at)[0]
+    return _run(matrix, llr[None], settings, hard[None], abort_at, magnitude_max)[0]
 
 
-def decode_batch(matrix, llr, settings, hard, abort_before_layer=None):
+def decode_batch(matrix, llr, settings, hard, abort_before_layer=None, magnitude_max=MAG_MAX):
     """decode of every codeword of llr[N, C, Z], each on its own."""
     llr = np.asarray(llr)
     llr, hard = _check_inputs(matrix, llr, hard, llr.shape[:1])
@@ -171,4 +176,4 @@ def decode_batch(matrix, llr, settings, hard, abort_before_layer=None):
         abort_at = np.full(len(llr), -1)
     else:
         abort_at = np.array([-1 if item is None else item for item in abort_before_layer])
-    return _run(matrix, llr, settings, hard, abort_at)
+    return _run(matrix, llr, settings, hard, abort_at, magnitude_max)
