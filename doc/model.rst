@@ -104,7 +104,9 @@ settings, the stage-T hard page and, for an aborted decode, the number of layers
 + row) before which the abort bit is seen. ``ms.decode_batch`` takes N codewords ([N, C, 256]) and an
 optional list of abort points, and returns one result per codeword, the same as ``decode`` returns for
 each alone. Both work on all 256 check lanes of a layer and on every codeword of the batch at once,
-and a codeword leaves the batch when it stops.
+and a codeword leaves the batch when it stops. Their ``magnitude_max`` argument sets the cap of the
+compared magnitude (7). It is there for analysis only, and ``ms.WIDE_MAG_MAX`` (15) gives the earlier
+rule whose error floor the section Error floor describes.
 
 ============  =======  ==========================================================
 Setting       Default  Meaning
@@ -132,12 +134,14 @@ allow it.
 
 ``test_ms.py`` works each rule through by hand on codes of one to four block rows with every shift
 zero, so that all 256 lanes repeat the same check: the sign of a zero Q, a repeated min1, the offset
-floor, the clamp of a -16 LLR, min2 in a row of one circulant, the cap of 15 on compared magnitudes,
-saturation of Q and of the posterior at 31, a clean iteration that comes one iteration late because of
-a changed decision, fixed mode, and aborts before a layer, including aborts that lose to convergence
-or the iteration limit at the same boundary. It also decodes a noiseless codeword in one iteration,
-compares ``decode`` with a check-by-check transcription on a 4 x 12 code with random shifts, and
-compares ``decode_batch`` with ``decode`` on noisy codewords, with and without aborts.
+floor, the clamp of a -16 LLR, min2 of 7 in a row of one circulant, the cap of 7 on compared
+magnitudes, saturation of Q and of the posterior at 31, a clean iteration that comes one iteration late
+because of a changed decision, fixed mode, the earlier cap of 15, and aborts before a layer, including
+aborts that lose to convergence or the iteration limit at the same boundary. It also decodes a
+noiseless codeword in one iteration, compares ``decode`` with a check-by-check transcription on a
+4 x 12 code with random shifts, and compares ``decode_batch`` with ``decode`` on noisy codewords, with
+and without aborts. The codeword of ``floor.regression_codeword`` must fail with the cap of 15 and
+converge to the written word with the cap of 7.
 
 Soft regions and LLR tables
 ---------------------------
@@ -170,8 +174,8 @@ Soft-decoder accuracy (make accuracy)
 ``make accuracy`` measures the correction limit of both soft decoders, which is the raw bit error
 rate at which 1 % of codewords fail. It is not part of CI, and it writes its report to
 ``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes options to
-``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--only``, ``--low``, ``--high``,
-``--width`` and ``--jobs``).
+``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--magnitude-max``, ``--only``,
+``--low``, ``--high``, ``--width`` and ``--jobs``).
 
 Every codeword carries random data and is written to page type 2 of the default code's word line.
 Each cell takes a random state that holds the codeword bit on that page. Every state, the erased one
@@ -184,8 +188,9 @@ region at sigma 16 and 18.
 The sum-product decoder takes the channel LLRs of the regions at the sigma of the point. The min-sum
 decoder takes a table quantized from the same LLRs as round(scale x LLR), with offset 1, iteration
 limit 10 and early stop. A codeword fails when its decode does not converge or converges to another
-codeword. Each point decodes 2,000 codewords in batches of 125 over 8 processes, and both decoders see
-the same codewords at the same sigma.
+codeword. Each point decodes 2,000 codewords in batches of 125, and both decoders see the same
+codewords at the same sigma, because batch b at sigma s draws them from a generator seeded with
+[round(1000 s), b].
 
 The limit is found by bisection over sigma from 15 to 21 DAC steps until the bracket is at most 0.1
 wide. Each point of the bisection decodes 2,000 codewords. The sigma of 1 % failures is interpolated
@@ -196,45 +201,83 @@ page at that sigma, computed from the cell model.
 Decoder                      LLR table (regions 0 to 7)  Limit sigma  Limit (raw BER)   Ratio
 ===========================  ==========================  ===========  ================  =====
 sum-product                  real LLRs                   17.909       0.01852           1
-min-sum, scale 1.25, O = 1   10 5 3 1 -10 -5 -3 -1       17.490       0.01685           0.910
-min-sum, scale 1.0, O = 1    8 4 3 1 -8 -4 -3 -1         17.364       0.01636           0.884
+min-sum, scale 1.25, cap 7   10 5 3 1 -10 -5 -3 -1       17.538       0.01704           0.920
+min-sum, scale 1.25, cap 15  10 5 3 1 -10 -5 -3 -1       17.490       0.01685           0.910
+min-sum, scale 1.0, cap 15   8 4 3 1 -8 -4 -3 -1         17.364       0.01636           0.884
 ===========================  ==========================  ===========  ================  =====
 
-The target is a ratio of at least 0.90. The default scale of 1.25 meets it, and a scale of 1.0
-(``ACCURACY_ARGS="--scale 1.0"``) does not. The channel LLRs at the min-sum limit are 7.80, 4.11, 2.47 and 0.82 for regions 0 to 3 and the
-same with opposite sign for regions 4 to 7. The table values above are those at the limit.
+The target is a ratio of at least 0.90, and the default rule (cap 7, offset 1, scale 1.25) meets it
+with 0.920. The cap-7 row was measured with ``ACCURACY_ARGS="--only ms --jobs 6 --low 17.25 --high
+18.0"``, and its ratio uses the sum-product limit of the full run, which sees the same codewords and
+did not change. The cap-15 rows come from full runs over the bracket from 15 to 21 with 15 as the cap
+of the rule (``--scale 1.0`` for the last), and ``--magnitude-max 15`` gives the same arithmetic.
+The channel LLRs at the limit are 7.77,
+4.09, 2.45 and 0.82 for regions 0 to 3 and the same with opposite sign for regions 4 to 7. The table
+values above are those at the limit.
 
-==========  ===========  ================  ================
-Sigma       sum-product  min-sum, 1.25     min-sum, 1.0
-==========  ===========  ================  ================
-15.000      0            5                 0
-16.500      0            13                1
-17.250      0            8                 0
-17.344                                     1
-17.438                   15                88
-17.531                   24
-17.625      0            81                560
+==========  ===========  ================  ================  ================
+Sigma       sum-product  min-sum, cap 7    min-sum, cap 15   min-sum, cap 15,
+                                                             scale 1.0
+==========  ===========  ================  ================  ================
+15.000      0                              5                 0
+16.500      0                              13                1
+17.250      0            0                 8                 0
+17.344                                                       1
+17.438                   2                 15                88
+17.531                   17                24
+17.625      0            60                81                560
 17.812      0
 17.906      19
-18.000      52           1,731             1,945
-21.000      2,000        2,000             2,000
-==========  ===========  ================  ================
+18.000      52           1,727             1,731             1,945
+21.000      2,000                          2,000             2,000
+==========  ===========  ================  ================  ================
 
-The table gives the failures out of 2,000 at each point that the bisection visited. The run with the
-default settings took 1,836 s on 8 processes of a machine that other jobs were loading at the same
-time (load average between about 6 and 60). The sum-product sweep took 1,531 s of it and the
-min-sum sweep, which ran when the load had dropped, 305 s.
+The table gives the failures out of 2,000 at each point that the bisection visited. The cap-7 sweep
+took 868 s on 6 processes at a load average of about 40 from other jobs. The full run with the cap of
+15 took 1,836 s on 8 processes at a load average between about 6 and 60, and its sum-product sweep
+took 1,531 s of it.
 
-At a scale of 1.25, between 0.25 % and 0.75 % of codewords fail at every sigma from 15 to 17.44, so
-the limit lies close to this floor. Each of the five failures at sigma 15 ends with more than 35,000
-wrong bits. In the one that was traced iteration by iteration, the decisions formed the written
-codeword after iteration 2, which was not clean because a decision had changed in it. In iteration 3,
-Q took the wrong sign for bits whose decisions were still correct, and by iteration 4 almost every
-decision was wrong. The divergence follows from the saturation of the posteriors at 31, because a
-saturated posterior no longer holds all of the check message that is later subtracted from it.
-Larger tables saturate sooner. A table scaled so that the largest LLR is 15 (``--top 15``) failed 102
-of 125 codewords at sigma 17 in an early trial, against 8 of 2,000 at sigma 17.25 with the default
-scale.
+Error floor (make floor)
+------------------------
+
+``make floor`` decodes 10,000 codewords with the min-sum model at each of three points below the
+correction limit and prints the failures at each. The points are the sigmas at which the raw bit
+error rate of the hard page is 0.7, 0.8 and 0.9 times 0.01685, the min-sum limit at a scale of 1.25
+with the earlier cap of 15, so that both caps are measured on the same codewords. The channel, the
+table scale, the decoder settings and the seeding of the codewords are those of ``make accuracy``.
+The target writes ``floor/report.txt`` in the build folder, and ``FLOOR_ARGS`` passes options to
+``ugr_model.floor`` (``--magnitude-max``, ``--limit``, ``--count``, ``--scale``, ``--offset`` and
+``--jobs``). It exits non-zero when a point does not decode every codeword. The failure count is
+reported and is not a pass criterion.
+
+========  ======  =======  =================  ================
+Fraction  Sigma   Raw BER  Failures, cap 7    Failures, cap 15
+========  ======  =======  =================  ================
+0.7       16.116  0.01180  0 of 10,000        58 of 5,000
+0.8       16.594  0.01348  0 of 10,000        25 of 5,000
+0.9       17.051  0.01517  0 of 10,000        16 of 5,000
+========  ======  =======  =================  ================
+
+With the cap of 7 no codeword failed at any point. The cap-15 column was measured with
+``FLOOR_ARGS="--magnitude-max 15 --count 5000"`` on the first 5,000 of the same codewords, and every
+one of its 99 failures ended with more than 35,000 wrong bits. The runs took 2,368 s and 905 s on 6
+processes at a load average of about 40 from other jobs.
+
+With the cap of 15, between 0.25 % and 1.2 % of codewords failed at every sigma from 15 to 17.44 in
+the two tables, and each failure at sigma 15 and at the floor points ended with more than 35,000
+wrong bits. The subtraction of Rold assumes that a posterior equals the channel LLR plus the messages that its rows
+hold for it, and saturation at 31 breaks that sum. In the codeword of ``floor.regression_codeword``
+(batch 1, codeword 87 at sigma 15) decoded with the cap of 15, every decision was right after
+iteration 2 and about 11,700 posteriors were saturated.
+Bit 14,358 had a channel LLR of -12 and five messages of -14, a sum of -82 stored as -31. In
+iteration 3 four of its rows lowered their messages to -12, -10, -8 and -8, each decrease was taken in
+full from the stored -31, and the posterior fell to -13 while the sum was still -64. Row 13 then
+computed Q = -13 - (-14) = +1, the wrong sign for a bit whose decision was right. A small or wrongly
+signed Q becomes min1 of its row and lowers the messages to the other 44 bits of the row, which drains
+their saturated posteriors in the same way, and by the end of iteration 4, 36,628 decisions were
+wrong. With five messages of up to 14, a posterior saturated at 31 can stand for a channel LLR as low
+as -39. The cap of 7 limits the five messages to 30 in all, so a saturated posterior keeps at least 1
+of its own sign when every message shrinks.
 
 Escalation
 ----------

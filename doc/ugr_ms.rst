@@ -260,7 +260,8 @@ Phase       Jobs
 ==========  ====================================================================================
 directed    one at a time: converging pages, an abort before the decode, aborts at layer 5 and in
             the fourth iteration of a fixed decode, an abort at the end of a clean iteration (which
-            converges), the same layer in the fixed mode (which aborts), a decode at the limit
+            converges), the same layer in the fixed mode (which aborts), a decode at the limit, and
+            the page of ``floor.regression_codeword``, which a cap of 15 on m loses to saturation
 random      24 pages back to back with random gaps, early stop and fixed modes, offsets 1 and 2,
             limits 10 and 15, region and quantized LLRs including -16
 row counts  codes of 17, 18, 19 and 20 rows with offsets 0, 1, 3 and 7, fixed and early stop
