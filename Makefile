@@ -43,18 +43,26 @@ SYN_PARAMS ?=
 #   TEST_FIRST += <bench> starts it ahead of the others, for a long build or long seeds
 # A run passes when it exits 0, prints a line with PASS and no error or FAIL line.
 TESTS :=
+TEST_SELECT ?= %
 include $(sort $(wildcard dv/*/tests.mk))
+TESTS := $(filter $(TEST_SELECT),$(TESTS))
 
 PYTEST_FILES := $(sort $(shell find . \( -path ./build -o -path ./.git \) -prune -o \
   -name 'test_*.py' -print | sed 's|^\./||'))
 
 test_file_list = $(or $($(1)_F),dv/$(1)/tb.f)
 test_seeds = $(or $($(1)_SEEDS),1)
-TEST_NAMES := \
-  $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed))) \
-  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none)
+SEED_NAMES := $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed)))
+TEST_PYTEST ?= yes
+TEST_NAMES := $(SEED_NAMES) $(if $(TEST_PYTEST), \
+  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none))
 
-.PHONY: help lint format test test-run elab synth pnr mutants clean
+# Every simulation build carries line and user coverage, so make coverage reads the runs of make
+# test instead of running them again. An empty COVERAGE_FLAGS gives plain builds.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+export COVERAGE_FLAGS
+
+.PHONY: help lint format test test-run elab synth pnr mutants regress clean
 
 help:
 	@echo "make lint      Verilator -Wall, slang and Verible format check"
@@ -65,8 +73,9 @@ help:
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
 	@echo "make gate      Icarus run of the synthesized UNIT from unknown values through reset"
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
-	@echo "make coverage  every test with line and user coverage, against the targets"
+	@echo "make coverage  line, branch and cover-point coverage of the make test runs"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
+	@echo "make regress   the seeds, long tests and checks that CI leaves out"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make clean     remove build/"
 
@@ -79,12 +88,13 @@ format:
 test:
 	rm -rf $(BUILD)/test
 	$(MAKE) --no-print-directory -j$(JOBS) -k test-run || true
-	dv/scripts/summary.sh $(BUILD)/test dv/known_failing.txt $(TEST_NAMES)
+	mkdir -p $(BUILD)/test
+	dv/scripts/summary.sh $(BUILD)/test dv/known_failing.txt $(TEST_NAMES) | tee $(BUILD)/test/summary.txt
 
 test_order = $(filter $(1),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(1))
 
-test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) \
-  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none)
+test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) $(if $(TEST_PYTEST), \
+  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none))
 
 test-bench-%:
 	+dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
@@ -111,8 +121,23 @@ gate:
 	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(BUILD)/syn/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v \
 	  dv/gate/tb_gate_$(UNIT:ugr_%=%).sv
 
+MUTANT_SET ?= all
+
 mutants:
-	dv/mutants/run.sh $(BUILD)/mutants
+	MUTANT_SET=$(MUTANT_SET) dv/mutants/run.sh $(BUILD)/mutants $(BUILD)/test
+
+# What CI leaves out because it would take a two-core machine past the CI time limit: seeds 2 and
+# 3 of the top-level tests, the long tests and the mutants. Every part runs and reports, and any
+# failure fails the target.
+REGRESS := $(BUILD)/regress
+
+regress:
+	status=0; \
+	$(MAKE) --no-print-directory test BUILD=$(REGRESS) TOP_SEEDS="2 3" TEST_SELECT="top_%" \
+	  TEST_PYTEST= COVERAGE_FLAGS= || status=1; \
+	$(MAKE) --no-print-directory test-long BUILD=$(REGRESS) COVERAGE_FLAGS= || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)
@@ -121,22 +146,12 @@ clean:
 formal:
 	dv/formal/run.sh $(BUILD)/formal
 
-# the benches of make test on their seeds, built with line and user coverage, in $(BUILD)/cov
-# every run gets COVERAGE_TIMEOUT seconds, because the instrumented builds run slower, and the
-# top-level tests go first so that their long build starts at once
-COVERAGE_BENCHES ?= $(TESTS)
-COVERAGE_TIMEOUT ?= 1800
-
+# coverage of the last make test, which runs first when there is none
 .PHONY: coverage
 coverage:
-	rm -rf $(BUILD)/cov/test
-	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD)/cov \
-	  COVERAGE_FLAGS="--coverage-line --coverage-user" \
-	  $(foreach bench,$(COVERAGE_BENCHES),$(bench)_TIMEOUT=$(COVERAGE_TIMEOUT)) \
-	  $(addprefix test-bench-,$(call test_order,$(COVERAGE_BENCHES))) || true
-	dv/scripts/coverage.sh $(BUILD)/cov/test dv/coverage/exclusions.txt \
-	  dv/coverage/cover_points.txt dv/known_failing.txt \
-	  $(foreach bench,$(COVERAGE_BENCHES),$(addprefix $(bench)/,$(call test_seeds,$(bench))))
+	if [[ ! -f $(BUILD)/test/summary.txt ]]; then $(MAKE) --no-print-directory test || true; fi
+	dv/scripts/coverage.sh $(BUILD)/test dv/coverage/exclusions.txt \
+	  dv/coverage/cover_points.txt dv/known_failing.txt $(SEED_NAMES)
 
 # min-sum and sum-product correction limits, not part of CI
 .PHONY: accuracy

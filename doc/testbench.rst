@@ -197,10 +197,24 @@ that page-type-0 jobs succeed and fail at six strobes and decode less often at t
 soft jobs of the refill case, and that every outcome and the history contents of the history order
 case stay the same when the jobs of a phase are shuffled.
 
+Continuous integration
+----------------------
+
+``.ci/run`` starts ``make formal`` and runs the test command beside it, then ``make coverage``.
+Every simulation bench is built once, with line and user coverage, and ``make coverage`` reads the
+data that the test runs left, so no test runs twice. The Verilator runtime files are compiled through
+ccache, so only the first build of a run compiles them. Job counts follow ``nproc``.
+
+The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``:
+seeds 2 and 3 of the top-level tests, the long tests and the mutants. The mutants take the unmutated
+verdict and the time limit of each test from the last ``make test`` when no source has changed since,
+build at -O0 without coverage and stop at the first failing seed.
+
 Tests
 -----
 
-Every top-level test runs on seeds 1, 2 and 3, each from its own random initial state.
+``make test`` runs every top-level test on seed 1, and ``make regress`` runs seeds 2 and 3
+(``TOP_SEEDS`` sets the list). Each seed starts from its own random initial state.
 
 =========================  ========================================================================
 Test                       Scenario

@@ -104,15 +104,14 @@ Corner cases
 Coverage
 --------
 
-``make coverage`` builds every simulation bench of ``make test`` with Verilator ``--coverage-line
---coverage-user`` in ``$(BUILD)/cov`` and runs it on the same seeds. Each run leaves a
-``coverage.dat`` in its seed folder, and ``dv/scripts/coverage.sh`` merges them with
-``verilator_coverage``. ``COVERAGE_BENCHES`` restricts the run to a list of benches (for example
-``make coverage COVERAGE_BENCHES="verify track"``). Every run gets a time limit of 1,800 s
-(``COVERAGE_TIMEOUT``), because the instrumented builds run slower. A run that fails still
-contributes its data, and the report names it. The target fails when a figure is under its target, a
-cover point is not hit, a run failed that ``dv/known_failing.txt`` does not list, or a run left no
-data.
+Every simulation bench of ``make test`` is built with Verilator ``--coverage-line --coverage-user``,
+so each run leaves a ``coverage.dat`` in its seed folder. ``make coverage`` reads the runs of the last
+``make test`` (and runs it first when there is none), and ``dv/scripts/coverage.sh`` merges the data
+with ``verilator_coverage``. ``COVERAGE_FLAGS=`` on the command line gives plain builds, whose runs
+leave no data. A run that fails still contributes its data, and the report names it. The target
+fails when a figure is under its target, a cover point is not hit, a run failed that
+``dv/known_failing.txt`` does not list, or a run left no data. The figures cover seed 1 of the
+top-level tests and every seed of the unit benches, which is what ``make test`` runs.
 
 Only the shipped RTL counts, that is the files ``rtl/*.sv`` other than the bound checkers
 (``*_chk.sv``) and the packages. The points of the testbenches, the macro models and the checkers

@@ -7,17 +7,37 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
 out=${1:-build/mutants}
+tested=${2:-}
 # rows side by side, each a make call with its own few jobs
-row_jobs=${MUTANT_ROW_JOBS:-2}
+row_jobs=${MUTANT_ROW_JOBS:-1}
 jobs=${MUTANT_JOBS:-$((($(nproc) + row_jobs - 1) / row_jobs))}
 
 if [[ ! -f $table ]]; then
   echo "mutants: $table is missing"
   exit 1
 fi
-mapfile -t rows < <(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
-if ((${#rows[@]} == 0)); then
+mapfile -t all_rows < <(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$table")
+if ((${#all_rows[@]} == 0)); then
   echo "mutants: $table has no rows"
+  exit 1
+fi
+
+# MUTANT_SET picks the rows: all, unit (those of unit benches), top (those of top-level tests) or
+# the rows of one test
+set_name=${MUTANT_SET:-all}
+rows=()
+left=()
+for row in "${all_rows[@]}"; do
+  test=$(cut -f8 <<<"$row")
+  case $set_name in
+    all) rows+=("$row") ;;
+    unit) [[ $test == top_* ]] && left+=("${row%%$'\t'*}") || rows+=("$row") ;;
+    top) [[ $test == top_* ]] && rows+=("$row") || left+=("${row%%$'\t'*}") ;;
+    *) [[ $test == "$set_name" ]] && rows+=("$row") || left+=("${row%%$'\t'*}") ;;
+  esac
+done
+if ((${#rows[@]} == 0)); then
+  echo "mutants: no row in the $set_name set"
   exit 1
 fi
 
@@ -59,12 +79,14 @@ copy() {
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
 }
 
-# outcome of one test target in a tree: pass, fail, build or timeout
+# Outcome of one test target in a tree: pass, fail, build or timeout. Mutant builds skip coverage
+# and compile at -O0, because a build takes far longer than the few seeds run on it.
 outcome() {
   local tree=$1 test=$2 timeout=$3
   shift 3
-  if ! make -C "$tree" --no-print-directory -j"$row_jobs" "$@" "test-bench-$test" \
-    "${test}_TIMEOUT=$timeout" >"$tree/mutant.$test.log" 2>&1; then
+  if ! STOP_AT_FAILURE=1 SIM_OPT=-O0 make -C "$tree" --no-print-directory -j"$row_jobs" "$@" \
+    "test-bench-$test" "${test}_TIMEOUT=$timeout" COVERAGE_FLAGS= \
+    >"$tree/mutant.$test.log" 2>&1; then
     echo "error"
     return
   fi
@@ -90,19 +112,47 @@ mapfile -t queue < <(for test in "${tests[@]}"; do
   printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$8 == test'
 done)
 
-# The unmutated top-level tests share one build in base_top, and its time is added to each of
-# theirs. The build runs alone on every core before the other bases start.
+# A test that passed in the last make test, with nothing in rtl/ or dv/ changed since, needs no
+# unmutated run of its own, and its longest seed there sets the time limit. The limit is wider than
+# for an unmutated run here, because that seed ran with -Os.
+tested_time() {
+  local test=$1 dir
+  [[ -n $tested && -f $tested/summary.txt && -d $tested/$test ]] || return 1
+  [[ -z $(find rtl dv -type f -newer "$tested/summary.txt" -not -path '*/__pycache__/*' \
+    -print -quit) ]] || return 1
+  for dir in "$tested/$test"/*/; do
+    [[ -f $dir/result ]] || continue
+    [[ $(head -n 1 "$dir/result") == PASS && -f $dir/time ]] || return 1
+  done
+  cat "$tested/$test"/*/time 2>/dev/null | awk '
+    $1 == "run" { runs++; if ($2 > longest) longest = $2 }
+    END { if (!runs) exit 1; printf "%d\n", longest + 1 }'
+}
+
+declare -A limit=()
+untested=()
+for test in "${tests[@]}"; do
+  if seconds=$(tested_time "$test"); then
+    limit[$test]=$((6 * seconds + 120))
+    echo "mutants: $test passed in $tested, time limit ${limit[$test]} s per seed"
+  else
+    untested+=("$test")
+  fi
+done
+
+# The other unmutated top-level tests share one build in base_top, and its time is added to each
+# of theirs. The build runs alone on every core before the other bases start.
 top_seconds=0
-if [[ ${tests[0]} == top_* ]]; then
+if [[ ${untested[0]:-} == top_* ]]; then
   copy "$out/base_top"
   start=$SECONDS
   make -C "$out/base_top" --no-print-directory -j"$((jobs * row_jobs))" top-build \
-    >"$out/base_top/mutant.top-build.log" 2>&1 || true
+    COVERAGE_FLAGS= >"$out/base_top/mutant.top-build.log" 2>&1 || true
   top_seconds=$((SECONDS - start))
 fi
 
-# every test target must pass unmutated first, which also sets its time-out; the bases run side by
-# side, so their times are taken under the same load as the mutants
+# every other test target must pass unmutated first, which also sets its time-out; the bases run
+# side by side, so their times are taken under the same load as the mutants
 run_base() {
   local test=$1
   local tree=$out/base_$test
@@ -122,9 +172,12 @@ run_base() {
 
 export -f copy outcome run_base
 export out row_jobs top_seconds
-bases=$(printf '%s\n' "${tests[@]}" | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
-declare -A limit=()
+bases=""
+if ((${#untested[@]})); then
+  bases=$(printf '%s\n' "${untested[@]}" | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
+fi
 while read -r test verdict seconds tree; do
+  [[ -n $test ]] || continue
   if [[ $verdict != pass ]]; then
     echo "mutants: test $test does not pass unmutated ($verdict), see $tree/mutant.$test.log"
     exit 1
@@ -201,4 +254,7 @@ for row in "${rows[@]}"; do
   printf '%-6s %-28s %-8s %-12s %-12s %s\n' "$id" "$file:$line" "$class" "$operator" "$test" "$result"
 done
 echo "mutants: $killed of ${#rows[@]} killed"
+if ((${#left[@]})); then
+  echo "mutants: ${#left[@]} rows outside the $set_name set were not run here: ${left[*]}"
+fi
 exit "$failed"

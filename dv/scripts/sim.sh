@@ -74,6 +74,22 @@ run_seed() {
   fi
 }
 
+# With STOP_AT_FAILURE set the seeds run one at a time, and a seed that fails other than by a
+# time-out ends the run, because a mutant needs only one failing seed.
+if [[ -n ${STOP_AT_FAILURE:-} ]]; then
+  for index in "${!seeds[@]}"; do
+    run_seed "${seeds[$index]}"
+    verdict=$(head -n 1 "$out/${seeds[$index]}/result")
+    if [[ $verdict == FAIL* && $verdict != *time-out* ]]; then
+      for seed in "${seeds[@]:index+1}"; do
+        result "$seed" "SKIP after the failure of seed ${seeds[$index]}"
+      done
+      break
+    fi
+  done
+  exit 0
+fi
+
 jobs=${SIM_SEED_JOBS:-3}
 running=0
 for seed in "${seeds[@]}"; do

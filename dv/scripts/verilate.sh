@@ -34,12 +34,25 @@ unoptimized() {
   done
 }
 
+# SIM_OPT sets one optimization level for every file, for builds that run only briefly
+settings=()
+if [[ -n ${SIM_OPT:-} ]]; then
+  settings=(OPT_FAST="$SIM_OPT" OPT_SLOW="$SIM_OPT" OPT_GLOBAL="$SIM_OPT")
+fi
+
+# Every build compiles the same Verilator runtime files, which ccache then serves. Files that read
+# the precompiled header fall back to the compiler.
+if command -v ccache >/dev/null; then
+  settings+=(OBJCACHE=ccache)
+fi
+
 TIMEFORMAT='%R %U %S'
 {
   time {
     verilator --cc --exe --main --timing --Mdir "$obj" -o sim --top-module "$top" "$@"
     unoptimized >"$obj/unoptimized.mk"
-    make --no-print-directory -C "$obj" -f "V$top.mk" -f unoptimized.mk "${jobs[@]}"
+    make --no-print-directory -C "$obj" -f "V$top.mk" -f unoptimized.mk "${jobs[@]}" \
+      "${settings[@]}"
   } 2>&1
 } 2>"$obj/time.raw"
 read -r wall user sys < <(tail -n 1 "$obj/time.raw")

@@ -8,7 +8,16 @@ list=$2
 top=$3
 
 mkdir -p "$out"
+
+# a passing build with the same settings and no newer source is kept
+settings="$list $top ${COVERAGE_FLAGS:-} ${SIM_OPT:-}"
+if [[ $(head -n 1 "$out/status" 2>/dev/null) == PASS && $(cat "$out/settings" 2>/dev/null) == "$settings" &&
+  -z $(find rtl dv -type f -newer "$out/status" -not -path '*/__pycache__/*' -print -quit) ]]; then
+  exit 0
+fi
+
 rm -f "$out/status"
+echo "$settings" >"$out/settings"
 # shellcheck disable=SC2086
 if dv/scripts/verilate.sh "$out/obj" "$top" --assert --x-assign unique --x-initial unique \
   --timescale 1ns/1ps ${COVERAGE_FLAGS:-} rtl/lint/verilator.vlt -f "$list" \

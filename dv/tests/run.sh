@@ -84,4 +84,13 @@ for seed in "${seeds[@]}"; do
   else
     result "$seed" "PASS"
   fi
+
+  # a mutant needs only one failing seed
+  verdict=$(head -n 1 "$out/$seed/result")
+  if [[ -n ${STOP_AT_FAILURE:-} && $verdict == FAIL* && $verdict != *time-out* ]]; then
+    for rest in "${seeds[@]}"; do
+      [[ -f $out/$rest/result ]] || result "$rest" "SKIP after the failure of seed $seed"
+    done
+    break
+  fi
 done

@@ -25,7 +25,9 @@ TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
 
 TESTS += $(addprefix top_,$(TOP_TESTS)) tb_selftest
 tb_selftest_SEEDS := 1 2 3
-$(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := 1 2 3))
+# make test runs seed 1 of every top-level test, make regress seeds 2 and 3
+TOP_SEEDS ?= 1
+$(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := $(TOP_SEEDS)))
 
 # tests with the longest seeds start first, the rest follow in list order
 TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate soft_throughput \

@@ -69,13 +69,14 @@ Debian and Python packages and checks the rest.
 
 | Command | What it does |
 | --- | --- |
-| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it and then `make formal` beside `make coverage` and `make mutants` |
+| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
-| `make test` | unit testbenches, top-level tests on three seeds and the model's pytest suite |
+| `make test` | unit testbenches on three seeds, top-level tests on seed 1 and the model's pytest suite, every bench built with line and user coverage |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
-| `make coverage` | every test again with Verilator line and user coverage, against 90 % and the cover points |
-| `make mutants` | deliberate one-line faults applied to copies, each run against its test |
+| `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
+| `make mutants` | deliberate one-line faults applied to copies, each run against its test (outside CI) |
+| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` and `make mutants` (outside CI) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
