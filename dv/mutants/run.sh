@@ -80,11 +80,12 @@ copy() {
 }
 
 # Outcome of one test target in a tree: pass, fail, build or timeout. Mutant builds skip coverage
-# and compile at -O0, because a build takes far longer than the few seeds run on it.
+# and compile at -O0, because a build takes far longer than the few seeds run on it. MAKEFLAGS is
+# cleared so that the overrides of the calling make do not reach the copy.
 outcome() {
   local tree=$1 test=$2 timeout=$3
   shift 3
-  if ! STOP_AT_FAILURE=1 SIM_OPT=-O0 make -C "$tree" --no-print-directory -j"$row_jobs" "$@" \
+  if ! MAKEFLAGS= STOP_AT_FAILURE=1 SIM_OPT=-O0 make -C "$tree" --no-print-directory -j"$row_jobs" "$@" \
     "test-bench-$test" "${test}_TIMEOUT=$timeout" COVERAGE_FLAGS= \
     >"$tree/mutant.$test.log" 2>&1; then
     echo "error"
@@ -146,7 +147,7 @@ top_seconds=0
 if [[ ${untested[0]:-} == top_* ]]; then
   copy "$out/base_top"
   start=$SECONDS
-  make -C "$out/base_top" --no-print-directory -j"$((jobs * row_jobs))" top-build \
+  MAKEFLAGS= make -C "$out/base_top" --no-print-directory -j"$((jobs * row_jobs))" top-build \
     COVERAGE_FLAGS= >"$out/base_top/mutant.top-build.log" 2>&1 || true
   top_seconds=$((SECONDS - start))
 fi
