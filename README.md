@@ -82,6 +82,10 @@ Debian and Python packages and checks the rest.
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
 | `make gate UNIT=name` | Icarus run of a unit's synthesized netlist from unknown values through reset (outside CI) |
 
+`.ci/run` runs lint, `make test`, elaboration, the proofs and coverage. Seeds 2 and 3 of the
+top-level tests, the long tests and the mutants are outside CI, because with them `.ci/run` would not
+finish within an hour on a two-core machine. `make regress` runs them.
+
 ## Documents
 
 The reference manual is in `doc/`: the interface (ports, registers, protocols), the algorithms, the
@@ -165,6 +169,8 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
   pytest check fails if a model change loses it).
-- The whole `.ci/run` took 39 minutes on a clean clone with an empty HOME, against an aim of thirty,
-  on an eight-core machine that was also timing a synthesis. Its first stage, the test command with
-  the package installs, took about nine and a half minutes, within the aim of ten.
+- The whole `.ci/run` took 44 minutes on a clean clone with an empty HOME, held to two cores
+  (`taskset -c 0,1`) while other work loaded the other six cores of the machine, against an aim of
+  thirty and the 120-minute CI limit. The proofs finished after 16 minutes beside the tests. The
+  test command took 44 minutes, of which the top-level testbench build took 24, and coverage took 5
+  seconds. This is over the aim of ten for the test command, and the mutants are not in it.
