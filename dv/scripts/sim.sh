@@ -90,7 +90,8 @@ if [[ -n ${STOP_AT_FAILURE:-} ]]; then
   exit 0
 fi
 
-jobs=${SIM_SEED_JOBS:-3}
+cores=$(nproc)
+jobs=${SIM_SEED_JOBS:-$((cores < 3 ? cores : 3))}
 running=0
 for seed in "${seeds[@]}"; do
   if ((running >= jobs)); then
