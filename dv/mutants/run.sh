@@ -114,8 +114,9 @@ mapfile -t queue < <(for test in "${tests[@]}"; do
 done)
 
 # A test that passed in the last make test, with nothing in rtl/ or dv/ changed since, needs no
-# unmutated run of its own, and its longest seed there sets the time limit. The limit is wider than
-# for an unmutated run here, because that seed ran with -Os.
+# unmutated run of its own, and its longest seed there sets the time limit. The limit is wide,
+# because that seed ran at -Os and a hung mutant must still reach the watchdog of the testbench,
+# which waits 200,000 idle cycles.
 tested_time() {
   local test=$1 dir
   [[ -n $tested && -f $tested/summary.txt && -d $tested/$test ]] || return 1
@@ -134,7 +135,7 @@ declare -A limit=()
 untested=()
 for test in "${tests[@]}"; do
   if seconds=$(tested_time "$test"); then
-    limit[$test]=$((6 * seconds + 120))
+    limit[$test]=$((10 * seconds + 900))
     echo "mutants: $test passed in $tested, time limit ${limit[$test]} s per seed"
   else
     untested+=("$test")
