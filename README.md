@@ -87,9 +87,9 @@ top-level tests, the long tests and the mutants are outside CI, because with the
 finish within an hour on a two-core machine (the mutants alone took 29 minutes on two cores).
 `make regress` runs them. On 21 December 2026 seeds 2 and 3 gave 84 passed and 2 failed, the two
 being top_latency_soft_cluster (known issue), on a shared machine with three times the usual time
-limits. The mutants gave 25 of 30 killed, M012 and M027 waived and M028 listed, and M024 and M031
-survived by time-out under a time limit that was too short for the testbench watchdog. The long
-tests last ran on 20 December 2026, before the soft path was added.
+limits. The mutants gave 27 of 30 killed, with M012 and M027 waived and M028 listed. M024 and M031 were
+killed by the testbench watchdog in a second run, after the first run's time limit had proved too
+short for it. The long tests last ran on 20 December 2026, before the soft path was added.
 
 ## Documents
 
