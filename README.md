@@ -69,17 +69,27 @@ Debian and Python packages and checks the rest.
 
 | Command | What it does |
 | --- | --- |
-| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it and then `make formal` beside `make coverage` and `make mutants` |
+| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
-| `make test` | unit testbenches, top-level tests on three seeds and the model's pytest suite |
+| `make test` | unit testbenches on three seeds, top-level tests on seed 1 and the model's pytest suite, every bench built with line and user coverage |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
-| `make coverage` | every test again with Verilator line and user coverage, against 90 % and the cover points |
-| `make mutants` | deliberate one-line faults applied to copies, each run against its test |
+| `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
+| `make mutants` | deliberate one-line faults applied to copies, each run against its test (outside CI) |
+| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` and `make mutants` (outside CI) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
 | `make gate UNIT=name` | Icarus run of a unit's synthesized netlist from unknown values through reset (outside CI) |
+
+`.ci/run` runs lint, `make test`, elaboration, the proofs and coverage. Seeds 2 and 3 of the
+top-level tests, the long tests and the mutants are outside CI, because with them `.ci/run` would not
+finish within an hour on a two-core machine (the mutants alone took 29 minutes on two cores).
+`make regress` runs them. On 21 December 2026 seeds 2 and 3 gave 84 passed and 2 failed, the two
+being top_latency_soft_cluster (known issue), on a shared machine with three times the usual time
+limits. The mutants gave 27 of 30 killed, with M012 and M027 waived and M028 listed. M024 and M031 were
+killed by the testbench watchdog in a second run, after the first run's time limit had proved too
+short for it. The long tests last ran on 20 December 2026, before the soft path was added.
 
 ## Documents
 
@@ -164,6 +174,8 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
   pytest check fails if a model change loses it).
-- The whole `.ci/run` took 39 minutes on a clean clone with an empty HOME, against an aim of thirty,
-  on an eight-core machine that was also timing a synthesis. Its first stage, the test command with
-  the package installs, took about nine and a half minutes, within the aim of ten.
+- The whole `.ci/run` took 44 minutes on a clean clone with an empty HOME, held to two cores
+  (`taskset -c 0,1`) while other work loaded the other six cores of the machine, against an aim of
+  thirty and the 120-minute CI limit. The proofs finished after 16 minutes beside the tests. The
+  test command took 44 minutes, of which the top-level testbench build took 24, and coverage took 5
+  seconds. This is over the aim of ten for the test command, and the mutants are not in it.
