@@ -13,6 +13,7 @@ module ugr_ram_1r1w #(
 
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
   localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam int unsigned AREA_MARGIN_PERCENT = 5;
 
   // 1R1W fakeregfile macros of the platform
   localparam int unsigned MACRO_KINDS = 3;
@@ -42,17 +43,32 @@ module ugr_ram_1r1w #(
     endcase
   endfunction
 
-  // Take the macro kind whose tiling has the least area, then the one with the fewest tiles.
+  // Of the tilings within AREA_MARGIN_PERCENT of the least area, take the one with the fewest
+  // macros, then the smaller. Fewer large macros place and route more easily than many small ones
+  // of nearly the same area.
   function automatic int unsigned pick_macro();
+    int unsigned least_area = '1;
     int unsigned best_area = '1;
     int unsigned best_tiles = '1;
     int unsigned best_kind = 0;
+    longint area_limit;
+    for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
+      int unsigned columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
+      int unsigned banks = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
+      int unsigned area = columns * banks * macro_area(kind);
+      if (area < least_area) begin
+        least_area = area;
+      end
+    end
+    area_limit = longint'(least_area) * (100 + longint'(AREA_MARGIN_PERCENT));
+
     for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
       int unsigned columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
       int unsigned banks = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
       int unsigned tiles = columns * banks;
       int unsigned area = tiles * macro_area(kind);
-      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
+      bit near_least = longint'(area) * 100 <= area_limit;
+      if (near_least && (tiles < best_tiles || (tiles == best_tiles && area < best_area))) begin
         best_area  = area;
         best_tiles = tiles;
         best_kind  = kind;

@@ -1,9 +1,9 @@
 module ugr_ram_sp_tb;
 
   // flops, the flop limit, and macro tilings in depth, width and both
-  localparam int unsigned BENCHES = 7;
-  localparam int unsigned WIDTHS[BENCHES] = '{64, 100, 64, 8, 256, 72, 256};
-  localparam int unsigned DEPTHS[BENCHES] = '{16, 40, 64, 513, 256, 300, 512};
+  localparam int unsigned BENCHES = 9;
+  localparam int unsigned WIDTHS[BENCHES] = '{64, 100, 64, 8, 256, 72, 256, 512, 180};
+  localparam int unsigned DEPTHS[BENCHES] = '{16, 40, 64, 513, 256, 300, 512, 256, 149};
 
   logic clk = 0;
   logic [BENCHES-1:0] done;
