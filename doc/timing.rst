@@ -46,6 +46,68 @@ any case. The figures include pin loads but no wire parasitics, and the clock is
 reported in four groups: input to register, register to register, register to output and input to
 output.
 
+RAM wrappers
+~~~~~~~~~~~~
+
+Every RAM is an instance of ``ugr_ram_sp`` (one port) or ``ugr_ram_1r1w`` (one read and one write
+port). An array of 4,096 bits or fewer is built from flops. A larger one is tiled from one kind of
+macro, a fakeram7 for ``ugr_ram_sp`` and a fakeregfile for ``ugr_ram_1r1w``, in columns of the macro
+width and banks of the macro depth. The upper address bits select the bank and are registered with
+the read, so the output multiplexer follows the macro by one cycle. The fakeregfile write mask is
+tied high.
+
+The kind is picked at elaboration by ``pick_macro`` from the liberty area of each macro, which the
+wrapper holds in thousandths of a square micron:
+
+1. The area of a tiling is its number of macros times the area of one macro.
+2. A kind is a candidate when the area of its tiling is at most 5 % above the least tiling area
+   (``AREA_MARGIN_PERCENT``).
+3. Of the candidates, the kind with the fewest macros is taken, then the one with less area, then
+   the first in the wrapper's list.
+
+Fewer and larger macros are preferred because every macro adds a halo and a pin edge that the placer
+and router must work around, while the platform's macros differ little in area per bit. Under the
+former rule (least area, then fewest macros) a 256 x 256 array took eight fakeram7_128x64 in place of
+one fakeram7_256x256, for 3 thousandths of a square micron less. Three arrays are tiled differently
+under the present rule, and no fakeregfile tiling has changed:
+
+========= ============ ===== ===== ========================= ========================= =========
+Unit      RAM          Width Depth Least area                Present rule              Area
+========= ============ ===== ===== ========================= ========================= =========
+ugr_sbuf  bank (x32)   256   256   8 fakeram7_128x64         1 fakeram7_256x256        +0.0001 %
+ugr_track history      256   1024  32 fakeram7_128x64        4 fakeram7_256x256        +0.0001 %
+ugr_code  shadow       180   149   27 fakeram7_64x21         21 fakeram7_64x28         +3.7 %
+========= ============ ===== ===== ========================= ========================= =========
+
+The macro counts of each unit are below. Those of the former rule are the ``make synth`` counts on
+commit e1f0ec0. Those of the present rule were counted with ``make elab``, which elaborates ugr_top
+with Yosys and its slang frontend, keeps every macro as a black box and reports each macro cell with
+``stat``. On the former rule that count agreed with ``make synth`` for every unit and gave 807 for
+ugr_top. Units without a macro are left out.
+
+=========== ======================================= =======================================
+Unit        Least area                              Present rule
+=========== ======================================= =======================================
+ugr_regs    5 fakeregfile_128x64                    5 fakeregfile_128x64
+ugr_track   34: 32 fakeram7_128x64,                 6: 4 fakeram7_256x256,
+            2 fakeregfile_64x64                     2 fakeregfile_64x64
+ugr_ms      315: 160 fakeregfile_128x64,            315, unchanged
+            90 fakeregfile_32x46,
+            65 fakeregfile_64x64
+ugr_sbuf    266: 256 fakeram7_128x64,               42: 32 fakeram7_256x256,
+            1 fakeregfile_128x64,                   1 fakeregfile_128x64,
+            9 fakeregfile_64x64                     9 fakeregfile_64x64
+ugr_code    87: 60 fakeregfile_128x64,              81: 60 fakeregfile_128x64,
+            27 fakeram7_64x21                       21 fakeram7_64x28
+ugr_bf      72: 40 fakeregfile_128x64,              72, unchanged
+            32 fakeram7_128x64
+ugr_out     28: 24 fakeregfile_128x64,              28, unchanged
+            4 fakeregfile_32x46
+ugr_top     807                                     549
+=========== ======================================= =======================================
+
+The liberty area of all macros of ugr_top rises from 216,579 to 216,635 um2 (+0.03 %).
+
 Whole design
 ~~~~~~~~~~~~
 
@@ -81,7 +143,10 @@ in the LEF, also before buffering. Slack is the worst setup slack at the slow co
 the slow corner is positive in every unit (54 ps or more). The run time is that of the whole
 ``make synth`` on an eight-core machine shared with other jobs (a load average of 15 to 50 during
 these runs). Peak memory is the largest
-resident size of one process (Yosys or OpenROAD), as GNU time reports it.
+resident size of one process (Yosys or OpenROAD), as GNU time reports it. The rows of ugr_track,
+ugr_sbuf and ugr_code were taken again on commit 6592627, which changed their tiling (RAM wrappers
+above), and the worst paths of these units below are still those of commit e1f0ec0. On e1f0ec0 they
+had 16,789, 140,707 and 18,889 cells and +924, +766 and +1,012 ps.
 
 ============== ======================== ======= ======================= ======= ====== ===== ======
 Unit           ``make synth`` variables Cells   Macros                  Area    Slack  Run   Peak
@@ -92,17 +157,17 @@ ugr_reset_sync ``UNIT=ugr_reset_sync``  5       none                    1       
 ugr_regs       ``UNIT=ugr_regs``        13,547  5 fakeregfile_128x64    3,269   +730   2     0.4
 ugr_intake     ``UNIT=ugr_intake``      26,593  none                    3,697   +648   4     0.4
 ugr_seq        ``UNIT=ugr_seq``         163,228 none                    21,540  +678   22    1.1
-ugr_track      ``UNIT=ugr_track``       16,789  32 fakeram7_128x64,     14,062  +924   3     0.4
+ugr_track      ``UNIT=ugr_track``       14,601  4 fakeram7_256x256,     13,320  +919   3     0.4
                                                 2 fakeregfile_64x64
 ugr_ms         ``UNIT=ugr_ms``          502,887 160 fakeregfile_128x64, 129,077 +592   20    3.6
                ``SYNTH_HIERARCHICAL=1``         90 fakeregfile_32x46,
                ``ABC_AREA=1``                   65 fakeregfile_64x64
-ugr_sbuf       ``UNIT=ugr_sbuf``        140,707 256 fakeram7_128x64,    112,416 +766   12    1.0
+ugr_sbuf       ``UNIT=ugr_sbuf``        114,284 32 fakeram7_256x256,    105,732 +762   22    0.9
                                                 1 fakeregfile_128x64,
                                                 9 fakeregfile_64x64
 ugr_llr        ``UNIT=ugr_llr``         27,018  none                    3,226   +1,090 3     0.4
-ugr_code       ``UNIT=ugr_code``        18,889  60 fakeregfile_128x64,  20,922  +1,012 3     0.4
-                                                27 fakeram7_64x21
+ugr_code       ``UNIT=ugr_code``        18,730  60 fakeregfile_128x64,  20,480  +996   3     0.4
+                                                21 fakeram7_64x28
 ugr_bf         ``UNIT=ugr_bf``          882,967 40 fakeregfile_128x64,  128,072 +967   83    4.1
                                                 32 fakeram7_128x64
 ugr_verify     ``UNIT=ugr_verify``      164,524 none                    21,986  +656   15    1.2
@@ -136,7 +201,8 @@ Whole design, results
 and the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
 fakeram7_64x21, 290 fakeregfile_128x64, 76 fakeregfile_64x64 and 94 fakeregfile_32x46), with a
 footprint of 468,137 um2 before buffering. These counts are the sums of the unit runs, so no cell
-was lost in the join.
+was lost in the join. That netlist predates the present tiling rule, under which the design holds
+549 macros (RAM wrappers above), and it has not been built again.
 
 The joined netlist was timed by hand with ``syn/sta.tcl`` with its ``repair_design`` step left
 out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its figures are not the
