@@ -5,8 +5,8 @@ Units under 40,000 cells are placed and routed one at a time for ASAP7 by
 ``make pnr UNIT=<unit>``, from the same configuration (``syn/config.mk``) and constraints
 (``syn/constraint.sdc``) that ``make synth`` uses. A unit passes when every net is routed, the
 detailed router reports no DRC violation, and neither setup nor hold slack is negative at the slow
-(WC, SS libraries) or the fast (BC, FF libraries) corner. Units past 40,000 cells are laid out at
-reduced size or unit by unit, and none of them has been run.
+(WC, SS libraries) or the fast (BC, FF libraries) corner. The five units past 40,000 cells are too
+large for a layout on this machine (see Large units), and ugr_top has no layout.
 
 Method
 ------
@@ -17,12 +17,15 @@ detailed routing and the finish step. ``syn/sta.tcl`` then loads the final datab
 and reports both corners with the clock propagated. The constraints are those of the synthesis
 figures in the timing chapter (2,222 ps clock, separate minimum and maximum delays on every input
 and output), except that ``rst_n`` is timed, because the reset net is buffered by then. The script
-fails when any of the three conditions above is not met.
+fails when any of the three conditions above is not met, and also when a timing report or one of
+its slack lines is missing.
 
 The floorplan is sized from a core utilization of 40 % at an aspect ratio of 1, with a global
-placement density of 0.60. Macros are placed by the flow's macro placer with a 2 um halo. Flow
-variables given on the make command line override these values, and the results below list every
-one that was set.
+placement density of 0.60. Units whose macros fill most of the core are given a lower utilization
+in ``syn/config.mk``: 30 % for ugr_regs and ugr_out and 25 % for ugr_code. Macros are placed by the
+flow's macro placer with a halo of 6 um at their sides and 2 um above and below (see Macro
+placement). Flow variables given on the make command line override these values, and the results
+below list every one that was set.
 
 Cells are counted after detailed placement and include the tap, tie and buffer cells that the flow
 adds. The die area includes a 1 um margin around the core. Utilization is the cell and macro area
@@ -32,9 +35,9 @@ more pins and a wire.
 Results
 -------
 
-The runs below were made from one snapshot of the sources, on an eight-core machine shared with
-other jobs (a load average of about 40), so the run times are long. The run time and peak memory
-are those of the whole ``make pnr``, synthesis included.
+The runs below were made on an eight-core machine shared with other jobs (a load average of 30 to
+45), so the run times are long. The run time and peak memory are those of the whole ``make pnr``,
+synthesis included.
 
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 Unit    Cells  Macros Die (um)    Util.  Routed  Unrouted Router Setup WC Hold WC Run     Peak
@@ -45,6 +48,20 @@ ugr_llr 29,539 none   91.8 x 91.8 43.1 % 29,926  0        0      +951 /   +58 / 
                                                                  +1,076   +29
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 
+Each run is listed below with its make target, the sources it was made from and the RAM tiling
+rule of those sources (RAM wrappers in the timing chapter). A unit without macros is the same
+under either rule.
+
+========== ========================================== ============ =============== ===============
+Unit       Target                                     Commit       RAM tiling      State
+========== ========================================== ============ =============== ===============
+ugr_llr    ``make pnr UNIT=ugr_llr``                  not recorded no macros       pass
+ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       in detailed
+                                                                                   routing
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=6``      not started  same under both queued after
+                                                                   rules           ugr_intake
+========== ========================================== ============ =============== ===============
+
 ugr_llr passes with ``make pnr UNIT=ugr_llr`` and no other variable. Detailed routing took 80 of
 the 114 minutes and converged from 9,345 violations after its first pass to none after its fifth.
 Global placement and global routing took 11 and 12 minutes, and the detailed router alone reached
@@ -53,20 +70,65 @@ the peak memory. The worst setup path is ``sbuf_llr_soft_rsp_valid`` into the so
 metadata (``meta``) at the fast corner. Note that the unit has 27,018 cells after synthesis, against
 6,197 in the timing chapter, because the soft column path was added after that figure was taken.
 
+ugr_intake has no result yet. Its synthesis in that run gave 26,593 cells with +648 ps of setup and
++78 ps of hold slack at the slow corner, and its global routing used 14.7 % of the routing resources
+with no overflow on any layer.
+
+Macro placement
+---------------
+
+Every fakeram7 and fakeregfile macro has all of its signal pins on one side edge, on M4. A
+fakeregfile_128x64 has 210 of them along its 33.6 um edge, 0.144 um apart. With the former halo of
+2 um on every side, the macro placer set the macros of ugr_regs and ugr_out side by side 4 um apart
+and turned most of them so that a pin edge faced the back of a neighbour. In ugr_regs three of the
+four RETRY banks stood in a row at the bottom edge, two of them with their pins in a 4 um channel.
+The halo does not keep cells out, so placement filled those channels and the strip in front of the
+third bank with 582 cells, 233 of them tie cells for the write masks and the unused data pins.
+Global routing of that placement reports no overflow on any layer. The detailed routing of the
+earlier run, stopped in its second pass with 3,402 violations left after the first, is therefore
+most likely held up by pin access in the crowded channels rather than by a shortage of tracks.
+
+A halo of 6 um at the sides keeps macros 12 um apart side by side. With it the placer sets the
+ugr_regs banks 12 um apart with every pin edge towards an open channel, and places the 28 macros of
+ugr_out in the same way on a die of 183.4 x 183.4 um. The halos take more of the core, so ugr_regs,
+ugr_out and ugr_code are given the lower utilizations above. These placements were made by running
+the flow's own targets (``floorplan`` and ``grt``) with ``syn/config.mk`` by hand, up to global
+routing for ugr_regs with the former halo and up to macro placement otherwise. They are not make
+targets of the project, and the detailed router has not been run on either halo.
+
+Large units
+-----------
+
+ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf are not laid out. Their synthesis figures are those
+of the timing chapter (``make synth UNIT=<unit>``, ugr_ms with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``):
+
+========== ======== ======== ==========
+Unit       Cells    Macros   Area (um2)
+========== ======== ======== ==========
+ugr_sbuf   114,284  42       105,732
+ugr_seq    163,228  none     21,540
+ugr_verify 164,524  none     21,986
+ugr_ms     502,887  315      129,077
+ugr_bf     882,967  72       128,072
+========== ======== ======== ==========
+
+ugr_llr, with 29,539 cells, reached 9.8 GiB in detailed routing and took almost two hours. The
+smallest of these units has nearly four times as many cells, so none of them can be routed in the
+24 GiB and the time of one session on this machine. A layout at reduced size or submodule by
+submodule has not been set up. ugr_top, which holds all twelve units, has no layout either.
+
 Not run
 -------
 
-The following were not run, because the run above took the time available:
+The following were not run:
 
-- ``make pnr`` of ugr_track, ugr_code, ugr_intake and ugr_out.
-- ``make pnr`` of ugr_regs to the end. It was stopped in the second pass of detailed routing
-  (3,402 violations after the first) and has no result. By then its five macros had been placed at
-  the defaults (16,149 cells, 92.4 x 92.4 um, 41.5 %), and after global routing the flow reported
-  +454 ps of setup slack and +0.14 ps of hold slack.
-- The units past 40,000 cells (ugr_seq, ugr_sbuf, ugr_verify, ugr_bf and ugr_ms), at reduced size or
-  unit by unit.
-- Placement settings for the units with macros. None has been tried, and only ugr_regs has been
-  placed with the defaults.
+- ``make pnr`` of ugr_code, ugr_track and ugr_regs, which wait behind ugr_intake and ugr_out because
+  only one layout runs at a time. ugr_code and ugr_track are to be run on the present tiling rule.
+  ugr_regs has been run once, with the former halo and utilization (16,149 cells, 92.4 x 92.4 um,
+  41.5 %), and was stopped in detailed routing as described above. After global routing that run
+  had +454 ps of setup slack and +0.14 ps of hold slack.
+- Detailed routing of the floorplans with the 6 um halo.
+- The large units above, at reduced size or submodule by submodule.
 
 Reset from unknown values
 -------------------------

@@ -23,8 +23,17 @@ UGR_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fa
 export ADDITIONAL_LEFS = $(foreach macro,$(UGR_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UGR_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
-export CORE_UTILIZATION ?= 40
+# Every macro has all of its pins on one side edge, which the macro placer may turn towards a
+# neighbour. Macros are kept 12 um apart side by side, so each pin edge has room for its escapes and
+# for the tie cells of the unused data and mask pins.
+export MACRO_PLACE_HALO = 6 2
+
+# lower utilization where the macros and their halos take most of the core
+UGR_CORE_UTILIZATION_ugr_regs = 30
+UGR_CORE_UTILIZATION_ugr_out = 30
+UGR_CORE_UTILIZATION_ugr_code = 25
+
+export CORE_UTILIZATION ?= $(or $(UGR_CORE_UTILIZATION_$(UGR_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
 export NUM_CORES ?= $(shell nproc)
