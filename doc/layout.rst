@@ -90,11 +90,16 @@ most likely held up by pin access in the crowded channels rather than by a short
 
 A halo of 6 um at the sides keeps macros 12 um apart side by side. With it the placer sets the
 ugr_regs banks 12 um apart with every pin edge towards an open channel, and places the 28 macros of
-ugr_out in the same way on a die of 183.4 x 183.4 um. The halos take more of the core, so ugr_regs,
-ugr_out and ugr_code are given the lower utilizations above. These placements were made by running
-the flow's own targets (``floorplan`` and ``grt``) with ``syn/config.mk`` by hand, up to global
-routing for ugr_regs with the former halo and up to macro placement otherwise. They are not make
-targets of the project, and the detailed router has not been run on either halo.
+ugr_out in the same way on a die of 183.4 x 183.4 um. Cells still gather at the pin edges (about
+1,200 within 4 um of the five edges of ugr_regs with either halo), so the wider halo gives the
+router more room beside the pins but does not thin out the cells in front of them. The halos take
+more of the core, so ugr_regs, ugr_out and ugr_code are given the lower utilizations above. Global
+routing of ugr_regs with the 6 um halo (17,774 cells, 106.4 x 106.4 um, 31.5 %) also reports no
+overflow, and uses 9.7 % of the routing resources against 12.3 % with the former halo.
+
+These placements were made by running the flow's own targets (``floorplan`` and ``grt``) with
+``syn/config.mk`` by hand, up to global routing for ugr_regs and up to macro placement for ugr_out.
+They are not make targets of the project, and the detailed router has not been run on either halo.
 
 Large units
 -----------
