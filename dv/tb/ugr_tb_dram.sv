@@ -34,18 +34,21 @@ module ugr_tb_dram
     int                    tag;
     bit                    meta;
     bit                    error;
+    logic [1:0]            resp;
   } burst_t;
 
   typedef struct {
-    longint due;
-    bit     error;
-    int     tag;
-    int     era;
+    longint     due;
+    bit         error;
+    logic [1:0] resp;
+    int         tag;
+    int         era;
   } response_t;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] low;
     logic [AXI_ADDR_W-1:0] high;
+    logic [1:0]            resp;
   } error_range_t;
 
   // settings
@@ -72,10 +75,12 @@ module ugr_tb_dram
   int b_count = 0;
   int error_count = 0;
 
-  function automatic void inject_error(logic [AXI_ADDR_W-1:0] low, logic [AXI_ADDR_W-1:0] high);
+  function automatic void inject_error(logic [AXI_ADDR_W-1:0] low, logic [AXI_ADDR_W-1:0] high,
+                                       logic [1:0] resp = AXI_RESP_SLVERR);
     error_range_t item;
     item.low  = low;
     item.high = high;
+    item.resp = resp;
     error_ranges.push_back(item);
   endfunction
 
@@ -84,6 +89,7 @@ module ugr_tb_dram
     response_t response;
     response.due   = cycle;
     response.error = 0;
+    response.resp  = AXI_RESP_OKAY;
     response.tag   = -1;
     response.era   = -1;
     responses.push_back(response);
@@ -134,6 +140,7 @@ module ugr_tb_dram
     burst.len   = int'(axi_awlen);
     burst.beat  = 0;
     burst.error = 0;
+    burst.resp  = AXI_RESP_OKAY;
     decode(burst);
     if (burst.tag < 0)
       tb_error($sformatf(
@@ -145,6 +152,7 @@ module ugr_tb_dram
     foreach (error_ranges[i]) begin
       if (burst.addr >= error_ranges[i].low && burst.addr < error_ranges[i].high) begin
         burst.error = 1;
+        burst.resp  = error_ranges[i].resp;
         error_ranges.delete(i);
         break;
       end
@@ -185,6 +193,7 @@ module ugr_tb_dram
         if (response.due < last_due) response.due = last_due;
         last_due = response.due;
         response.error = bursts[0].error;
+        response.resp = bursts[0].resp;
         response.tag = bursts[0].tag;
         response.era = era;
         responses.push_back(response);
@@ -253,7 +262,7 @@ module ugr_tb_dram
           ) < b_valid_delay_pct)) begin
         axi_bvalid <= 1'b1;
         axi_bid <= '0;
-        axi_bresp <= responses[0].error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        axi_bresp <= responses[0].error ? responses[0].resp : AXI_RESP_OKAY;
       end
 
       axi_awready <= ($urandom_range(99) < aw_ready_pct);

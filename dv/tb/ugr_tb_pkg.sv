@@ -36,7 +36,9 @@ package ugr_tb_pkg;
   localparam int unsigned IMAGE_WORDS = USER_WORDS + 1;
   localparam int unsigned WORD_SHIFT = $clog2(AXI_DATA_W / 8);
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_WRITE = 4'b0011;
 

@@ -814,6 +814,12 @@ module ugr_top_test;
   // is requested while epoch 1 still has live jobs, so it must wait for them.
   task automatic run_commit();
     localparam logic [APB_ADDR_W-1:0] SHADOW_ROW = UGR_WIN_RETRY;
+    localparam logic [APB_ADDR_W-1:0] CODE_REGS[4] = '{
+        UGR_REG_CODE_DIM,
+        UGR_REG_CODE_BF,
+        UGR_REG_CODE_BF_THRESH,
+        UGR_REG_CODE_MS
+    };
     logic [APB_DATA_W-1:0] status_before;
     logic [APB_DATA_W-1:0] status_after;
     logic [APB_DATA_W-1:0] data;
@@ -825,6 +831,8 @@ module ugr_top_test;
     bit                    waiting_seen = 0;
     int                    live_max = 0;
     int                    straddled = 0;
+    logic [APB_DATA_W-1:0] code_before      [4];
+    bit                    code_error       [4];
 
     boot();
     start_script();
@@ -853,9 +861,30 @@ module ugr_top_test;
     wait_commit_done("commit of epoch 2");
     $display("FIGURE commit_2 swap_by %0d", swap_hi(2));
 
-    // epoch 3 waits for epoch 1 to retire
+    // epoch 3 waits for epoch 1 to retire, and CODE writes are refused during its copy
+    foreach (CODE_REGS[i]) tb.u_apb.read(CODE_REGS[i], code_before[i]);
     commit_next(3, refused);
     if (refused) tb_error("the commit of epoch 3 was refused");
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, status_before);
+    foreach (CODE_REGS[i])
+      tb.u_apb.access(1, CODE_REGS[i], code_before[i] ^ 32'd1, data, code_error[i]);
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, status_after);
+    if (status_before[UGR_COMMIT_STATUS_COPYING_LSB] && status_after[UGR_COMMIT_STATUS_COPYING_LSB]) begin
+      foreach (CODE_REGS[i]) begin
+        if (!code_error[i])
+          tb_error($sformatf(
+                   "a write to CODE register %h during the commit copy was accepted", CODE_REGS[i]
+                   ));
+        tb.u_apb.read_check(CODE_REGS[i], code_before[i], '1,
+                            "CODE register after a refused write");
+      end
+    end else begin
+      tb_error($sformatf(
+               "COMMIT_STATUS reads %h and %h around CODE writes just after the commit",
+               status_before,
+               status_after
+               ));
+    end
     tb.u_apb.write_check(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, 1);
     forever begin
       tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
@@ -2471,6 +2500,166 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // completions of one channel held at its port
+  int cpl_hold_chan = -1;
+
+  // cpl_ready follows cpl_hold at once, so the holds change away from the rising edge
+  always @(negedge tb.clk) begin
+    if (cpl_hold_chan >= 0) begin
+      for (int t = 0; t < NUM_TAGS; t++)
+      if (tag_live[t] && job_chan[t] == cpl_hold_chan) cpl_hold[t] = 1'b1;
+    end
+  end
+
+  function automatic bit job_written(int t);
+    return words_written[t] == '1 && bursts_open[t] == 0;
+  endfunction
+
+  // Channel 1 holds the completions of its first jobs of epoch 1 at the port while epochs 2
+  // and 3 are committed. Queued completions are no longer live, so epoch 1 must retire and
+  // epoch 3 swap in with them still held, and the other channels keep completing.
+  task automatic run_commit_cpl_hold();
+    localparam int CHAN = 1;
+    localparam int HELD_LINES = 3;
+    localparam longint SWAP_LIMIT = 40_000;
+    logic   [APB_DATA_W-1:0] data;
+    int                      done_before[ NUM_CHANS];
+    tag_t                    held_tags  [HELD_LINES];
+    int                      written;
+    int                      seen;
+    bit                      refused;
+    bit                      retired;
+    bit                      other_live;
+    longint                  start;
+    longint                  swap_cycle;
+
+    tb.u_req.hold_from[CHAN] = HELD_LINES;
+    cpl_hold_chan = CHAN;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+
+    // held jobs written and queued
+    for (int i = 0; i < HELD_LINES; i++) begin
+      wait_line_live(CHAN, i, "held at the completion port");
+      held_tags[i] = line_tag(CHAN, i);
+    end
+    start = cycle;
+    do begin
+      @(posedge tb.clk);
+      written = 0;
+      foreach (held_tags[i])
+      if (tag_live[held_tags[i]] && job_written(int'(held_tags[i]))) written++;
+    end while (written < HELD_LINES && cycle - start < 200_000);
+    wait_cycles(200);
+    $display("FIGURE commit_cpl_hold held_jobs_written %0d of %0d", written, HELD_LINES);
+    if (written < HELD_LINES) tb_error("the held jobs never finished their DRAM writes");
+    if (!tb.cpl_valid[CHAN]) tb_error("no completion is presented on the held channel");
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+
+    // epoch 2, then the other channels' jobs of epoch 1 finish
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    wait_commit_done("commit of epoch 2");
+    swap_cycle = cycle;
+    start = cycle;
+    do begin
+      @(posedge tb.clk);
+      other_live = 0;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (tag_live[t] && job_chan[t] != CHAN && job_accept_cycle[t] <= swap_cycle) other_live = 1;
+      end
+    end while (other_live && cycle - start < 200_000);
+    if (other_live) tb_error("jobs of other channels accepted before epoch 2 never completed");
+
+    // epoch 1 retired with its held completions still queued
+    tb.u_apb.read_check(UGR_REG_DRAIN, 32'd1, '1, "DRAIN with only held completions of epoch 1");
+    tb.u_apb.epoch_retired(1, retired);
+    if (!retired) tb_error("RETIRED reads epoch 1 live while only its completions are held");
+
+    // epoch 3 swaps in without the held completions
+    commit_next(3, refused);
+    if (refused) tb_error("the commit of epoch 3 was refused");
+    start = cycle;
+    do begin
+      tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+    end while (data[UGR_COMMIT_STATUS_BUSY_LSB] && cycle - start < SWAP_LIMIT);
+    $display("FIGURE commit_cpl_hold commit_3 from %0d status %h at %0d swap_by %0d", start, data,
+             cycle, swap_hi(3));
+    if (data[UGR_COMMIT_STATUS_BUSY_LSB])
+      tb_error($sformatf("the commit of epoch 3 still waits after %0d cycles", SWAP_LIMIT));
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 0, '1, "COMMIT_STATUS after epoch 3");
+    tb.u_apb.read_check(UGR_REG_EPOCH, (32'(1) << UGR_EPOCH_VALID_LSB) | 32'd3,
+                        (32'(1) << UGR_EPOCH_VALID_LSB) | 32'hffff, "epoch with completions held");
+    tb.u_apb.read_check(UGR_REG_DRAIN, 32'd2, 32'hffff, "DRAIN after epoch 3");
+    tb.u_apb.epoch_retired(1, retired);
+    if (!retired) tb_error("RETIRED reads epoch 1 live after epoch 3 swapped in");
+    if (tb.u_sb.chan_completions[CHAN] != done_before[CHAN] || !tb.cpl_valid[CHAN])
+      tb_error("a held completion was taken while the port was held");
+    others_flowing(CHAN, done_before, "while channel 1 held its completions");
+
+    // release the port
+    @(negedge tb.clk);
+    cpl_hold_chan = -1;
+    foreach (held_tags[i]) cpl_hold[held_tags[i]] = 1'b0;
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    for (int i = 0; i < HELD_LINES; i++) begin
+      seen = 0;
+      foreach (tb.u_sb.cpl_log[k]) begin
+        if (tb.u_sb.cpl_log[k].chan != CHAN || tb.u_sb.cpl_log[k].index != i) continue;
+        seen++;
+        if (tb.u_sb.cpl_log[k].epoch != 1)
+          tb_error(
+              $sformatf(
+              "held line %0d completed in epoch %0d, expected 1", i + 1, tb.u_sb.cpl_log[k].epoch));
+        if (tb.u_sb.cpl_log[k].cycle < swap_hi(3))
+          tb_error($sformatf("held line %0d completed before epoch 3 swapped in", i + 1));
+      end
+      if (seen != 1) tb_error($sformatf("held line %0d completed %0d times", i + 1, seen));
+    end
+  endtask
+
+  // Channel 0's first job gets four failed responses of three kinds, channel 1's first job one
+  // EXOKAY. Each counts in ERR_XFER and each job still completes once.
+  task automatic run_xfer_multi();
+    localparam logic [AXI_ADDR_W-1:0] BURST_BYTES = AXI_ADDR_W'(AXI_BURST_BEATS * AXI_DATA_W / 8);
+    localparam int RESPONSES_FAILED = 5;
+    logic [AXI_ADDR_W-1:0] data_at [2];
+    logic [AXI_ADDR_W-1:0] meta_at;
+    int                    seen;
+
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    for (int c = 0; c < 2; c++)
+      data_at[c] = {data_base[AXI_ADDR_W-1:12], 12'h0} + AXI_ADDR_W'(line_tag(c, 0)) * DATA_STRIDE;
+    meta_at = {meta_base[AXI_ADDR_W-1:5], 5'h0} + AXI_ADDR_W'(line_tag(0, 0)) * META_STRIDE;
+    tb.u_dram.inject_error(data_at[0], data_at[0] + 1, AXI_RESP_SLVERR);
+    tb.u_dram.inject_error(data_at[0] + 3 * BURST_BYTES, data_at[0] + 3 * BURST_BYTES + 1,
+                           AXI_RESP_SLVERR);
+    tb.u_dram.inject_error(data_at[0] + 7 * BURST_BYTES, data_at[0] + 7 * BURST_BYTES + 1,
+                           AXI_RESP_EXOKAY);
+    tb.u_dram.inject_error(meta_at, meta_at + 1, AXI_RESP_DECERR);
+    tb.u_dram.inject_error(data_at[1] + 2 * BURST_BYTES, data_at[1] + 2 * BURST_BYTES + 1,
+                           AXI_RESP_EXOKAY);
+    finish_traffic();
+
+    if (tb.u_dram.error_count != RESPONSES_FAILED)
+      tb_error($sformatf(
+               "%0d of %0d failed responses were sent", tb.u_dram.error_count, RESPONSES_FAILED));
+    read_counter(UGR_REG_ERR_XFER, "ERR_XFER", RESPONSES_FAILED);
+    check_irq(UGR_IRQ_XFER_ERROR_LSB, "XFER_ERROR");
+    for (int c = 0; c < 2; c++) begin
+      if (!xfer_error_sent[line_tag(c, 0)])
+        tb_error($sformatf("channel %0d line 1 got no failed response", c));
+      seen = 0;
+      foreach (tb.u_sb.cpl_log[k])
+      if (tb.u_sb.cpl_log[k].chan == c && tb.u_sb.cpl_log[k].index == 0) seen++;
+      if (seen != 1) tb_error($sformatf("channel %0d line 1 completed %0d times", c, seen));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -2565,6 +2754,8 @@ module ugr_top_test;
       "err_saturate": run_err_saturate();
       "cancel_cross": run_cancel_cross();
       "quiesce_abort": run_quiesce_abort();
+      "commit_cpl_hold": run_commit_cpl_hold();
+      "xfer_multi": run_xfer_multi();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
