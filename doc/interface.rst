@@ -148,10 +148,10 @@ last page or with a cancel marker: one beat with ``tlast`` high, ``tuser.kind`` 
 that has already ended is ignored by the sequencer.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
-beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it accepted
-before the FLUSH, and sends nothing of those reads after the marker. The block sends a FLUSH after
-initialization and whenever firmware flushes the channel, and issues no READ on the channel until the
-marker has returned.
+beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
+accepted before the FLUSH, and sends nothing of those reads after the marker. The block sends a FLUSH
+after initialization and whenever firmware flushes a synced channel, and issues no READ on the channel
+until the marker has returned.
 
 The block handles bad input as follows.
 
@@ -425,11 +425,15 @@ aborting, and an abort of a quiescing channel aborts its jobs in flight. An enab
 channel has no effect. A write naming several channels acts on each of them as if written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. CHAN_STATUS.synced is clear from the flush until its marker returns,
-and FLUSH_DONE is raised then. Firmware waits for the marker before it flushes the channel again,
-because the outcome of a second flush while a marker is owed is not specified. After a cancel
-timeout, firmware resets the channel sequencer and then flushes the channel, which also clears the
-channel's cancel_error status bit. Nothing in any of these sequences stalls another channel's
+channel and sends a FLUSH request. CHAN_STATUS.synced is clear from the flush until its marker
+returns, and FLUSH_DONE is raised then. A flush that arrives while synced is clear, including one
+written before the marker of the initial flush has returned, is ignored except that the write clears
+cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the channel becomes
+synced when the marker already owed returns. Nothing is lost, because no read is issued on a channel
+while its marker is owed. After a cancel timeout, firmware resets the channel sequencer and then
+flushes the channel, which also clears the channel's cancel_error status bit. A sequencer must answer
+every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
+unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
 acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
@@ -487,4 +491,7 @@ history clear and an update                            the update is kept or dro
                                                        free
 cancel and the last page of its read                   the read ends with the page, no marker is
                                                        owed and the read counts as cancelled
+flush of a channel whose flush marker is still owed    ignored apart from clearing cancel_error, no
+                                                       FLUSH request is sent, and the channel is
+                                                       synced when the owed marker returns
 =====================================================  =============================================

@@ -19,7 +19,8 @@ module ugr_sbuf_port_chk
     input logic           sense_tready,
     input logic           first,
     input logic           read_end_valid,
-    input logic           flush
+    input logic           flush,
+    input logic           flushing
 );
 
   localparam int unsigned LINE_SLOTS = 4;
@@ -56,6 +57,10 @@ module ugr_sbuf_port_chk
   ugr_sbuf_port_no_end_at_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> !read_end_valid);
 
+  // a single flag tracks the marker, so a flush never meets one still owed
+  ugr_sbuf_port_flush_single :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !flushing);
+
 endmodule
 
 bind ugr_sbuf_port ugr_sbuf_port_chk u_ugr_sbuf_port_chk (
@@ -76,5 +81,6 @@ bind ugr_sbuf_port ugr_sbuf_port_chk u_ugr_sbuf_port_chk (
     .sense_tready  (sense_tready),
     .first         (first),
     .read_end_valid(read_end_valid),
-    .flush         (flush)
+    .flush         (flush),
+    .flushing      (flushing)
 );

@@ -160,7 +160,10 @@ module ugr_seq
     end
   end
 
-  assign flush_now      = intake_seq_flush | {NUM_CHANS{init_flush}};
+  // A flush of a channel that still owes a marker is dropped. No read has gone out on the
+  // channel since the owed flush, and ugr_sbuf discards only up to the next marker, so a second
+  // FLUSH would leave one marker unmatched and the channel never synced.
+  assign flush_now      = (intake_seq_flush & seq_regs_chan_synced) | {NUM_CHANS{init_flush}};
   assign seq_sbuf_flush = flush_now;
 
   // admission

@@ -338,8 +338,7 @@ module ugr_seq_chk
   ugr_seq_chk_verdict_expected :
   assert property (verdict_fire |-> verdict_due_q[verify_seq_verdict.tag]);
 
-  // The flush counters of each port are three bits wide, so no more than seven flushes of a
-  // channel may wait for their markers.
+  // flushes waiting for their markers
   logic [NUM_CHANS-1:0][3:0] flushes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,6 +357,10 @@ module ugr_seq_chk
 
     ugr_seq_chk_flush_marker :
     assert property (sbuf_seq_flush_done[c] |-> flushes_q[c] != '0);
+
+    // one marker owed at most
+    ugr_seq_chk_flush_single :
+    assert property (flush_now[c] |-> flushes_q[c] == '0);
   end
 
   // statistics follow every completion command by one cycle
