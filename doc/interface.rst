@@ -124,7 +124,13 @@ The fields are defined in the Escalation section of the Algorithms chapter. A jo
 HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other statuses
 write nothing. Completions leave each channel's port in the order the jobs finished, which is free
 with respect to submission order and tags, and a stalled completion port holds back only its own
-channel. ``epoch`` is the epoch captured at admission, or for a job aborted before admission the
+channel. The completion records are held per tag and the queue of each channel has room for all 64
+tags, so every job in flight can have its completion queued whatever the state of the ports, and a
+queue never fills. A channel whose port is stalled goes on accepting, reading, decoding and writing
+its later jobs, whose completions queue behind the waiting one. A job stops being live when its
+completion is queued, so a stalled port does not delay a commit. The tags of the queued jobs stay in
+flight until their handshakes, so a request that reuses one of them on any channel is dropped as a
+duplicate. ``epoch`` is the epoch captured at admission, or for a job aborted before admission the
 active epoch when it completed.
 
 Reads
