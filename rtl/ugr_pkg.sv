@@ -56,7 +56,6 @@ package ugr_pkg;
   localparam int unsigned T_READ_TRIES = 2;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_UNIT_CYCLES = 1024;
-  localparam int unsigned ERASED_THRESH_DEFAULT = 256;
 
   // sense buffer
   localparam int unsigned SENSE_DATA_W = 64;
@@ -254,6 +253,91 @@ package ugr_pkg;
   localparam int unsigned UGR_CODE_ENTRY_SHIFT_LSB = 0;
   localparam int unsigned UGR_CODE_ENTRY_SHIFT_W = 8;
   localparam int unsigned UGR_CODE_ENTRY_VALID_LSB = 8;
+  localparam int unsigned UGR_CHAN_ENABLE_CHANS_LSB = 0;
+  localparam int unsigned UGR_CHAN_ENABLE_CHANS_W = 4;
+  localparam int unsigned UGR_CHAN_QUIESCE_CHANS_LSB = 0;
+  localparam int unsigned UGR_CHAN_QUIESCE_CHANS_W = 4;
+  localparam int unsigned UGR_CHAN_ABORT_CHANS_LSB = 0;
+  localparam int unsigned UGR_CHAN_ABORT_CHANS_W = 4;
+  localparam int unsigned UGR_CHAN_FLUSH_CHANS_LSB = 0;
+  localparam int unsigned UGR_CHAN_FLUSH_CHANS_W = 4;
+  localparam int unsigned UGR_DATA_BASE_HI_ADDR_LSB = 0;
+  localparam int unsigned UGR_DATA_BASE_HI_ADDR_W = 8;
+  localparam int unsigned UGR_META_BASE_HI_ADDR_LSB = 0;
+  localparam int unsigned UGR_META_BASE_HI_ADDR_W = 8;
+  localparam int unsigned UGR_SENSE_TIMEOUT_UNITS_LSB = 0;
+  localparam int unsigned UGR_SENSE_TIMEOUT_UNITS_W = 16;
+  localparam int unsigned UGR_CANCEL_TIMEOUT_UNITS_LSB = 0;
+  localparam int unsigned UGR_CANCEL_TIMEOUT_UNITS_W = 16;
+  localparam int unsigned UGR_ERASED_THRESH_COUNT_LSB = 0;
+  localparam int unsigned UGR_ERASED_THRESH_COUNT_W = 16;
+  localparam int unsigned UGR_CODE_BF_THRESH_T_LSB = 0;
+  localparam int unsigned UGR_CODE_BF_THRESH_T_W = 3;
+  localparam int unsigned UGR_CODE_BF_THRESH_STRIDE = 3;
+  localparam int unsigned UGR_CODE_BF_THRESH_COUNT = 8;
+  localparam int unsigned UGR_RETRY_CFG_ROWS_MAX = 32;
+  localparam int unsigned UGR_RETRY_OFFSET_LSB = 0;
+  localparam int unsigned UGR_RETRY_OFFSET_W = 8;
+  localparam int unsigned UGR_RETRY_OFFSET_STRIDE = 8;
+  localparam int unsigned UGR_LLR_ENTRY_LSB = 0;
+  localparam int unsigned UGR_LLR_ENTRY_W = 5;
+  localparam int unsigned UGR_LLR_ENTRY_STRIDE = 8;
+
+  // statistics counters of a die, in window order
+  localparam int unsigned UGR_STAT_COUNTERS = 16;
+  localparam int unsigned UGR_STAT_COUNT_W = 32;
+  localparam int unsigned UGR_STAT_CODEWORDS = 0;
+  localparam int unsigned UGR_STAT_CORR_SUM = 1;
+  localparam int unsigned UGR_STAT_CORR_MAX = 2;
+  localparam int unsigned UGR_STAT_ITER_SUM = 3;
+  localparam int unsigned UGR_STAT_ITER_HIST0 = 4;
+  localparam int unsigned UGR_STAT_ITER_HIST1 = 5;
+  localparam int unsigned UGR_STAT_ITER_HIST2 = 6;
+  localparam int unsigned UGR_STAT_ITER_HIST3 = 7;
+  localparam int unsigned UGR_STAT_ITER_HIST4 = 8;
+  localparam int unsigned UGR_STAT_CLEAN = 9;
+  localparam int unsigned UGR_STAT_HARD = 10;
+  localparam int unsigned UGR_STAT_RETRY = 11;
+  localparam int unsigned UGR_STAT_SOFT = 12;
+  localparam int unsigned UGR_STAT_UNCORRECTABLE = 13;
+  localparam int unsigned UGR_STAT_ERASED = 14;
+  localparam int unsigned UGR_STAT_ABORTED = 15;
+
+  // register reset values
+  localparam int unsigned UGR_ID_RESET = 32'h5547_5231;
+  localparam int unsigned UGR_STATUS_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_COMMIT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_COMMIT_STATUS_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_EPOCH_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_DRAIN_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_RETIRED_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CHAN_ENABLE_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CHAN_QUIESCE_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CHAN_ABORT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CHAN_FLUSH_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CHAN_STATUS_RESET = 32'h0808_0808;
+  localparam int unsigned UGR_IRQ_STATUS_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_IRQ_ENABLE_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_DATA_BASE_LO_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_DATA_BASE_HI_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_META_BASE_LO_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_META_BASE_HI_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_SENSE_TIMEOUT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CANCEL_TIMEOUT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERASED_THRESH_RESET = 32'h0000_0100;
+  localparam int unsigned UGR_HIST_CFG_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_DUP_TAG_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_STALE_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_MALFORMED_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_SENSE_TIMEOUT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_CANCEL_TIMEOUT_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_ERR_XFER_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_CODE_DIM_RESET = 32'h0000_0010;
+  localparam int unsigned UGR_CODE_BF_RESET = 32'h0000_010A;
+  localparam int unsigned UGR_CODE_BF_THRESH_RESET = 32'h006D_B6E5;
+  localparam int unsigned UGR_CODE_MS_RESET = 32'h0000_010A;
+  localparam int unsigned UGR_RETRY_CFG_RESET = 32'h0000_0000;
+  localparam int unsigned UGR_LLR_CFG_RESET = 32'h0000_0001;
 
   // basic types
   typedef logic [TAG_W-1:0] tag_t;
@@ -679,9 +763,9 @@ package ugr_pkg;
 
 
   // per-die statistics
-  localparam int unsigned STAT_COUNTERS = 16;
+  localparam int unsigned STAT_COUNTERS = UGR_STAT_COUNTERS;
   localparam int unsigned STAT_COUNTER_W = 4;
-  localparam int unsigned STAT_W = 32;
+  localparam int unsigned STAT_W = UGR_STAT_COUNT_W;
   localparam int unsigned STAT_RD_LATENCY = 2;
 
   typedef struct packed {

@@ -86,7 +86,7 @@ module ugr_regs
   localparam int unsigned META_BASE_ZERO_W = $clog2(META_STRIDE);
   localparam int unsigned HIST_CFG_W = HIST_GROUP_SHIFT_W;
   localparam int unsigned NUM_ERRS = 6;
-  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(ERASED_THRESH_DEFAULT);
+  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(UGR_ERASED_THRESH_RESET);
 
   // register write strobes
   logic                                             wr_commit;
@@ -195,7 +195,7 @@ module ugr_regs
     if (!rst_n) begin
       data_base_hi_q <= '0;
     end else if (wr_data_base_hi) begin
-      data_base_hi_q <= apb_pwdata[BASE_HI_W-1:0];
+      data_base_hi_q <= apb_pwdata[UGR_DATA_BASE_HI_ADDR_LSB+:BASE_HI_W];
     end
   end
 
@@ -211,7 +211,7 @@ module ugr_regs
     if (!rst_n) begin
       meta_base_hi_q <= '0;
     end else if (wr_meta_base_hi) begin
-      meta_base_hi_q <= apb_pwdata[BASE_HI_W-1:0];
+      meta_base_hi_q <= apb_pwdata[UGR_META_BASE_HI_ADDR_LSB+:BASE_HI_W];
     end
   end
 
@@ -219,7 +219,7 @@ module ugr_regs
     if (!rst_n) begin
       sense_timeout_q <= '0;
     end else if (wr_sense_timeout) begin
-      sense_timeout_q <= apb_pwdata[TIMEOUT_W-1:0];
+      sense_timeout_q <= apb_pwdata[UGR_SENSE_TIMEOUT_UNITS_LSB+:TIMEOUT_W];
     end
   end
 
@@ -227,7 +227,7 @@ module ugr_regs
     if (!rst_n) begin
       cancel_timeout_q <= '0;
     end else if (wr_cancel_timeout) begin
-      cancel_timeout_q <= apb_pwdata[TIMEOUT_W-1:0];
+      cancel_timeout_q <= apb_pwdata[UGR_CANCEL_TIMEOUT_UNITS_LSB+:TIMEOUT_W];
     end
   end
 
@@ -235,7 +235,7 @@ module ugr_regs
     if (!rst_n) begin
       erased_thresh_q <= ERASED_THRESH_RESET;
     end else if (wr_erased_thresh) begin
-      erased_thresh_q <= apb_pwdata[BIT_COUNT_W-1:0];
+      erased_thresh_q <= apb_pwdata[UGR_ERASED_THRESH_COUNT_LSB+:BIT_COUNT_W];
     end
   end
 

@@ -370,17 +370,17 @@ module ugr_regs_apb
     end else if (is_reg(addr_q, UGR_REG_DATA_BASE_LO)) begin
       read_data = regs_apb_data_base_lo;
     end else if (is_reg(addr_q, UGR_REG_DATA_BASE_HI)) begin
-      read_data[BASE_HI_W-1:0] = regs_apb_data_base_hi;
+      read_data[UGR_DATA_BASE_HI_ADDR_LSB+:BASE_HI_W] = regs_apb_data_base_hi;
     end else if (is_reg(addr_q, UGR_REG_META_BASE_LO)) begin
       read_data = regs_apb_meta_base_lo;
     end else if (is_reg(addr_q, UGR_REG_META_BASE_HI)) begin
-      read_data[BASE_HI_W-1:0] = regs_apb_meta_base_hi;
+      read_data[UGR_META_BASE_HI_ADDR_LSB+:BASE_HI_W] = regs_apb_meta_base_hi;
     end else if (is_reg(addr_q, UGR_REG_SENSE_TIMEOUT)) begin
-      read_data[TIMEOUT_W-1:0] = regs_apb_sense_timeout;
+      read_data[UGR_SENSE_TIMEOUT_UNITS_LSB+:TIMEOUT_W] = regs_apb_sense_timeout;
     end else if (is_reg(addr_q, UGR_REG_CANCEL_TIMEOUT)) begin
-      read_data[TIMEOUT_W-1:0] = regs_apb_cancel_timeout;
+      read_data[UGR_CANCEL_TIMEOUT_UNITS_LSB+:TIMEOUT_W] = regs_apb_cancel_timeout;
     end else if (is_reg(addr_q, UGR_REG_ERASED_THRESH)) begin
-      read_data[BIT_COUNT_W-1:0] = regs_apb_erased_thresh;
+      read_data[UGR_ERASED_THRESH_COUNT_LSB+:BIT_COUNT_W] = regs_apb_erased_thresh;
     end else if (is_reg(addr_q, UGR_REG_HIST_CFG)) begin
       read_data[UGR_HIST_CFG_GROUP_SHIFT_LSB+:HIST_CFG_W] = regs_apb_hist_cfg;
       read_data[UGR_HIST_CFG_CLEAR_BUSY_LSB] = track_regs_clear_busy;
@@ -407,7 +407,7 @@ module ugr_regs_apb
   always_comb begin
     range_bad = 1'b0;
     if (decode_q.retry_cfg) begin
-      range_bad = 32'(apb_pwdata[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W]) > RETRY_ROWS_MAX;
+      range_bad = 32'(apb_pwdata[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W]) > UGR_RETRY_CFG_ROWS_MAX;
     end else if (decode_q.llr_cfg) begin
       range_bad = apb_pwdata[UGR_LLR_CFG_PAIRS_LSB+:SOFT_PAIRS_W] == '0;
     end
@@ -601,12 +601,14 @@ module ugr_regs_apb
   always_comb begin
     apb_regs_chan_cmd = '0;
     if (write_en) begin
-      if (is_reg(addr_q, UGR_REG_CHAN_ENABLE)) apb_regs_chan_cmd.enable = apb_pwdata[NUM_CHANS-1:0];
+      if (is_reg(addr_q, UGR_REG_CHAN_ENABLE))
+        apb_regs_chan_cmd.enable = apb_pwdata[UGR_CHAN_ENABLE_CHANS_LSB+:UGR_CHAN_ENABLE_CHANS_W];
       if (is_reg(addr_q, UGR_REG_CHAN_QUIESCE))
-        apb_regs_chan_cmd.quiesce = apb_pwdata[NUM_CHANS-1:0];
+        apb_regs_chan_cmd.quiesce = apb_pwdata[UGR_CHAN_QUIESCE_CHANS_LSB+:UGR_CHAN_QUIESCE_CHANS_W];
       if (is_reg(addr_q, UGR_REG_CHAN_ABORT))
-        apb_regs_chan_cmd.abort_jobs = apb_pwdata[NUM_CHANS-1:0];
-      if (is_reg(addr_q, UGR_REG_CHAN_FLUSH)) apb_regs_chan_cmd.flush = apb_pwdata[NUM_CHANS-1:0];
+        apb_regs_chan_cmd.abort_jobs = apb_pwdata[UGR_CHAN_ABORT_CHANS_LSB+:UGR_CHAN_ABORT_CHANS_W];
+      if (is_reg(addr_q, UGR_REG_CHAN_FLUSH))
+        apb_regs_chan_cmd.flush = apb_pwdata[UGR_CHAN_FLUSH_CHANS_LSB+:UGR_CHAN_FLUSH_CHANS_W];
     end
   end
 

@@ -54,7 +54,6 @@ module ugr_regs_tables
   localparam int unsigned LLR_HALF_REGIONS = NUM_REGIONS / LLR_HALVES;
   localparam int unsigned LLR_HALF_W = LLR_HALF_REGIONS * LLR_W;
   localparam int unsigned LLR_ROW_W = NUM_REGIONS * LLR_W;
-  localparam int unsigned BYTE_W = 8;
 
   // The table rams are addressed by {bank, index}. Banks 0 to 2 are the slots and bank 3 is the
   // RETRY shadow, so four banks fill the address space.
@@ -235,7 +234,7 @@ module ugr_regs_tables
 
   // llr shadow halves
   for (genvar byte_index = 0; byte_index < LLR_HALF_REGIONS; byte_index++) begin : g_llr_wdata
-    assign llr_wdata[byte_index*LLR_W+:LLR_W] = apb_tables_wdata[byte_index*BYTE_W+:LLR_W];
+    assign llr_wdata[byte_index*LLR_W+:LLR_W] = apb_tables_wdata[byte_index*UGR_LLR_ENTRY_STRIDE+:LLR_W];
   end
 
   always_comb begin
@@ -309,7 +308,7 @@ module ugr_regs_tables
     if (apb_llr_s1) begin
       tables_apb_rdata = '0;
       for (int region = 0; region < LLR_HALF_REGIONS; region++) begin
-        tables_apb_rdata[region*BYTE_W+:LLR_W] = apb_llr_half_data[region*LLR_W+:LLR_W];
+        tables_apb_rdata[region*UGR_LLR_ENTRY_STRIDE+:LLR_W] = apb_llr_half_data[region*LLR_W+:LLR_W];
       end
     end
   end

@@ -20,14 +20,6 @@ module ugr_verify_stats
     $error("ugr_verify_stats reads in %0d cycles, not %0d", READ_STAGES, STAT_RD_LATENCY);
   end
 
-  // counter numbers of the statistics window
-  localparam int unsigned CODEWORDS = 0;
-  localparam int unsigned CORR_SUM = 1;
-  localparam int unsigned CORR_MAX = 2;
-  localparam int unsigned ITER_SUM = 3;
-  localparam int unsigned ITER_HIST = 4;
-  localparam int unsigned STATUS_BASE = 9;
-
   typedef logic [STAT_W-1:0] counter_t;
   typedef counter_t [STAT_COUNTERS-1:0] die_counters_t;
   typedef logic [DIE_W-1:0] die_t;
@@ -39,11 +31,11 @@ module ugr_verify_stats
   endfunction
 
   function automatic logic [STAT_COUNTER_W-1:0] hist_bin(logic [ITER_W-1:0] iterations);
-    if (iterations == '0) return STAT_COUNTER_W'(ITER_HIST);
-    if (iterations < ITER_W'(4)) return STAT_COUNTER_W'(ITER_HIST + 1);
-    if (iterations < ITER_W'(8)) return STAT_COUNTER_W'(ITER_HIST + 2);
-    if (iterations < ITER_W'(16)) return STAT_COUNTER_W'(ITER_HIST + 3);
-    return STAT_COUNTER_W'(ITER_HIST + 4);
+    if (iterations == '0) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST0);
+    if (iterations < ITER_W'(4)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST1);
+    if (iterations < ITER_W'(8)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST2);
+    if (iterations < ITER_W'(16)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST3);
+    return STAT_COUNTER_W'(UGR_STAT_ITER_HIST4);
   endfunction
 
   function automatic die_counters_t update(die_counters_t old, cpl_status_e status,
@@ -53,17 +45,18 @@ module ugr_verify_stats
     logic          decoded;
     result = old;
     decoded = status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT, CPL_UNCORRECTABLE};
-    result[CODEWORDS] = add_sat(old[CODEWORDS], counter_t'(1));
+    result[UGR_STAT_CODEWORDS] = add_sat(old[UGR_STAT_CODEWORDS], counter_t'(1));
     if (decoded) begin
-      result[CORR_SUM] = add_sat(old[CORR_SUM], counter_t'(corrected_bits));
-      if (counter_t'(corrected_bits) > old[CORR_MAX]) begin
-        result[CORR_MAX] = counter_t'(corrected_bits);
+      result[UGR_STAT_CORR_SUM] = add_sat(old[UGR_STAT_CORR_SUM], counter_t'(corrected_bits));
+      if (counter_t'(corrected_bits) > old[UGR_STAT_CORR_MAX]) begin
+        result[UGR_STAT_CORR_MAX] = counter_t'(corrected_bits);
       end
-      result[ITER_SUM] = add_sat(old[ITER_SUM], counter_t'(iterations));
+      result[UGR_STAT_ITER_SUM] = add_sat(old[UGR_STAT_ITER_SUM], counter_t'(iterations));
       result[hist_bin(iterations)] = add_sat(old[hist_bin(iterations)], counter_t'(1));
     end
     if (status <= CPL_ABORTED) begin
-      result[STATUS_BASE+int'(status)] = add_sat(old[STATUS_BASE+int'(status)], counter_t'(1));
+      result[UGR_STAT_CLEAN+int'(status)] =
+          add_sat(old[UGR_STAT_CLEAN+int'(status)], counter_t'(1));
     end
     return result;
   endfunction

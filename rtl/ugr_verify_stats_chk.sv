@@ -45,12 +45,14 @@ module ugr_verify_stats_chk
       decoded_total = '0;
       hist_total    = '0;
       for (int status = 0; status <= int'(CPL_ABORTED); status++) begin
-        status_total += (STAT_W + 3)'(counters_q[die][9+status]);
+        status_total += (STAT_W + 3)'(counters_q[die][UGR_STAT_CLEAN+status]);
         if (status <= int'(CPL_UNCORRECTABLE)) begin
-          decoded_total += (STAT_W + 3)'(counters_q[die][9+status]);
+          decoded_total += (STAT_W + 3)'(counters_q[die][UGR_STAT_CLEAN+status]);
         end
       end
-      for (int bin = 4; bin <= 8; bin++) hist_total += (STAT_W + 3)'(counters_q[die][bin]);
+      for (int bin = UGR_STAT_ITER_HIST0; bin <= UGR_STAT_ITER_HIST4; bin++) begin
+        hist_total += (STAT_W + 3)'(counters_q[die][bin]);
+      end
     end
 
     ugr_verify_stats_status_sum :
