@@ -219,8 +219,9 @@ Rules for verification
 * A tag has at most one read outstanding, and a read is not issued on a channel in the cycle of its
   flush (both asserted).
 * A read end presented in the cycle of a flush pulse belongs to a read from before the flush.
-* A flush marker that arrives in the same cycle as a new flush pulse ends the old flush and raises
-  ``flush_done``, and the channel keeps flushing until the next marker.
+* A flush pulse never arrives while its channel is still flushing, because ugr_seq drops a flush
+  while a marker is owed (asserted). One flag per channel is therefore enough to match each flush
+  with its marker.
 * A read is issued only for a tag whose ``sbuf_seq_plane_ready`` bit is set, the bit is clear at a
   reservation and in the cycle after a release, and it is set only while the map is ready (all
   asserted).

@@ -153,14 +153,16 @@ an ``sbuf_seq_read_end`` event while the tag is RD_OUT. Ends for a tag in any ot
 and ignored.
 
 A flush (firmware's ``intake_seq_flush`` or the initial one when ``top_init_done`` first rises)
-pulses ``seq_sbuf_flush`` in the same cycle and has these effects on the channel.
+pulses ``seq_sbuf_flush`` in the same cycle and has these effects on the channel. A firmware flush
+of a channel whose ``seq_regs_chan_synced`` is low is dropped, because ugr_sbuf tracks one owed
+marker per channel and no read has gone out since the flush that owes it.
 
 * Every RD_OUT read fails at once.
 * A read held at the port is still sent ahead of the FLUSH request and fails when it is accepted.
 * A read still in the issue pipeline is dropped without being sent and goes back to RD_WANT. It is
   not a failed read, so neither steps nor sense_error change.
-* One FLUSH request is queued per flush. ``seq_regs_chan_synced`` falls and rises again when every
-  flush marker has returned, and ``seq_regs_flush_done`` pulses one cycle after each marker.
+* One FLUSH request is queued. ``seq_regs_chan_synced`` falls and rises again when its marker has
+  returned, and ``seq_regs_flush_done`` pulses one cycle after the marker.
 
 A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
 per channel and cycle. A cancel accepted after its read ended names an old generation and changes
@@ -231,8 +233,8 @@ Bound checker
 * A soft slot is claimed only while ugr_sbuf shows it free, for a live admitted job, and never in two
   consecutive cycles. Lookups and estimate requests name live jobs, and an estimate request of a tag
   is never offered in the cycle of an observation of that tag or the cycle after it.
-* No channel has more than seven flushes waiting for their markers, because the flush counters of a
-  port are three bits wide, and no flush marker arrives without a flush waiting for it.
+* A flush is passed on only while no marker is owed on its channel, and no flush marker arrives
+  without a flush waiting for it.
 
 Known issues
 ------------
