@@ -22,8 +22,11 @@ package ugr_ms_pkg;
   localparam int unsigned CIRC_POS_W = POS_W + 1;
   localparam logic [CIRC_POS_W-1:0] CIRC_POS_NONE = '1;
   localparam int unsigned POST_MAX = (1 << (MS_POST_W - 1)) - 1;
+  localparam int unsigned CHANNEL_MAX = (1 << (LLR_W - 1)) - 1;
+
+  // Compared magnitudes stop at 7, so the five messages of a bit (6 each at offset 1) fit inside a
+  // saturated posterior. A wider cap lets saturation drop part of a message and flip Q later.
   localparam int unsigned MAG_MAX = (1 << MS_MAG_W) - 1;
-  localparam int unsigned CHANNEL_MAX = MAG_MAX;
   localparam int unsigned POST_LANE_W = MS_POST_W + 1;
 
   typedef logic signed [MS_POST_W-1:0] post_t;

@@ -93,7 +93,7 @@ package ugr_pkg;
   localparam int unsigned NUM_REGIONS = 8;
   localparam int unsigned REGION_W = 3;
   localparam int unsigned MS_POST_W = 6;
-  localparam int unsigned MS_MAG_W = 4;
+  localparam int unsigned MS_MAG_W = 3;
   localparam int unsigned MS_OFFSET_W = 3;
   localparam int unsigned MS_ITER_W = 6;
   localparam int unsigned MS_ITER_LIMIT_DEFAULT = 10;
