@@ -96,7 +96,7 @@ c0     issue: read both posterior RAMs, the sign memory at the entry's list inde
 c1     rotate by bits 7 to 4 of the rotation
 c2     rotate by bits 3 to 0; old messages from the check row, the old signs and the offset (zero
        in the first iteration)
-c3     Q = sat(P - Rold, 31), m = min(abs(Q), 15), merge into the two least magnitudes, the position
+c3     Q = sat(P - Rold, 31), m = min(abs(Q), 7), merge into the two least magnitudes, the position
        of min1 and the sign product of the layer; the last entry pushes the layer summary
 c4     write Q, the old decision and h to the Q memory, the signs of Q to the sign memory and, for the
        last entry, the summary to the check memory
@@ -120,8 +120,11 @@ the write, so a read that was issued and then discarded leaves it alone. The dra
 decisions back by the frame. The decision parity, the decision changes and the corrected-bit count
 do not depend on the frame, because h is rotated with the posterior.
 
-The layer summary is the pair of least magnitudes, the position of min1 (entry place and half, 7 bits)
-and the sign product per lane. It is pushed into a FIFO for phase 2 and written to the check memory
+The layer summary is the pair of least magnitudes (3 bits each), the position of min1 (entry place
+and half, 7 bits) and the sign product per lane, 14 bits in all. The compared magnitude is capped at
+7, well below the posterior range. A message is then at most 7 less the offset, and at an offset of
+1 the messages of a column of weight five sum to at most 30, which a saturated posterior can still
+hold. The summary is pushed into a FIFO for phase 2 and written to the check memory
 for the next iteration. The FIFO has three entries, one per open layer, because a long layer can still
 be in phase 2 when the two short layers after it have finished phase 1. The first iteration ignores
 what it reads from the check memory and the sign memory, so neither is cleared between codewords.
@@ -134,7 +137,7 @@ posterior       ugr_ram_1r1w  1,792          75     h and P of one column per la
 Q               ugr_ram_1r1w  4,145          64     Q, old decision and h of both circulants,
                                                     and the entry's columns, shifts and flags
 sign            ugr_ram_1r1w  512            768    signs of Q of both circulants of an entry
-check           ugr_ram_1r1w  4,096          20     layer summary of each row
+check           ugr_ram_1r1w  3,584          20     layer summary of each row
 ==============  ============  =============  =====  ==========================================
 
 Stop, limit and abort
@@ -245,7 +248,9 @@ the load engine, the decode engine and the drain stream each own the set they wo
 flight and that every write clears a pending column, that only entries of the front layer issue and a
 layer's first entry only from the head of the window, that the window never overflows, and that every
 list entry has at least one circulant, an even column in ``circ[0]``, an odd one in ``circ[1]`` and a
-row below R.
+row below R. The checker ``ugr_ms_phase1_chk`` is bound into phase 1. It checks that every old message
+lies within 7 less the offset (zero from an offset of 7) and that every layer summary has min1 at or
+below min2 in every lane.
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
@@ -260,7 +265,8 @@ Phase       Jobs
 ==========  ====================================================================================
 directed    one at a time: converging pages, an abort before the decode, aborts at layer 5 and in
             the fourth iteration of a fixed decode, an abort at the end of a clean iteration (which
-            converges), the same layer in the fixed mode (which aborts), a decode at the limit
+            converges), the same layer in the fixed mode (which aborts), a decode at the limit, and
+            a codeword that a magnitude cap of 15 loses to saturation
 random      24 pages back to back with random gaps, early stop and fixed modes, offsets 1 and 2,
             limits 10 and 15, region and quantized LLRs including -16
 row counts  codes of 17, 18, 19 and 20 rows with offsets 0, 1, 3 and 7, fixed and early stop
@@ -277,4 +283,9 @@ The codes of 16 and 20 rows are the committed ones. The others use the row patte
 Aborts are raised by the testbench once the decode has started the requested number of layers. Run the
 bench with ``make test-bench-tb_ms`` (seeds 1 to 3), or within ``make test``. Each seed passes in
 about 10 seconds. A copy of the RTL that always takes min1 for the message fails on the first result,
-and one with a two-entry summary FIFO fails the checker on the code of uneven layers.
+and one with a two-entry summary FIFO fails the checker on the code of uneven layers. A copy with
+the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10 iterations
+with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311. It also
+differs on the decode at the limit, and the bench then stops at its watchdog because the drain that
+the model expects never comes. A copy that leaves the offset out of the message fails
+``a_message_cap`` in the first decode.
