@@ -233,6 +233,12 @@ module tb_ms;
            ));
     end
     drain_owed[job.tag] = job.drains;
+
+    // A drain owed by an unconverged result never comes, so stop here rather than at the watchdog.
+    if (job.drains && !result.converged) begin
+      $fatal(1, "tb_ms: FAIL job %0d did not converge, where the model drains it (%0d errors)", j,
+             errors);
+    end
   endtask
 
   always @(posedge clk) begin
