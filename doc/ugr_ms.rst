@@ -286,6 +286,6 @@ about 10 seconds. A copy of the RTL that always takes min1 for the message fails
 and one with a two-entry summary FIFO fails the checker on the code of uneven layers. A copy with
 the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10 iterations
 with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311. It also
-differs on the decode at the limit, and the bench then stops at its watchdog because the drain that
-the model expects never comes. A copy that leaves the offset out of the message fails
+differs on the decode at the limit. The bench stops at the first result that has not converged where
+the model drains, because that drain would never come. A copy that leaves the offset out of the message fails
 ``a_message_cap`` in the first decode.
