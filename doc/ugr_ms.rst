@@ -219,6 +219,12 @@ ugr_ms_phase2   128,113   +537 ps      ``q_head`` (port) to ``phase2_q_pop`` (po
 ugr_ms_issue    7,292     +547 ps      window register to ``issue_token`` (port)
 ==============  ========  ===========  ====================================================
 
+``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` on the same RTL gave 264,866 cells and +400 ps,
+on the path from the old messages through Q, its magnitude and the merge in c3 to the summary port.
+The magnitude cap of 7 narrows the minima, the messages and the check memory and adds no logic.
+Synthesis of ugr_ms_phase1 and ugr_ms_phase2 with the cap has not completed, so every figure in this
+section is that of the 4-bit magnitudes.
+
 The flat synthesis was not run, and nothing has been placed.
 
 Differences from the architecture
