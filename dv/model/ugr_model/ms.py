@@ -12,7 +12,7 @@ CHANNEL_MAX = LLR_MAX
 
 # Compared magnitudes stop at 7, so five messages of at most 6 fit in a posterior of 31. The cap
 # of 15 is kept only to measure the error floor it caused.
-MAG_MAX = 7
+MAG_MAX = (1 << const("MS_MAG_W")) - 1
 WIDE_MAG_MAX = 15
 
 
