@@ -48,7 +48,8 @@ under traffic through a shadow copy and an epoch commit.
 - A read-level history of 4,096 entries (1,024 sets of four ways with LRU) keyed by die, block group
   and page type, written after every RETRY or SOFT success, with a firmware clear.
 - A layered offset min-sum decoder with 256 lanes, two circulants per cycle, 6-bit posteriors,
-  compressed check messages, out-of-order issue within a layer behind a pending-write scoreboard,
+  compared magnitudes capped at 7 so that a saturated posterior keeps its sign, compressed check
+  messages, out-of-order issue within a layer behind a pending-write scoreboard,
   early stop or a fixed iteration count, and load and drain overlapped with the next decode. The
   layer lists are compiled with each commit, ordered to keep read-after-write hazards rare.
 - An independent syndrome recheck and CRC-32C check that turns a miscorrection into UNCORRECTABLE,
@@ -78,9 +79,10 @@ Debian and Python packages and checks the rest.
 | `make mutants` | deliberate one-line faults applied to copies, each run against its test (outside CI) |
 | `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` and `make mutants` (outside CI) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
+| `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
-| `make gate UNIT=name` | Icarus run of a unit's synthesized netlist from unknown values through reset (outside CI) |
+| `make gate UNIT=name` | the unit testbench's port values replayed on the unit's netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs and coverage. Seeds 2 and 3 of the
 top-level tests, the long tests and the mutants are outside CI, because with them `.ci/run` would not
@@ -114,18 +116,24 @@ measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
-| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point | at least 90 % | 91.0 % (raw BER 0.01685 against 0.01852) | `accuracy` |
+| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
+| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 (the earlier cap of 15 failed 58, 25 and 16 of 5,000) | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.5 % higher | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone (all twelve from one commit) | 0 or more | +592 ps (ugr_ms), next ugr_intake +648 ps and ugr_verify +656 ps | `synth UNIT=<unit>` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms before the magnitude cap), next ugr_intake +648 ps and ugr_verify +656 ps | `synth UNIT=<unit>` |
+| the same for the ugr_ms phase-1 stage with the magnitude cap | 0 or more | +528 ps setup, +75 ps hold | `synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f` |
+| RAM macros of the whole design, sum of the units | none set | 549 (807 before the tiling rule of the timing chapter) | `elab`, `synth UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass, 10,000 to 20,000 cycles each plus a mid-traffic reset window where the testbench has one | `gate UNIT=<unit>` |
 | ugr_llr placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
 | line and branch coverage of the RTL (Verilator block points), every test on its seeds | 90 % each, every cover point of the test plan hit | 99.8 % lines, 99.2 % branches, 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 27 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
 
 The synthesis figures are without placement or wire parasitics. They were taken on the RTL before
-the drain FIFO, the read request queue and the line helpers were shared between units; eqy proves
-every module those changes touched equivalent to its earlier version.
+the drain FIFO, the read request queue and the line helpers were shared between units and before
+ugr_regs was split in two, and eqy proves every module those changes touched equivalent to its
+earlier version. ugr_track, ugr_code and ugr_sbuf were synthesized again with the new RAM tiling
+(+919, +996 and +762 ps). The whole ugr_ms unit has not been synthesized with the magnitude cap.
 
 ## Known issues
 
@@ -136,35 +144,36 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   cycles. The latency budget covers one engine held by a failing decode, and the decodes of that case
   average 4.15 iterations, outside the requirement's condition of at most three. Meeting 1,500 cycles
   there would need a lower iteration limit, preemption or a third decode engine.
-- The layered min-sum decoder with the specified 6-bit posteriors has an error floor: between 0.25
-  and 0.75 % of codewords fail at noise levels below the correction limit, because a saturated
-  posterior no longer holds the check message that is later subtracted, and such a decode walks away
-  from the codeword to nearly every bit wrong. The accuracy target is met only with the LLR table
-  scaled by 1.25 (91.0 %); at scale 1.0 the ratio is 88.4 %. A model run with 7-bit posteriors showed
-  no floor; the width is set by the requirements, so it was not changed.
+- The min-sum magnitude cap of 7 is timed in the ugr_ms phase-1 stage only (+528 ps). The synthesis
+  of the phase-2 stage with the cap did not finish in the time available (before the cap it met
+  450 MHz with +537 ps, and the cap narrows its inputs), and the whole unit was not run again.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
   waivers. M012 and M027 (a cast of a one-bit operand to a narrower width) are waived with their eqy
   proofs, and M028 (a clamp comparison that gives the same value at the boundary) is listed in
   `dv/mutants/known_survivors.tsv` with the reason. The three proofs are run by hand with
   `dv/mutants/equiv.sh` (M027's, on `ugr_drain_fifo` alone, takes about a minute), not in CI.
 - The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` now synthesizes
-  every unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros,
-  468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB. Timing the joined
+  every unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros
+  with the former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB. Timing the joined
   netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without that step, the
   port paths meet 450 MHz with +755 ps or more and every path between two units has +880 ps or more,
   but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run,
   which meets +592 ps). Two attempts have been made; `doc/timing.rst` has the figures.
 - Only ugr_llr has been placed and routed: `make pnr UNIT=ugr_llr` passes (every net routed, no
-  router DRC violation, +951 ps setup and +29 ps hold slack at the worse corner). ugr_regs was stopped
-  in detailed routing, and ugr_track, ugr_code, ugr_intake, ugr_out and the units past 40,000 cells
-  have not been run. The gate-level check from unknown values (`make gate`) has a testbench for
-  ugr_llr alone, which passes, and no top-level test has been run on the synthesized netlist.
+  router DRC violation, +951 ps setup and +29 ps hold slack at the worse corner). ugr_intake was in
+  detailed routing when the time ran out and has no result. ugr_regs stalled in detailed routing on
+  its first attempt, and the wider macro halo and lower utilization now in `syn/config.mk` have been
+  taken through global routing only. ugr_out, ugr_code and ugr_track have not been run. ugr_seq,
+  ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what
+  one machine of this kind routes in a session, and ugr_top has no layout. `doc/layout.rst` has the
+  details.
+- `make gate` replays only part of each unit testbench (10,000 to 20,000 cycles, Icarus runs at 12 to
+  180 cycles a second), has been run on synthesized netlists only, and no top-level test has been run
+  on a netlist. Three outputs were never compared (`regs_verify_stat_req`, `llr_regs_table_req` and
+  `llr_ms_col`), because no request falls inside the replayed windows.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
-- The RAM wrappers pick macros by liberty area, which maps the read-level history to 32
-  fakeram7_128x64 and the sense-buffer banks to 128x64 macros rather than 256x256 ones; the area
-  difference is below 0.01 %.
 - The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
   15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. Under
   load, two proofs need more than the default 480 s per proof; CI runs them with a longer limit.
