@@ -76,6 +76,7 @@ module ugr_tb_seq_bfm
   int                             cancels_accepted = 0;
   int                             markers_sent = 0;
   int                             flushes_done = 0;
+  int                             flushes_accepted = 0;
 
   // page reads at the stated offsets
   task automatic load_array(string dir);
@@ -273,6 +274,7 @@ module ugr_tb_seq_bfm
             (owed[i].inj == INJ_HANG || owed[i].zombie))
           owed.delete(i);
       end
+      flushes_accepted++;
       need_flush = 0;
       flush_owed = 1;
       owed.push_back(unit);

@@ -734,6 +734,15 @@ module ugr_top_test;
     longint                              issue;
     longint                              cancel;
     longint                              start;
+    localparam int REPEATS = 3;
+    longint                              ready_cycle;
+    longint                              rise;
+    int                                  flushes_before;
+    int                                  markers_before;
+    int                                  reads_before;
+    int                                  flushes;
+    int                                  markers;
+    int                                  chan_done;
     int                                  done_before             [NUM_CHANS];
     logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
 
@@ -787,7 +796,57 @@ module ugr_top_test;
     irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 1, "flush marker returned");
     chan_status_check(CHAN, UGR_CHAN_STATUS_CANCEL_ERROR_LSB, 0, "flush marker returned");
     others_flowing(CHAN, done_before, "between the cancel timeout and the flush");
+
+    // flushes written while the marker is owed
+    wait_chan_idle(CHAN);
+    if (cycle >= job_first_read[tag] + 15_000)
+      tb_error($sformatf("channel 3 went idle at cycle %0d, too late for the repeated flush", cycle));
+    tb.u_apb.write(UGR_REG_IRQ_ENABLE, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
+    irq_rise_cycle = -1;
+    flushes_before = tb.g_seq[CHAN].u_bfm.flushes_accepted;
+    markers_before = tb.g_seq[CHAN].u_bfm.flushes_done;
+    reads_before   = tb.g_seq[CHAN].u_bfm.reads_accepted;
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 0;
+    for (int write = 0; write < REPEATS; write++) begin
+      tb.u_apb.chan_flush(4'(1 << CHAN));
+      tb.u_apb.chan_status(CHAN, status);
+      if (status[UGR_CHAN_STATUS_SYNCED_LSB])
+        tb_error($sformatf("CHAN_STATUS of channel 3 reads %b at flush write %0d", status, write));
+      wait_cycles(200);
+    end
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 0, "repeated flush marker owed");
+    if (irq_rise_cycle >= 0) tb_error("irq rose before the repeated flush marker returned");
+    ready_cycle = cycle;
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 100;
+    tb.u_apb.poll(
+        UGR_REG_CHAN_STATUS, 32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+        32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+        "repeated flush marker");
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 1, "repeated flush marker returned");
+    if (irq_rise_cycle < ready_cycle) tb_error("no FLUSH_DONE interrupt for the repeated flush");
+    rise = irq_rise_cycle;
+
+    // no second FLUSH_DONE follows
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
+    wait_cycles(1000);
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 0, "after the repeated flush");
+    if (irq_rise_cycle != rise)
+      tb_error($sformatf("FLUSH_DONE rose again at cycle %0d", irq_rise_cycle));
+    flushes = tb.g_seq[CHAN].u_bfm.flushes_accepted - flushes_before;
+    markers = tb.g_seq[CHAN].u_bfm.flushes_done - markers_before;
+    $display("FIGURE repeated_flush writes %0d requests %0d markers %0d", REPEATS, flushes, markers);
+    if (flushes != 1)
+      tb_error($sformatf("%0d flush writes sent %0d FLUSH requests, expected 1", REPEATS, flushes));
+    if (markers != 1) tb_error($sformatf("%0d flush markers returned, expected 1", markers));
+
+    // later jobs of the channel read and complete as the model expects
+    chan_done = tb.u_sb.chan_completions[CHAN];
     finish_traffic();
+    if (tb.g_seq[CHAN].u_bfm.reads_accepted == reads_before)
+      tb_error("channel 3 issued no read after the repeated flush");
+    if (tb.u_sb.chan_completions[CHAN] == chan_done)
+      tb_error("channel 3 completed no job after the repeated flush");
     read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 1);
   endtask
 
