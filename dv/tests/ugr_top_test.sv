@@ -730,11 +730,11 @@ module ugr_top_test;
     localparam longint TIMER_SLACK = 16;
     localparam longint TIMEOUT_MIN = TIMEOUT * TIMEOUT_UNIT_CYCLES;
     localparam longint TIMEOUT_MAX = (TIMEOUT + 1) * TIMEOUT_UNIT_CYCLES + TIMER_SLACK;
+    localparam int REPEATS = 3;
     tag_t                                tag = line_tag(CHAN, 0);
     longint                              issue;
     longint                              cancel;
     longint                              start;
-    localparam int REPEATS = 3;
     longint                              ready_cycle;
     longint                              rise;
     int                                  flushes_before;
@@ -800,13 +800,13 @@ module ugr_top_test;
     // flushes written while the marker is owed
     wait_chan_idle(CHAN);
     if (cycle >= job_first_read[tag] + 15_000)
-      tb_error($sformatf("channel 3 went idle at cycle %0d, too late for the repeated flush", cycle));
+      tb_error($sformatf("channel 3 went idle too late, at cycle %0d", cycle));
     tb.u_apb.write(UGR_REG_IRQ_ENABLE, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
     tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_FLUSH_DONE_LSB);
     irq_rise_cycle = -1;
     flushes_before = tb.g_seq[CHAN].u_bfm.flushes_accepted;
     markers_before = tb.g_seq[CHAN].u_bfm.flushes_done;
-    reads_before   = tb.g_seq[CHAN].u_bfm.reads_accepted;
+    reads_before = tb.g_seq[CHAN].u_bfm.reads_accepted;
     tb.g_seq[CHAN].u_bfm.rd_ready_pct = 0;
     for (int write = 0; write < REPEATS; write++) begin
       tb.u_apb.chan_flush(4'(1 << CHAN));
@@ -819,10 +819,10 @@ module ugr_top_test;
     if (irq_rise_cycle >= 0) tb_error("irq rose before the repeated flush marker returned");
     ready_cycle = cycle;
     tb.g_seq[CHAN].u_bfm.rd_ready_pct = 100;
-    tb.u_apb.poll(
-        UGR_REG_CHAN_STATUS, 32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
-        32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
-        "repeated flush marker");
+    tb.u_apb.poll(UGR_REG_CHAN_STATUS,
+                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+                  "repeated flush marker");
     irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 1, "repeated flush marker returned");
     if (irq_rise_cycle < ready_cycle) tb_error("no FLUSH_DONE interrupt for the repeated flush");
     rise = irq_rise_cycle;
@@ -835,7 +835,8 @@ module ugr_top_test;
       tb_error($sformatf("FLUSH_DONE rose again at cycle %0d", irq_rise_cycle));
     flushes = tb.g_seq[CHAN].u_bfm.flushes_accepted - flushes_before;
     markers = tb.g_seq[CHAN].u_bfm.flushes_done - markers_before;
-    $display("FIGURE repeated_flush writes %0d requests %0d markers %0d", REPEATS, flushes, markers);
+    $display("FIGURE repeated_flush writes %0d requests %0d markers %0d", REPEATS, flushes,
+             markers);
     if (flushes != 1)
       tb_error($sformatf("%0d flush writes sent %0d FLUSH requests, expected 1", REPEATS, flushes));
     if (markers != 1) tb_error($sformatf("%0d flush markers returned, expected 1", markers));
