@@ -75,7 +75,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        commit.
      - major
      - A job stops being live when its completion is queued, after its last write response.
-     - tb_out (live decrements while a channel is stalled)
+     - tb_out (live decrements while a channel is stalled), top_commit_cpl_hold
    * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
        A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
        completes CLEAN with another page's data.
@@ -122,13 +122,15 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
-       the check message that is later subtracted from it, and a few decodes that had reached the
-       codeword walk away from it to nearly every bit wrong.
+       the check messages that are later subtracted from it. With compared magnitudes up to 15, a
+       posterior stuck at -31 fell to -13 when four of its messages shrank, the next row saw Q of the
+       wrong sign, and the decode walked from the codeword to nearly every bit wrong (0.25 to 0.75 %
+       of codewords below the correction limit).
      - major
-     - None in the design, because the posterior width is part of the requirements. The correction
-       limit still meets its target at the LLR table scale given in the Reference model chapter, and
-       the floor of 0.25 to 0.75 % of codewords is listed as a known issue.
-     - make accuracy (outside CI)
+     - Compared magnitudes are capped at 7, so five messages of at most 6 leave a saturated posterior
+       at least 1 of its own sign. The posterior width is kept.
+     - tb_ms (job 8 is the traced codeword, which fails on the earlier cap), make floor and make
+       accuracy (outside CI)
    * - An admission made in the cycle of a commit swap reaches the live count one cycle late, so
        RETIRED and DRAIN showed the new draining epoch as retired for a cycle while a job of it was
        live.
@@ -143,3 +145,12 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - ugr_ms issues the entries of a layer out of order from a six-entry window, and the pending-write
        scoreboard stalls only when no window entry of the front layer is free of a hazard.
      - tb_ms (hazard codes with stalls counted and results still exact, cycles per codeword)
+   * - A CHAN_FLUSH written while the channel's flush marker is still owed sent a second FLUSH, but
+       the sense buffer tracks one owed marker, so the second marker was never reported and the
+       channel issued no read again until a block reset.
+     - critical
+     - ugr_seq passes a firmware flush on only while the channel is synced, so a flush written while
+       a marker is owed is ignored and the channel syncs when that marker returns. Two assertions
+       check that no flush reaches the sense buffer while one is owed.
+     - top_flush, and the ugr_seq_chk_flush_single and ugr_sbuf_port_flush_single assertions in every
+       test
