@@ -223,9 +223,10 @@ ugr_ms_issue    7,292     +547 ps      window register to ``issue_token`` (port)
 on the path from the old messages through Q, its magnitude and the merge in c3 to the summary port.
 The magnitude cap of 7 narrows the minima, the messages and the check memory and adds no logic. With
 the cap, the same target gave 236,210 cells, 78 fakeregfile_32x46 for the check memory (90 before)
-and +528 ps of setup slack (+75 ps hold), on the same c3 path from the rotated posterior. Synthesis of
-ugr_ms_phase2 and of the whole unit with the cap has not completed, so every other figure in this
-section is that of the 4-bit magnitudes.
+and +528 ps of setup slack (+75 ps hold), on the same c3 path from the rotated posterior.
+``make synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f`` with the cap gave 118,891 cells and +501 ps of
+setup slack (+84 ps hold), on the same path from ``q_head`` to ``phase2_q_pop``. The whole unit has
+not been synthesized with the cap, so the unit figures above are those of the 4-bit magnitudes.
 
 The flat synthesis was not run, and nothing has been placed.
 

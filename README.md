@@ -122,7 +122,7 @@ measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms before the magnitude cap), next ugr_intake +648 ps and ugr_verify +656 ps | `synth UNIT=<unit>` |
-| the same for the ugr_ms phase-1 stage with the magnitude cap | 0 or more | +528 ps setup, +75 ps hold | `synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f` |
+| the same for the ugr_ms phase-1 and phase-2 stages with the magnitude cap | 0 or more | +528 ps and +501 ps | `synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`, `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design, sum of the units | none set | 549 (807 before the tiling rule of the timing chapter) | `elab`, `synth UNIT=<unit>` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass, 10,000 to 20,000 cycles each plus a mid-traffic reset window where the testbench has one | `gate UNIT=<unit>` |
 | ugr_llr placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
@@ -144,9 +144,8 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   cycles. The latency budget covers one engine held by a failing decode, and the decodes of that case
   average 4.15 iterations, outside the requirement's condition of at most three. Meeting 1,500 cycles
   there would need a lower iteration limit, preemption or a third decode engine.
-- The min-sum magnitude cap of 7 is timed in the ugr_ms phase-1 stage only (+528 ps). The synthesis
-  of the phase-2 stage with the cap did not finish in the time available (before the cap it met
-  450 MHz with +537 ps, and the cap narrows its inputs), and the whole unit was not run again.
+- The min-sum magnitude cap of 7 is timed in the two ugr_ms stages it changes (phase 1 +528 ps,
+  phase 2 +501 ps), and the whole ugr_ms unit has not been synthesized again with it.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
   waivers. M012 and M027 (a cast of a one-bit operand to a narrower width) are waived with their eqy
   proofs, and M028 (a clamp comparison that gives the same value at the boundary) is listed in
