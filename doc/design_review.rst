@@ -3,17 +3,19 @@ Design review
 
 The plan was reviewed before design by reviewers who had only the requirements and the plan, and a
 second set of cases was worked through the plan later. Each row gives the failing case, its severity,
-the fix taken into the design (or the reason for none), and the test or run that covers it. A row
-whose fix belongs to a part that is not built yet says so, and its case stands in the test plan.
+the fix taken into the design (or the reason for none), the test or run that covers it, and its
+result. The results are those of one run of ``.ci/run`` on 21 December 2026 (the top-level tests on
+seed 1 and the unit testbenches on three seeds), except where a row names another run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - One bit-flipping decode engine needs 219 cycles per codeword at three iterations against one
        arrival per 217.5 cycles, so the input queue grows without bound, and a codeword at the
        iteration limit delays every codeword behind it past 1,500 cycles.
@@ -21,6 +23,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - ugr_bf has one load engine and two decode engines, each two block columns per cycle, and a
        loaded codeword goes to whichever engine is free.
      - top_throughput, top_latency
+     - pass
    * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
        every second commit at one commit per 20 us and locks table writes for a whole job lifetime.
      - critical
@@ -28,12 +31,14 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        the staging slot at the request, the shadow is locked only during the copy, and the swap
        waits for the draining epoch to retire.
      - top_commit, top_commit_rate
+     - pass
    * - Reserving a hard plane when a request enters the tag table caps the block at 45 jobs, so 64 in
        flight is never reached.
      - critical
      - A request is accepted into the tag table on a free tag and admitted later, oldest first, when
        a plane is free. The epoch is captured at admission.
      - top_full_buffer
+     - pass
    * - The 2-bit read generation wraps after four aborts or timeouts of one tag, so a late page of an
        old read lands in a reused tag's plane and completes CLEAN with another page's data.
      - critical
@@ -41,6 +46,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        cancel marker), a tag keeps one read outstanding and is not freed before its read has ended,
        and a flush ends every read of a channel.
      - top_sense_timeout, top_reset_traffic
+     - pass
    * - Planes and soft slots freed only at a decode verdict leak on ERASED, a failed strobe read, a
        timeout or an abort, and quiesce never reports idle.
      - critical
@@ -49,33 +55,39 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        asserted invariants.
      - tb_sbuf, top_soft_abort, top_soft_fail (each followed by a run that fills the buffer), and the
        segment and slot assertions in every top-level test
+     - pass
    * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
        soft load is slow and four ports merging strobes overload a bank.
      - major
      - Four soft slots get eight banks of their own, with the d bits of a column as one 512-bit word.
      - tb_sbuf (four channels merging strobes with no tready-low cycle, soft load cycle count),
        top_soft_merge
+     - pass
    * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
        draining at one column per cycle, put the fourth codeword past 1,500 cycles.
      - major
      - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
        a function of the iteration limit.
      - top_latency, top_latency_soft (ugr_ms draining at the same time)
+     - pass
    * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
        and a pass takes twice as long.
      - major
      - ugr_code writes one copy of the column list per consumer, in parallel.
      - tb_code, top_throughput
+     - pass
    * - Holding a soft slot for the whole min-sum decode limits soft throughput when tR is long.
      - major
      - The soft slot is freed once the ugr_ms load has read it, and the hard plane is kept until the
        drain.
      - top_soft_throughput (four soft jobs queued, tR 2,000 to 3,000 cycles, fixed 10 iterations)
+     - pass
    * - Live counts that end at the completion handshake let one stalled completion port hold up every
        commit.
      - major
      - A job stops being live when its completion is queued, after its last write response.
      - tb_out (live decrements while a channel is stalled), top_commit_cpl_hold
+     - pass
    * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
        A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
        completes CLEAN with another page's data.
@@ -84,6 +96,7 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        everything older. The block flushes every channel when its initialization ends and after a
        firmware flush, and issues no read on a channel until the marker has returned.
      - top_stale_after_reset
+     - pass
    * - The bit-flipping decoder stops on a zero syndrome while a flip is still on its way to the
        syndrome, so it hands a wrong codeword to the verifier, which calls it a miscorrection and
        ends a correctable job UNCORRECTABLE.
@@ -91,29 +104,34 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - The stop rule requires a zero syndrome with no flip still pending, and the model states the
        same rule.
      - test_bf.py::test_stop_waits_for_flips_in_flight, tb_bf, top_bf_pending_flip
+     - pass
    * - A stage-T read that fails leaves a shifted or stale hard plane, and stage S then uses it as the
        sign reference, so a recoverable page ends UNCORRECTABLE.
      - major
      - A failed stage-T read is repeated at the same offsets, up to two tries in all, and stage S
        starts only with a complete stage-T page.
      - top_history, top_soft_fail
+     - pass
    * - A tag freed one cycle after its completion handshake makes a request that reuses it in the
        next cycle look like a duplicate, and it is dropped.
      - major
      - ugr_out frees tags with a per-tag vector in the handshake cycle itself.
      - tb_out
+     - pass
    * - A malformed strobe page that ended its read at once would let the tag's next read start while
        the sequencer still sends the remaining strobes of the old read.
      - major
      - A read ends only at the end of its last strobe page or at a cancel marker. A bad page marks the
        read failed.
      - tb_sbuf, top_malformed
+     - pass
    * - An abort whose waiting jobs queue behind another channel's oldest job, which is waiting for a
        plane, would not complete them at once.
      - minor
      - ugr_intake keeps one acceptance-order list and lets aborted jobs leave it first, since they
        need no plane.
      - ugr_intake_tb
+     - pass
    * - An admission decided in the cycle before a commit swap captured the old active epoch but was
        counted live a cycle later, after the swap, so for one cycle the old epoch read as retired while
        a job of it was being admitted.
@@ -121,6 +139,8 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
      - ugr_intake takes the epoch in the cycle its admission outputs leave, the cycle that carries
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test
+     - pass, except top_commit_rate_long (outside CI), which last passed before the soft path was
+       added
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
        the check messages that are later subtracted from it. With compared magnitudes up to 15, a
        posterior stuck at -31 fell to -13 when four of its messages shrank, the next row saw Q of the
@@ -131,6 +151,8 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        at least 1 of its own sign. The posterior width is kept.
      - tb_ms (job 8 is the traced codeword, which fails on the earlier cap), make floor and make
        accuracy (outside CI)
+     - tb_ms passes, make floor fails 0 of 10,000 codewords at each point, and make accuracy gives
+       92.0 %
    * - An admission made in the cycle of a commit swap reaches the live count one cycle late, so
        RETIRED and DRAIN showed the new draining epoch as retired for a cycle while a job of it was
        live.
@@ -139,12 +161,14 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        computed from that count.
      - ugr_regs_tb (reads in the swap cycle and the three after), make formal (epoch handover), the
        ugr_regs_retired_not_live assertion in every test
+     - pass
    * - In-order issue of the layer list leaves ugr_ms about 1 % of margin on the soft-decode rate,
        because a read of a column whose write is still in the pipeline stalls the whole layer.
      - major
      - ugr_ms issues the entries of a layer out of order from a six-entry window, and the pending-write
        scoreboard stalls only when no window entry of the front layer is free of a hazard.
      - tb_ms (hazard codes with stalls counted and results still exact, cycles per codeword)
+     - pass
    * - A CHAN_FLUSH written while the channel's flush marker is still owed sent a second FLUSH, but
        the sense buffer tracks one owed marker, so the second marker was never reported and the
        channel issued no read again until a block reset.
@@ -154,3 +178,4 @@ whose fix belongs to a part that is not built yet says so, and its case stands i
        check that no flush reaches the sense buffer while one is owed.
      - top_flush, and the ugr_seq_chk_flush_single and ugr_sbuf_port_flush_single assertions in every
        test
+     - pass on seeds 1 to 3, in a run of top_flush alone

@@ -46,6 +46,8 @@ Unit    Cells  Macros Die (um)    Util.  Routed  Unrouted Router Setup WC Hold W
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 ugr_llr 29,539 none   91.8 x 91.8 43.1 % 29,926  0        0      +951 /   +58 /   114 min 9.8 GiB
                                                                  +1,076   +29
+ugr_    27,586 none   98.1 x 98.1 42 %   26,602  0        0      +557 /   +61 /   201 min 10.2 GiB
+intake                                                           +852     +35
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 
 Each run is listed below with its make target, the sources it was made from and the RAM tiling
@@ -56,10 +58,9 @@ under either rule.
 Unit       Target                                     Commit       RAM tiling      State
 ========== ========================================== ============ =============== ===============
 ugr_llr    ``make pnr UNIT=ugr_llr``                  not recorded no macros       pass
-ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       in detailed
-                                                                                   routing
-ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=6``      not started  same under both queued after
-                                                                   rules           ugr_intake
+ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       pass
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=6``      not started  same under both not run
+                                                                   rules
 ========== ========================================== ============ =============== ===============
 
 ugr_llr passes with ``make pnr UNIT=ugr_llr`` and no other variable. Detailed routing took 80 of
@@ -70,9 +71,13 @@ the peak memory. The worst setup path is ``sbuf_llr_soft_rsp_valid`` into the so
 metadata (``meta``) at the fast corner. Note that the unit has 27,018 cells after synthesis, against
 6,197 in the timing chapter, because the soft column path was added after that figure was taken.
 
-ugr_intake has no result yet. Its synthesis in that run gave 26,593 cells with +648 ps of setup and
-+78 ps of hold slack at the slow corner, and its global routing used 14.7 % of the routing resources
-with no overflow on any layer.
+ugr_intake passes with ``make pnr UNIT=ugr_intake`` and no other variable. Its synthesis gave 26,593
+cells with +648 ps of setup and +78 ps of hold slack at the slow corner, and global routing used
+14.7 % of the routing resources with no overflow on any layer. The detailed router reported 8,009
+violations after its first pass, 1,119 after its second, 705 after its third, 5 after its fourth
+and none after its fifth, and it alone reached the peak memory. Its net count is that of the
+detailed router. Most of the 201 minutes went to detailed routing. The cell count after the finish
+step, fill cells included, is 68,132.
 
 Macro placement
 ---------------
@@ -127,8 +132,9 @@ Not run
 
 The following were not run:
 
-- ``make pnr`` of ugr_code, ugr_track and ugr_regs, which wait behind ugr_intake and ugr_out because
-  only one layout runs at a time. ugr_code and ugr_track are to be run on the present tiling rule.
+- ``make pnr`` of ugr_out, ugr_code, ugr_track and ugr_regs, because only one layout runs at a time
+  and ugr_intake took the time available. ugr_code and ugr_track are to be run on the present tiling
+  rule.
   ugr_regs has been run once, with the former halo and utilization (16,149 cells, 92.4 x 92.4 um,
   41.5 %), and was stopped in detailed routing as described above. After global routing that run
   had +454 ps of setup slack and +0.14 ps of hold slack.
@@ -201,6 +207,8 @@ ugr_track   ``make synth``, 16,789     0 to 19,999 and 624,420 to   9 of 9   pas
             cells, 34 macros           630,467 of 630,468
 ugr_llr     ``make synth``, 27,018     0 to 11,999 of 81,941        6 of 8   pass
             cells, no macro
+ugr_intake  routed (``6_final.v`` of   0 to 2,999 of 30,002         11 of 11 pass
+            ``make pnr``), no macro
 =========== ========================== ============================ ======== ======
 
 The second window of ugr_regs starts at the reset during a commit, that of ugr_code at the reset in
@@ -212,4 +220,7 @@ outputs were not compared, because the replayed cycles contain no valid cycle fo
   at cycle 48,794.
 
 The ugr_code list outputs were compared in the second window only, because the first 10,000 cycles
-contain no list read. No routed netlist of these units has been replayed.
+contain no list read. The ugr_code and ugr_track netlists above were synthesized with the former RAM
+tiling and have not been replayed with the present one. The routed ugr_intake netlist was replayed
+with ``make gate UNIT=ugr_intake NETLIST=<path of 6_final.v> GATE_CYCLES=3000``, and no other routed
+netlist has been replayed.

@@ -91,7 +91,9 @@ finish within an hour on a two-core machine (the mutants alone took 29 minutes o
 being top_latency_soft_cluster (known issue), on a shared machine with three times the usual time
 limits. The mutants gave 27 of 30 killed, with M012 and M027 waived and M028 listed. M024 and M031 were
 killed by the testbench watchdog in a second run, after the first run's time limit had proved too
-short for it. The long tests last ran on 20 December 2026, before the soft path was added.
+short for it. The four rows added since (M032 to M035, on the min-sum arithmetic) were each killed by
+tb_ms in a run of those rows alone, and M008 and M025, whose lines moved by a few lines, have not
+been run again. The long tests last ran on 20 December 2026, before the soft path was added.
 
 ## Documents
 
@@ -125,9 +127,11 @@ measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst
 | the same for the ugr_ms phase-1 and phase-2 stages with the magnitude cap | 0 or more | +528 ps and +501 ps | `synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`, `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design, sum of the units | none set | 549 (807 before the tiling rule of the timing chapter) | `elab`, `synth UNIT=<unit>` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass, 10,000 to 20,000 cycles each plus a mid-traffic reset window where the testbench has one | `gate UNIT=<unit>` |
+| the routed ugr_intake netlist, the same check | the same | pass, 3,000 cycles, 11 of 11 outputs | `gate UNIT=ugr_intake NETLIST=...` |
 | ugr_llr placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
-| line and branch coverage of the RTL (Verilator block points), every test on its seeds | 90 % each, every cover point of the test plan hit | 99.8 % lines, 99.2 % branches, 22 of 22 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 27 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
+| the same for ugr_intake | 0, 0, 0 or more | 0, 0, +557 ps setup and +35 ps hold | `pnr UNIT=ugr_intake` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines, 99.1 % branches, 22 of 22 cover points | `coverage` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
 
 The synthesis figures are without placement or wire parasitics. They were taken on the RTL before
 the drain FIFO, the read request queue and the line helpers were shared between units and before
@@ -158,17 +162,17 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   port paths meet 450 MHz with +755 ps or more and every path between two units has +880 ps or more,
   but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run,
   which meets +592 ps). Two attempts have been made; `doc/timing.rst` has the figures.
-- Only ugr_llr has been placed and routed: `make pnr UNIT=ugr_llr` passes (every net routed, no
-  router DRC violation, +951 ps setup and +29 ps hold slack at the worse corner). ugr_intake was in
-  detailed routing when the time ran out and has no result. ugr_regs stalled in detailed routing on
+- Only ugr_llr and ugr_intake have been placed and routed, and both pass `make pnr` (every net
+  routed, no router DRC violation, no negative slack at either corner). ugr_regs stalled in detailed routing on
   its first attempt, and the wider macro halo and lower utilization now in `syn/config.mk` have been
   taken through global routing only. ugr_out, ugr_code and ugr_track have not been run. ugr_seq,
   ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what
   one machine of this kind routes in a session, and ugr_top has no layout. `doc/layout.rst` has the
   details.
 - `make gate` replays only part of each unit testbench (10,000 to 20,000 cycles, Icarus runs at 12 to
-  180 cycles a second), has been run on synthesized netlists only, and no top-level test has been run
-  on a netlist. Three outputs were never compared (`regs_verify_stat_req`, `llr_regs_table_req` and
+  180 cycles a second), has been run on one routed netlist (ugr_intake, 3,000 cycles), and no
+  top-level test has been run on a netlist. The ugr_code and ugr_track runs used netlists of the
+  former RAM tiling. Three outputs were never compared (`regs_verify_stat_req`, `llr_regs_table_req` and
   `llr_ms_col`), because no request falls inside the replayed windows.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
@@ -182,8 +186,10 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
   pytest check fails if a model change loses it).
-- The whole `.ci/run` took 44 minutes on a clean clone with an empty HOME, held to two cores
-  (`taskset -c 0,1`) while other work loaded the other six cores of the machine, against an aim of
-  thirty and the 120-minute CI limit. The proofs finished after 16 minutes beside the tests. The
-  test command took 44 minutes, of which the top-level testbench build took 24, and coverage took 5
-  seconds. This is over the aim of ten for the test command, and the mutants are not in it.
+- The whole `.ci/run` took 47 minutes (2,826 s) on a clean clone with an empty HOME, held to two
+  cores (`taskset -c 0,1`), against an aim of thirty and the 120-minute CI limit. That run was made
+  before the repeated-flush checks (about 1,500 cycles) were added to top_flush. Other work loaded
+  the other six cores for its first 35 minutes. It gave 108 passed and 1 failed (the known
+  top_latency_soft_cluster seed), 9 of 9 proofs and the coverage above. The test command is over the
+  aim of ten minutes, and the mutants are not in CI. No eight-core run of the present `.ci/run` has
+  been timed.
