@@ -219,8 +219,8 @@ module ugr_top_test;
     check_irq(UGR_IRQ_XFER_ERROR_LSB, "XFER_ERROR");
   endtask
 
-  // 64 jobs accepted while every read is held, so the sense buffer fills
-  task automatic run_full_buffer();
+  // every tag in flight while every read is held
+  task automatic fill_tags_held();
     boot();
     for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
     start_script();
@@ -230,6 +230,11 @@ module ugr_top_test;
     end
     $display("FIGURE jobs_in_flight %0d", in_flight);
     if (in_flight < NUM_TAGS) tb_error($sformatf("only %0d jobs were accepted", in_flight));
+  endtask
+
+  // 64 jobs accepted while every read is held, so the sense buffer fills
+  task automatic run_full_buffer();
+    fill_tags_held();
     repeat (2000) @(posedge tb.clk);
     if (in_flight < NUM_TAGS) tb_error("a job completed while every read was held");
     for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
@@ -2157,14 +2162,7 @@ module ugr_top_test;
 
   // every tag in flight with the reads held, then one request more
   task automatic run_full_tags();
-    boot();
-    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
-    start_script();
-    while (in_flight < NUM_TAGS) begin
-      @(posedge tb.clk);
-      if (cycle > 200_000) break;
-    end
-    if (in_flight < NUM_TAGS) tb_error($sformatf("only %0d jobs were accepted", in_flight));
+    fill_tags_held();
     wait_cycles(200);
 
     tb.u_req.dup_queue[2].push_back(request_again(0, 0));
