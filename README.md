@@ -190,6 +190,6 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   cores (`taskset -c 0,1`), against an aim of thirty and the 120-minute CI limit. That run was made
   before the repeated-flush checks (about 1,500 cycles) were added to top_flush. Other work loaded
   the other six cores for its first 35 minutes. It gave 108 passed and 1 failed (the known
-  top_latency_soft_cluster seed), 9 of 9 proofs and the coverage above. The test command is over the
-  aim of ten minutes, and the mutants are not in CI. No eight-core run of the present `.ci/run` has
-  been timed.
+  top_latency_soft_cluster seed), 9 of 9 proofs and the coverage above. On all eight cores of an
+  otherwise idle machine the same script took 15 minutes (924 s) on the final commit, with the same
+  results. The test command is over the aim of ten minutes, and the mutants are not in CI.
