@@ -134,10 +134,8 @@ File                Excluded functions              Reason
 ugr_verify_crc.sv   zero_step, state_masks,         constant functions that build the CRC masks
                     data_masks                      at elaboration
 ugr_track_hist.sv   cleared_word                    constant function for the cleared set word
-ugr_ram_sp.sv       macro_depth, macro_width,       constant functions that pick the macro at
-                    macro_area, pick_macro          elaboration
-ugr_ram_1r1w.sv     macro_depth, macro_width,       as above
-                    macro_area, pick_macro
+ugr_ram_pkg.sv      macro_tiles, pick_macro         constant functions that pick the macro of
+                                                    each RAM wrapper at elaboration
 ==================  ==============================  ============================================
 
 Results

@@ -56,14 +56,15 @@ width and banks of the macro depth. The upper address bits select the bank and a
 the read, so the output multiplexer follows the macro by one cycle. The fakeregfile write mask is
 tied high.
 
-The kind is picked at elaboration by ``pick_macro`` from the liberty area of each macro, which the
-wrapper holds in thousandths of a square micron:
+The kind is picked at elaboration by the function ``pick_macro`` of ``ugr_ram_pkg``, which both
+wrappers call with their own macro table (``SP_MACROS`` or ``RF_MACROS``). Each table gives the
+depth, width and liberty area of every macro, the area in thousandths of a square micron:
 
 1. The area of a tiling is its number of macros times the area of one macro.
 2. A kind is a candidate when the area of its tiling is at most 5 % above the least tiling area
    (``AREA_MARGIN_PERCENT``).
 3. Of the candidates, the kind with the fewest macros is taken, then the one with less area, then
-   the first in the wrapper's list.
+   the lowest index in the table.
 
 Fewer and larger macros are preferred because every macro adds a halo and a pin edge that the placer
 and router must work around, while the platform's macros differ little in area per bit. Under the

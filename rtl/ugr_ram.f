@@ -1,3 +1,4 @@
+rtl/ugr_ram_pkg.sv
 rtl/ugr_ram_sp.sv
 rtl/ugr_ram_sp_macro.sv
 rtl/ugr_ram_1r1w.sv

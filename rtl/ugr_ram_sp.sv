@@ -11,94 +11,12 @@ module ugr_ram_sp #(
 );
 
   localparam int unsigned ADDR_WIDTH = $clog2(DEPTH);
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned AREA_MARGIN_PERCENT = 5;
-
-  // single-port fakeram7 macros of the platform
-  localparam int unsigned MACRO_KINDS = 9;
-
-  function automatic int unsigned macro_depth(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 64;
-      2: return 128;
-      3: return 256;
-      4: return 256;
-      5: return 2048;
-      6: return 64;
-      7: return 64;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned kind);
-    case (kind)
-      0: return 256;
-      1: return 256;
-      2: return 64;
-      3: return 32;
-      4: return 34;
-      5: return 39;
-      6: return 28;
-      7: return 25;
-      default: return 21;
-    endcase
-  endfunction
-
-  // liberty cell area in thousandths of a square micron
-  function automatic int unsigned macro_area(int unsigned kind);
-    case (kind)
-      0: return 2751883;
-      1: return 1517411;
-      2: return 343985;
-      3: return 343985;
-      4: return 365484;
-      5: return 3353857;
-      6: return 75247;
-      7: return 67185;
-      default: return 56435;
-    endcase
-  endfunction
-
-  // Of the tilings within AREA_MARGIN_PERCENT of the least area, take the one with the fewest
-  // macros, then the smaller. Fewer large macros place and route more easily than many small ones
-  // of nearly the same area.
-  function automatic int unsigned pick_macro();
-    int unsigned least_area = '1;
-    int unsigned best_area = '1;
-    int unsigned best_tiles = '1;
-    int unsigned best_kind = 0;
-    longint area_limit;
-    for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
-      int unsigned columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-      int unsigned banks = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-      int unsigned area = columns * banks * macro_area(kind);
-      if (area < least_area) begin
-        least_area = area;
-      end
-    end
-    area_limit = longint'(least_area) * (100 + longint'(AREA_MARGIN_PERCENT));
-
-    for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
-      int unsigned columns = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
-      int unsigned banks = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
-      int unsigned tiles = columns * banks;
-      int unsigned area = tiles * macro_area(kind);
-      bit near_least = longint'(area) * 100 <= area_limit;
-      if (near_least && (tiles < best_tiles || (tiles == best_tiles && area < best_area))) begin
-        best_area  = area;
-        best_tiles = tiles;
-        best_kind  = kind;
-      end
-    end
-    return best_kind;
-  endfunction
 
   if (DEPTH < 2) begin : g_bad_depth
     $error("ugr_ram_sp needs DEPTH of at least 2, got %0d", DEPTH);
   end
 
-  if (WIDTH * DEPTH <= FLOP_BITS_MAX) begin : g_flop
+  if (WIDTH * DEPTH <= ugr_ram_pkg::FLOP_BITS_MAX) begin : g_flop
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -114,9 +32,11 @@ module ugr_ram_sp #(
       end
     end
   end else begin : g_macro
-    localparam int unsigned KIND = pick_macro();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned KIND = ugr_ram_pkg::pick_macro(
+        WIDTH, DEPTH, ugr_ram_pkg::SP_MACROS, ugr_ram_pkg::SP_MACRO_KINDS
+    );
+    localparam int unsigned MACRO_DEPTH = ugr_ram_pkg::SP_MACROS[KIND].depth;
+    localparam int unsigned MACRO_WIDTH = ugr_ram_pkg::SP_MACROS[KIND].width;
     localparam int unsigned MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
     localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;

@@ -3,6 +3,7 @@ rtl/ugr_seq_pkg.sv
 rtl/ugr_line_pkg.sv
 rtl/ugr_bf_pkg.sv
 rtl/ugr_ms_pkg.sv
+rtl/ugr_ram_pkg.sv
 rtl/ugr_ram_sp.sv
 rtl/ugr_ram_sp_macro.sv
 rtl/ugr_ram_1r1w.sv

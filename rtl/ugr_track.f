@@ -1,4 +1,5 @@
 rtl/ugr_pkg.sv
+rtl/ugr_ram_pkg.sv
 rtl/ugr_ram_sp.sv
 rtl/ugr_ram_sp_macro.sv
 rtl/ugr_ram_1r1w.sv

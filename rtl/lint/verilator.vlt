@@ -3,6 +3,10 @@
 // The package serves every unit, so any one build leaves most of its parameters unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/ugr_pkg.sv"
 
+// Each RAM wrapper reads the macro table of its own kind only, and the reset synchronizer shares
+// the file list of the wrappers without using the package.
+lint_off -rule UNUSEDPARAM -file "*rtl/ugr_ram_pkg.sv"
+
 // Bound checkers sample rst_n at the clock in their disable conditions.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 
