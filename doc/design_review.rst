@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had only the requirements and the plan, and a
-second set of cases was worked through the plan later. Each row gives the failing case, its severity,
-the fix taken into the design (or the reason for none), the test or run that covers it, and its
-result. The results are those of one run of ``.ci/run`` on 21 December 2026 (the top-level tests on
-seed 1 and the unit testbenches on three seeds), except where a row names another run.
+Each row below is a fault that was shown on a concrete case, either worked through the design
+before its RTL was written or found later in the same way. A row gives the failing case, its
+severity, the fix taken into the design (or the reason for none), the test or run that covers it,
+and its result. Tests are named as ``make test-bench-<name>`` runs them, and a run by its make
+target. The results are those of the last run of ``.ci/run`` that the README gives (the top-level
+tests on seed 1 and the unit testbenches on three seeds), except where a row names another run.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +46,7 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
      - Each read port has a cancel channel, every accepted read ends exactly once (last page or
        cancel marker), a tag keeps one read outstanding and is not freed before its read has ended,
        and a flush ends every read of a channel.
-     - top_sense_timeout, top_reset_traffic
+     - top_sense_timeout, top_stale, top_cancel_cross, top_abort, top_reset_traffic
      - pass
    * - Planes and soft slots freed only at a decode verdict leak on ERASED, a failed strobe read, a
        timeout or an abort, and quiesce never reports idle.
@@ -53,14 +54,14 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
      - Every terminal transition releases the job's segments and soft slot after its queued line
        writes drain. Free plus held segments equal 768 and free plus held slots equal four, both as
        asserted invariants.
-     - tb_sbuf, top_soft_abort, top_soft_fail (each followed by a run that fills the buffer), and the
+     - sbuf, top_soft_abort, top_soft_fail (each followed by a run that fills the buffer), and the
        segment and slot assertions in every top-level test
      - pass
    * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
        soft load is slow and four ports merging strobes overload a bank.
      - major
      - Four soft slots get eight banks of their own, with the d bits of a column as one 512-bit word.
-     - tb_sbuf (four channels merging strobes with no tready-low cycle, soft load cycle count),
+     - sbuf (four channels merging strobes with no tready-low cycle, soft load cycle count),
        top_soft_merge
      - pass
    * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
@@ -74,7 +75,7 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
        and a pass takes twice as long.
      - major
      - ugr_code writes one copy of the column list per consumer, in parallel.
-     - tb_code, top_throughput
+     - code, top_throughput
      - pass
    * - Holding a soft slot for the whole min-sum decode limits soft throughput when tR is long.
      - major
@@ -123,14 +124,14 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
      - major
      - A read ends only at the end of its last strobe page or at a cancel marker. A bad page marks the
        read failed.
-     - tb_sbuf, top_malformed
+     - sbuf, top_malformed
      - pass
    * - An abort whose waiting jobs queue behind another channel's oldest job, which is waiting for a
        plane, would not complete them at once.
      - minor
      - ugr_intake keeps one acceptance-order list and lets aborted jobs leave it first, since they
        need no plane.
-     - ugr_intake_tb
+     - intake
      - pass
    * - An admission decided in the cycle before a commit swap captured the old active epoch but was
        counted live a cycle later, after the swap, so for one cycle the old epoch read as retired while
@@ -138,7 +139,8 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
      - major
      - ugr_intake takes the epoch in the cycle its admission outputs leave, the cycle that carries
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
-     - top_commit_rate_long, ugr_intake_tb, and the ugr_regs_admit_to_active assertion in every test
+     - top_commit_rate_long (``make test-long``), intake, and the ugr_regs_admit_to_active assertion
+       in every test
      - pass, except top_commit_rate_long (outside CI), which last passed before the soft path was
        added
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
@@ -149,17 +151,17 @@ seed 1 and the unit testbenches on three seeds), except where a row names anothe
      - major
      - Compared magnitudes are capped at 7, so five messages of at most 6 leave a saturated posterior
        at least 1 of its own sign. The posterior width is kept.
-     - tb_ms (job 8 is the traced codeword, which fails on the earlier cap), make floor and make
-       accuracy (outside CI)
-     - tb_ms passes, make floor fails 0 of 10,000 codewords at each point, and make accuracy gives
-       92.0 %
+     - tb_ms (job 8 is the traced codeword, which fails on the earlier cap), ``make floor`` and
+       ``make accuracy`` (outside CI)
+     - tb_ms passes, ``make floor`` fails 0 of 10,000 codewords at each point, and
+       ``make accuracy`` gives 92.0 %
    * - An admission made in the cycle of a commit swap reaches the live count one cycle late, so
        RETIRED and DRAIN showed the new draining epoch as retired for a cycle while a job of it was
        live.
      - major
      - ugr_regs adds the admission still on its way to the draining epoch's count, and RETIRED is
        computed from that count.
-     - ugr_regs_tb (reads in the swap cycle and the three after), make formal (epoch handover), the
+     - regs (reads in the swap cycle and the three after), ``make formal`` (epoch handover), the
        ugr_regs_retired_not_live assertion in every test
      - pass
    * - In-order issue of the layer list leaves ugr_ms about 1 % of margin on the soft-decode rate,

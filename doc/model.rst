@@ -557,8 +557,8 @@ wl     10     word line (page / 4)
 occupies lines i x 38,144 to i x 38,144 + 38,143, cell 0 first. Each word is the signed cell voltage
 in DAC steps. A read of a word line that is not in the index is a testbench error. The array does not
 change during a run, so a page reads the same at the same offsets every time. A page of a code with C
-block columns is sensed from cells 0 to C x 256 - 1 and returned as C x 4 beats. The read request
-does not carry C, so the testbench gives each BFM the C of the case's code.
+block columns is sensed from cells 0 to C x 256 - 1 and returned as C x 4 beats, where C is the
+column count that the read request carries.
 
 Request list
 ^^^^^^^^^^^^

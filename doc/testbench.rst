@@ -305,6 +305,11 @@ top_err_saturate           ERR_DUP_TAG driven past 0xFFFF, read twice and cleare
 top_cancel_cross           a timed-out read whose page lands while its cancel waits at the port
 top_quiesce_abort          channel 2 quiesced with eight jobs whose reads are held, then aborted
                            and quiesced again; every job ends ABORTED and the channel stays aborting
+top_commit_cpl_hold        epochs 2 and 3 committed while channel 1 holds three completions of
+                           epoch 1 at its port; epoch 1 retires and epoch 3 swaps in with them
+                           still queued, and they complete once in epoch 1 after the release
+top_xfer_multi             five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs;
+                           ERR_XFER counts 5, XFER_ERROR is raised and each job completes once
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
@@ -433,7 +438,7 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_throughput
    * - hard latency, same run
      - at most 1,500 cycles
-     - average 815, maximum 1,104
+     - maximum 1,065
      - test-bench-top_throughput
    * - sense stall cycles and hard latency, 800 codewords
      - 0, at most 1,500 cycles
@@ -445,7 +450,7 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_throughput_short_tr
    * - hard latency behind a decode at the iteration limit
      - at most 1,500 cycles
-     - maximum 957
+     - maximum 958
      - test-bench-top_latency
    * - post-reset initialization
      - at most 4,096 cycles
@@ -453,7 +458,7 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_reset_first_cycle
    * - throughput with a commit every 9,000 cycles, 160 codewords
      - within 2 % of the run without commits
-     - 38,122 cycles against 38,149 (ratio 1.0007), 4 commits, commit to swap at most 425 cycles
+     - throughput 0.5 % higher than without commits, 4 commits
      - test-bench-top_commit_rate
    * - the same, 800 codewords
      - within 2 % of the run without commits
@@ -484,10 +489,17 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - average 958, maximum 2,094 on seed 1 (2,428 on seed 2), 0 stall cycles on every port
      - test-bench-top_latency_soft_cluster
 
+The rows of ``make test-long`` and the latency figures of top_throughput_short_tr come from runs
+made before the soft path was added, and they have not been repeated since. The same earlier runs
+gave top_throughput an average latency of 815 and a maximum of 1,104 cycles, top_latency a maximum
+of 957, and top_commit_rate 38,122 cycles with commits against 38,149 without (commit to swap at
+most 425 cycles).
+
 Not covered
 -----------
 
-No top-level test has a commit that changes the code or the decoder settings under traffic (the
-sequencer model takes C from the last commit). The soft-load cycles inside ugr_ms are not measured at
+No top-level test has a commit that changes the decoder settings (CODE_BF, CODE_BF_THRESH or
+CODE_MS) under traffic. top_commit_code changes the code, and top_soft_commit the strobe pairs, step
+and LLRs. The soft-load cycles inside ugr_ms are not measured at
 the top level, because they are not visible at the ports of ugr_top. The abort and quiesce tests use
 one channel each.

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Ugra-LDPC is verified by simulation against the transaction-level reference model, at two levels.
+Ugra-LDPC is tested in simulation against the transaction-level reference model, at two levels.
 The hardest units (ugr_intake, ugr_regs, ugr_code, ugr_sbuf, ugr_track, ugr_bf, ugr_ms, ugr_verify,
 ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr_llr are tested
 inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
@@ -52,11 +52,11 @@ Features
      - verify, top_bad_crc
      - cov_verify_miscorrection
    * - AXI4 writes and completion queues
-     - tb_out, top_axi_error, top_random
+     - tb_out, top_axi_error, top_xfer_multi, top_random
      -
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
-       top_commit_shadow
+       top_commit_shadow, top_commit_cpl_hold
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort
@@ -141,18 +141,24 @@ ugr_ram_pkg.sv      macro_tiles, pick_macro         constant functions that pick
 Results
 ^^^^^^^
 
-One run of ``make coverage`` gave the figures below, over 153 runs on the seeds of ``make test``.
-Two of them, top_flush on seeds 2 and 3, failed their checks in this run and are counted. Verilator
-records one point per block of statements, so every line of a reached block counts as reached. The
-generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines, and without it
-the line figure is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover
-property held.
+The last run of ``.ci/run`` that the README gives measured 99.7 % of lines and 99.1 % of branches
+over the runs of ``make test``, with every cover point hit. The counts below come from an earlier run
+of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
+``make test`` were cut to seed 1. Two of those runs, top_flush on seeds 2 and 3, failed their checks
+and are counted. Neither run has been repeated since the RAM wrappers took their macro choice from
+``ugr_ram_pkg``, which moved two of the excluded functions. Verilator records one point per block of
+statements, so every line of a reached block counts as reached. The generated default code table
+(``ugr_code_rom.sv``) is one such block of 728 lines, and without it the line figure of the earlier
+run is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover property
+held.
 
 =========  ======  ================================  ===========
 Figure     Target  Measured                          make target
 =========  ======  ================================  ===========
-lines      90 %    99.8 % (5,091 of 5,102)           coverage
-branches   90 %    99.2 % (2,790 of 2,813)           coverage
+lines      90 %    99.7 %, earlier run 99.8 %        coverage
+                   (5,091 of 5,102)
+branches   90 %    99.1 %, earlier run 99.2 %        coverage
+                   (2,790 of 2,813)
 =========  ======  ================================  ===========
 
 ========================  =======================================================  =======

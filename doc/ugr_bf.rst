@@ -142,9 +142,10 @@ between stages 3 and 4. The five-input count, the weight add and the threshold c
 with three rotator levels, and stage 6 holds the other five levels, the row scatter (at most ten
 sources) and the syndrome XOR. The zero flag of the 5,120-bit syndrome register is registered before
 use. The popcounts for the corrected bits and the load syndrome weight are split over two stages
-and summed by balanced adder trees. After synthesis the unit meets 450 MHz at the slow corner with +941 ps of
-setup slack (``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``). The Timing chapter gives the
-figures and the worst paths.
+and summed by balanced adder trees. After synthesis the unit meets 450 MHz at the slow corner with
++967 ps of setup slack (``make synth UNIT=ugr_bf``, flat, on the RTL of commit e1f0ec0), and an
+earlier hierarchical run (``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``) gave +941 ps.
+The Timing chapter gives the figures and the worst paths.
 
 ==================================  ============================================================
 Figure                              Cycles

@@ -219,4 +219,6 @@ Verilator -Wall, slang         clean
 Yosys elaboration              no latch, loop, undriven or multiply driven net
 =============================  =========================================================
 
-No formal proof and no gate-level run has been made of this unit.
+No formal proof has been made of this unit. Its synthesized netlist under the former RAM tiling
+rule passes ``make gate UNIT=ugr_code`` (chapter Layout, section Reset from unknown values), and the
+netlist of the present rule has not been replayed.

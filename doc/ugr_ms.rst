@@ -187,11 +187,11 @@ writes in flight for 323 cycles per codeword. With the window cut to its first e
 order) the same run took 4,868 cycles per codeword, with 913 stall cycles per codeword, and gave the
 same results.
 
-The architecture's estimate of about 4,070 cycles assumes E / 2 cycles per iteration. The default code
-has 725 circulants, but the even and odd columns of a layer are not balanced, so its list has 392
-entries rather than 363. The testbench builds its lists in the compile order of the architecture:
-columns shared with the next layer first, then the others, then those shared only with the previous
-layer, each parity filled from the front and the last group aligned to the end of the layer.
+At E / 2 cycles per iteration a decode would take about 4,070 cycles. The default code has 725
+circulants, but the even and odd columns of a layer are not balanced, so its list has 392 entries
+rather than 363. The testbench builds its own lists with columns shared with the next layer first,
+then the others, then those shared only with the previous layer, each parity filled from the front
+and the last group aligned to the end of the layer.
 
 Timing
 ------
@@ -202,15 +202,17 @@ running minima form the one loop of the pipeline and fit in c3. The issue stage 
 the scoreboard look-up of the window entries, the pick, the frame look-up and the subtraction that
 gives the rotation, into the c1 register.
 
-``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` gave 465,628 cells and 315 macros (160
-fakeregfile_128x64 for the posteriors and the sign memory, 65 fakeregfile_64x64 for the Q memory and
-90 fakeregfile_32x46 for the check memory), with +607 ps of setup slack at the slow corner and +76 ps
-of hold slack. Its worst path is the issue stage described above. That run was made before the last
-two changes to the RTL: the summary FIFO grew from two entries to three, and the iteration now ends at
-the layer of the last list entry. A second run of the whole unit with the final RTL was stopped by the
-machine (ABC exited with status 9) and was not repeated. The two changed modules were then
-synthesized alone with the final RTL (``UNIT=ugr_ms_phase2`` and ``UNIT=ugr_ms_issue``, both with
-``SYN_F=rtl/ugr_ms.f``) under the same constraints, which give each port a quarter of the period.
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on the RTL of commit e1f0ec0 (4-bit
+compared magnitudes) gave 502,887 cells and 315 macros (160 fakeregfile_128x64 for the posteriors
+and the sign memory, 65 fakeregfile_64x64 for the Q memory and 90 fakeregfile_32x46 for the check
+memory), with +592 ps of setup slack at the slow corner. Its worst path is the issue stage described
+above, and the chapter Timing gives the other groups. An earlier run of the same target gave
+465,628 cells, +607 ps of setup slack and +76 ps of hold slack, before two changes to the RTL (the
+summary FIFO grew from two entries to three, and the iteration now ends at the layer of the last list
+entry). A run of the whole unit on the RTL with those changes was first stopped by the machine (ABC
+exited with status 9), and the two changed modules were then synthesized alone
+(``UNIT=ugr_ms_phase2`` and ``UNIT=ugr_ms_issue``, both with ``SYN_F=rtl/ugr_ms.f``) under the same
+constraints, which give each port a quarter of the period.
 
 ==============  ========  ===========  ====================================================
 Module          Cells     Setup slack  Worst path
@@ -230,17 +232,17 @@ not been synthesized with the cap, so the unit figures above are those of the 4-
 
 The flat synthesis was not run, and nothing has been placed.
 
-Differences from the architecture
----------------------------------
+Design choices
+--------------
 
 * Issue takes any entry of the front layer from a window of six instead of stalling on the head of
   the list. With in-order issue the default code loses about 91 cycles per iteration, mostly at columns
   that three consecutive layers share, and the rate is only 1 % inside the requirement.
-* Posteriors are kept in the frame of their last circulant, so phase 2 has no rotator and a column
-  can be read again 5 cycles after its layer's last issue rather than 7. The drain rotates the
+* Posteriors are kept in the frame of their last circulant. Phase 2 then needs no rotator, and a
+  column can be read again 5 cycles after its layer's last issue rather than 7. The drain rotates the
   decisions back instead.
-* Early stop runs ahead into the next iteration and holds back only phase 2, so the stop check costs
-  a few cycles per iteration rather than a pipeline drain.
+* Early stop runs ahead into the next iteration and holds back only phase 2. The stop check therefore
+  costs a few cycles per iteration rather than a pipeline drain.
 * An iteration ends at the layer that holds the last list entry, so a block row without circulants
   needs no entry.
 
@@ -266,7 +268,7 @@ list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, wh
 soft read after a random delay and checks the table request, the read order and the slot release),
 and of ugr_seq and ugr_verify. It compares every result field and every drained word with the
 reference model (``ugr_model.ms``). The generator ``dv/ms/gen_ms.py`` writes the lists, the LLR and
-hard pages and the expected results. Its lists are built from the text of the architecture, not from
+hard pages and the expected results. Its lists are built by the generator itself, not read from
 ugr_code.
 
 ==========  ====================================================================================

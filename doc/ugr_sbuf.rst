@@ -293,8 +293,11 @@ column
 the same beside hard plane reads at full rate          at most 163 cycles
 =====================================================  ===================================
 
-In the rated and full-rate tests the testbench waits 600 cycles between a read and its page. With the
-soft banks, the strobe merge and the soft reads, ``make synth UNIT=ugr_sbuf`` gives 140,707 cells and
-a worst setup slack of +765 ps at the slow corner (2,222 ps clock, before placement), on the same path
-from ``sense_tid`` to the line-slot control as before. The Timing chapter still lists the figures from
-before the soft path. Formal proofs and gate-level simulation of this unit have not been run.
+In the rated and full-rate tests the testbench waits 600 cycles between a read and its page.
+
+``make synth UNIT=ugr_sbuf`` with the soft banks, the strobe merge and the soft reads gives 114,284
+cells, 42 macros and a worst setup slack of +762 ps at the slow corner (2,222 ps clock, before
+placement) under the present RAM tiling rule. Under the former rule (commit e1f0ec0) it gave 140,707
+cells and +766 ps, on the path from ``sense_tid`` through the read-table lookup to the line-slot
+control, and a first run with the soft path gave +765 ps on the same path. The Timing chapter gives
+the figures. Formal proofs and gate-level simulation of this unit have not been run.

@@ -148,7 +148,9 @@ Reads, flushes and cancels
 
 The generation of a tag advances when its read is placed at the port, and it is kept across jobs of
 the tag. ``seq_sbuf_read`` is pulsed in that same cycle, one cycle before ``rd_valid`` rises, which
-is at or before the ``rd`` handshake (see Known issues). A read accepted by the sequencer ends with
+is at or before the ``rd`` handshake. The notice is given at the port load rather than at the
+handshake because the four ports can take reads in the same cycle, while only the port load is held
+to one per cycle. A read accepted by the sequencer ends with
 an ``sbuf_seq_read_end`` event while the tag is RD_OUT. Ends for a tag in any other phase are late
 and ignored.
 
@@ -235,13 +237,6 @@ Bound checker
   is never offered in the cycle of an observation of that tag or the cycle after it.
 * A flush is passed on only while no marker is owed on its channel, and no flush marker arrives
   without a flush waiting for it.
-
-Known issues
-------------
-
-* ``seq_sbuf_read`` is pulsed when the read is placed at the port, not in the ``rd`` handshake cycle
-  that the microarchitecture chapter states. The four ports can take reads in the same cycle, so only
-  the port load can be held to one per cycle. ugr_sbuf only needs the notice before the first beat.
 
 Verification
 ------------

@@ -189,5 +189,7 @@ without a second observation, syndrome weight ties, each sign of the ones excess
 spreads, moves at the limit and levels clamped at either end.
 
 Which invalid way an update fills cannot be seen at the ports, because the ranks of the valid ways
-follow only the order of the requests, so no test detects a wrong choice of invalid way. Formal
-proofs and gate-level simulation of this unit have not been run.
+follow only the order of the requests, so no test detects a wrong choice of invalid way. No formal
+proof has been made of this unit. Its synthesized netlist under the former RAM tiling rule passes
+``make gate UNIT=ugr_track`` (chapter Layout, section Reset from unknown values), and the netlist of
+the present rule has not been replayed.
