@@ -223,7 +223,17 @@ Row    Fault                                      Result
 =====  =========================================  ==================================================
 M012   enable of the tag table entries of         equivalent, all 1,451 partitions proved by the sat
        ``ugr_intake`` forced to 1                 strategy
+M027   one-bit pop of ``ugr_drain_fifo`` cast to  equivalent, run on ``ugr_drain_fifo`` alone in
+       FIFO_COUNT_W - 1 bits instead of           about a minute
+       FIFO_COUNT_W + 1 in the count sum
+M028   clamp of an estimated offset in            equivalent, because at LEVEL_MIN the clamp and
+       ``ugr_track_est`` taken at ``<=``          the pass-through both give -128
+       LEVEL_MIN instead of ``<``
 =====  =========================================  ==================================================
+
+M012 and M027 are the two waived survivors. M028 is equivalent as well but stays listed as a known
+survivor, because the waivers are limited to two. The partition counts of M027 and M028 were not
+recorded. The three proofs are run by hand and are not part of ``make formal`` or CI.
 
 M011, which compares the flush command of ``ugr_intake`` with all ones instead of zero, is not
 equivalent, because it loses a flush of all four channels at once. Half of the flush commands of the

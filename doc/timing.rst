@@ -5,9 +5,9 @@ The design is synthesized for ASAP7 and timed at the slow corner against one clo
 MHz), unit by unit and as a whole (ugr_top). The figures in this chapter come from the RTL of commit
 e1f0ec0 unless a table says otherwise. Every unit meets 450 MHz after synthesis. The smallest margin
 is +592 ps, on a register path of ugr_ms from the issue window into phase 1, and ugr_bf, synthesized
-flat, has +967 ps.
-The whole design has been joined from the unit netlists and timed without buffering, but its
-timing after buffering did not finish (see Not run).
+flat, has +967 ps. The min-sum magnitude cap came later, and ugr_ms has been timed with it only
+stage by stage (section ugr_ms below). The whole design has been joined from the unit netlists and
+timed without buffering, but its timing after buffering did not finish (section Not run).
 
 Method
 ------
@@ -354,6 +354,10 @@ reg to out      +1,109     the iteration count of a phase-2 verdict to ``ms_code
 in to reg       +1,116     ``verify_ms_dec_ready`` to the pins of a post-processing RAM macro
 ==============  =========  ===================================================================
 
+The magnitude cap of 7 changes phase 1 and phase 2 only. With it, ``make synth
+UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` gives +528 ps and ``make synth UNIT=ugr_ms_phase2
+SYN_F=rtl/ugr_ms.f`` gives +501 ps of setup slack. The chapter ugr_ms gives their cells and paths.
+
 ugr_bf
 ~~~~~~
 
@@ -419,13 +423,13 @@ finish within 30 minutes), has +280 ps (+618 ps after synthesis), on a path from
 Not run
 -------
 
-Placement and routing (``make pnr``) are described in the chapter Layout, which has run ugr_llr
-alone. The fast corner and hold after clock tree synthesis were not run for the figures of this
-chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
-timing exception is set other than the two reset false paths before placement.
+Placement and routing (``make pnr``) are described in the chapter Layout, in which ugr_llr and
+ugr_intake have been laid out. The fast corner and hold after clock tree synthesis were not run for
+the figures of this chapter. Every figure in this chapter is taken without wire parasitics and with
+an ideal clock. No timing exception is set other than the two reset false paths before placement.
 
 The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
 in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
-e1f0ec0 was still in that step after 80 minutes at 9.3 GiB when this chapter was written. A first
-attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures below are
-therefore without buffering (see Whole design, results).
+e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recorded. A first
+attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures of the
+section Whole design, results are therefore without buffering.
