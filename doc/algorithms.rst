@@ -1,8 +1,7 @@
 Algorithms
 ==========
 
-This chapter fixes the arithmetic that the RTL and the reference model must share bit for bit: the
-code conventions, the bit-flipping decode, the escalation policy and the read rules.
+The RTL and the reference model share the arithmetic below bit for bit.
 
 Code conventions
 ----------------
@@ -115,9 +114,9 @@ leaves the history alone.
 Read rules
 ----------
 
-A read request carries four signed offsets in DAC steps (offset k applies to read level k of the page
-type; a page type that uses fewer levels ignores the rest), a strobe count N (1, 2, 4 or 6) and a
-strobe step. With N = 1 the page is sensed at the offsets. With N = 2P the sequencer returns 2P pages,
+A read request carries four signed offsets in DAC steps, a strobe count N (1, 2, 4 or 6) and a
+strobe step. Offset k applies to read level k of the page type, and a page type that uses fewer
+levels ignores the rest. With N = 1 the page is sensed at the offsets. With N = 2P the sequencer returns 2P pages,
 and page k is sensed at every offset plus ``(k even ? +1 : -1) x (k / 2 + 1) x step``, each sum
 saturated to the signed 8-bit range. Page k carries strobe index k.
 
@@ -210,8 +209,8 @@ The estimator sees one observation per completed read of stages H and R that rea
 offsets, the ones count and the load syndrome weight. A failed read and an erased page give none.
 Per job it keeps the best observation (least syndrome weight, the earlier on a tie) and the second best
 (the least syndrome weight among the others, the earlier on a tie). A new observation with a syndrome
-weight below the best makes the best second and itself best; otherwise it replaces the second when
-there is none or when its weight is below the second's.
+weight below the best makes the best second and itself best. Any other new observation replaces the
+second when there is none or when its weight is below the second's.
 
 For read level k (0 to 3) the estimate is ``T[k] = sat8(B[k] + sat(D[k], E))``, with the page type's
 estimator settings from the job's epoch (ones gain Go, syndrome gain Gs, limit E) and

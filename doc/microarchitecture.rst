@@ -2,9 +2,9 @@ Microarchitecture
 =================
 
 Ugra-LDPC is built from eleven units that pass packed structs from ``ugr_pkg`` over valid/ready or
-valid-only interfaces. This chapter gives the rules of every unit-to-unit interface. The port lists
-are in the unit sources and ``ugr_top`` connects them by name. Unit internals are described in the
-chapter of each unit.
+valid-only interfaces. Every unit-to-unit interface follows the rules below. The port lists are in
+the unit sources, ``ugr_top`` connects them by name, and the internals of each unit are described in
+its own chapter.
 
 Units
 -----
@@ -190,8 +190,8 @@ Soft slots and strobe merge
 ugr_sbuf shows the free soft slots in ``sbuf_seq_slot_free`` (a level, one bit per slot). ugr_seq
 grants a free slot to the oldest job waiting for one with ``seq_sbuf_slot_claim_*`` (valid-only, a
 ``soft_claim_t``), and the bit is clear from the next cycle. A read whose ``sbuf_read_t.to_soft`` is
-set is a strobe read: page k of it is merged into the d words of ``soft_slot`` against the h lines of
-the tag's plane, and its read-end event comes after the last merge write. ``ms_sbuf_slot_release_*``
+set is a strobe read. Page k of it is merged into the d words of ``soft_slot`` against the h lines
+of the tag's plane, and its read-end event comes after the last merge write. ``ms_sbuf_slot_release_*``
 (valid-only) frees a slot once the ugr_ms load has read its last column, and ``seq_sbuf_release``
 frees the slot of a tag together with its segments at any terminal transition. Free plus held slots
 is always four.

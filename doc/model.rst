@@ -483,8 +483,8 @@ row of epoch 1.
 
 ``fail_reads`` lists reads of the job, counted from 0 for the stage-H read, that the testbench will
 make fail (by a timeout, a malformed page or a flush). The model treats them as the Escalation
-section of the Algorithms chapter does: the flag sense_error is set and the read counts as a failed
-decode of its stage. ``abort = true`` marks a job that a test may abort. It gets an extra ABORTED
+section of the Algorithms chapter does, so the flag sense_error is set and the read counts as a
+failed decode of its stage. ``abort = true`` marks a job that a test may abort. It gets an extra ABORTED
 completion for every epoch from 0 to epoch_count, with zero iterations and corrected bits and no
 data. Its steps, offsets and flags depend on when the abort came, so their care bits are clear, and
 the testbench checks steps and offsets against the reads it saw.

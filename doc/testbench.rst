@@ -38,8 +38,8 @@ Channel sequencer model
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 Each model loads ``array<n>.idx`` and ``array<n>.hex`` of its channel and senses a page exactly as the
-Reference model chapter states: read level j of the page type at ``64 x level - 32`` plus offset j,
-and the bit is 1 XOR the parity of the number of levels at or below the cell voltage. A read of N
+Reference model chapter states. Read level j of the page type lies at ``64 x level - 32`` plus offset
+j, and the bit is 1 XOR the parity of the number of levels at or below the cell voltage. A read of N
 strobes returns N pages in strobe order at the saturated strobe offsets. Each page has the number
 of columns C that its read request carries.
 
@@ -103,7 +103,7 @@ answered and error responses.
 
 The request model presents the lines of ``req<n>.txt`` in order, each one ``gap`` cycles after the
 previous acceptance, and holds a line until no job of its tag is in flight on any channel. It can add
-duplicates of its own: after a chosen line is accepted, a request with the same tag is presented on a
+duplicates of its own. After a chosen line is accepted, a request with the same tag is presented on a
 chosen channel, and the job's completion is held back until the duplicate has been taken, so the
 duplicate always meets the job in flight.
 
@@ -140,7 +140,7 @@ Three more checks apply to every completion.
 
 An ABORTED completion must report steps equal to the reads issued after stage H and the offsets of
 the last read issued (zero before the first). Whether a job may end ABORTED follows from where a
-test found it at the abort: a job with its completion presented or a DRAM word written is past its
+test found it at the abort. A job with its completion presented or a DRAM word written is past its
 verdict and must keep its real result, a job with a read owed or with no read issued must end
 ABORTED, and any other job may end either way. A job that no abort found in flight must not end
 ABORTED. The scoreboard also reports a completion whose payload changes, or whose valid falls,
@@ -151,8 +151,9 @@ fault, and the test module attaches it to the job's tag once the read before it 
 which is at least tR before the named read can be. A test that uses the list checks at the end that
 every named read was issued.
 
-The scoreboard also measures hard-path latency: for a job that completes CLEAN or HARD after one read,
-the cycles from the last beat of that read to the first cycle of its completion.
+The scoreboard also measures hard-path latency. For a job that completes CLEAN or HARD after one
+read, this is the number of cycles from the last beat of that read to the first cycle of its
+completion.
 
 Assertions and watchdog
 ^^^^^^^^^^^^^^^^^^^^^^^

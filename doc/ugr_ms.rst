@@ -38,8 +38,8 @@ Posterior sets
 --------------
 
 A set holds two 1R1W RAMs, even columns in one and odd columns in the other, so that the two
-circulants of a list entry read and write different RAMs. Each word is one column: for each lane the
-hard bit h of the stage-T page and the 6-bit posterior. Beside the RAMs, each set keeps for every
+circulants of a list entry read and write different RAMs. Each word holds one column, that is the
+hard bit h of the stage-T page and the 6-bit posterior of every lane. Beside the RAMs, each set keeps for every
 column the shift of the circulant that last wrote it (the frame, 8 bits in flops).
 
 A set moves through the states below, and only its owner drives its ports.
@@ -153,9 +153,9 @@ flag. The fetch stops after L passes of the list.
 
 The abort bit of the tag is registered every cycle and acted on only where a layer would start. The
 issue stage then stops, the layers already issued finish, and the decode reports aborted unless a
-verdict that arrives meanwhile ends it as converged or at the limit. This is the precedence of the
-algorithm: without the fixed flag, an abort seen at the start of iteration k + 1 loses to a clean
-iteration k. An aborted result carries zero iterations and corrected bits and is not drained.
+verdict that arrives meanwhile ends it as converged or at the limit, which is the precedence of the
+algorithm. Without the fixed flag, an abort seen at the start of iteration k + 1 therefore loses to a
+clean iteration k. An aborted result carries zero iterations and corrected bits and is not drained.
 
 Drain and results
 -----------------

@@ -30,9 +30,9 @@ APB transfers
 -------------
 
 The address is decoded in the first cycle of a transfer that sees ``top_init_done`` high, normally
-the setup cycle, and registered. Everything else happens in the access cycle: refusals are decided,
-writes take effect at the edge that completes the access, and plain registers are read from their
-current state. A read that follows a write or a command therefore returns the state that the write
+the setup cycle, and registered. Everything else happens in the access cycle. Refusals are decided
+there, writes take effect at the edge that completes the access, and plain registers are read from
+their current state. A read that follows a write or a command therefore returns the state that the write
 has set.
 
 ===========================================  ====================================================
@@ -152,7 +152,7 @@ FLUSH_DONE is raised by ``seq_regs_flush_done``.
 
 Writes to CHAN_ENABLE, CHAN_QUIESCE, CHAN_ABORT and CHAN_FLUSH produce one-cycle pulses on
 ``regs_intake_chan_cmd`` in the cycle after the write. The cancel-timeout bit of CHAN_STATUS is set by
-``seq_regs_cancel_timeout`` and cleared by the flush pulse of its channel; a timeout in the cycle of
+``seq_regs_cancel_timeout`` and cleared by the flush pulse of its channel. A timeout in the cycle of
 the flush pulse keeps it set. The other CHAN_STATUS bits are read from ``ugr_intake`` and ``ugr_seq``.
 
 DATA_BASE and META_BASE read back as written. Their low 12 and 5 bits are driven as zero on

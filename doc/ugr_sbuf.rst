@@ -83,8 +83,8 @@ cycle, and each push adds one to the free count. A tag can be reserved again whi
 is still queued. Its fill then waits until the previous map has been walked, and its lines wait for
 the new map, so a job never writes through the map of the job before it.
 
-The checker keeps the segment count: free plus reserved-and-unfilled plus held is 768 in every cycle
-after initialization. Fills and releases queue up to 64 entries each, which holds for every plane of
+The checker keeps the segment count, and free plus reserved-and-unfilled plus held segments are 768
+in every cycle after initialization. Fills and releases queue up to 64 entries each, which holds for every plane of
 12 segments or more, and both depths are asserted at every push.
 
 Landing
