@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # usage: run.sh out_dir [sby file ...]
-# Runs every task of every SymbiYosys file (default dv/formal/*.sby), two at a time, and prints
-# one line per task with its result and its depth or method. Fails unless every task passes.
 set -uo pipefail
 
 out=${1:?usage: run.sh out_dir [sby file ...]}

@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # usage: coverage.sh results_dir exclusions_file cover_points_file known_failing_file run_name...
-# Exits non-zero when a target is missed, a run failed that is not known to fail, or a run left no
-# coverage data.
 set -euo pipefail
 
 results=$1
