@@ -145,8 +145,8 @@ The last run of ``.ci/run`` that the README gives measured 99.7 % of lines and 9
 over the runs of ``make test``, with every cover point hit. The counts below come from an earlier run
 of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
 ``make test`` were cut to seed 1. Two of those runs, top_flush on seeds 2 and 3, failed their checks
-and are counted. Neither run has been repeated since the RAM wrappers took their macro choice from
-``ugr_ram_pkg``, which moved two of the excluded functions. Verilator records one point per block of
+and are counted. Neither run has been repeated since the macro choice of the RAM wrappers moved into
+``ugr_ram_pkg``, which replaced the excluded functions of the wrappers with those of the package. Verilator records one point per block of
 statements, so every line of a reached block counts as reached. The generated default code table
 (``ugr_code_rom.sv``) is one such block of 728 lines, and without it the line figure of the earlier
 run is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover property
