@@ -109,6 +109,12 @@ ugr_top     807                                     549
 
 The liberty area of all macros of ugr_top rises from 216,579 to 216,635 um2 (+0.03 %).
 
+Both columns were counted on the RTL before the min-sum magnitude cap, which narrows the check
+memory of ugr_ms from 4,096 to 3,584 bits per word. Synthesis of the ugr_ms phase 1 with the cap
+maps that memory to 78 fakeregfile_32x46 instead of 90 (chapter ugr_ms, section Timing), and the
+present rule picks the same tiling for it. By that count ugr_ms holds 303 macros and ugr_top 537,
+but ``make elab`` has not been run again to confirm it.
+
 Whole design
 ~~~~~~~~~~~~
 
