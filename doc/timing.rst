@@ -110,10 +110,10 @@ ugr_top     807                                     549
 The liberty area of all macros of ugr_top rises from 216,579 to 216,635 um2 (+0.03 %).
 
 Both columns were counted on the RTL before the min-sum magnitude cap, which narrows the check
-memory of ugr_ms from 4,096 to 3,584 bits per word. Synthesis of the ugr_ms phase 1 with the cap
-maps that memory to 78 fakeregfile_32x46 instead of 90 (chapter ugr_ms, section Timing), and the
-present rule picks the same tiling for it. By that count ugr_ms holds 303 macros and ugr_top 537,
-but ``make elab`` has not been run again to confirm it.
+memory of ugr_ms from 4,096 to 3,584 bits per word and maps it to 78 fakeregfile_32x46 instead of
+90 (chapter ugr_ms, section Timing). ``make elab`` on commit 8dacb1e, which has the cap, counts 537
+macros in ugr_top (290 fakeregfile_128x64, 82 fakeregfile_32x46, 76 fakeregfile_64x64, 36
+fakeram7_256x256, 32 fakeram7_128x64 and 21 fakeram7_64x28), so ugr_ms holds 303.
 
 Whole design
 ~~~~~~~~~~~~
