@@ -91,7 +91,9 @@ Requests
 from the acceptance of its request until the handshake of its completion.
 
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
-round-robin over the ports that have one. A request whose tag is already in flight is accepted and
+round-robin over the ports that have one: the first such port after the one accepted last, in rising
+channel order with channel 0 following channel 3. After reset the search starts at channel 1, as if
+channel 0 had been accepted last. A request whose tag is already in flight is accepted and
 dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
 is not touched. A tag is still in flight in the cycle of its completion handshake and becomes free
 at the end of that cycle. A request with that tag accepted in the same cycle is therefore dropped as
@@ -136,17 +138,22 @@ active epoch when it completed.
 Reads
 -----
 
-``rd_req_t`` holds: cmd (READ or FLUSH), id {generation 2 bits, tag 6 bits}, die, plane, block, page,
-ptype, cols (the number of block columns C of the job's code, which sets the page length), four
-signed offsets (level 3 in the most significant byte), strobes (1, 2, 4 or 6) and step. The
-block keeps at most one read outstanding per tag, and the generation advances with every read of a
-tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
+``rd_req_t`` (91 bits) holds, from the most significant field: cmd (1 bit, READ = 0, FLUSH = 1), id
+{generation 2 bits, tag 6 bits}, die (3), plane (2), block (12), page (12), ptype (2), cols (8), four
+signed offsets (8 bits each, level 3 in the most significant byte), strobes (3) and step (8,
+unsigned). Die, plane, block, page and ptype are copied from the job's request, and ptype is not
+checked against the page. cols is the number of block columns C of the job's code, which sets the
+page length. strobes is 1, 2, 4 or 6, and step is the strobe step, which the sequencer ignores when
+strobes is 1. The block keeps at most one read outstanding per tag, and the generation advances with
+every read of a tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
 
 The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
 with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
 Every beat carries ``tid`` equal to the read id and ``tuser`` = {kind SENSE_PAGE, strobe index}.
-Pages of different reads of one channel may return in any order, but the strobes of one read return in
-index order.
+``sense_user_t`` holds kind (2 bits, SENSE_PAGE = 0, SENSE_CANCEL = 1, SENSE_FLUSH = 2) above the
+strobe index (3 bits). A marker beat carries zero in ``tdata`` and in the strobe index, and a flush
+marker carries ``tid`` zero. Pages of different reads of one channel may return in any order, but
+the strobes of one read return in index order.
 
 A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly once, either with its
 last page or with a cancel marker: one beat with ``tlast`` high, ``tuser.kind`` = SENSE_CANCEL and
@@ -173,7 +180,7 @@ read outstanding longer than the sense timeout         cancel sent, the read fai
 no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
                                                        and channel status bit; the jobs wait for a
                                                        flush
-beats arriving on a channel between a flush and its    discarded
+beats arriving on a channel between a flush and its    discarded, with no count and no interrupt
 flush marker
 =====================================================  =============================================
 
@@ -208,7 +215,8 @@ completion is presented after the last write response of the job. A response oth
 the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
 interrupt, and the status is kept. Each such response counts once, so a job with several failed
 bursts adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not
-OKAY. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero. The base
+OKAY. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read
+back as written. The base
 registers are read when each write address is issued, so firmware changes them only while no job has
 data to write.
 
@@ -327,7 +335,8 @@ Statistics
 ----------
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
-job of the die counts, whatever its status. The corrected-bit and iteration counters take the
+job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
+it is taken is free, but a read whose setup phase comes after the completion handshake includes it. The corrected-bit and iteration counters take the
 completion's reported ``corrected_bits`` and ``iterations`` and count only completions with status
 CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
 
@@ -355,10 +364,13 @@ Counter  Name              Contents
 Commit and epochs
 -----------------
 
-A write of 1 to COMMIT starts a commit. The RETRY and LLR shadows are copied, and the CODE shadow is
+A write of 1 to COMMIT starts a commit at the end of its APB access phase, so the next access already
+finds COMMIT_STATUS.busy and copying set. The RETRY and LLR shadows are copied, and the CODE shadow is
 compiled, into the staging slot. COMMIT_STATUS.copying is set meanwhile, for at most 8,000 cycles, and
-shadow writes are refused. When the code breaks a limit the commit ends with COMMIT_STATUS.error set,
-the cause below, the COMMIT_ERROR interrupt and the epoch unchanged. Otherwise the commit waits until
+shadow writes are refused. When the code or its settings break a limit the commit ends with
+COMMIT_STATUS.error set, the cause below and the COMMIT_ERROR interrupt. EPOCH, DRAIN and the slots
+are then unchanged, no COMMIT_DONE is raised, and the next commit compiles into the same staging
+slot. Otherwise the commit waits until
 the draining epoch has retired, then in one cycle the staging slot becomes active, the active slot
 becomes draining and the retired slot becomes the next staging slot, the epoch number increments, busy
 clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy, or waits for the interrupt, to
@@ -368,7 +380,8 @@ Shadow reads are served during the copy, possibly with wait states, and return t
 copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
 writes made then are accepted, read back at once and go into the next commit, never into the one
 that is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error
-also clears busy. Writes to registers outside the shadows are accepted during the whole commit.
+also clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be
+accepted or refused, so firmware reads busy clear before it commits again. Writes to registers outside the shadows are accepted during the whole commit.
 
 =====  =====================  ============================================================
 Cause  Name                   Rule broken
@@ -428,10 +441,18 @@ after a quiesce it finishes normally and after an abort it completes ABORTED. Fr
 quiesced or aborted channel accepts nothing until CHAN_ENABLE, and requests waiting on an enabled
 channel are accepted from the cycle after the enable. A quiesce of an aborting channel leaves it
 aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
-channel has no effect. A write naming several channels acts on each of them as if written alone.
+channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
+abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
+CHAN_IDLE is raised only for a channel that is still quiescing or aborting when it becomes idle, so
+after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts on each of them as if written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. CHAN_STATUS.synced is clear from the flush until its marker
+channel and sends a FLUSH request. A write to CHAN_FLUSH takes effect at the end of its APB access
+phase. A READ presented on ``rd`` and not yet taken at that time is still transferred, as the
+handshake rule requires, ahead of the FLUSH request, and it fails like the others. The pages of the
+failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
+failed read sets the sense_error flag of its job and escalation continues as for any failed read,
+but a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is clear from the flush until its marker
 returns, and FLUSH_DONE is raised then. A flush that arrives while synced is clear, including one
 written before the marker of the initial flush has returned, is ignored except that the write clears
 cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the channel becomes
@@ -465,6 +486,8 @@ commit swap and an admission in the same cycle         the admission captures th
                                                        the swap and counts as a live job of it
 shadow write during the commit copy                    refused with PSLVERR, the shadow is unchanged
 second commit while one is busy                        refused with PSLVERR
+commit refused by the code checks while jobs run       EPOCH, DRAIN, the slots and every live job are
+                                                       untouched, and the shadows are free again
 request with a tag in flight on any channel            dropped with DUP_TAG, the live job untouched
 requests on several ports in one cycle                 one accepted, round-robin; the others wait
 abort and a decode verdict in the same cycle           a job whose decode has converged is past its
@@ -475,7 +498,13 @@ late page of an old read of a reused tag               discarded as stale (gener
 last live job of the draining epoch completing while   the commit swaps once that completion is
 a commit waits                                         queued, never earlier
 abort and enable of one channel in quick succession    jobs in flight at the abort still complete
-                                                       ABORTED; new requests are accepted
+                                                       ABORTED, new requests are accepted from the
+                                                       cycle after the enable and run normally, and
+                                                       no CHAN_IDLE is raised
+COMMIT write in the cycle in which busy clears         accepted or refused, the order is free
+flush and a READ presented on ``rd`` but not yet       the READ is transferred ahead of the FLUSH
+taken                                                  request and fails with the channel's other
+                                                       reads
 read of a statistics counter and a completion of its   the read returns the counter without that
 die counted in the same cycle                          completion, which shows from the next read on
 clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
