@@ -364,8 +364,9 @@ Counter  Name              Contents
 Commit and epochs
 -----------------
 
-A write of 1 to COMMIT starts a commit at the end of its APB access phase, so the next access already
-finds COMMIT_STATUS.busy and copying set. The RETRY and LLR shadows are copied, and the CODE shadow is
+A write of 1 to COMMIT starts a commit at the end of its APB access phase. From the next access on,
+COMMIT_STATUS shows this commit, busy while it runs and its result once it has ended, and never the
+error or cause of an earlier one. The RETRY and LLR shadows are copied, and the CODE shadow is
 compiled, into the staging slot. COMMIT_STATUS.copying is set meanwhile, for at most 8,000 cycles, and
 shadow writes are refused. When the code or its settings break a limit the commit ends with
 COMMIT_STATUS.error set, the cause below and the COMMIT_ERROR interrupt. EPOCH, DRAIN and the slots
