@@ -52,14 +52,15 @@ Features
      - verify, top_bad_crc
      - cov_verify_miscorrection
    * - AXI4 writes and completion queues
-     - tb_out, top_axi_error, top_random
+     - tb_out, top_axi_error, top_xfer_multi, top_random, top_commit_cpl_hold
      -
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
-       top_commit_shadow
+       top_commit_shadow, top_commit_cpl_hold, top_commit_error
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
-     - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort
+     - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
+       top_abort_enable, top_flush_live
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,

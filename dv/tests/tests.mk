@@ -6,7 +6,8 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   commit_rate soft soft_commit soft_abort soft_fail soft_merge soft_throughput latency_soft \
   latency_soft_cluster soft_mixed history history_lru history_evict stats soft_page_types \
   soft_fail_refill history_order commit_code tag_handshake full_tags chan_meet history_clear \
-  commit_shadow err_saturate cancel_cross quiesce_abort commit_cpl_hold xfer_multi
+  commit_shadow err_saturate cancel_cross quiesce_abort commit_cpl_hold xfer_multi \
+  flush_live abort_enable commit_error
 TOP_LONG_TESTS := throughput_long commit_rate_long
 
 # case, scenario and time limit where they differ from the test name and 300 s

@@ -2718,6 +2718,338 @@ module ugr_top_test;
     end
   endtask
 
+  // FLUSH requests as the sequencers take them
+  longint flush_taken_cycle[NUM_CHANS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    for (int c = 0; c < NUM_CHANS; c++)
+    if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_FLUSH)
+      flush_taken_cycle[c] = cycle;
+  end
+
+  // Channel 1 is flushed with the page of its first job half landed, the reads of the next two
+  // held in the sequencer and the read of the fourth presented but not taken. All four reads
+  // fail, their pages are discarded before the marker, and nothing is counted.
+  task automatic run_flush_live();
+    localparam int CHAN = 1;
+    localparam int FLUSHED = 4;
+    localparam int HALF = 0;
+    localparam int PRESENTED = FLUSHED - 1;
+    localparam longint WAIT_LIMIT = 20_000;
+    tag_t                                half_tag = line_tag(CHAN, HALF);
+    tag_t                                presented_tag = line_tag(CHAN, PRESENTED);
+    longint                              flush_at;
+    longint                              start;
+    int                                  flushes_before;
+    int                                  markers_before;
+    int                                  done_before             [NUM_CHANS];
+    logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(1000);
+
+    // the first page streams at a quarter beat per cycle, the next two reads are held
+    tb.g_seq[CHAN].u_bfm.rate_den = 4;
+    tb.set_hold(CHAN, 1);
+    tb.g_seq[CHAN].u_bfm.pass[half_tag] = 1'b1;
+    tb.u_req.hold_from[CHAN] = PRESENTED;
+    for (int i = 0; i < PRESENTED; i++) wait_line_live(CHAN, i, "before the flush");
+    start = cycle;
+    while (!(tb.g_seq[CHAN].u_bfm.current != null &&
+             tb.g_seq[CHAN].u_bfm.current.id.tag == half_tag &&
+             read_busy[line_tag(CHAN, 1)] && read_busy[line_tag(CHAN, 2)])) begin
+      @(posedge tb.clk);
+      if (cycle - start > WAIT_LIMIT) begin
+        tb_error("the first page never started with the next two reads owed");
+        break;
+      end
+    end
+
+    // the read of the fourth job waits at the port
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 0;
+    tb.u_req.hold_from[CHAN] = FLUSHED;
+    start = cycle;
+    while (!(tb.rd_valid[CHAN] && tb.rd_data[CHAN].cmd == RD_READ &&
+             tb.rd_data[CHAN].id.tag == presented_tag)) begin
+      @(posedge tb.clk);
+      if (cycle - start > WAIT_LIMIT) begin
+        tb_error("the read of the fourth job was never presented");
+        break;
+      end
+    end
+
+    // flush
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, '1);
+    flushes_before = tb.g_seq[CHAN].u_bfm.flushes_accepted;
+    markers_before = tb.g_seq[CHAN].u_bfm.flushes_done;
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    tb.u_apb.chan_flush(4'(1 << CHAN));
+    flush_at = cycle;
+    if (tb.g_seq[CHAN].u_bfm.current == null || tb.g_seq[CHAN].u_bfm.current.id.tag != half_tag)
+      tb_error("the first page is no longer landing at the flush");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_SYNCED_LSB, 0, "flush with four reads owed");
+
+    // the presented read goes first, then the FLUSH, then the held pages and the marker
+    wait_cycles(100);
+    tb.g_seq[CHAN].u_bfm.rd_ready_pct = 100;
+    wait_cycles(100);
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 0, "pages still owed before the marker");
+    tb.g_seq[CHAN].u_bfm.pass[half_tag] = 1'b0;
+    tb.set_hold(CHAN, 0);
+    tb.u_apb.poll(UGR_REG_CHAN_STATUS,
+                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+                  "flush marker");
+    $display("FIGURE flush_live flush %0d presented_read_taken %0d flush_taken %0d synced_by %0d",
+             flush_at, read_issue_cycle[presented_tag], flush_taken_cycle[CHAN], cycle);
+    if (read_issue_cycle[presented_tag] <= flush_at)
+      tb_error("the read of the fourth job was taken before the flush");
+    if (flush_taken_cycle[CHAN] <= read_issue_cycle[presented_tag])
+      tb_error("the FLUSH request was not taken after the presented read");
+    if (tb.g_seq[CHAN].u_bfm.flushes_accepted - flushes_before != 1 ||
+        tb.g_seq[CHAN].u_bfm.flushes_done - markers_before != 1)
+      tb_error($sformatf(
+               "the flush sent %0d FLUSH requests and got %0d markers, expected one each",
+               tb.g_seq[CHAN].u_bfm.flushes_accepted - flushes_before,
+               tb.g_seq[CHAN].u_bfm.flushes_done - markers_before
+               ));
+    irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 1, "flush marker returned");
+
+    // discarded pages and failed reads count nowhere
+    read_counter(UGR_REG_ERR_STALE, "ERR_STALE", 0);
+    read_counter(UGR_REG_ERR_MALFORMED, "ERR_MALFORMED", 0);
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", 0);
+    irq_status_check(UGR_IRQ_STALE_PAGE_LSB, 0, "pages discarded by the flush");
+    irq_status_check(UGR_IRQ_SENSE_ERROR_LSB, 0, "reads failed by the flush");
+    others_flowing(CHAN, done_before, "during the flush");
+
+    tb.g_seq[CHAN].u_bfm.rate_den = 1;
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    read_counter(UGR_REG_ERR_STALE, "ERR_STALE at the end", 0);
+  endtask
+
+  // Channel 2 is aborted with eight jobs whose reads are held and enabled again at once. The
+  // eight still end ABORTED while the requests after them are taken and run normally, and the
+  // abort raises no CHAN_IDLE.
+  task automatic run_abort_enable();
+    localparam int CHAN = 2;
+    localparam int ABORT_LINES = 8;
+    logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
+    longint                              enable_at;
+    tag_t                                later_tag = line_tag(CHAN, ABORT_LINES);
+    int                                  must = 0;
+    int                                  aborted_live = 0;
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    tb.set_hold(CHAN, 1);
+    tb.u_req.hold_from[CHAN] = ABORT_LINES;
+    for (int i = 0; i < ABORT_LINES; i++) wait_line_live(CHAN, i, "before the abort");
+    wait_cycles(500);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+
+    // abort, then enable in the next access
+    tb.u_apb.chan_abort(4'(1 << CHAN));
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_live[t] && job_chan[t] == CHAN) begin
+        abort_class[t] = ABORT_MUST;
+        must++;
+      end
+    end
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    enable_at = cycle;
+    $display("FIGURE abort_enable jobs_in_flight %0d enable %0d", must, enable_at);
+    if (must != ABORT_LINES)
+      tb_error($sformatf("%0d jobs of channel 2 in flight at the abort, expected %0d", must,
+                         ABORT_LINES));
+    tb.u_apb.chan_status(CHAN, status);
+    if (!status[UGR_CHAN_STATUS_ENABLED_LSB] || status[UGR_CHAN_STATUS_QUIESCING_LSB] ||
+        status[UGR_CHAN_STATUS_ABORTING_LSB] || status[UGR_CHAN_STATUS_IDLE_LSB])
+      tb_error($sformatf("CHAN_STATUS of channel 2 reads %b after the early enable", status));
+
+    // a later request is taken while the aborted jobs still wait for their held reads
+    tb.u_req.hold_from[CHAN] = -1;
+    wait_line_live(CHAN, ABORT_LINES, "after the enable");
+    for (int t = 0; t < NUM_TAGS; t++)
+    if (tag_live[t] && abort_class[t] == ABORT_MUST) aborted_live++;
+    $display("FIGURE abort_enable later_request_taken %0d aborted_jobs_in_flight %0d",
+             job_accept_cycle[later_tag], aborted_live);
+    if (aborted_live == 0)
+      tb_error("every aborted job had completed before the first request after the enable");
+    wait_cycles(300);
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    if (tb.u_sb.status_count[CPL_ABORTED] != must)
+      tb_error($sformatf(
+               "%0d jobs ended ABORTED, %0d were in flight at the abort",
+               tb.u_sb.status_count[CPL_ABORTED],
+               must
+               ));
+    wait_cycles(100);
+    chan_status_check(CHAN, UGR_CHAN_STATUS_IDLE_LSB, 1, "channel 2 drained after the enable");
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 0, "channel 2 enabled before it was idle");
+    finish_traffic();
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 0, "end of the traffic");
+  endtask
+
+  function automatic logic [APB_ADDR_W-1:0] code_addr(int row, int col);
+    return APB_ADDR_W'(int'(UGR_WIN_CODE) + row * int'(UGR_WIN_CODE_ROW_STRIDE) +
+                       col * int'(UGR_WIN_CODE_COL_STRIDE));
+  endfunction
+
+  // A commit that the code checks must refuse with the given cause. Nothing of the epoch may
+  // move, and the access right after the commit write must not show an earlier result.
+  task automatic commit_refused(code_err_e cause, logic [APB_DATA_W-1:0] epoch_before,
+                                logic [APB_DATA_W-1:0] drain_before, string what);
+    localparam logic [APB_DATA_W-1:0] DRAIN_EPOCH = (32'(1) << (UGR_DRAIN_VALID_LSB + 1)) - 1;
+    localparam logic [APB_DATA_W-1:0] BUSY = 32'(1) << UGR_COMMIT_STATUS_BUSY_LSB;
+    logic [APB_DATA_W-1:0] failed;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] unused;
+    bit                    error;
+
+    failed = (32'(1) << UGR_COMMIT_STATUS_ERROR_LSB) |
+        (APB_DATA_W'(cause) << UGR_COMMIT_STATUS_CAUSE_LSB);
+    $display("FIGURE commit_error %s jobs_in_flight %0d", what, in_flight);
+    tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, error);
+    if (error) tb_error($sformatf("%s: the commit write ended with PSLVERR", what));
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, status);
+    if (status != BUSY && status != failed)
+      tb_error($sformatf("%s: COMMIT_STATUS reads %h right after the commit write", what, status));
+    wait_commit_done(what);
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, failed, '1, what);
+    tb.u_apb.read_check(UGR_REG_EPOCH, epoch_before, '1, what);
+    tb.u_apb.read_check(UGR_REG_DRAIN, drain_before & DRAIN_EPOCH, DRAIN_EPOCH, what);
+    tb.u_apb.read_check(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_COMMIT_ERROR_LSB,
+                        (32'(1) << UGR_IRQ_COMMIT_ERROR_LSB) | (32'(1) << UGR_IRQ_COMMIT_DONE_LSB),
+                        what);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_COMMIT_ERROR_LSB);
+  endtask
+
+  // Five commits under traffic in epoch 1, each refused by one of the code checks, with the
+  // shadow put back after each. The commit of epoch 2 that follows takes the staging slot, and
+  // jobs of both epochs complete as the model says.
+  task automatic run_commit_error();
+    // code limits of the specification, typed in
+    localparam int ROWS_OVER = 21;
+    localparam int LAYER_LIMIT = 48;
+    localparam int CIRCULANT_LIMIT = 768;
+    localparam int FIRST_LINES = 10;
+    localparam int ROW = 0;
+    localparam logic [APB_DATA_W-1:0] VALID = 32'(1) << UGR_CODE_ENTRY_VALID_LSB;
+    logic [APB_DATA_W-1:0] epoch_before;
+    logic [APB_DATA_W-1:0] drain_before;
+    logic [APB_DATA_W-1:0] dim;
+    logic [APB_DATA_W-1:0] bf;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] moved_value[$];
+    int                    moved_row  [$];
+    int                    empty_cols [$];
+    int                    cols;
+    int                    weight = 0;
+    int                    circulants;
+    bit                    refused;
+
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = FIRST_LINES;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(1500);
+    if (in_flight == 0) tb_error("no job is in flight at the first refused commit");
+    tb.u_apb.read(UGR_REG_EPOCH, epoch_before);
+    tb.u_apb.read(UGR_REG_DRAIN, drain_before);
+    tb.u_apb.read(UGR_REG_CODE_DIM, dim);
+    tb.u_apb.read(UGR_REG_CODE_BF, bf);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, '1);
+    cols = int'(dim[UGR_CODE_DIM_ROWS_LSB+:UGR_CODE_DIM_ROWS_W]) + INFO_COLS;
+
+    // block rows outside 16 to 20
+    tb.u_apb.write(UGR_REG_CODE_DIM, APB_DATA_W'(ROWS_OVER));
+    commit_refused(CODE_ERR_ROWS, epoch_before, drain_before, "21 block rows");
+    tb.u_apb.write(UGR_REG_CODE_DIM, dim);
+
+    // a weight equal to the lower thresholds
+    tb.u_apb.write(UGR_REG_CODE_BF, (bf & ~(APB_DATA_W'((1 << UGR_CODE_BF_WEIGHT_W) - 1) <<
+                                              UGR_CODE_BF_WEIGHT_LSB)) |
+                                    (APB_DATA_W'(3) << UGR_CODE_BF_WEIGHT_LSB));
+    commit_refused(CODE_ERR_THRESH, epoch_before, drain_before, "weight 3");
+    tb.u_apb.write(UGR_REG_CODE_BF, bf);
+
+    // the empty entries of block row 0, whose columns all have weight 5
+    for (int col = 0; col < cols; col++) begin
+      tb.u_apb.read(code_addr(ROW, col), data);
+      if ((data & VALID) != '0) weight++;
+      else empty_cols.push_back(col);
+    end
+    circulants = 5 * cols;
+    $display("FIGURE commit_error row %0d weight %0d code circulants %0d", ROW, weight, circulants);
+    if (weight + CIRCULANT_LIMIT - circulants + 1 <= LAYER_LIMIT ||
+        empty_cols.size() <= CIRCULANT_LIMIT - circulants)
+      tb_error("block row 0 cannot take the circulants that this test adds");
+
+    // one circulant more makes a column of weight 6
+    tb.u_apb.write(code_addr(ROW, empty_cols[0]), VALID);
+    commit_refused(CODE_ERR_COL_WEIGHT, epoch_before, drain_before, "a column of weight 6");
+
+    // 769 circulants, which also break the column and layer weights
+    for (int i = 1; i <= CIRCULANT_LIMIT - circulants; i++)
+      tb.u_apb.write(code_addr(ROW, empty_cols[i]), VALID | APB_DATA_W'(i));
+    commit_refused(CODE_ERR_CIRCS, epoch_before, drain_before, "769 circulants");
+    for (int i = 0; i <= CIRCULANT_LIMIT - circulants; i++)
+      tb.u_apb.write(code_addr(ROW, empty_cols[i]), '0);
+
+    // circulants moved into row 0 from the rows below, so only its layer weight breaks
+    for (int i = 0; i < LAYER_LIMIT + 1 - weight; i++) begin
+      for (int row = ROW + 1; row < cols - INFO_COLS; row++) begin
+        tb.u_apb.read(code_addr(row, empty_cols[i]), data);
+        if ((data & VALID) != '0) begin
+          moved_row.push_back(row);
+          moved_value.push_back(data);
+          tb.u_apb.write(code_addr(row, empty_cols[i]), '0);
+          tb.u_apb.write(code_addr(ROW, empty_cols[i]), data);
+          break;
+        end
+      end
+    end
+    if (moved_row.size() != LAYER_LIMIT + 1 - weight)
+      tb_error("a column of block row 0 has no circulant in the rows below");
+    commit_refused(CODE_ERR_LAYER_WEIGHT, epoch_before, drain_before, "a layer of weight 49");
+    foreach (moved_row[i]) begin
+      tb.u_apb.write(code_addr(ROW, empty_cols[i]), '0);
+      tb.u_apb.write(code_addr(moved_row[i], empty_cols[i]), moved_value[i]);
+    end
+
+    // epoch 2 from the shadow as the case writes it
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+    if (data[UGR_COMMIT_STATUS_ERROR_LSB] ||
+        data[UGR_COMMIT_STATUS_CAUSE_LSB+:UGR_COMMIT_STATUS_CAUSE_W] != '0)
+      tb_error($sformatf("COMMIT_STATUS reads %h right after the commit of epoch 2", data));
+    wait_commit_done("commit of epoch 2");
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 0, '1, "after the commit of epoch 2");
+    tb.u_apb.read_check(UGR_REG_EPOCH, (32'(1) << UGR_EPOCH_VALID_LSB) | 32'd2,
+                        (32'(1) << UGR_EPOCH_VALID_LSB) | 32'hffff, "epoch after the refusals");
+    tb.u_apb.read_check(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_COMMIT_DONE_LSB,
+                        (32'(1) << UGR_IRQ_COMMIT_ERROR_LSB) | (32'(1) << UGR_IRQ_COMMIT_DONE_LSB),
+                        "after the commit of epoch 2");
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+    for (int e = 1; e <= 2; e++) begin
+      if (!tb.u_sb.epoch_completions.exists(e)) tb_error($sformatf("no job ran in epoch %0d", e));
+      else
+        $display("FIGURE commit_error epoch %0d completions %0d", e, tb.u_sb.epoch_completions[e]);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -2814,6 +3146,9 @@ module ugr_top_test;
       "quiesce_abort": run_quiesce_abort();
       "commit_cpl_hold": run_commit_cpl_hold();
       "xfer_multi": run_xfer_multi();
+      "flush_live": run_flush_live();
+      "abort_enable": run_abort_enable();
+      "commit_error": run_commit_error();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
