@@ -319,7 +319,7 @@ Address                                     Contents
 0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR: regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
-                                            [15:8] strobe step
+                                            [15:8] strobe step in unsigned DAC steps
 0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below; read only,
                                             and a write of any value clears all 16 counters of
                                             the die
