@@ -2910,7 +2910,8 @@ module ugr_top_test;
   task automatic commit_refused(code_err_e cause, logic [APB_DATA_W-1:0] epoch_before,
                                 logic [APB_DATA_W-1:0] drain_before, string what);
     localparam logic [APB_DATA_W-1:0] DRAIN_EPOCH = (32'(1) << (UGR_DRAIN_VALID_LSB + 1)) - 1;
-    localparam logic [APB_DATA_W-1:0] BUSY = 32'(1) << UGR_COMMIT_STATUS_BUSY_LSB;
+    localparam logic [APB_DATA_W-1:0] RESULT = (32'(1) << UGR_COMMIT_STATUS_ERROR_LSB) |
+        (APB_DATA_W'((1 << UGR_COMMIT_STATUS_CAUSE_W) - 1) << UGR_COMMIT_STATUS_CAUSE_LSB);
     logic [APB_DATA_W-1:0] failed;
     logic [APB_DATA_W-1:0] status;
     logic [APB_DATA_W-1:0] unused;
@@ -2922,7 +2923,7 @@ module ugr_top_test;
     tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, error);
     if (error) tb_error($sformatf("%s: the commit write ended with PSLVERR", what));
     tb.u_apb.read(UGR_REG_COMMIT_STATUS, status);
-    if (status != BUSY && status != failed)
+    if (status[UGR_COMMIT_STATUS_BUSY_LSB] ? (status & RESULT) != '0 : status != failed)
       tb_error($sformatf("%s: COMMIT_STATUS reads %h right after the commit write", what, status));
     wait_commit_done(what);
     tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, failed, '1, what);
