@@ -208,17 +208,16 @@ DRAM writes
 
 For a job with data, the block writes user data bytes 0 to 4,095 of tag t to ``DATA_BASE + t x 4096``
 in eight bursts of 16 beats and metadata bytes 4,096 to 4,127 to ``META_BASE + t x 32`` in one beat.
-Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS 0
-and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At most
-16 write addresses are outstanding without a response. The order of writes among jobs is free. The
-completion is presented after the last write response of the job. A response other than OKAY sets
+Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS
+0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At
+most 16 write addresses are outstanding without a response. The order of writes among jobs is free.
+The completion is presented after the last write response of the job. A response other than OKAY sets
 the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
-interrupt, and the status is kept. Each such response counts once, so a job with several failed
-bursts adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not
-OKAY. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read
-back as written. The base
-registers are read when each write address is issued, so firmware changes them only while no job has
-data to write.
+interrupt, and the status is kept. Each such response counts once, so a job with several failed bursts
+adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. The
+low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
+written. The base registers are read when each write address is issued, so firmware changes them only
+while no job has data to write.
 
 Registers
 ---------
@@ -336,9 +335,9 @@ Statistics
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
 job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
-it is taken is free, but a read whose setup phase comes after the completion handshake includes it. The corrected-bit and iteration counters take the
-completion's reported ``corrected_bits`` and ``iterations`` and count only completions with status
-CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
+it is taken is free, but a read whose setup phase comes after the completion handshake includes it.
+The corrected-bit and iteration counters take the completion's reported ``corrected_bits`` and
+``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
@@ -370,19 +369,19 @@ error or cause of an earlier one. The RETRY and LLR shadows are copied, and the 
 compiled, into the staging slot. COMMIT_STATUS.copying is set meanwhile, for at most 8,000 cycles, and
 shadow writes are refused. When the code or its settings break a limit the commit ends with
 COMMIT_STATUS.error set, the cause below and the COMMIT_ERROR interrupt. EPOCH, DRAIN and the slots
-are then unchanged, no COMMIT_DONE is raised, and the next commit compiles into the same staging
-slot. Otherwise the commit waits until
-the draining epoch has retired, then in one cycle the staging slot becomes active, the active slot
-becomes draining and the retired slot becomes the next staging slot, the epoch number increments, busy
-clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy, or waits for the interrupt, to
-know that its commit has taken effect.
+are then unchanged, no COMMIT_DONE is raised, and the next commit compiles into the same staging slot.
+Otherwise the commit waits until the draining epoch has retired, then in one cycle the staging slot
+becomes active, the active slot becomes draining and the retired slot becomes the next staging slot,
+the epoch number increments, busy clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy,
+or waits for the interrupt, to know that its commit has taken effect.
 
 Shadow reads are served during the copy, possibly with wait states, and return the shadow. Once the
 copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
-writes made then are accepted, read back at once and go into the next commit, never into the one
-that is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error
-also clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be
-accepted or refused, so firmware reads busy clear before it commits again. Writes to registers outside the shadows are accepted during the whole commit.
+writes made then are accepted, read back at once and go into the next commit, never into the one that
+is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error also
+clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be accepted
+or refused, so firmware reads busy clear before it commits again. Writes to registers outside the
+shadows are accepted during the whole commit.
 
 =====  =====================  ============================================================
 Cause  Name                   Rule broken
@@ -445,24 +444,25 @@ aborting, and an abort of a quiescing channel aborts its jobs in flight. An enab
 channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
 abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
 CHAN_IDLE is raised only for a channel that is still quiescing or aborting when it becomes idle, so
-after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts on each of them as if written alone.
+after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts
+on each of them as if written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
 channel and sends a FLUSH request. A write to CHAN_FLUSH takes effect at the end of its APB access
 phase. A READ presented on ``rd`` and not yet taken at that time is still transferred, as the
 handshake rule requires, ahead of the FLUSH request, and it fails like the others. The pages of the
 failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
-failed read sets the sense_error flag of its job and escalation continues as for any failed read,
-but a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is clear from the flush until its marker
-returns, and FLUSH_DONE is raised then. A flush that arrives while synced is clear, including one
-written before the marker of the initial flush has returned, is ignored except that the write clears
-cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the channel becomes
-synced when the marker already owed returns. Nothing is lost, because no read is issued on a channel
-while its marker is owed. After a cancel timeout, firmware resets the channel sequencer and then
-flushes the channel, which also clears the channel's cancel_error status bit. A sequencer must answer
-every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
-unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
-acceptance, admission, reads, decodes, writes or completions.
+failed read sets the sense_error flag of its job and escalation continues as for any failed read, but
+a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is
+clear from the flush until its marker returns, and FLUSH_DONE is raised then. A flush that arrives
+while synced is clear, including one written before the marker of the initial flush has returned, is
+ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
+of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
+because no read is issued on a channel while its marker is owed. After a cancel timeout, firmware
+resets the channel sequencer and then flushes the channel, which also clears the channel's
+cancel_error status bit. A sequencer must answer every FLUSH it has taken, also across its own reset,
+because a channel whose marker is lost stays unsynced until the block is reset. Nothing in any of
+these sequences stalls another channel's acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
