@@ -141,10 +141,11 @@ Reads
 ``rd_req_t`` (91 bits) holds, from the most significant field: cmd (1 bit, READ = 0, FLUSH = 1), id
 {generation 2 bits, tag 6 bits}, die (3), plane (2), block (12), page (12), ptype (2), cols (8), four
 signed offsets (8 bits each, level 3 in the most significant byte), strobes (3) and step (8,
-unsigned). Die, plane, block, page and ptype are copied from the job's request. cols is the number
-of block columns C of the job's code, which sets the page length. strobes is 1, 2, 4 or 6, and step
-is the strobe step, which the sequencer ignores when strobes is 1. The block keeps at most one read outstanding per tag, and the generation advances with
-every read of a tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
+unsigned). Die, plane, block, page and ptype are copied from the job's request. cols is the number of
+block columns C of the job's code, which sets the page length. strobes is 1, 2, 4 or 6, and step is
+the strobe step, which the sequencer ignores when strobes is 1. The block keeps at most one read
+outstanding per tag, and the generation advances with every read of a tag. The strobe rule is given in
+the Read rules section of the Algorithms chapter.
 
 The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
 with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
