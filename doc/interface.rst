@@ -335,9 +335,9 @@ Statistics
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
 job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
-it is taken is free, but a read whose setup phase comes after the completion handshake includes it.
-The corrected-bit and iteration counters take the completion's reported ``corrected_bits`` and
-``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
+it is taken is free. The corrected-bit and iteration counters take the completion's reported
+``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT
+or UNCORRECTABLE.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
