@@ -91,7 +91,9 @@ Requests
 from the acceptance of its request until the handshake of its completion.
 
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
-round-robin over the ports that have one. A request whose tag is already in flight is accepted and
+round-robin over the ports that have one: the first such port after the one accepted last, in rising
+channel order with channel 0 following channel 3. After reset the search starts at channel 1, as if
+channel 0 had been accepted last. A request whose tag is already in flight is accepted and
 dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
 is not touched. A tag is still in flight in the cycle of its completion handshake and becomes free
 at the end of that cycle. A request with that tag accepted in the same cycle is therefore dropped as
@@ -136,17 +138,22 @@ active epoch when it completed.
 Reads
 -----
 
-``rd_req_t`` holds: cmd (READ or FLUSH), id {generation 2 bits, tag 6 bits}, die, plane, block, page,
-ptype, cols (the number of block columns C of the job's code, which sets the page length), four
-signed offsets (level 3 in the most significant byte), strobes (1, 2, 4 or 6) and step. The
-block keeps at most one read outstanding per tag, and the generation advances with every read of a
-tag. The strobe rule is given in the Read rules section of the Algorithms chapter.
+``rd_req_t`` (91 bits) holds, from the most significant field: cmd (1 bit, READ = 0, FLUSH = 1), id
+{generation 2 bits, tag 6 bits}, die (3), plane (2), block (12), page (12), ptype (2), cols (8), four
+signed offsets (8 bits each, level 3 in the most significant byte), strobes (3) and step (8,
+unsigned). Die, plane, block, page and ptype are copied from the job's request. cols is the number of
+block columns C of the job's code, which sets the page length. strobes is 1, 2, 4 or 6, and step is
+the strobe step, which the sequencer ignores when strobes is 1. The block keeps at most one read
+outstanding per tag, and the generation advances with every read of a tag. The strobe rule is given in
+the Read rules section of the Algorithms chapter.
 
 The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
 with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
 Every beat carries ``tid`` equal to the read id and ``tuser`` = {kind SENSE_PAGE, strobe index}.
-Pages of different reads of one channel may return in any order, but the strobes of one read return in
-index order.
+``sense_user_t`` holds kind (2 bits, SENSE_PAGE = 0, SENSE_CANCEL = 1, SENSE_FLUSH = 2) above the
+strobe index (3 bits). A marker beat carries zero in ``tdata`` and in the strobe index, and a flush
+marker carries ``tid`` zero. Pages of different reads of one channel may return in any order, but
+the strobes of one read return in index order.
 
 A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly once, either with its
 last page or with a cancel marker: one beat with ``tlast`` high, ``tuser.kind`` = SENSE_CANCEL and
@@ -173,7 +180,7 @@ read outstanding longer than the sense timeout         cancel sent, the read fai
 no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
                                                        and channel status bit; the jobs wait for a
                                                        flush
-beats arriving on a channel between a flush and its    discarded
+beats arriving on a channel between a flush and its    discarded, with no count and no interrupt
 flush marker
 =====================================================  =============================================
 
@@ -201,16 +208,16 @@ DRAM writes
 
 For a job with data, the block writes user data bytes 0 to 4,095 of tag t to ``DATA_BASE + t x 4096``
 in eight bursts of 16 beats and metadata bytes 4,096 to 4,127 to ``META_BASE + t x 32`` in one beat.
-Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS 0
-and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At most
-16 write addresses are outstanding without a response. The order of writes among jobs is free. The
-completion is presented after the last write response of the job. A response other than OKAY sets
+Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS
+0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At
+most 16 write addresses are outstanding without a response. The order of writes among jobs is free.
+The completion is presented after the last write response of the job. A response other than OKAY sets
 the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
-interrupt, and the status is kept. Each such response counts once, so a job with several failed
-bursts adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not
-OKAY. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero. The base
-registers are read when each write address is issued, so firmware changes them only while no job has
-data to write.
+interrupt, and the status is kept. Each such response counts once, so a job with several failed bursts
+adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. The
+low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
+written. The base registers are read when each write address is issued, so firmware changes them only
+while no job has data to write.
 
 Registers
 ---------
@@ -311,7 +318,7 @@ Address                                     Contents
 0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR: regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
-                                            [15:8] strobe step
+                                            [15:8] strobe step in unsigned DAC steps
 0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below; read only,
                                             and a write of any value clears all 16 counters of
                                             the die
@@ -327,9 +334,10 @@ Statistics
 ----------
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
-job of the die counts, whatever its status. The corrected-bit and iteration counters take the
-completion's reported ``corrected_bits`` and ``iterations`` and count only completions with status
-CLEAN, HARD, RETRY, SOFT or UNCORRECTABLE.
+job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
+it is taken is free. The corrected-bit and iteration counters take the completion's reported
+``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT
+or UNCORRECTABLE.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
@@ -355,20 +363,25 @@ Counter  Name              Contents
 Commit and epochs
 -----------------
 
-A write of 1 to COMMIT starts a commit. The RETRY and LLR shadows are copied, and the CODE shadow is
+A write of 1 to COMMIT starts a commit at the end of its APB access phase. From the next access on,
+COMMIT_STATUS shows this commit, busy while it runs and its result once it has ended, and never the
+error or cause of an earlier one. The RETRY and LLR shadows are copied, and the CODE shadow is
 compiled, into the staging slot. COMMIT_STATUS.copying is set meanwhile, for at most 8,000 cycles, and
-shadow writes are refused. When the code breaks a limit the commit ends with COMMIT_STATUS.error set,
-the cause below, the COMMIT_ERROR interrupt and the epoch unchanged. Otherwise the commit waits until
-the draining epoch has retired, then in one cycle the staging slot becomes active, the active slot
-becomes draining and the retired slot becomes the next staging slot, the epoch number increments, busy
-clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy, or waits for the interrupt, to
-know that its commit has taken effect.
+shadow writes are refused. When the code or its settings break a limit the commit ends with
+COMMIT_STATUS.error set, the cause below and the COMMIT_ERROR interrupt. EPOCH, DRAIN and the slots
+are then unchanged, no COMMIT_DONE is raised, and the next commit compiles into the same staging slot.
+Otherwise the commit waits until the draining epoch has retired, then in one cycle the staging slot
+becomes active, the active slot becomes draining and the retired slot becomes the next staging slot,
+the epoch number increments, busy clears and COMMIT_DONE is raised. Firmware polls COMMIT_STATUS.busy,
+or waits for the interrupt, to know that its commit has taken effect.
 
 Shadow reads are served during the copy, possibly with wait states, and return the shadow. Once the
 copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
-writes made then are accepted, read back at once and go into the next commit, never into the one
-that is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error
-also clears busy. Writes to registers outside the shadows are accepted during the whole commit.
+writes made then are accepted, read back at once and go into the next commit, never into the one that
+is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error also
+clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be accepted
+or refused, so firmware reads busy clear before it commits again. Writes to registers outside the
+shadows are accepted during the whole commit.
 
 =====  =====================  ============================================================
 Cause  Name                   Rule broken
@@ -428,19 +441,28 @@ after a quiesce it finishes normally and after an abort it completes ABORTED. Fr
 quiesced or aborted channel accepts nothing until CHAN_ENABLE, and requests waiting on an enabled
 channel are accepted from the cycle after the enable. A quiesce of an aborting channel leaves it
 aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
-channel has no effect. A write naming several channels acts on each of them as if written alone.
+channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
+abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
+CHAN_IDLE is raised only for a channel that is still quiescing or aborting when it becomes idle, so
+after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts
+on each of them as if written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. CHAN_STATUS.synced is clear from the flush until its marker
-returns, and FLUSH_DONE is raised then. A flush that arrives while synced is clear, including one
-written before the marker of the initial flush has returned, is ignored except that the write clears
-cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the channel becomes
-synced when the marker already owed returns. Nothing is lost, because no read is issued on a channel
-while its marker is owed. After a cancel timeout, firmware resets the channel sequencer and then
-flushes the channel, which also clears the channel's cancel_error status bit. A sequencer must answer
-every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
-unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
-acceptance, admission, reads, decodes, writes or completions.
+channel and sends a FLUSH request. A write to CHAN_FLUSH takes effect at the end of its APB access
+phase. A READ presented on ``rd`` and not yet taken at that time is still transferred, as the
+handshake rule requires, ahead of the FLUSH request, and it fails like the others. The pages of the
+failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
+failed read sets the sense_error flag of its job and escalation continues as for any failed read, but
+a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is
+clear from the flush until its marker returns, and FLUSH_DONE is raised then. A flush that arrives
+while synced is clear, including one written before the marker of the initial flush has returned, is
+ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
+of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
+because no read is issued on a channel while its marker is owed. After a cancel timeout, firmware
+resets the channel sequencer and then flushes the channel, which also clears the channel's
+cancel_error status bit. A sequencer must answer every FLUSH it has taken, also across its own reset,
+because a channel whose marker is lost stays unsynced until the block is reset. Nothing in any of
+these sequences stalls another channel's acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
@@ -465,6 +487,8 @@ commit swap and an admission in the same cycle         the admission captures th
                                                        the swap and counts as a live job of it
 shadow write during the commit copy                    refused with PSLVERR, the shadow is unchanged
 second commit while one is busy                        refused with PSLVERR
+commit refused by the code checks while jobs run       EPOCH, DRAIN, the slots and every live job are
+                                                       untouched, and the shadows are free again
 request with a tag in flight on any channel            dropped with DUP_TAG, the live job untouched
 requests on several ports in one cycle                 one accepted, round-robin; the others wait
 abort and a decode verdict in the same cycle           a job whose decode has converged is past its
@@ -475,7 +499,13 @@ late page of an old read of a reused tag               discarded as stale (gener
 last live job of the draining epoch completing while   the commit swaps once that completion is
 a commit waits                                         queued, never earlier
 abort and enable of one channel in quick succession    jobs in flight at the abort still complete
-                                                       ABORTED; new requests are accepted
+                                                       ABORTED, new requests are accepted from the
+                                                       cycle after the enable and run normally, and
+                                                       no CHAN_IDLE is raised
+COMMIT write in the cycle in which busy clears         accepted or refused, the order is free
+flush and a READ presented on ``rd`` but not yet       the READ is transferred ahead of the FLUSH
+taken                                                  request and fails with the channel's other
+                                                       reads
 read of a statistics counter and a completion of its   the read returns the counter without that
 die counted in the same cycle                          completion, which shows from the next read on
 clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
