@@ -311,6 +311,13 @@ top_commit_cpl_hold        epochs 2 and 3 committed while channel 1 holds three 
                            still queued, and they complete once in epoch 1 after the release
 top_xfer_multi             five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs;
                            ERR_XFER counts 5, XFER_ERROR is raised and each job completes once
+top_flush_live             channel 1 flushed with a page half landed, two reads held and a READ
+                           waiting at the port; the waiting READ goes out ahead of the one FLUSH,
+                           nothing is counted as a sense error and the other channels keep going
+top_abort_enable           channel 2 enabled in the access after its abort, with eight aborted jobs
+                           still in flight; they end ABORTED, later jobs run and no CHAN_IDLE rises
+top_commit_error           five commits refused by one code limit each under traffic, with
+                           COMMIT_STATUS, EPOCH and DRAIN checked after each, then a good commit
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
