@@ -19,9 +19,10 @@ fi
 if [[ ! -f $table ]]; then
   {
     echo "# Deliberate test bugs. Each row is applied to a copy of the repository under build/mutants/, never"
-    echo "# to the work tree, and must make its test (the bench run by make test-bench-<test>) fail. Rows are"
-    echo "# only added. A row leaves the table only when it no longer builds or its line is gone."
-    printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\n'
+    echo "# to the work tree, and must make its test (the bench run by make test-bench-<test>) fail on the"
+    echo "# seed of the row, the one that kills it. Rows are only added. A row leaves the table only when it"
+    echo "# no longer builds or its line is gone."
+    printf 'id\tfile\tline\tclass\toperator\told\tnew\ttest\tseed\n'
   } >"$table"
 fi
 
@@ -57,6 +58,6 @@ last=$(awk -F'\t' '!/^#/ && $1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > ma
 while IFS=$'\t' read -r file line class; do
   fault=$(python3 "$here/mutate.py" fault "$file" "$line" "$class")
   last=$((last + 1))
-  printf 'M%03d\t%s\t%s\t%s\t%s\t%s\n' "$last" "$file" "$line" "$class" "$fault" "$test" >>"$table"
+  printf 'M%03d\t%s\t%s\t%s\t%s\t%s\t1\n' "$last" "$file" "$line" "$class" "$fault" "$test" >>"$table"
 done <<<"$picked"
 echo "draw: added $count rows for $unit to $table"

@@ -1,16 +1,15 @@
 #!/usr/bin/env bash
-# usage: run.sh [out_dir]
+# usage: run.sh [out_dir] [tested_dir]
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+known=dv/mutants/known_survivors.tsv
 out=${1:-build/mutants}
 tested=${2:-}
-# rows side by side, each a make call with its own few jobs
-row_jobs=${MUTANT_ROW_JOBS:-1}
-jobs=${MUTANT_JOBS:-$((($(nproc) + row_jobs - 1) / row_jobs))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 if [[ ! -f $table ]]; then
   echo "mutants: $table is missing"
@@ -21,6 +20,13 @@ if ((${#all_rows[@]} == 0)); then
   echo "mutants: $table has no rows"
   exit 1
 fi
+for row in "${all_rows[@]}"; do
+  IFS=$'\t' read -r id file line class operator old new test seed extra <<<"$row"
+  if [[ ! $id =~ ^M[0-9]+$ || ! $line =~ ^[0-9]+$ || -z $test || ! $seed =~ ^[0-9]+$ || -n $extra ]]; then
+    echo "mutants: cannot parse this row of $table: $row"
+    exit 1
+  fi
+done
 
 # MUTANT_SET picks the rows: all, unit (those of unit benches), top (those of top-level tests) or
 # the rows of one test
@@ -53,7 +59,6 @@ if [[ -f $waivers ]]; then
   done <"$waivers"
 fi
 # survivors that still need a test, reported as known issues without failing the run
-known=dv/mutants/known_survivors.tsv
 declare -A open_survivor=()
 if [[ -f $known ]]; then
   while IFS=$'\t' read -r id reason; do
@@ -73,37 +78,76 @@ fi
 
 rm -rf "$out"
 mkdir -p "$out"
+out=$(cd "$out" && pwd)
 
+# Every tree compiles through one ccache, so a mutant recompiles only the files of Verilator's
+# output that its change reaches. The cache lives beside the output folder and outlasts it.
+if ! command -v ccache >/dev/null; then
+  echo "mutants: ccache is not on PATH"
+  exit 1
+fi
+export CCACHE_DIR=${MUTANT_CCACHE_DIR:-$(dirname "$out")/ccache}
+mkdir -p "$CCACHE_DIR"
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+# A tree holds only what the builds read, hard-linked. The mutated file is replaced, never
+# written in place, so the work tree stays as it is.
 copy() {
   mkdir -p "$1"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  if ! cp -al rtl dv Makefile "$1"/ 2>/dev/null; then
+    rm -rf "$1"
+    mkdir -p "$1"
+    cp -a rtl dv Makefile "$1"/
+  fi
 }
 
-# Outcome of one test target in a tree: pass, fail, build or timeout. Mutant builds skip coverage
-# and compile at -O0, because a build takes far longer than the few seeds run on it. MAKEFLAGS is
-# cleared so that the overrides of the calling make do not reach the copy.
+# Mutant builds skip coverage, compile at -O0 and split a unit bench's C++ into files of about
+# 2,000 statements. The top-level bench keeps Verilator's split of 20,000. A fault that removes a
+# signal changes the model's header, which every file reads, and then each extra file costs
+# about a second of compile for reading the 100 MB precompiled header. Each tree compiles one
+# file at a time and keeps its own cache log. MAKEFLAGS is cleared so that the overrides of the
+# calling make do not reach the tree.
+mutant_make() {
+  local tree=$1 test=$2
+  shift 2
+  local opt=-O0 split=2000
+  if [[ $test == top_* ]]; then
+    opt=${MUTANT_TOP_OPT:--O0}
+    split=${MUTANT_TOP_SPLIT:-}
+  fi
+  MAKEFLAGS= SIM_OPT=$opt SIM_SPLIT=$split BUILD_JOBS=1 CCACHE_STATSLOG=$tree/ccache.log \
+    make -C "$tree" --no-print-directory "$@" COVERAGE_FLAGS=
+}
+
+# Verdict of each listed seed of a test in a tree: pass, fail, build, timeout or error. The wall
+# clock limit only backs up the cycle watchdog of the testbench, and its time-out is no kill.
 outcome() {
-  local tree=$1 test=$2 timeout=$3
-  shift 3
-  if ! MAKEFLAGS= STOP_AT_FAILURE=1 SIM_OPT=-O0 make -C "$tree" --no-print-directory -j"$row_jobs" "$@" \
-    "test-bench-$test" "${test}_TIMEOUT=$timeout" COVERAGE_FLAGS= \
-    >"$tree/mutant.$test.log" 2>&1; then
-    echo "error"
-    return
-  fi
-  local results
-  results=$(cat "$tree/build/test/$test"/*/result 2>/dev/null || true)
-  if [[ -z $results ]]; then
-    echo "error"
-  elif grep -q 'build error' <<<"$results"; then
-    echo "build"
-  elif grep -v 'time-out' <<<"$results" | grep -q '^FAIL'; then
-    echo "fail"
-  elif grep -q 'time-out' <<<"$results"; then
-    echo "timeout"
-  else
-    echo "pass"
-  fi
+  local tree=$1 test=$2 seeds=$3 timeout=$4
+  shift 4
+  local status=0 seed result
+  mutant_make "$tree" "$test" -j1 "$@" "test-bench-$test" "${test}_SEEDS=$seeds" \
+    "${test}_TIMEOUT=$timeout" >"$tree/mutant.$test.log" 2>&1 || status=1
+  for seed in $seeds; do
+    result=$(head -n 1 "$tree/build/test/$test/$seed/result" 2>/dev/null || true)
+    if ((status)) || [[ -z $result ]]; then
+      echo "$seed error"
+    elif [[ $result == PASS ]]; then
+      echo "$seed pass"
+    elif [[ $result == *"build error"* ]]; then
+      echo "$seed build"
+    elif [[ $result == *time-out* ]]; then
+      echo "$seed timeout"
+    elif [[ $result == FAIL* ]]; then
+      echo "$seed fail"
+    else
+      echo "$seed error"
+    fi
+  done
+}
+
+# longest run of a seed in seconds
+seed_time() {
+  awk '$1 == "run" { printf "%d\n", $2 + 1; found = 1 } END { exit !found }' "$1/time" 2>/dev/null
 }
 
 # tests of the top-level build first, because their builds are the longest
@@ -112,23 +156,26 @@ mapfile -t tests < <(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u |
 mapfile -t queue < <(for test in "${tests[@]}"; do
   printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$8 == test'
 done)
+declare -A test_seeds=()
+for test in "${tests[@]}"; do
+  test_seeds[$test]=$(printf '%s\n' "${rows[@]}" | awk -F'\t' -v test="$test" '$8 == test { print $9 }' |
+    sort -un | tr '\n' ' ')
+done
 
-# A test that passed in the last make test, with nothing in rtl/ or dv/ changed since, needs no
-# unmutated run of its own, and its longest seed there sets the time limit. The limit is wide,
-# because that seed ran at -Os and a hung mutant must still reach the watchdog of the testbench,
-# which waits 200,000 idle cycles.
+# A top-level test whose seeds all passed in the last make test, with nothing in rtl/ or dv/
+# changed since, needs no unmutated run of its own, and its longest seed there sets the time
+# limit. The limit is wide, because that run carried coverage at -Os.
 tested_time() {
-  local test=$1 dir
-  [[ -n $tested && -f $tested/summary.txt && -d $tested/$test ]] || return 1
+  local test=$1 seed longest=0 seconds
+  [[ $test == top_* && -n $tested && -f $tested/summary.txt ]] || return 1
   [[ -z $(find rtl dv -type f -newer "$tested/summary.txt" -not -path '*/__pycache__/*' \
     -print -quit) ]] || return 1
-  for dir in "$tested/$test"/*/; do
-    [[ -f $dir/result ]] || continue
-    [[ $(head -n 1 "$dir/result") == PASS && -f $dir/time ]] || return 1
+  for seed in ${test_seeds[$test]}; do
+    [[ $(head -n 1 "$tested/$test/$seed/result" 2>/dev/null) == PASS ]] || return 1
+    seconds=$(seed_time "$tested/$test/$seed") || return 1
+    ((seconds > longest)) && longest=$seconds
   done
-  cat "$tested/$test"/*/time 2>/dev/null | awk '
-    $1 == "run" { runs++; if ($2 > longest) longest = $2 }
-    END { if (!runs) exit 1; printf "%d\n", longest + 1 }'
+  echo "$longest"
 }
 
 declare -A limit=()
@@ -136,66 +183,70 @@ untested=()
 for test in "${tests[@]}"; do
   if seconds=$(tested_time "$test"); then
     limit[$test]=$((10 * seconds + 900))
-    echo "mutants: $test passed in $tested, time limit ${limit[$test]} s per seed"
+    echo "mutants: $test passed in $tested, time limit ${limit[$test]} s"
   else
     untested+=("$test")
   fi
 done
 
-# The other unmutated top-level tests share one build in base_top, and its time is added to each
-# of theirs. The build runs alone on every core before the other bases start.
-top_seconds=0
-if [[ ${untested[0]:-} == top_* ]]; then
+# The unmutated builds fill the cache before any mutant is built. The top-level tests share one
+# build in base_top, which runs alone on every core first.
+if [[ ${tests[0]} == top_* ]]; then
   copy "$out/base_top"
   start=$SECONDS
-  MAKEFLAGS= make -C "$out/base_top" --no-print-directory -j"$((jobs * row_jobs))" top-build \
-    COVERAGE_FLAGS= >"$out/base_top/mutant.top-build.log" 2>&1 || true
-  top_seconds=$((SECONDS - start))
-fi
-
-# every other test target must pass unmutated first, which also sets its time-out; the bases run
-# side by side, so their times are taken under the same load as the mutants
-run_base() {
-  local test=$1
-  local tree=$out/base_$test
-  local start verdict
-  if [[ $test == top_* ]]; then
-    tree=$out/base_top
-    start=$SECONDS
-    verdict=$(outcome "$tree" "$test" 1800 -o top-build)
-    echo "$test $verdict $((SECONDS - start + top_seconds)) $tree"
-    return
-  fi
-  copy "$tree"
-  start=$SECONDS
-  verdict=$(outcome "$tree" "$test" 1800)
-  echo "$test $verdict $((SECONDS - start)) $tree"
-}
-
-export -f copy outcome run_base
-export out row_jobs top_seconds
-bases=""
-if ((${#untested[@]})); then
-  bases=$(printf '%s\n' "${untested[@]}" | xargs -n 1 -P "$jobs" bash -c 'run_base "$0"')
-fi
-while read -r test verdict seconds tree; do
-  [[ -n $test ]] || continue
-  if [[ $verdict != pass ]]; then
-    echo "mutants: test $test does not pass unmutated ($verdict), see $tree/mutant.$test.log"
+  if ! mutant_make "$out/base_top" top_build -j"$jobs" top-build \
+    >"$out/base_top/mutant.top-build.log" 2>&1 ||
+    [[ $(head -n 1 "$out/base_top/build/top/status" 2>/dev/null) != PASS ]]; then
+    echo "mutants: the unmutated top-level bench does not build, see $out/base_top/build/top/build.log"
     exit 1
   fi
-  limit[$test]=$((3 * seconds + 60))
+  echo "mutants: top-level build $((SECONDS - start)) s"
+fi
+
+# Every unit bench builds and runs the seeds of its rows unmutated, and so does every top-level
+# test that make test has not just passed. A seed's limit is three times its unmutated run,
+# which runs side by side with the others, under the load the mutants will see.
+run_base() {
+  local test=$1 tree=$out/base_$1 flags=()
+  if [[ $test == top_* ]]; then
+    tree=$out/base_top
+    flags=(-o top-build)
+  else
+    copy "$tree"
+  fi
+  outcome "$tree" "$test" "$2" 1800 "${flags[@]}" | while read -r seed verdict; do
+    echo "$test $seed $verdict $(seed_time "$tree/build/test/$test/$seed" || echo 0) $tree"
+  done
+}
+
+export -f copy mutant_make outcome seed_time run_base
+export out
+bases=""
+if ((${#untested[@]})); then
+  bases=$(for test in "${untested[@]}"; do printf '%s\0%s\0' "$test" "${test_seeds[$test]}"; done |
+    xargs -0 -n 2 -P "$jobs" bash -c 'run_base "$0" "$1"')
+fi
+while read -r test seed verdict seconds tree; do
+  [[ -n $test ]] || continue
+  if [[ $verdict != pass ]]; then
+    echo "mutants: seed $seed of $test does not pass unmutated ($verdict), see $tree/mutant.$test.log"
+    exit 1
+  fi
+  seconds=$((3 * seconds + 60))
+  ((seconds > ${limit[$test]:-0})) && limit[$test]=$seconds
 done <<<"$bases"
-for test in $(printf '%s\n' "${rows[@]}" | cut -f8 | sort -u); do
+for test in "${tests[@]}"; do
   if [[ -z ${limit[$test]:-} ]]; then
     echo "mutants: test $test has no unmutated run"
     exit 1
   fi
 done
 
+# The row runs its own seed only. A unit tree reuses the data that the unmutated run of its bench
+# generated.
 run_row() {
-  local id file line class operator old new test
-  IFS=$'\t' read -r id file line class operator old new test <<<"$1"
+  local id file line class operator old new test seed
+  IFS=$'\t' read -r id file line class operator old new test seed <<<"$1"
   local tree=$out/$id
   copy "$tree"
   local current
@@ -209,7 +260,13 @@ run_row() {
   NEW_LINE="$indent$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_LINE"]; next } { print }' \
     "$tree/$file" >"$tree/$file.mutant"
   mv "$tree/$file.mutant" "$tree/$file"
-  echo "$id $(outcome "$tree" "$test" "$2")"
+  if [[ -d $out/base_$test/build/gen ]]; then
+    mkdir -p "$tree/build"
+    cp -al "$out/base_$test/build/gen" "$tree/build/gen"
+  fi
+  local verdict TIMEFORMAT='%R %U %S'
+  { time verdict=$(outcome "$tree" "$test" "$seed" "$2" | awk '{ print $2 }'); } 2>"$tree/mutant.time"
+  echo "$id $verdict"
 }
 
 export -f run_row
@@ -218,11 +275,19 @@ verdicts=$(for row in "${queue[@]}"; do
   printf '%s\0%s\0' "$row" "${limit[$test]}"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_row "$0" "$1"')
 
+# compiles of a tree served by the cache, out of all
+cache_use() {
+  CCACHE_STATSLOG=$1/ccache.log ccache --print-log-stats 2>/dev/null | awk '
+    $1 ~ /^(direct|preprocessed)_cache_hit$/ { hit += $2 }
+    $1 == "cache_miss" { miss += $2 }
+    END { printf "%d/%d\n", hit, hit + miss }'
+}
+
 killed=0
 failed=0
-printf '%-6s %-28s %-8s %-12s %-12s %s\n' id line class operator test result
+printf '%-6s %-28s %-8s %-12s %-18s %-4s %-8s %-7s %s\n' id line class operator test seed cached seconds result
 for row in "${rows[@]}"; do
-  IFS=$'\t' read -r id file line class operator old new test <<<"$row"
+  IFS=$'\t' read -r id file line class operator old new test seed <<<"$row"
   verdict=$(awk -v id="$id" '$1 == id { print $2 }' <<<"$verdicts")
   case $verdict in
     fail)
@@ -253,7 +318,10 @@ for row in "${rows[@]}"; do
       failed=1
       ;;
   esac
-  printf '%-6s %-28s %-8s %-12s %-12s %s\n' "$id" "$file:$line" "$class" "$operator" "$test" "$result"
+  cached=$(cache_use "$out/$id")
+  seconds=$(awk '{ printf "%d", $1 }' "$out/$id/mutant.time" 2>/dev/null || true)
+  printf '%-6s %-28s %-8s %-12s %-18s %-4s %-8s %-7s %s\n' "$id" "$file:$line" "$class" "$operator" \
+    "$test" "$seed" "$cached" "${seconds:--}" "$result"
 done
 echo "mutants: $killed of ${#rows[@]} killed"
 if ((${#left[@]})); then

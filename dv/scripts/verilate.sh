@@ -34,23 +34,49 @@ unoptimized() {
   done
 }
 
-# SIM_OPT sets one optimization level for every file, for builds that run only briefly
-settings=()
-if [[ -n ${SIM_OPT:-} ]]; then
-  settings=(OPT_FAST="$SIM_OPT" OPT_SLOW="$SIM_OPT" OPT_GLOBAL="$SIM_OPT")
+# SIM_OPT sets the optimization level of every file but the coroutines above, for builds that
+# run only briefly. It goes into the included makefile, so the settings of those files still win.
+levels() {
+  if [[ -n ${SIM_OPT:-} ]]; then
+    printf '%s := %s\n' OPT_FAST "$SIM_OPT" OPT_SLOW "$SIM_OPT" OPT_GLOBAL "$SIM_OPT"
+  fi
+}
+
+# SIM_SPLIT splits Verilator's output into files of about that many statements, so a change to
+# one module leaves most files as they were for ccache
+split=()
+if [[ -n ${SIM_SPLIT:-} ]]; then
+  split=(--output-split "$SIM_SPLIT")
 fi
 
-# Every build compiles the same Verilator runtime files, which ccache then serves. Files that read
-# the precompiled header fall back to the compiler.
+# The cache sits in the build folder, because CI runs with an empty HOME. The sloppiness lets
+# ccache serve files that read the precompiled header.
+settings=()
+pch=()
 if command -v ccache >/dev/null; then
   settings+=(OBJCACHE=ccache)
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+
+  # With one level for all files the two precompiled headers are the same compile. gcc writes
+  # them with different bytes, so the fast one is built first and the slow one then comes from
+  # the cache, or the files that read the fast one would never hit.
+  if [[ -n ${SIM_OPT:-} ]]; then
+    pch=("V${top}__pch.h.fast.gch")
+  fi
 fi
 
 TIMEFORMAT='%R %U %S'
 {
   time {
-    verilator --cc --exe --main --timing --Mdir "$obj" -o sim --top-module "$top" "$@"
-    unoptimized >"$obj/unoptimized.mk"
+    verilator --cc --exe --main --timing --Mdir "$obj" -o sim --top-module "$top" "$@" "${split[@]}"
+    {
+      levels
+      unoptimized
+    } >"$obj/unoptimized.mk"
+    if ((${#pch[@]})); then
+      make --no-print-directory -C "$obj" -f "V$top.mk" -f unoptimized.mk "${settings[@]}" "${pch[@]}"
+    fi
     make --no-print-directory -C "$obj" -f "V$top.mk" -f unoptimized.mk "${jobs[@]}" \
       "${settings[@]}"
   } 2>&1
