@@ -75,7 +75,7 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make coverage  line, branch and cover-point coverage of the make test runs"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
-	@echo "make regress   the seeds, long tests and checks that CI leaves out"
+	@echo "make regress   the seeds and long tests that CI leaves out"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
@@ -144,8 +144,8 @@ mutants:
 	MUTANT_SET=$(MUTANT_SET) dv/mutants/run.sh $(BUILD)/mutants $(BUILD)/test
 
 # What CI leaves out because it would take a two-core machine past the CI time limit: seeds 2 and
-# 3 of the top-level tests, the long tests and the mutants. Every part runs and reports, and any
-# failure fails the target.
+# 3 of the top-level tests and the long tests. Both parts run and report, and any failure fails
+# the target.
 REGRESS := $(BUILD)/regress
 
 regress:
@@ -153,7 +153,6 @@ regress:
 	$(MAKE) --no-print-directory test BUILD=$(REGRESS) TOP_SEEDS="2 3" TEST_SELECT="top_%" \
 	  TEST_PYTEST= COVERAGE_FLAGS= || status=1; \
 	$(MAKE) --no-print-directory test-long BUILD=$(REGRESS) COVERAGE_FLAGS= || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
 clean:
