@@ -200,15 +200,66 @@ case stay the same when the jobs of a phase are shuffled.
 Continuous integration
 ----------------------
 
-``.ci/run`` starts ``make formal`` and runs the test command beside it, then ``make coverage``.
-Every simulation bench is built once, with line and user coverage, and ``make coverage`` reads the
-data that the test runs left, so no test runs twice. The Verilator runtime files are compiled through
-ccache, so only the first build of a run compiles them. Job counts follow ``nproc``.
+``.ci/run`` starts ``make formal`` and runs the test command beside it, then ``make coverage`` and
+``make mutants``. Every simulation bench is built once, with line and user coverage, and ``make
+coverage`` reads the data that the test runs left, so no test runs twice. Every build compiles
+through ccache, whose cache is kept in ``build/ccache`` because CI runs with an empty HOME. Job counts
+follow ``nproc``.
 
-The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``:
-seeds 2 and 3 of the top-level tests, the long tests and the mutants. The mutants take the unmutated
-verdict and the time limit of each test from the last ``make test`` when no source has changed since,
-build at -O0 without coverage and stop at the first failing seed.
+The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``: seeds
+2 and 3 of the top-level tests and the long tests.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists one-line faults of the RTL. ``make mutants`` applies each row to its
+own copy in ``build/mutants/<id>`` and runs the row's test on the row's seed only, the seed that
+kills it. A row that survives fails the target unless it is waived or listed as a known survivor.
+
+========  ==========================================================================================
+Column    Content
+========  ==========================================================================================
+id        row name, M001 upwards; rows are only added
+file      the mutated RTL file
+line      the line number, which follows the line when the code around it moves
+class     control or data
+operator  the fault operator that made the row
+old       the line as it must read before the fault, without comment or indentation
+new       the faulty line
+test      the test target that must fail (``make test-bench-<test>``)
+seed      the seed of that test that kills the fault
+========  ==========================================================================================
+
+A copy holds only ``rtl/``, ``dv/`` and the Makefile, as hard links. The mutated file is written
+anew, so the work tree never changes. Before any row, the unmutated bench of every test in the table
+is built with the same settings in ``build/mutants/base_<test>`` and runs the seeds of its rows,
+which must pass. The top-level tests share one build in ``base_top``, which runs alone on every
+core first. A top-level test that passed in the last ``make test``, with nothing in ``rtl/`` or
+``dv/`` changed since, is not run again. A unit tree reuses the data that the unmutated run of its
+bench generated.
+
+Mutant builds carry no coverage and compile at -O0. The C++ of a unit bench is split into files of
+about 2,000 statements (Verilator's ``--output-split``), and the top-level bench keeps Verilator's
+split of 20,000 statements. Every tree compiles through one ccache, so a fault recompiles only the
+files that its change reaches. A fault that removes a signal changes the header of the model, which
+every file reads, and then the whole bench is compiled again. The top-level bench also ran faster
+at -O1, but its compile took so much longer that -O0 gives the shorter build and run.
+
+The cycle watchdog of the testbench bounds every run. The wall-clock limit only backs it up: three
+times the unmutated run of the seed plus 60 s, or ten times the run in ``make test`` plus 900 s where
+that run is reused. A run stopped by that limit counts as a survivor (time-out), never as a kill, and
+so does a run that passes. A tree that does not build, or whose line no longer reads as the row's old
+text, fails the target.
+
+The report gives, for every row, the seed, the compiles that ccache served out of all, the seconds
+of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the rows of one test) and
+``MUTANT_JOBS`` the number of rows that run side by side, ``nproc`` by default.
+
+``dv/mutants/waivers.tsv`` holds at most two waived rows, each proved equivalent by
+``dv/mutants/equiv.sh`` (chapter Formal verification, section Mutant equivalence).
+``dv/mutants/known_survivors.tsv`` lists survivors that still need a test, and the report names them
+without failing. A new row from ``dv/mutants/draw.sh`` starts with seed 1, and another seed of its
+test is entered when seed 1 does not kill it.
 
 Tests
 -----

@@ -101,18 +101,18 @@ copy() {
   fi
 }
 
-# Mutant builds skip coverage, compile at -O0 and split a unit bench's C++ into files of about
-# 2,000 statements. The top-level bench keeps Verilator's split of 20,000. A fault that removes a
-# signal changes the model's header, which every file reads, and then each extra file costs
-# about a second of compile for reading the 100 MB precompiled header. Each tree compiles one
-# file at a time and keeps its own cache log. MAKEFLAGS is cleared so that the overrides of the
-# calling make do not reach the tree.
+# Mutant builds skip coverage. A unit bench compiles at -O0, with its C++ split into files of
+# about 2,000 statements. The top-level bench compiles at -O1, because its seeds run seven times
+# longer at -O0, and keeps Verilator's split of 20,000: a fault that removes a signal changes the
+# model's header, which every file reads, and then each extra file costs about a second for
+# reading the 100 MB precompiled header. Each tree compiles one file at a time and keeps its own
+# cache log. MAKEFLAGS is cleared so that the overrides of the calling make do not reach the tree.
 mutant_make() {
   local tree=$1 test=$2
   shift 2
   local opt=-O0 split=2000
   if [[ $test == top_* ]]; then
-    opt=${MUTANT_TOP_OPT:--O0}
+    opt=${MUTANT_TOP_OPT:--O1}
     split=${MUTANT_TOP_SPLIT:-}
   fi
   MAKEFLAGS= SIM_OPT=$opt SIM_SPLIT=$split BUILD_JOBS=1 CCACHE_STATSLOG=$tree/ccache.log \
