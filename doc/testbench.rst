@@ -238,18 +238,21 @@ core first. A top-level test that passed in the last ``make test``, with nothing
 ``dv/`` changed since, is not run again. A unit tree reuses the data that the unmutated run of its
 bench generated.
 
-Mutant builds carry no coverage and compile at -O0. The C++ of a unit bench is split into files of
-about 2,000 statements (Verilator's ``--output-split``), and the top-level bench keeps Verilator's
-split of 20,000 statements. Every tree compiles through one ccache, so a fault recompiles only the
-files that its change reaches. A fault that removes a signal changes the header of the model, which
-every file reads, and then the whole bench is compiled again. The top-level bench also ran faster
-at -O1, but its compile took so much longer that -O0 gives the shorter build and run.
+Mutant builds carry no coverage. A unit bench compiles at -O0, and its C++ is split into files of
+about 2,000 statements (Verilator's ``--output-split``). The top-level bench compiles at -O1, with
+its long testbench coroutine at -O0 as in every build, and keeps Verilator's split of 20,000
+statements. Every tree compiles through one ccache, so a fault recompiles only the files that its
+change reaches. A fault that removes or reorders signals changes the header of the model, which
+every file reads, and then the whole bench compiles again. Every file of the top-level bench loads
+a precompiled header of about 100 MB, which takes about a second, so that bench keeps fewer and
+larger files. At -O0 its seeds run about seven times longer than at -O1, which outweighs the longer
+compile as long as most files come from the cache.
 
-The cycle watchdog of the testbench bounds every run. The wall-clock limit only backs it up: three
-times the unmutated run of the seed plus 60 s, or ten times the run in ``make test`` plus 900 s where
-that run is reused. A run stopped by that limit counts as a survivor (time-out), never as a kill, and
-so does a run that passes. A tree that does not build, or whose line no longer reads as the row's old
-text, fails the target.
+The cycle watchdog of the testbench bounds every run. The wall-clock limit only backs it up. It is
+three times the unmutated run of the seed plus 60 s, or ten times the run in ``make test`` plus 900 s
+where that run is reused. A run stopped by that limit counts as a survivor (time-out), never as a
+kill. A tree that does not build, or whose line no longer reads as the row's old text, fails the
+target.
 
 The report gives, for every row, the seed, the compiles that ccache served out of all, the seconds
 of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the rows of one test) and
