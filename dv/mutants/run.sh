@@ -204,8 +204,9 @@ if [[ ${tests[0]} == top_* ]]; then
 fi
 
 # Every unit bench builds and runs the seeds of its rows unmutated, and so does every top-level
-# test that make test has not just passed. A seed's limit is three times its unmutated run,
-# which runs side by side with the others, under the load the mutants will see.
+# test that make test has not just passed. The limit is wide, because a hung mutant runs until
+# the watchdog of the testbench has waited 200,000 idle cycles, far longer than the unmutated
+# seed.
 run_base() {
   local test=$1 tree=$out/base_$1 flags=()
   if [[ $test == top_* ]]; then
@@ -232,7 +233,7 @@ while read -r test seed verdict seconds tree; do
     echo "mutants: seed $seed of $test does not pass unmutated ($verdict), see $tree/mutant.$test.log"
     exit 1
   fi
-  seconds=$((3 * seconds + 60))
+  seconds=$((10 * seconds + 600))
   ((seconds > ${limit[$test]:-0})) && limit[$test]=$seconds
 done <<<"$bases"
 for test in "${tests[@]}"; do
