@@ -250,7 +250,8 @@ compile as long as most files come from the cache.
 
 The cycle watchdog of the testbench bounds every run. The wall-clock limit only backs it up. It is
 ten times the unmutated run of the seed plus 600 s, or ten times the run in ``make test`` plus 900 s
-where that run is reused, because a hung mutant runs until the watchdog has seen 200,000 idle cycles. A run stopped by that limit counts as a survivor (time-out), never as a
+where that run is reused, because a hung mutant runs until the cycle watchdog of its testbench
+fires. A run stopped by that limit counts as a survivor (time-out), never as a
 kill. A tree that does not build, or whose line no longer reads as the row's old text, fails the
 target.
 

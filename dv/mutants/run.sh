@@ -205,8 +205,7 @@ fi
 
 # Every unit bench builds and runs the seeds of its rows unmutated, and so does every top-level
 # test that make test has not just passed. The limit is wide, because a hung mutant runs until
-# the watchdog of the testbench has waited 200,000 idle cycles, far longer than the unmutated
-# seed.
+# the cycle watchdog of its testbench fires, far later than the unmutated seed ends.
 run_base() {
   local test=$1 tree=$out/base_$1 flags=()
   if [[ $test == top_* ]]; then
