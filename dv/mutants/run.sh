@@ -266,6 +266,9 @@ run_row() {
   fi
   local verdict TIMEFORMAT='%R %U %S'
   { time verdict=$(outcome "$tree" "$test" "$seed" "$2" | awk '{ print $2 }'); } 2>"$tree/mutant.time"
+
+  # a tree's objects take 150 to 300 MB, so only its logs are kept
+  rm -rf "$tree"/build/top/obj "$tree"/build/test/*/obj
   echo "$id $verdict"
 }
 
