@@ -236,7 +236,7 @@ is built with the same settings in ``build/mutants/base_<test>`` and runs the se
 which must pass. The top-level tests share one build in ``base_top``, which runs alone on every
 core first. A top-level test that passed in the last ``make test``, with nothing in ``rtl/`` or
 ``dv/`` changed since, is not run again. A unit tree reuses the data that the unmutated run of its
-bench generated.
+bench generated. Once a row has its verdict, the objects of its tree are removed and the logs stay.
 
 Mutant builds carry no coverage. A unit bench compiles at -O0, and its C++ is split into files of
 about 2,000 statements (Verilator's ``--output-split``). The top-level bench compiles at -O1, with
