@@ -286,7 +286,7 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) code_regs_shadow_rvalid <= 1'b0;
-    else code_regs_shadow_rvalid <= rvalid_d;
+    else if (rvalid_d || code_regs_shadow_rvalid) code_regs_shadow_rvalid <= rvalid_d;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -426,7 +426,7 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) code_regs_compile_done <= 1'b0;
-    else code_regs_compile_done <= compile_done;
+    else if (compile_done || code_regs_compile_done) code_regs_compile_done <= compile_done;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

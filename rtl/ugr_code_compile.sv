@@ -35,6 +35,11 @@ module ugr_code_compile
   localparam int unsigned GROUPS = ROWS_MAX / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUP);
 
+  // the group bases below are written out for five groups
+  if (GROUPS != 5 || GROUPS * GROUP != ROWS_MAX) begin : g_bad_groups
+    $error("ugr_code_compile adds the bases of five groups, got %0d", GROUPS);
+  end
+
   typedef struct packed {
     logic [ROWS_MAX-1:0]              valid;
     logic [ROWS_MAX-1:0][SHIFT_W-1:0] shift;
@@ -68,7 +73,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rows_error_q <= 1'b0;
-    else rows_error_q <= start && !rows_ok;
+    else if (start || rows_error_q) rows_error_q <= start && !rows_ok;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +102,7 @@ module ugr_code_compile
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_col_q   <= '0;
-    end else begin
+    end else if (walk_q || s1_valid_q) begin
       s1_valid_q <= walk_q;
       s1_col_q   <= walk_col_q;
     end
@@ -119,7 +124,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s2_valid_q <= 1'b0;
-    else s2_valid_q <= s1_valid_q;
+    else if (s1_valid_q || s2_valid_q) s2_valid_q <= s1_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -147,7 +152,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s3_valid_q <= 1'b0;
-    else s3_valid_q <= s2_valid_q;
+    else if (s2_valid_q || s3_valid_q) s3_valid_q <= s2_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -201,7 +206,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s4_valid_q <= 1'b0;
-    else s4_valid_q <= s3_valid_q;
+    else if (s3_valid_q || s4_valid_q) s4_valid_q <= s3_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -250,7 +255,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s5_valid_q <= 1'b0;
-    else s5_valid_q <= s4_valid_q;
+    else if (s4_valid_q || s5_valid_q) s5_valid_q <= s4_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -310,7 +315,7 @@ module ugr_code_compile
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done <= 1'b0;
-    else done <= result_en;
+    else if (result_en || done) done <= result_en;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -168,7 +168,7 @@ module ugr_code_layers
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_col_q   <= '0;
-    end else begin
+    end else if (shadow_en || s1_valid_q) begin
       s1_valid_q <= shadow_en;
       s1_col_q   <= col_q;
     end
@@ -256,7 +256,7 @@ module ugr_code_layers
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s2_valid_q <= 1'b0;
-    else s2_valid_q <= write_hit;
+    else if (write_hit || s2_valid_q) s2_valid_q <= write_hit;
   end
 
   always_ff @(posedge clk) begin
@@ -288,7 +288,7 @@ module ugr_code_layers
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s3_valid_q <= 1'b0;
-    else s3_valid_q <= s2_valid_q;
+    else if (s2_valid_q || s3_valid_q) s3_valid_q <= s2_valid_q;
   end
 
   always_ff @(posedge clk) begin
@@ -363,7 +363,7 @@ module ugr_code_layers
   // walk result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done <= 1'b0;
-    else done <= swap && pass_last;
+    else if ((swap && pass_last) || done) done <= swap && pass_last;
   end
 
   assign entries = total_q;
@@ -405,7 +405,7 @@ module ugr_code_layers
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rd_valid_s1 <= 1'b0;
-    else rd_valid_s1 <= ms_code_layer_valid;
+    else if (ms_code_layer_valid || rd_valid_s1) rd_valid_s1 <= ms_code_layer_valid;
   end
 
   always_ff @(posedge clk) begin

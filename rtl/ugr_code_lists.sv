@@ -48,7 +48,7 @@ module ugr_code_lists
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) rd_valid_s1 <= 1'b0;
-      else rd_valid_s1 <= rd_valid[reader];
+      else if (rd_valid[reader] || rd_valid_s1) rd_valid_s1 <= rd_valid[reader];
     end
 
     always_ff @(posedge clk) begin
