@@ -158,15 +158,16 @@ module ugr_verify
   tag_t        s1_tag_q;
   out_slot_t   s1_out_slot_q;
 
+  // The flags take part in the enable, so that a flag never outlives its valid bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_first_q <= 1'b0;
       s1_last_q  <= 1'b0;
-    end else begin
+    end else if (take || s1_valid_q || s1_first_q || s1_last_q) begin
       s1_valid_q <= take;
       s1_first_q <= take && beat_pair == '0;
-      s1_last_q  <= take_last;
+      s1_last_q  <= take && beat_last;
     end
   end
 
@@ -221,7 +222,7 @@ module ugr_verify
       s2_valid_q <= 1'b0;
       s2_first_q <= 1'b0;
       s2_last_q  <= 1'b0;
-    end else begin
+    end else if (|{s1_valid_q, s1_first_q, s1_last_q, s2_valid_q, s2_first_q, s2_last_q}) begin
       s2_valid_q <= s1_valid_q;
       s2_first_q <= s1_first_q;
       s2_last_q  <= s1_last_q;

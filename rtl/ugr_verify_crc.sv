@@ -102,7 +102,7 @@ module ugr_verify_crc
       c2_valid_q <= 1'b0;
       c2_first_q <= 1'b0;
       c2_final_q <= 1'b0;
-    end else begin
+    end else if (in_valid || c2_valid_q || c2_first_q || c2_final_q) begin
       c2_valid_q <= in_valid;
       c2_first_q <= in_valid && in_first;
       c2_final_q <= in_valid && in_final;
@@ -145,7 +145,7 @@ module ugr_verify_crc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) c3_final_q <= 1'b0;
-    else c3_final_q <= c2_final_q;
+    else if (c2_final_q || c3_final_q) c3_final_q <= c2_final_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -15,6 +15,9 @@ module ugr_verify_stats
 );
 
   localparam int unsigned READ_STAGES = 2;
+  localparam int unsigned HIST1_END = 4;
+  localparam int unsigned HIST2_END = 8;
+  localparam int unsigned HIST3_END = 16;
 
   if (STAT_RD_LATENCY != READ_STAGES) begin : g_bad_latency
     $error("ugr_verify_stats reads in %0d cycles, not %0d", READ_STAGES, STAT_RD_LATENCY);
@@ -32,9 +35,9 @@ module ugr_verify_stats
 
   function automatic logic [STAT_COUNTER_W-1:0] hist_bin(logic [ITER_W-1:0] iterations);
     if (iterations == '0) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST0);
-    if (iterations < ITER_W'(4)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST1);
-    if (iterations < ITER_W'(8)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST2);
-    if (iterations < ITER_W'(16)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST3);
+    if (iterations < ITER_W'(HIST1_END)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST1);
+    if (iterations < ITER_W'(HIST2_END)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST2);
+    if (iterations < ITER_W'(HIST3_END)) return STAT_COUNTER_W'(UGR_STAT_ITER_HIST3);
     return STAT_COUNTER_W'(UGR_STAT_ITER_HIST4);
   endfunction
 
@@ -79,7 +82,8 @@ module ugr_verify_stats
       event_s1_q <= 1'b0;
       clear_s1_q <= 1'b0;
       read_s1_q  <= 1'b0;
-    end else begin
+    end else if (seq_verify_stat_valid || regs_verify_stat_valid || event_s1_q || clear_s1_q ||
+                 read_s1_q) begin
       event_s1_q <= seq_verify_stat_valid;
       clear_s1_q <= regs_verify_stat_valid && regs_verify_stat_req.clear;
       read_s1_q  <= regs_verify_stat_valid && !regs_verify_stat_req.clear;
@@ -127,7 +131,7 @@ module ugr_verify_stats
     if (!rst_n) begin
       event_s2_q <= 1'b0;
       clear_s2_q <= 1'b0;
-    end else begin
+    end else if (event_s1_q || clear_s1_q || event_s2_q || clear_s2_q) begin
       event_s2_q <= event_s1_q;
       clear_s2_q <= clear_s1_q;
     end

@@ -61,7 +61,7 @@ module ugr_verify_syndrome
       r1_valid_q <= 1'b0;
       r1_first_q <= 1'b0;
       r1_last_q  <= 1'b0;
-    end else begin
+    end else if (in_valid || r1_valid_q || r1_first_q || r1_last_q) begin
       r1_valid_q <= in_valid;
       r1_first_q <= in_valid && in_first;
       r1_last_q  <= in_valid && in_last;
@@ -109,7 +109,7 @@ module ugr_verify_syndrome
     if (!rst_n) begin
       r2_last_q <= 1'b0;
       r3_last_q <= 1'b0;
-    end else begin
+    end else if (r1_last_q || r2_last_q || r3_last_q) begin
       r2_last_q <= r1_last_q;
       r3_last_q <= r2_last_q;
     end
