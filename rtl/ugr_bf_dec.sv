@@ -64,6 +64,17 @@ module ugr_bf_dec
   localparam int unsigned LIST_STAGE = CODE_LIST_LATENCY;
   localparam int unsigned CHECK_STAGE = 6;
   localparam int unsigned WRITE_STAGE = 8;
+  localparam int unsigned THRESH_INDEX_W = $clog2(BF_THRESHOLDS);
+  localparam int unsigned FLIPS_HELD = BF_FLIP_DELAY - 1;
+  localparam int unsigned SYNDROME_READ_STAGE = 3;
+
+  if (CHECK_STAGE - SYNDROME_READ_STAGE + 1 != BF_FLIP_DELAY) begin : g_bad_flip_delay
+    $error(
+        "ugr_bf_dec has a flip delay of %0d, not %0d",
+        CHECK_STAGE - SYNDROME_READ_STAGE + 1,
+        BF_FLIP_DELAY
+    );
+  end
 
   if (CODE_LIST_LATENCY != 2) begin : g_bad_latency
     $error("ugr_bf_dec aligns its buffer read to a list latency of 2");
@@ -100,7 +111,7 @@ module ugr_bf_dec
   logic zero_q;
   logic zero_s5_q;
   logic zero_s6_q;
-  logic [2:0] flipped_q;
+  logic [FLIPS_HELD-1:0] flipped_q;
   logic conv_now;
   logic conv_found_q;
   logic [ITER_W-1:0] conv_iter_q;
@@ -108,16 +119,27 @@ module ugr_bf_dec
   logic stop_abort_q;
 
   // datapath registers, named by stage
-  row_hot_t [PAIR_CIRCS-1:0] hot_s3_q, hot_s4_q, hot_s5_q, hot_s6_q;
-  logic [PAIR_CIRCS-1:0][SHIFT_W-1:0] shift_s3_q, shift_s4_q, shift_s5_q, shift_s6_q;
-  diff_pair_t word_s3_q, word_s4_q, word_s5_q;
+  row_hot_t [PAIR_CIRCS-1:0] hot_s3_q;
+  row_hot_t [PAIR_CIRCS-1:0] hot_s4_q;
+  row_hot_t [PAIR_CIRCS-1:0] hot_s5_q;
+  row_hot_t [PAIR_CIRCS-1:0] hot_s6_q;
+  logic [PAIR_CIRCS-1:0][SHIFT_W-1:0] shift_s3_q;
+  logic [PAIR_CIRCS-1:0][SHIFT_W-1:0] shift_s4_q;
+  logic [PAIR_CIRCS-1:0][SHIFT_W-1:0] shift_s5_q;
+  logic [PAIR_CIRCS-1:0][SHIFT_W-1:0] shift_s6_q;
+  diff_pair_t word_s3_q;
+  diff_pair_t word_s4_q;
+  diff_pair_t word_s5_q;
   line_t [PAIR_CIRCS-1:0] part_s4_q;
   unsat_t [1:0][LIFT-1:0] unsat_s5_q;
   line_t [PAIR_CIRCS-1:0] back_s6_q;
   line_t [1:0] flip_s6_q;
-  line_t [1:0] diff_s6_q, diff_s7_q, diff_s8_q;
+  line_t [1:0] diff_s6_q;
+  line_t [1:0] diff_s7_q;
+  line_t [1:0] diff_s8_q;
   lane_count_t [1:0] count_old_s6_q;
-  logic [LANE_COUNT_W:0] old_sum_s7_q, old_sum_s8_q;
+  logic [LANE_COUNT_W:0] old_sum_s7_q;
+  logic [LANE_COUNT_W:0] old_sum_s8_q;
   group_count_t [1:0][LINE_GROUPS-1:0] group_s7_q;
   lane_count_t [1:0] count_s8_q;
   logic [BIT_COUNT_W-1:0] total_q;
@@ -204,7 +226,7 @@ module ugr_bf_dec
     issue.pass = pass_q;
     issue.pair = pair_q;
     issue.thresh = (pass_q >= BF_ITER_W'(BF_THRESHOLDS - 1)) ?
-        thresh_q[BF_THRESHOLDS-1] : thresh_q[pass_q[BF_THRESH_W-1:0]];
+        thresh_q[BF_THRESHOLDS-1] : thresh_q[pass_q[THRESH_INDEX_W-1:0]];
     issue.cols_valid = {!(cols_odd_q && (pair_q == last_pair_q)), 1'b1};
   end
 
@@ -269,7 +291,7 @@ module ugr_bf_dec
   end
 
   always_ff @(posedge clk) begin
-    if (stage_q[3].run) begin
+    if (stage_q[SYNDROME_READ_STAGE].run) begin
       for (int unsigned k = 0; k < PAIR_CIRCS; k++) begin
         part_s4_q[k] <= rotate_up(select_s3[k], shift_s3_q[k] & SHIFT_HIGH);
       end
@@ -369,7 +391,7 @@ module ugr_bf_dec
       zero_s5_q <= zero_q;
       zero_s6_q <= zero_s5_q;
       flipped_q <= {
-        flipped_q[1:0], stage_q[CHECK_STAGE].run && ((flip_s6_q[0] | flip_s6_q[1]) != '0)
+        flipped_q[FLIPS_HELD-2:0], stage_q[CHECK_STAGE].run && ((flip_s6_q[0] | flip_s6_q[1]) != '0)
       };
     end
   end

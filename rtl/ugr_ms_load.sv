@@ -50,6 +50,7 @@ module ugr_ms_load
   } load_state_e;
 
   localparam int unsigned TABLE_WAIT = LLR_RD_LATENCY;
+  localparam int unsigned TABLE_WAIT_W = $clog2(TABLE_WAIT + 1);
   localparam llr_t LLR_LOWEST = {1'b1, {(LLR_W - 1) {1'b0}}};
 
   load_state_e state_q;
@@ -60,7 +61,7 @@ module ugr_ms_load
   logic [BUCKET_W-1:0] bucket_q;
   logic [COL_W-1:0] last_col_q;
   logic [COL_W-1:0] rd_col_q;
-  logic [1:0] wait_q;
+  logic [TABLE_WAIT_W-1:0] wait_q;
   logic start;
   logic rd_fire;
 
@@ -119,7 +120,7 @@ module ugr_ms_load
         end
         LOAD_WAIT: begin
           wait_q <= wait_q + 1'b1;
-          if (wait_q == 2'(TABLE_WAIT - 1)) state_q <= LOAD_READ;
+          if (wait_q == TABLE_WAIT_W'(TABLE_WAIT - 1)) state_q <= LOAD_READ;
         end
         LOAD_READ: begin
           if (rd_fire) begin

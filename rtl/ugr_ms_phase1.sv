@@ -25,14 +25,16 @@ module ugr_ms_phase1
   localparam logic [SHIFT_W-1:0] TURN_LOW = 8'h0F;
 
   logic [4:1] valid_q;
-  token_t token_s1_q, token_s2_q;
+  token_t token_s1_q;
+  token_t token_s2_q;
   meta_t meta_s3_q;
   logic [ROW_W-1:0] row_s3_q;
   logic [CIRC_W-1:0] index_s3_q;
   meta_t meta_s4_q;
   logic [ROW_W-1:0] row_s4_q;
   logic [CIRC_W-1:0] index_s4_q;
-  post_word_t [1:0] word_s2_q, word_s3_q;
+  post_word_t [1:0] word_s2_q;
+  post_word_t [1:0] word_s3_q;
   line_t [1:0] sign_s2_q;
   check_word_t row_s2_q;
   message_t [1:0][LIFT-1:0] old_s3_q;
