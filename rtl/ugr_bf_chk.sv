@@ -25,16 +25,19 @@ module ugr_bf_chk
     input code_cfg_vec_t                  code_slot_cfg,
 
     // buffer pool
-    input buf_state_e [BF_BUFFERS-1:0]                         buf_state_q,
-    input logic       [BF_BUFFERS-1:0][$clog2(BF_ENGINES)-1:0] buf_engine_q,
-    input logic       [BF_BUFFERS-1:0][$clog2(BF_ENGINES)-1:0] buf_stream_q,
-    input bf_req_t    [BF_BUFFERS-1:0]                         buf_job_q,
-    input logic       [     BUF_W-1:0]                         load_buf_q,
-    input logic                                                load_idle,
-    input logic       [BF_ENGINES-1:0][             BUF_W-1:0] dec_buf_q,
-    input logic       [BF_ENGINES-1:0]                         dec_idle,
-    input logic       [BF_ENGINES-1:0][             BUF_W-1:0] drain_buf_q,
-    input logic       [BF_ENGINES-1:0]                         drain_idle
+    input buf_state_e [          BF_BUFFERS-1:0]                         buf_state_q,
+    input logic       [          BF_BUFFERS-1:0][$clog2(BF_ENGINES)-1:0] buf_engine_q,
+    input logic       [          BF_BUFFERS-1:0][$clog2(BF_ENGINES)-1:0] buf_stream_q,
+    input bf_req_t    [          BF_BUFFERS-1:0]                         buf_job_q,
+    input logic       [               BUF_W-1:0]                         load_buf_q,
+    input logic                                                          load_idle,
+    input logic       [          BF_ENGINES-1:0][             BUF_W-1:0] dec_buf_q,
+    input logic       [          BF_ENGINES-1:0]                         dec_idle,
+    input logic       [          BF_ENGINES-1:0][             BUF_W-1:0] drain_buf_q,
+    input logic       [          BF_ENGINES-1:0]                         drain_idle,
+    input logic       [$clog2(BF_BUFFERS+1)-1:0]                         wait_count_q,
+    input logic                                                          wait_push,
+    input logic                                                          wait_pop
 );
 
   // longest decode: every pass at the largest code plus the syndrome fetch and flush
@@ -212,6 +215,17 @@ module ugr_bf_chk
   a_count_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
     llr_bf_count_valid |-> !load_idle && llr_bf_count.tag == buf_job_q[load_buf_q].tag);
+
+  // wait fifo
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_count_q) <= BF_BUFFERS);
+
+  a_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_push && !wait_pop |-> 32'(wait_count_q) < BF_BUFFERS);
+
+  a_wait_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_pop |-> wait_count_q != '0);
 
 endmodule
 

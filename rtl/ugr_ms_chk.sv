@@ -24,14 +24,17 @@ module ugr_ms_chk
     input dec_pair_t     ms_verify_dec,
 
     // set pool
-    input set_state_e [MS_SETS-1:0] set_state_q,
-    input ms_req_t    [MS_SETS-1:0] set_job_q,
-    input set_t                     load_set_q,
-    input set_t                     dec_set_q,
-    input set_t                     drain_set_q,
-    input logic                     load_idle,
-    input logic                     dec_idle,
-    input logic                     drain_idle
+    input set_state_e [          MS_SETS-1:0] set_state_q,
+    input ms_req_t    [          MS_SETS-1:0] set_job_q,
+    input set_t                               load_set_q,
+    input set_t                               dec_set_q,
+    input set_t                               drain_set_q,
+    input logic                               load_idle,
+    input logic                               dec_idle,
+    input logic                               drain_idle,
+    input logic       [$clog2(MS_SETS+1)-1:0] queue_count_q,
+    input logic                               res_drains,
+    input logic                               drain_start
 );
 
   logic res_fire;
@@ -166,6 +169,17 @@ module ugr_ms_chk
   a_load_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
     !load_idle |-> set_state_q[load_set_q] == SET_LOAD);
+
+  // drain queue
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) <= MS_SETS);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_fire && res_drains && !drain_start |-> 32'(queue_count_q) < MS_SETS);
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> queue_count_q != '0);
 
 endmodule
 

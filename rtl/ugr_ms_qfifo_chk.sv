@@ -21,4 +21,13 @@ module ugr_ms_qfifo_chk
 
 endmodule
 
-bind ugr_ms_qfifo ugr_ms_qfifo_chk u_ms_qfifo_chk (.*);
+bind ugr_ms_qfifo ugr_ms_qfifo_chk u_ms_qfifo_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .flush   (flush),
+    .wr_valid(wr_valid),
+    .rd_en   (rd_en),
+    .pop     (pop),
+    .shown_q (shown_q),
+    .stored_q(stored_q)
+);

@@ -72,6 +72,8 @@ module ugr_out
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam int unsigned META_BURST = BURSTS - 1;
   localparam int unsigned META_COL = INFO_COLS - 1;
+  localparam int unsigned META_ALIGN_W = $clog2(META_STRIDE);
+  localparam int unsigned DATA_ALIGN_W = $clog2(DATA_STRIDE);
 
   typedef struct packed {
     tag_t      tag;
@@ -146,11 +148,11 @@ module ugr_out
 
   always_comb begin
     if (aw_next_meta) begin
-      aw_next_addr = {regs_out_meta_base[AXI_ADDR_W-1:5], 5'd0} +
-          (AXI_ADDR_W'(aw_tag) << $clog2(META_STRIDE));
+      aw_next_addr = {regs_out_meta_base[AXI_ADDR_W-1:META_ALIGN_W], META_ALIGN_W'(0)} +
+          (AXI_ADDR_W'(aw_tag) << META_ALIGN_W);
     end else begin
-      aw_next_addr = {regs_out_data_base[AXI_ADDR_W-1:12], 12'd0} +
-          (AXI_ADDR_W'(aw_tag) << $clog2(DATA_STRIDE)) +
+      aw_next_addr = {regs_out_data_base[AXI_ADDR_W-1:DATA_ALIGN_W], DATA_ALIGN_W'(0)} +
+          (AXI_ADDR_W'(aw_tag) << DATA_ALIGN_W) +
           (AXI_ADDR_W'(aw_burst_q) << $clog2(AXI_BURST_BEATS * AXI_STRB_W));
     end
   end
