@@ -1,0 +1,35 @@
+[gold]
+read_slang --keep-hierarchy --top ugr_out rtl/ugr_pkg.sv -f rtl/ugr_ram.f build/style_equiv/old/ugr_out.sv -f dv/macros/macros.f
+hierarchy -top ugr_out
+blackbox ugr_ram_1r1w$* ugr_ram_sp$*
+hierarchy -top ugr_out
+proc
+opt_clean
+memory_map
+opt_clean
+async2sync
+
+[gate]
+read_slang --keep-hierarchy --top ugr_out rtl/ugr_pkg.sv -f rtl/ugr_ram.f rtl/ugr_out.sv -f dv/macros/macros.f
+hierarchy -top ugr_out
+blackbox ugr_ram_1r1w$* ugr_ram_sp$*
+hierarchy -top ugr_out
+proc
+opt_clean
+memory_map
+opt_clean
+async2sync
+
+[collect *]
+join *
+
+# abc merges the equal structure of gold and gate before it searches, which keeps the large
+# partitions of unchanged logic quick.
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600
+
+[strategy sat]
+use sat
+depth 2
