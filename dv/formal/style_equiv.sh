@@ -1,8 +1,5 @@
 #!/usr/bin/env bash
 # usage: style_equiv.sh [unit ...]
-# Proves with eqy that each unit of the style changes is equivalent to its version at commit
-# 8dacb1e. The units are the dv/formal/style_<unit>.eqy files. Fails unless every partition of
-# every unit is proved.
 set -uo pipefail
 
 base=8dacb1e
