@@ -46,8 +46,10 @@ Unit    Cells  Macros Die (um)    Util.  Routed  Unrouted Router Setup WC Hold W
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 ugr_llr 29,539 none   91.8 x 91.8 43.1 % 29,926  0        0      +951 /   +58 /   114 min 9.8 GiB
                                                                  +1,076   +29
-ugr_    27,586 none   98.1 x 98.1 42 %   26,602  0        0      +557 /   +61 /   201 min 10.2 GiB
+ugr\_   27,586 none   98.1 x 98.1 42 %   26,602  0        0      +557 /   +61 /   201 min 10.2 GiB
 intake                                                           +852     +35
+ugr\_   20,784 6      185.7 x     42 %   19,807  0        0      +824 /   +61 /   133 min 11.7 GiB
+track                 185.7                                      +975     -0.4
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 
 Each run is listed below with its make target, the sources it was made from and the RAM tiling
@@ -59,8 +61,9 @@ Unit       Target                                     Commit       RAM tiling   
 ========== ========================================== ============ =============== ===============
 ugr_llr    ``make pnr UNIT=ugr_llr``                  not recorded no macros       pass
 ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       pass
-ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=6``      not started  same under both not run
-                                                                   rules
+ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=5``    8dacb1e      present rule    fails hold at BC
+ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=5``     8dacb1e      same under both stopped in
+                                                                   rules           floorplan
 ========== ========================================== ============ =============== ===============
 
 ugr_llr passes with ``make pnr UNIT=ugr_llr`` and no other variable. Detailed routing took 80 of
@@ -68,8 +71,7 @@ the 114 minutes and converged from 9,345 violations after its first pass to none
 Global placement and global routing took 11 and 12 minutes, and the detailed router alone reached
 the peak memory. The worst setup path is ``sbuf_llr_soft_rsp_valid`` into the soft column register
 ``llr_ms_col`` at the slow corner, and the worst hold path runs between two stages of the count
-metadata (``meta``) at the fast corner. Note that the unit has 27,018 cells after synthesis, against
-6,197 in the timing chapter, because the soft column path was added after that figure was taken.
+metadata (``meta``) at the fast corner. The unit had 27,018 cells after synthesis.
 
 ugr_intake passes with ``make pnr UNIT=ugr_intake`` and no other variable. Its synthesis gave 26,593
 cells with +648 ps of setup and +78 ps of hold slack at the slow corner, and global routing used
@@ -78,6 +80,19 @@ violations after its first pass, 1,119 after its second, 705 after its third, 5 
 and none after its fifth, and it alone reached the peak memory. Its net count is that of the
 detailed router. Most of the 201 minutes went to detailed routing. The cell count after the finish
 step, fill cells included, is 68,132.
+
+ugr_track routes every net with no DRC violation and meets setup at both corners, but misses hold
+at the fast corner by 0.4 ps, so ``make pnr UNIT=ugr_track`` fails. The violating path runs from the
+history walk register ``u_hist.walk_set[9]`` through three gates to the chip enable of one
+fakeram7_256x256 of the history RAM. The macro's clock arrives 77 ps after that of the register and
+the macro has a hold time of 50 ps. The flow repairs hold after clock tree synthesis with a margin
+of 0 ps (2,345 hold buffers in this run), and the parasitics of the detailed route then took the
+last 0.4 ps. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps for the next run, which
+has not been made. Synthesis gave 14,601 cells with +919 ps of setup and +75 ps of hold slack at the
+slow corner. Detailed routing took 80 of the 133 minutes and converged from 3,979 violations after
+its first pass to 595, 336, 3 and none after its fifth. The run shared the machine with the synthesis, simulation and
+model jobs of other work (a load average of 7 to 25 on eight cores). ugr_regs was started after it
+and stopped in its floorplan step, because the run would not have ended in the time available.
 
 Macro placement
 ---------------
@@ -124,7 +139,7 @@ ugr_bf     882,967  72       128,072
 
 ugr_llr, with 29,539 cells, reached 9.8 GiB in detailed routing and took almost two hours. The
 smallest of these units has nearly four times as many cells, so none of them can be routed in the
-24 GiB and the time of one session on this machine. A layout at reduced size or submodule by
+24 GiB and the time available on this machine. A layout at reduced size or submodule by
 submodule has not been set up. ugr_top, which holds all twelve units, has no layout either.
 
 Not run
@@ -132,12 +147,12 @@ Not run
 
 The following were not run:
 
-- ``make pnr`` of ugr_out, ugr_code, ugr_track and ugr_regs, because only one layout runs at a time
-  and ugr_intake took the time available. ugr_code and ugr_track are to be run on the present tiling
-  rule.
-  ugr_regs has been run once, with the former halo and utilization (16,149 cells, 92.4 x 92.4 um,
-  41.5 %), and was stopped in detailed routing as described above. After global routing that run
-  had +454 ps of setup slack and +0.14 ps of hold slack.
+- ``make pnr`` of ugr_out, ugr_code and ugr_regs to the end, because only one layout runs at a time
+  and ugr_intake and ugr_track took the time available. ugr_code is to be run on the present tiling
+  rule. ugr_regs has been run once to detailed routing, with the former halo and utilization
+  (16,149 cells, 92.4 x 92.4 um, 41.5 %), and was stopped there as described above. After global
+  routing that run had +454 ps of setup slack and +0.14 ps of hold slack.
+- ``make pnr UNIT=ugr_track`` with the hold margin of 20 ps.
 - Detailed routing of the floorplans with the 6 um halo.
 - The large units above, at reduced size or submodule by submodule.
 

@@ -36,4 +36,8 @@ UGR_CORE_UTILIZATION_ugr_code = 25
 
 export CORE_UTILIZATION ?= $(or $(UGR_CORE_UTILIZATION_$(UGR_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired with a margin, because the parasitics of the detailed route take a few
+# picoseconds from the paths into macro pins that the repair leaves at exactly 0.
+export HOLD_SLACK_MARGIN ?= 20
 export NUM_CORES ?= $(shell nproc)
