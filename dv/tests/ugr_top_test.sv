@@ -2742,7 +2742,7 @@ module ugr_top_test;
     longint                              start;
     int                                  flushes_before;
     int                                  markers_before;
-    int                                  done_before             [NUM_CHANS];
+    int                                  done_before                               [NUM_CHANS];
     logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
 
     tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
@@ -2761,7 +2761,11 @@ module ugr_top_test;
     start = cycle;
     while (!(tb.g_seq[CHAN].u_bfm.current != null &&
              tb.g_seq[CHAN].u_bfm.current.id.tag == half_tag &&
-             read_busy[line_tag(CHAN, 1)] && read_busy[line_tag(CHAN, 2)])) begin
+             read_busy[line_tag(
+        CHAN, 1
+    )] && read_busy[line_tag(
+        CHAN, 2
+    )])) begin
       @(posedge tb.clk);
       if (cycle - start > WAIT_LIMIT) begin
         tb_error("the first page never started with the next two reads owed");
@@ -2800,10 +2804,9 @@ module ugr_top_test;
     irq_status_check(UGR_IRQ_FLUSH_DONE_LSB, 0, "pages still owed before the marker");
     tb.g_seq[CHAN].u_bfm.pass[half_tag] = 1'b0;
     tb.set_hold(CHAN, 0);
-    tb.u_apb.poll(UGR_REG_CHAN_STATUS,
-                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
-                  32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
-                  "flush marker");
+    tb.u_apb.poll(
+        UGR_REG_CHAN_STATUS, 32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB),
+        32'(1) << (CHAN * UGR_CHAN_STATUS_STRIDE + UGR_CHAN_STATUS_SYNCED_LSB), "flush marker");
     $display("FIGURE flush_live flush %0d presented_read_taken %0d flush_taken %0d synced_by %0d",
              flush_at, read_issue_cycle[presented_tag], flush_taken_cycle[CHAN], cycle);
     if (read_issue_cycle[presented_tag] <= flush_at)
@@ -2868,8 +2871,8 @@ module ugr_top_test;
     enable_at = cycle;
     $display("FIGURE abort_enable jobs_in_flight %0d enable %0d", must, enable_at);
     if (must != ABORT_LINES)
-      tb_error($sformatf("%0d jobs of channel 2 in flight at the abort, expected %0d", must,
-                         ABORT_LINES));
+      tb_error($sformatf(
+               "%0d jobs of channel 2 in flight at the abort, expected %0d", must, ABORT_LINES));
     tb.u_apb.chan_status(CHAN, status);
     if (!status[UGR_CHAN_STATUS_ENABLED_LSB] || status[UGR_CHAN_STATUS_QUIESCING_LSB] ||
         status[UGR_CHAN_STATUS_ABORTING_LSB] || status[UGR_CHAN_STATUS_IDLE_LSB])
@@ -2879,7 +2882,7 @@ module ugr_top_test;
     tb.u_req.hold_from[CHAN] = -1;
     wait_line_live(CHAN, ABORT_LINES, "after the enable");
     for (int t = 0; t < NUM_TAGS; t++)
-    if (tag_live[t] && abort_class[t] == ABORT_MUST) aborted_live++;
+      if (tag_live[t] && abort_class[t] == ABORT_MUST) aborted_live++;
     $display("FIGURE abort_enable later_request_taken %0d aborted_jobs_in_flight %0d",
              job_accept_cycle[later_tag], aborted_live);
     if (aborted_live == 0)
@@ -2951,9 +2954,9 @@ module ugr_top_test;
     logic [APB_DATA_W-1:0] dim;
     logic [APB_DATA_W-1:0] bf;
     logic [APB_DATA_W-1:0] data;
-    logic [APB_DATA_W-1:0] moved_value[$];
-    int                    moved_row  [$];
-    int                    empty_cols [$];
+    logic [APB_DATA_W-1:0] moved_value  [$];
+    int                    moved_row    [$];
+    int                    empty_cols   [$];
     int                    cols;
     int                    weight = 0;
     int                    circulants;
@@ -2978,7 +2981,8 @@ module ugr_top_test;
     tb.u_apb.write(UGR_REG_CODE_DIM, dim);
 
     // a weight equal to the lower thresholds
-    tb.u_apb.write(UGR_REG_CODE_BF, (bf & ~(APB_DATA_W'((1 << UGR_CODE_BF_WEIGHT_W) - 1) <<
+    tb.u_apb.write(UGR_REG_CODE_BF,
+                   (bf & ~(APB_DATA_W'((1 << UGR_CODE_BF_WEIGHT_W) - 1) <<
                                               UGR_CODE_BF_WEIGHT_LSB)) |
                                     (APB_DATA_W'(3) << UGR_CODE_BF_WEIGHT_LSB));
     commit_refused(CODE_ERR_THRESH, epoch_before, drain_before, "weight 3");
