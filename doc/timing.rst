@@ -2,12 +2,15 @@ Timing
 ======
 
 The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
-MHz), unit by unit and as a whole (ugr_top). The figures in this chapter come from the RTL of commit
-e1f0ec0 unless a table says otherwise. Every unit meets 450 MHz after synthesis. The smallest margin
-is +592 ps, on a register path of ugr_ms from the issue window into phase 1, and ugr_bf, synthesized
-flat, has +967 ps.
-The whole design has been joined from the unit netlists and timed without buffering, but its
-timing after buffering did not finish (see Not run).
+MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
+RTL it was taken on. The release RTL is commit 8dacb1e, and a figure of an older commit stands only
+where that unit has not yet been synthesized again. Every unit meets 450 MHz after synthesis. Of the
+units synthesized on commit 8dacb1e, the smallest margin is +592 ps, on a register path of ugr_ms from
+the issue window into phase 1, followed by ugr_verify (+656 ps) and ugr_seq (+666 ps).
+ugr_bf has not been synthesized to the end on commit 8dacb1e (see Not run). On commit e1f0ec0 it had
++967 ps, synthesized flat.
+The whole design has been joined from the unit netlists of commit e1f0ec0 and timed without
+buffering, but its timing after buffering did not finish (see Not run).
 
 Method
 ------
@@ -109,6 +112,11 @@ ugr_top     807                                     549
 
 The liberty area of all macros of ugr_top rises from 216,579 to 216,635 um2 (+0.03 %).
 
+These counts predate the magnitude cap of ugr_ms, which narrows its check memory. On commit 8dacb1e
+``make synth UNIT=ugr_ms`` counts 303 macros in ugr_ms (78 fakeregfile_32x46 in place of 90), and
+the other units that were synthesized on that commit have the counts of the present rule above.
+``make elab`` has not been run again on commit 8dacb1e.
+
 Whole design
 ~~~~~~~~~~~~
 
@@ -139,67 +147,87 @@ the same way from its two submodules and gave 16,792 cells and +886 ps, against 
 Results
 -------
 
-Cells are counted after mapping and before buffering. Area is the footprint of the cells and macros
-in the LEF, also before buffering. Slack is the worst setup slack at the slow corner. Hold slack at
-the slow corner is positive in every unit (54 ps or more). The run time is that of the whole
-``make synth`` on an eight-core machine shared with other jobs (a load average of 15 to 50 during
-these runs). Peak memory is the largest
-resident size of one process (Yosys or OpenROAD), as GNU time reports it. The rows of ugr_track,
-ugr_sbuf and ugr_code were taken again on commit 6592627, which changed their tiling (RAM wrappers
-above), and the worst paths of these units below are still those of commit e1f0ec0. On e1f0ec0 they
-had 16,789, 140,707 and 18,889 cells and +924, +766 and +1,012 ps.
+Cells are counted after mapping and before buffering. Area is the cell and macro area that Yosys
+reports from the liberty files, also before buffering. The LEF footprint that ``syn/sta.tcl`` prints
+is the same for standard cells and larger for macros (107,096 against 105,732 um2 in ugr_sbuf).
+Setup and hold slack are the worst at the slow corner, after the buffering step of ``syn/sta.tcl``.
+The run time is that of the whole make target and peak memory is the largest resident size of one
+process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 
-============== ======================== ======= ======================= ======= ====== ===== ======
-Unit           ``make synth`` variables Cells   Macros                  Area    Slack  Run   Peak
-                                                                        (um2)   (ps)   time  memory
-                                                                                       (min) (GiB)
-============== ======================== ======= ======================= ======= ====== ===== ======
-ugr_reset_sync ``UNIT=ugr_reset_sync``  5       none                    1       +1,565 1     0.3
-ugr_regs       ``UNIT=ugr_regs``        13,547  5 fakeregfile_128x64    3,269   +730   2     0.4
-ugr_intake     ``UNIT=ugr_intake``      26,593  none                    3,697   +648   4     0.4
-ugr_seq        ``UNIT=ugr_seq``         163,228 none                    21,540  +678   22    1.1
-ugr_track      ``UNIT=ugr_track``       14,601  4 fakeram7_256x256,     13,320  +919   3     0.4
-                                                2 fakeregfile_64x64
-ugr_ms         ``UNIT=ugr_ms``          502,887 160 fakeregfile_128x64, 129,077 +592   20    3.6
-               ``SYNTH_HIERARCHICAL=1``         90 fakeregfile_32x46,
-               ``ABC_AREA=1``                   65 fakeregfile_64x64
-ugr_sbuf       ``UNIT=ugr_sbuf``        114,284 32 fakeram7_256x256,    105,732 +762   22    0.9
-                                                1 fakeregfile_128x64,
-                                                9 fakeregfile_64x64
-ugr_llr        ``UNIT=ugr_llr``         27,018  none                    3,226   +1,090 3     0.4
-ugr_code       ``UNIT=ugr_code``        18,730  60 fakeregfile_128x64,  20,480  +996   3     0.4
-                                                21 fakeram7_64x28
-ugr_bf         ``UNIT=ugr_bf``          882,967 40 fakeregfile_128x64,  128,072 +967   83    4.1
-                                                32 fakeram7_128x64
-ugr_verify     ``UNIT=ugr_verify``      164,524 none                    21,986  +656   15    1.2
-ugr_out        ``UNIT=ugr_out``         20,718  24 fakeregfile_128x64,  9,869   +801   2     0.4
-                                                4 fakeregfile_32x46
-============== ======================== ======= ======================= ======= ====== ===== ======
+The runs on commit 8dacb1e were made one at a time under an address-space limit of 9,000,000 KiB per
+process (``ulimit -v``), on an eight-core machine shared with a layout and with test runs (a load
+average of 10 to 25). ugr_ms was run with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, as ``syn/top.sh``
+runs it. The ugr_track row comes from the
+synthesis step of ``make pnr UNIT=ugr_track``, which runs the same synthesis and timing script as
+``make synth``, and its run time and memory are read from the flow's own logs. The rows of older
+commits were taken under a load average of 15 to 50, and their hold slack was not kept per unit (it
+was 54 ps or more in each).
 
-The rows below were taken on earlier RTL and were not repeated in this run. Their cells are those
-that Yosys counts, and their run times were measured on a machine with less load.
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
+Unit           make target               Commit  Cells   Macros                  Area    Setup  Hold  Run   Peak
+                                                                                 (um2)   slack  slack time  memory
+                                                                                         (ps)   (ps)  (min) (GiB)
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
+ugr_reset_sync ``synth``                 e1f0ec0 5       none                    1       +1,565 n/a   1     0.3
+               ``UNIT=ugr_reset_sync``
+ugr_regs       ``synth UNIT=ugr_regs``   e1f0ec0 13,547  5 fakeregfile_128x64    3,269   +730   n/a   2     0.4
+ugr_intake     ``synth UNIT=ugr_intake`` e1f0ec0 26,593  none                    3,697   +648   n/a   4     0.4
+ugr_seq        ``synth UNIT=ugr_seq``    8dacb1e 162,877 none                    21,558  +666   +74   24    1.1
+ugr_track      ``pnr UNIT=ugr_track``,   8dacb1e 14,601  4 fakeram7_256x256,     13,320  +919   +75   1.5   0.3
+               synthesis step                            2 fakeregfile_64x64
+ugr_ms         ``synth UNIT=ugr_ms``     8dacb1e 452,389 160 fakeregfile_128x64, 119,053 +592   +76   30    3.1
+               ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
+               ``ABC_AREA=1``                            65 fakeregfile_64x64
+ugr_sbuf       ``synth UNIT=ugr_sbuf``   8dacb1e 114,284 32 fakeram7_256x256,    105,732 +762   +54   10    0.9
+                                                         1 fakeregfile_128x64,
+                                                         9 fakeregfile_64x64
+ugr_llr        ``synth UNIT=ugr_llr``    e1f0ec0 27,018  none                    3,226   +1,090 n/a   3     0.4
+ugr_code       ``synth UNIT=ugr_code``   6592627 18,730  60 fakeregfile_128x64,  20,480  +996   n/a   3     0.4
+                                                         21 fakeram7_64x28
+ugr_bf         ``synth UNIT=ugr_bf``     e1f0ec0 882,967 40 fakeregfile_128x64,  128,072 +967   n/a   83    4.1
+                                                         32 fakeram7_128x64
+ugr_verify     ``synth UNIT=ugr_verify`` 8dacb1e 164,524 none                    21,986  +656   +72   16    1.2
+ugr_out        ``synth UNIT=ugr_out``    e1f0ec0 20,718  24 fakeregfile_128x64,  9,869   +801   n/a   2     0.4
+                                                         4 fakeregfile_32x46
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
 
-=========== ==================================== ======== ===================== ====== ======
-Unit        ``make synth`` variables             Cells    Macros                Slack  Run
-                                                                                (ps)   time
-=========== ==================================== ======== ===================== ====== ======
-ugr_bf      ``UNIT=ugr_bf``                      910,358  32 fakeram7_128x64,   +941   24 min
-            ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``           40 fakeregfile_128x64
-ugr_bf_load ``UNIT=ugr_bf_load``                 196,482  none                  +800   6 min
-            ``SYN_F=rtl/ugr_bf.f``
-ugr_bf_dec  ``UNIT=ugr_bf_dec``                  323,271  none                  +1,232 13 min
-            ``SYN_F=rtl/ugr_bf.f``
-ugr_ms      ``UNIT=ugr_ms_phase2``               128,113  not listed            +537   n/a
-            ``SYN_F=rtl/ugr_ms.f``
-ugr_ms      ``UNIT=ugr_ms_issue``                7,292    none                  +547   n/a
-            ``SYN_F=rtl/ugr_ms.f``
-=========== ==================================== ======== ===================== ====== ======
+ugr_verify and ugr_sbuf gave exactly the cells and setup slack of their former rows (commits e1f0ec0
+and 6592627), and so did ugr_track. On commit e1f0ec0 ugr_seq had 163,228 cells and +678 ps, and
+ugr_ms had 502,887 cells, 315 macros, 129,077 um2 and also +592 ps. ugr_ms has 12 fewer
+fakeregfile_32x46 since the magnitude cap narrowed its check memory, and its worst path is still the
+one from the issue window into phase 1.
+
+The runs below synthesize a unit in another way or one module of it alone, under the same
+constraints, which give every port of the module a quarter of the period. None of them has been
+repeated on commit 8dacb1e. The ugr_ms stage rows were taken with the magnitude cap, after commit
+efe85ce and before 8dacb1e. The others were taken on RTL older than commit e1f0ec0, and their run
+times on a machine with less load.
+
+============= ============================ ======= ======= ===================== ====== =====
+Module        make target                  Commit  Cells   Macros                Setup  Run
+                                                                                 slack  time
+                                                                                 (ps)   (min)
+============= ============================ ======= ======= ===================== ====== =====
+ugr_bf        ``synth UNIT=ugr_bf``        before  910,358 32 fakeram7_128x64,   +941   24
+              ``SYNTH_HIERARCHICAL=1``     e1f0ec0         40 fakeregfile_128x64
+              ``ABC_AREA=1``
+ugr_bf_load   ``synth UNIT=ugr_bf_load``   before  196,482 none                  +800   6
+              ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
+ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                  +1,232 13
+              ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
+ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
+              ``SYN_F=rtl/ugr_ms.f``       efe85ce
+ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` after   118,891 not listed            +501   n/a
+              ``SYN_F=rtl/ugr_ms.f``       efe85ce
+ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
+              ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
+============= ============================ ======= ======= ===================== ====== =====
 
 Whole design, results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth UNIT=ugr_top`` on commit e1f0ec0 joined the twelve unit netlists of the table above
-and the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
+``make synth UNIT=ugr_top`` on commit e1f0ec0 joined the twelve unit netlists of that commit and
+the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
 fakeram7_64x21, 290 fakeregfile_128x64, 76 fakeregfile_64x64 and 94 fakeregfile_32x46), with a
 footprint of 468,137 um2 before buffering. These counts are the sums of the unit runs, so no cell
 was lost in the join. That netlist predates the present tiling rule, under which the design holds
@@ -229,10 +257,13 @@ which is again a macro-pin net without buffers.
 Worst paths
 -----------
 
-The tables give the worst path of each group. Register names are those of the RTL.
+The tables give the worst setup path of each group at the slow corner. Register names are those of
+the RTL. Each table names the run it comes from.
 
 ugr_intake
 ~~~~~~~~~~
+
+``make synth UNIT=ugr_intake`` on commit e1f0ec0.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -251,7 +282,8 @@ ugr_regs
 
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
 fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
-of area (``make synth UNIT=ugr_regs`` on earlier RTL).
+of area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
+on commit e1f0ec0.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -267,34 +299,41 @@ reg to reg      +1,413     ``apb_state_q`` through the channel command decode to
 ugr_seq
 ~~~~~~~
 
+``make synth UNIT=ugr_seq`` on commit 8dacb1e.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +678       ``intake_abort_vec`` through the per-channel first-set pick of a
+in to reg       +666       ``intake_abort_vec`` through the per-channel first-set pick of a
                            tag to cancel (64 tags) to the tag's cancel state ``cancel_q``
-in to out       +680       ``top_init_done`` through the read placement to
-                           ``seq_sbuf_read_valid``
-reg to out      +736       ``fire_tag`` of the read stage through the tag's read fields to
+in to out       +780       ``top_init_done`` through the first flush after reset to
+                           ``seq_sbuf_flush``
+reg to out      +781       ``fire_tag`` of the read stage through the tag's read fields to
                            ``seq_sbuf_read``
-reg to reg      +961       ``r1_tag`` through the tag decode to the estimate wait state
-                           ``est_wait_q``
+reg to reg      +1,036     ``r1_tag`` through the escalation step of the tag to its escalation
+                           state ``esc_q``
 ==============  =========  ===================================================================
 
 ugr_sbuf
 ~~~~~~~~
 
+``make synth UNIT=ugr_sbuf`` on commit 8dacb1e.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to reg       +766       ``sense_tid`` of a first beat through the read-table lookup and the
+in to reg       +762       ``sense_tid`` of a first beat through the read-table lookup and the
                            packet classification to the line-slot control
-in to out       +966       ``top_init_done`` to ``sense_tready``
-reg to reg      +1,239     ``in_packet`` of a port to its line-slot control
-reg to out      +1,322     ``in_packet`` of a port to ``sense_tready``
+in to out       +969       ``top_init_done`` to ``sense_tready``
+reg to reg      +1,217     ``head_data`` of the segment release queue to an entry of its own flop
+                           RAM
+reg to out      +1,302     ``in_packet`` of a port to ``sense_tready``
 ==============  =========  ===================================================================
 
 ugr_llr
 ~~~~~~~
+
+``make synth UNIT=ugr_llr`` on commit e1f0ec0.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -309,6 +348,8 @@ reg to reg      +1,413     chunk counts to the group sums
 ugr_out
 ~~~~~~~
 
+``make synth UNIT=ugr_out`` on commit e1f0ec0.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
@@ -321,6 +362,9 @@ reg to reg      +1,466     ``aw_ptr_q`` to ``axi_awaddr``
 ugr_code
 ~~~~~~~~
 
+``make synth UNIT=ugr_code`` on commit e1f0ec0. The row in Results is from commit 6592627, which
+changed the tiling.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
@@ -332,6 +376,9 @@ reg to out      +1,454     ``state_q`` to ``code_regs_shadow_ready``
 
 ugr_verify
 ~~~~~~~~~~
+
+``make synth UNIT=ugr_verify`` on commit 8dacb1e, which gave the worst paths and slacks of commit
+e1f0ec0.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -346,19 +393,42 @@ reg to reg      +1,213     ``s1_pair_q`` to a partial sum of the CRC
 ugr_ms
 ~~~~~~
 
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit 8dacb1e. Each group has the
+worst path that it had on commit e1f0ec0, before the magnitude cap, and the unit has no path from an
+input to an output.
+
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
 reg to reg      +592       ``window_q`` of the issue stage to ``token_s1_q`` of phase 1
 reg to out      +1,109     the iteration count of a phase-2 verdict to ``ms_code_layer_valid``
-in to reg       +1,116     ``verify_ms_dec_ready`` to the pins of a post-processing RAM macro
+in to reg       +1,121     ``verify_ms_dec_ready`` to the pins of a post-processing RAM macro
+==============  =========  ===================================================================
+
+ugr_track
+~~~~~~~~~
+
+The synthesis step of ``make pnr UNIT=ugr_track`` on commit 8dacb1e.
+
+==============  =========  ===================================================================
+Group           Slack      Path
+==============  =========  ===================================================================
+in to out       +919       ``seq_track_update_valid`` to ``track_seq_lookup_ready``, because an
+                           update takes the history ahead of a lookup
+in to reg       +1,187     ``seq_track_update_valid`` to the first operation register ``op_s1``
+                           of the history
+reg to reg      +1,253     ``forward_s5_s3`` through the forwarding select and the set update
+                           to ``word_s4``
+reg to out      +1,286     ``op_s1`` to ``track_seq_lookup_ready``
 ==============  =========  ===================================================================
 
 ugr_bf
 ~~~~~~
 
-The flat synthesis of ugr_bf spent 69 minutes in Yosys in this run (35 minutes of processor time,
-most of it in ABC, and 3.0 GiB at most), and its timing analysis took another 12 minutes. On earlier
+``make synth UNIT=ugr_bf`` on commit e1f0ec0. That flat synthesis spent 69 minutes in Yosys (35
+minutes of processor time, most of it in ABC, and 3.0 GiB at most), and its timing analysis took
+another 12 minutes. On commit 8dacb1e the same target was stopped after 41 minutes, while ABC was
+still mapping the flat netlist after 33 minutes of processor time. On earlier
 RTL and a less loaded machine, hierarchical synthesis with the speed script mapped the two decode
 engines one after the other and had not finished the second engine after 30 minutes, while
 hierarchical synthesis with the area script (``ABC_AREA=1``) finished in 24 minutes with +941 ps.
@@ -419,13 +489,19 @@ finish within 30 minutes), has +280 ps (+618 ps after synthesis), on a path from
 Not run
 -------
 
-Placement and routing (``make pnr``) are described in the chapter Layout, which has run ugr_llr
-alone. The fast corner and hold after clock tree synthesis were not run for the figures of this
-chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
+Placement and routing (``make pnr``) are described in the chapter Layout. The fast corner and hold
+after clock tree synthesis were not run for the figures of this chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
 timing exception is set other than the two reset false paths before placement.
 
 The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
 in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
 e1f0ec0 was still in that step after 80 minutes at 9.3 GiB when this chapter was written. A first
-attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures below are
-therefore without buffering (see Whole design, results).
+attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures of the
+whole design are therefore without buffering (see Whole design, results).
+
+On commit 8dacb1e, ugr_reset_sync, ugr_regs, ugr_intake, ugr_llr, ugr_code and ugr_out have not
+been synthesized for this chapter, and their rows in Results are those of the older commits named
+there. The flat synthesis of ugr_bf on that commit was stopped after 41 minutes, in ABC, because it
+could not have finished within the time set for it. ``make synth UNIT=ugr_ms_phase1
+SYN_F=rtl/ugr_ms.f`` was not run on that commit for lack of time, and neither were the other stage
+runs of the second table in Results.
