@@ -5,8 +5,8 @@ The design is synthesized for ASAP7 and timed at the slow corner against one clo
 MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
 RTL it was taken on. The release RTL is commit 8dacb1e, and a figure of an older commit stands only
 where that unit has not yet been synthesized again. Every unit meets 450 MHz after synthesis. Of the
-units synthesized on commit 8dacb1e, the smallest margin is +592 ps, on a register path of ugr_ms from
-the issue window into phase 1, followed by ugr_verify (+656 ps) and ugr_seq (+666 ps).
+units synthesized on commit 8dacb1e, the smallest margin is +592 ps, on a register path of ugr_ms
+from the issue window into phase 1, followed by ugr_verify (+656 ps) and ugr_seq (+666 ps).
 ugr_bf has not been synthesized to the end on commit 8dacb1e (see Not run). On commit e1f0ec0 it had
 +967 ps, synthesized flat.
 The whole design has been joined from the unit netlists of commit e1f0ec0 and timed without
@@ -198,10 +198,11 @@ fakeregfile_32x46 since the magnitude cap narrowed its check memory, and its wor
 one from the issue window into phase 1.
 
 The runs below synthesize a unit in another way or one module of it alone, under the same
-constraints, which give every port of the module a quarter of the period. None of them has been
-repeated on commit 8dacb1e. The ugr_ms stage rows were taken with the magnitude cap, after commit
-efe85ce and before 8dacb1e. The others were taken on RTL older than commit e1f0ec0, and their run
-times on a machine with less load.
+constraints, which give every port of the module a quarter of the period. Only ugr_ms_phase2 has
+been run on commit 8dacb1e (hold slack +84 ps, 0.96 GiB), where its worst path runs from ``q_head``
+to the posterior write data register, and ``q_head`` to ``phase2_q_pop`` follows with +575 ps. The
+ugr_ms_phase1 row was taken with the magnitude cap, after commit efe85ce and before 8dacb1e. The
+others were taken on RTL older than commit e1f0ec0, and their run times on a machine with less load.
 
 ============= ============================ ======= ======= ===================== ====== =====
 Module        make target                  Commit  Cells   Macros                Setup  Run
@@ -217,8 +218,8 @@ ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                 
               ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
 ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
               ``SYN_F=rtl/ugr_ms.f``       efe85ce
-ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` after   118,891 not listed            +501   n/a
-              ``SYN_F=rtl/ugr_ms.f``       efe85ce
+ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` 8dacb1e 118,891 none                  +501   17
+              ``SYN_F=rtl/ugr_ms.f``
 ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
               ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
 ============= ============================ ======= ======= ===================== ====== =====
@@ -490,8 +491,9 @@ Not run
 -------
 
 Placement and routing (``make pnr``) are described in the chapter Layout. The fast corner and hold
-after clock tree synthesis were not run for the figures of this chapter. Every figure in this chapter is taken without wire parasitics and with an ideal clock. No
-timing exception is set other than the two reset false paths before placement.
+after clock tree synthesis were not run for the figures of this chapter. Every figure in this
+chapter is taken without wire parasitics and with an ideal clock. No timing exception is set other
+than the two reset false paths before placement.
 
 The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
 in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
@@ -504,4 +506,4 @@ been synthesized for this chapter, and their rows in Results are those of the ol
 there. The flat synthesis of ugr_bf on that commit was stopped after 41 minutes, in ABC, because it
 could not have finished within the time set for it. ``make synth UNIT=ugr_ms_phase1
 SYN_F=rtl/ugr_ms.f`` was not run on that commit for lack of time, and neither were the other stage
-runs of the second table in Results.
+runs of the second table in Results apart from ugr_ms_phase2.
