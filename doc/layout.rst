@@ -127,15 +127,15 @@ Large units
 ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf are not laid out. Their synthesis figures are those
 of the timing chapter (``make synth UNIT=<unit>``, ugr_ms with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``):
 
-========== ======== ======== ==========
-Unit       Cells    Macros   Area (um2)
-========== ======== ======== ==========
-ugr_sbuf   114,284  42       105,732
-ugr_seq    163,228  none     21,540
-ugr_verify 164,524  none     21,986
-ugr_ms     502,887  315      129,077
-ugr_bf     882,967  72       128,072
-========== ======== ======== ==========
+========== ======== ======== ========== =======
+Unit       Cells    Macros   Area (um2) Commit
+========== ======== ======== ========== =======
+ugr_sbuf   114,284  42       105,732    8dacb1e
+ugr_seq    162,877  none     21,558     8dacb1e
+ugr_verify 164,524  none     21,986     8dacb1e
+ugr_ms     452,389  303      119,053    8dacb1e
+ugr_bf     882,967  72       128,072    e1f0ec0
+========== ======== ======== ========== =======
 
 ugr_llr, with 29,539 cells, reached 9.8 GiB in detailed routing and took almost two hours. The
 smallest of these units has nearly four times as many cells, so none of them can be routed in the

@@ -227,8 +227,11 @@ The magnitude cap of 7 narrows the minima, the messages and the check memory and
 the cap, the same target gave 236,210 cells, 78 fakeregfile_32x46 for the check memory (90 before)
 and +528 ps of setup slack (+75 ps hold), on the same c3 path from the rotated posterior.
 ``make synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f`` with the cap gave 118,891 cells and +501 ps of
-setup slack (+84 ps hold), on the same path from ``q_head`` to ``phase2_q_pop``. The whole unit has
-not been synthesized with the cap, so the unit figures above are those of the 4-bit magnitudes.
+setup slack (+84 ps hold). On commit 8dacb1e, which has the cap, ``make synth UNIT=ugr_ms
+SYNTH_HIERARCHICAL=1 ABC_AREA=1`` gave 452,389 cells and 303 macros (78 fakeregfile_32x46 for the
+check memory) with +592 ps of setup and +76 ps of hold slack, on the same issue-stage path as
+before, and ``UNIT=ugr_ms_phase2`` gave the same cells and slack as above, its worst path now ending
+at the posterior write data (``q_head`` to ``phase2_q_pop`` follows at +575 ps).
 
 The flat synthesis was not run, and nothing has been placed.
 
