@@ -135,8 +135,6 @@ File                Excluded functions              Reason
 ugr_verify_crc.sv   zero_step, state_masks,         constant functions that build the CRC masks
                     data_masks                      at elaboration
 ugr_track_hist.sv   cleared_word                    constant function for the cleared set word
-ugr_ram_pkg.sv      macro_tiles, pick_macro         constant functions that pick the macro of
-                                                    each RAM wrapper at elaboration
 ==================  ==============================  ============================================
 
 Results
@@ -146,9 +144,9 @@ The last run of ``.ci/run`` that the README gives measured 99.7 % of lines and 9
 over the runs of ``make test``, with every cover point hit. The counts below come from an earlier run
 of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
 ``make test`` were cut to seed 1. Two of those runs, top_flush on seeds 2 and 3, failed their checks
-and are counted. Neither run has been repeated since the macro choice of the RAM wrappers moved into
-``ugr_ram_pkg``, which replaced the excluded functions of the wrappers with those of the package. Verilator records one point per block of
-statements, so every line of a reached block counts as reached. The generated default code table
+and are counted. The macro choice of the RAM wrappers has since moved into the package
+``ugr_ram_pkg``, which coverage does not count, so the wrappers no longer have excluded functions.
+Verilator records one point per block of statements, so every line of a reached block counts as reached. The generated default code table
 (``ugr_code_rom.sv``) is one such block of 728 lines, and without it the line figure of the earlier
 run is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover property
 held.
