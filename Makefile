@@ -116,8 +116,9 @@ synth:
 pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
 
-# The netlist of make synth, or NETLIST, replays GATE_CYCLES cycles of its unit testbench from
-# unknown flop values and is compared with the rtl outputs of the same run (0 replays all).
+# The netlist of make synth, which runs first, or NETLIST replays GATE_CYCLES cycles of its unit
+# testbench from unknown flop values and is compared with the rtl outputs of the same run (0
+# replays all).
 GATE_BENCH_ugr_intake := intake
 GATE_BENCH_ugr_regs := regs
 GATE_BENCH_ugr_out := tb_out
@@ -125,6 +126,7 @@ GATE_BENCH_ugr_code := code
 GATE_BENCH_ugr_track := track
 GATE_BENCH_ugr_llr := sbuf
 GATE_CYCLES_ugr_intake := 12000
+GATE_CYCLES_ugr_regs := 0
 GATE_CYCLES_ugr_out := 10000
 GATE_CYCLES_ugr_llr := 12000
 GATE_CYCLES_ugr_code := 10000
@@ -134,6 +136,7 @@ gate_bench = $(GATE_BENCH_$(UNIT))
 
 .PHONY: gate
 gate:
+	$(if $(filter file,$(origin NETLIST)),syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
 	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) $(NETLIST) "$(call test_file_list,$(gate_bench))" \
 	  "$($(gate_bench)_TOP)" "$($(gate_bench)_FLAGS)" "$($(gate_bench)_WAIVE)" \
 	  "$($(gate_bench)_ARGS)" $(GATE_CYCLES)

@@ -68,19 +68,39 @@ done < <(awk -v length_="$cycles" 'NR > 1 && $1 == "0" && previous == "1" && NR 
   { start = NR - 1; print start } { previous = $1 }' "$vectors")
 ((cycles == 0)) && windows=(0)
 
-rm -f "$replay"/run_*.log "$replay/time"
+rm -f "$replay"/run_*.log "$replay"/time*
 failed=()
 for first in "${windows[@]}"; do
   log=$replay/run_$first.log
-  TIMEFORMAT="replay from $first %R s"
+  TIMEFORMAT=%R
   { time timeout "${GATE_TIMEOUT:-3600}" vvp -n "$replay/sim" "+gate_vectors=$vectors" \
-    "+gate_first=$first" "+gate_cycles=$cycles" >"$log" 2>&1; } 2>>"$replay/time"
+    "+gate_first=$first" "+gate_cycles=$cycles" >"$log" 2>&1; } 2>"$replay/time_$first"
   status=$?
   if ((status == 124)); then
     failed+=("$first (time-out)")
   elif ((status != 0)) || grep -q 'FAIL' "$log" || ! grep -q '^PASS' "$log"; then
     failed+=("$first")
   fi
+
+  # replay speed
+  sed -nE 's/^(PASS|FAIL) \S+ cycles ([0-9]+) to ([0-9]+),.*/\2 \3/p' "$log" |
+    awk -v seconds="$(tail -n 1 "$replay/time_$first")" '{ cycles = $2 - $1 + 1
+      printf "window %d to %d, %d cycles in %.0f s, %.1f cycles/s\n", $1, $2, cycles, seconds,
+        cycles / (seconds > 0 ? seconds : 1) }' >>"$replay/time"
 done
 ((${#failed[@]} == 0)) || fail "replay from cycle ${failed[*]}, see $replay/run_<cycle>.log"
+
+# An output that no window compared is listed, because its valid output was never asserted.
 grep -h '^PASS' "$replay"/run_*.log | tee "$replay/result"
+awk '$1 == "output" && $3 == "compared" {
+    if (!($2 in count)) names[++outputs] = $2
+    count[$2] += $4
+  }
+  END {
+    for (position = 1; position <= outputs; position++) {
+      if (count[names[position]] > 0) compared++
+      else missing = missing " " names[position]
+    }
+    printf "compared %d of %d outputs%s\n", compared, outputs, missing == "" ? "" : ", never compared:" missing
+  }' "$replay"/run_*.log | tee -a "$replay/result"
+cat "$replay/time"
