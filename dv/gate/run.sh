@@ -59,22 +59,38 @@ if ! iverilog -g2012 -o "$replay/sim" -s tb_gate_replay -f dv/macros/macros.f "$
   fail "netlist build error, see $replay/build.log"
 fi
 
-# The first window starts at cycle 0. A reset asserted after it starts a window of its own from
-# unknown flop values, because the netlist cannot be brought to the rtl state of that cycle.
-windows=(0)
-while read -r first; do
-  windows+=("$first")
-done < <(awk -v length_="$cycles" 'NR > 1 && $1 == "0" && previous == "1" && NR - 1 >= start + length_ \
-  { start = NR - 1; print start } { previous = $1 }' "$vectors")
-((cycles == 0)) && windows=(0)
+# The first window starts at cycle 0. A later reset starts a window of its own from unknown flop
+# values, because the netlist cannot be brought to the rtl state of that cycle. With a cycle count
+# of 0 the first window is the whole run, and the run from each later reset to the next one is
+# replayed again from unknown values.
+resets=$(awk 'NR > 1 && $1 == "0" && previous == "1" { print NR - 1 } { previous = $1 }' "$vectors")
+windows=("0:$cycles")
+if ((cycles == 0)); then
+  previous=""
+  for first in $resets; do
+    [[ -n $previous ]] && windows+=("$previous:$((first - previous))")
+    previous=$first
+  done
+  [[ -n $previous ]] && windows+=("$previous:0")
+else
+  end=$cycles
+  for first in $resets; do
+    if ((first >= end)); then
+      windows+=("$first:$cycles")
+      end=$((first + cycles))
+    fi
+  done
+fi
 
 rm -f "$replay"/run_*.log "$replay"/time*
 failed=()
-for first in "${windows[@]}"; do
+for window in "${windows[@]}"; do
+  first=${window%:*}
+  length=${window#*:}
   log=$replay/run_$first.log
   TIMEFORMAT=%R
   { time timeout "${GATE_TIMEOUT:-3600}" vvp -n "$replay/sim" "+gate_vectors=$vectors" \
-    "+gate_first=$first" "+gate_cycles=$cycles" >"$log" 2>&1; } 2>"$replay/time_$first"
+    "+gate_first=$first" "+gate_cycles=$length" >"$log" 2>&1; } 2>"$replay/time_$first"
   status=$?
   if ((status == 124)); then
     failed+=("$first (time-out)")
