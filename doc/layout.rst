@@ -145,15 +145,17 @@ Reset from unknown values
 -------------------------
 
 ``make gate UNIT=<unit>`` runs the netlist of ``make synth`` in Icarus on the stimulus of the unit's
-own testbench and compares its outputs with those of the RTL in the same run. The RTL run is the
-testbench of ``make test`` on seed 1, built in Verilator with a recorder bound into the unit. The
-recorder writes the value of every port at each rising clock edge to a vector file in
-``build/gate/<unit>``. That run must pass its own checks, so the recorded outputs are the values
-that the testbench has already compared with its expected results. The netlist is then simulated
-with the platform's RVT cell models and the macro models in ``dv/macros``, in which every flop and
-every macro word starts unknown. The replay testbench drives the recorded inputs from the falling
-clock edge and compares each output with the RTL value just before the rising edge. An unknown bit
-in the netlist counts as a mismatch (the comparison uses ``!==``).
+own testbench and compares its outputs with those of the RTL in the same run. It runs the synthesis
+of ``make synth`` first, which does nothing when the netlist is up to date, and it replays
+``NETLIST=<path>`` instead when that is given, without synthesis. The RTL run is the testbench of
+``make test`` on seed 1, built in Verilator with a recorder bound into the unit. The recorder writes
+the value of every port at each rising clock edge to a vector file in ``build/gate/<unit>``. That
+run must pass its own checks, so the recorded outputs are the values that the testbench has already
+compared with its expected results. The netlist is then simulated with the platform's RVT cell
+models and the macro models in ``dv/macros``, in which every flop and every macro word starts
+unknown. The replay testbench drives the recorded inputs from the falling clock edge and compares
+each output with the RTL value just before the rising edge. An unknown bit in the netlist counts as
+a mismatch (the comparison uses ``!==``).
 
 The outputs are compared as follows:
 
@@ -165,62 +167,102 @@ The outputs are compared as follows:
 - The list outputs of ugr_code hold RAM data and are compared two cycles (``CODE_LIST_LATENCY``)
   after their request input is asserted, ``code_bf_dec_list`` per engine.
 
-The replay starts at cycle 0 and runs ``GATE_CYCLES`` cycles (0 for the whole run), which defaults
-to the value in the table below. A reset that the testbench asserts after that window starts a window of its own of the same length.
-In that window the netlist starts from unknown values again, because it cannot be brought to the
-RTL state of that cycle. ``NETLIST=<path>`` replays another netlist of the unit, such as the routed
-``6_final.v``. The recorder and the replay testbench are generated from the netlist's port list by
+The replay is made in windows, and the netlist starts every window from unknown values, because it
+cannot be brought to the RTL state of a cycle in mid-run. A window therefore starts either at cycle
+0 or at a reset that the testbench asserts. The first window starts at cycle 0 and runs
+``GATE_CYCLES`` cycles, which defaults to the value in the table below. With ``GATE_CYCLES`` set
+to 0 the first window is the whole run, and the stretch from each later reset of the testbench to
+the next one, or to the end, is replayed again as a window of its own. With any other value each
+reset that the testbench asserts after the end of the previous window starts a window of
+``GATE_CYCLES`` cycles.
+
+The recorder and the replay testbench are generated from the netlist's port list by
 ``dv/gate/gen_gate.py`` into the build folder. The target fails when the netlist, the testbench or
 the vector file is missing, when the RTL run fails, when a vector line cannot be read, when reset is
-never asserted, and on any mismatch.
+never asserted, when a window runs past ``GATE_TIMEOUT`` (3,600 s), and on any mismatch. Its result
+gives the number of outputs compared in at least one cycle of any window and names every output
+that was not compared, with the replay speed of each window.
 
-=========== ============ ===============
-Unit        Testbench    ``GATE_CYCLES``
-=========== ============ ===============
-ugr_intake  ``intake``   12,000
-ugr_regs    ``regs``     20,000
-ugr_out     ``tb_out``   10,000
-ugr_code    ``code``     10,000
-ugr_track   ``track``    20,000
-ugr_llr     ``sbuf``     12,000
-=========== ============ ===============
+=========== ============ =============== ==========
+Unit        Testbench    ``GATE_CYCLES`` RTL run
+                                         (cycles)
+=========== ============ =============== ==========
+ugr_intake  ``intake``   0 (whole run)   30,002
+ugr_regs    ``regs``     0 (whole run)   48,576
+ugr_out     ``tb_out``   0 (whole run)   40,763
+ugr_code    ``code``     10,000          262,743
+ugr_track   ``track``    20,000          630,468
+ugr_llr     ``sbuf``     0 (whole run)   81,941
+=========== ============ =============== ==========
 
-Icarus replayed these netlists at 12 (ugr_intake) to 180 (ugr_track) cycles a second on the shared
-machine, so the whole run of a testbench is not replayed. The table gives the replayed cycles of each unit, as the range of
-recorded cycles of each window, out of the length of the RTL run. Every run below passes with
-``make gate UNIT=<unit>`` and its default ``GATE_CYCLES``. An output counts as compared when it was
-compared in at least one cycle.
+The whole runs of ugr_code and ugr_track would take about 110 and 105 minutes at the speeds below,
+so they are replayed in part.
 
-=========== ========================== ============================ ======== ======
-Unit        Netlist                    Replayed cycles              Outputs  Result
-                                                                    compared
-=========== ========================== ============================ ======== ======
-ugr_intake  ``make synth``, 26,593     0 to 11,999 of 30,002        11 of 11 pass
-            cells, no macro
-ugr_regs    ``make synth``, 13,547     0 to 19,999 and 46,917 to    25 of 26 pass
-            cells, 5 macros            48,575 of 48,576
-ugr_out     ``make synth``, 20,718     0 to 9,999 of 40,763         23 of 23 pass
-            cells, 28 macros
-ugr_code    ``make synth``, 18,889     0 to 9,999 and 255,904 to    11 of 11 pass
-            cells, 87 macros           262,742 of 262,743
-ugr_track   ``make synth``, 16,789     0 to 19,999 and 624,420 to   9 of 9   pass
-            cells, 34 macros           630,467 of 630,468
-ugr_llr     ``make synth``, 27,018     0 to 11,999 of 81,941        6 of 8   pass
-            cells, no macro
-ugr_intake  routed (``6_final.v`` of   0 to 2,999 of 30,002         11 of 11 pass
-            ``make pnr``), no macro
-=========== ========================== ============================ ======== ======
+Synthesized netlists
+~~~~~~~~~~~~~~~~~~~~
 
-The second window of ugr_regs starts at the reset during a commit, that of ugr_code at the reset in
-the middle of a compile, and that of ugr_track at the second reset of its testbench. The following
-outputs were not compared, because the replayed cycles contain no valid cycle for them:
+Every netlist below was synthesized from commit 8dacb1e, with the present RAM tiling, by
+``make synth UNIT=<unit>``, which ``make gate`` also runs first, and each run was made with
+``make gate UNIT=<unit> GATE_CYCLES=<value in the table>``. The Icarus speed is the number of
+replayed cycles over the run time of each window, on the eight-core machine shared with a layout
+and other jobs (a load average of 17 to 20).
 
-- ``regs_verify_stat_req`` of ugr_regs.
-- ``llr_regs_table_req`` and ``llr_ms_col`` of ugr_llr. The soft loads of the ``sbuf`` testbench start
-  at cycle 48,794.
+=========== ============ =============== ====================== ======== ====== =========
+Unit        Netlist      ``GATE_CYCLES`` Replayed cycles        Outputs  Result Cycles a
+                                                                compared        second
+=========== ============ =============== ====================== ======== ====== =========
+ugr_intake  26,593       0               0 to 30,001            11 of 11 pass   34
+            cells, no
+            macro
+ugr_intake  the same     12,000          0 to 11,999            11 of 11 pass   43
+ugr_regs    13,649       0               0 to 48,575 and        26 of 26 pass   69 and
+            cells, 5                     46,917 to 48,575                       63
+            macros
+ugr_out     20,718       0               0 to 40,762            23 of 23 pass   42
+            cells, 28
+            macros
+ugr_out     the same     10,000          0 to 9,999             23 of 23 pass   37
+ugr_code    18,730       10,000          0 to 9,999 and         11 of 11 pass   40 and
+            cells, 81                    255,904 to 262,742                     36
+            macros
+ugr_track   14,601       20,000          0 to 19,999 and        9 of 9   pass   101 and
+            cells, 6                     624,420 to 630,467                     84
+            macros
+ugr_llr     27,018       0               0 to 81,940            8 of 8   pass   85
+            cells, no
+            macro
+=========== ============ =============== ====================== ======== ====== =========
 
-The ugr_code list outputs were compared in the second window only, because the first 10,000 cycles
-contain no list read. The ugr_code and ugr_track netlists above were synthesized with the former RAM
-tiling and have not been replayed with the present one. The routed ugr_intake netlist was replayed
-with ``make gate UNIT=ugr_intake NETLIST=<path of 6_final.v> GATE_CYCLES=3000``, and no other routed
-netlist has been replayed.
+The macros are fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in
+ugr_out, 60 fakeregfile_128x64 and 21 fakeram7_64x28 in ugr_code, and 4 fakeram7_256x256 and 2
+fakeregfile_64x64 in ugr_track. The second window of ugr_regs starts at the reset that its
+testbench asserts during a commit, that of ugr_code at the reset in the middle of a compile, and
+that of ugr_track at the second reset of its testbench. The runs of ugr_intake and ugr_out with
+12,000 and 10,000 cycles were made first, with the former defaults, and an earlier replay of the
+whole ugr_regs run, without its second window, also passed (44 cycles a second).
+
+Every output of the six units was compared. The whole runs of ugr_regs and ugr_llr reach the first
+statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161 requests) and the
+soft loads of ugr_llr (``llr_regs_table_req`` from cycle 48,793 and ``llr_ms_col`` from cycle
+48,802, 13 table reads and 1,937 columns). Neither testbench asserts a reset between its first one
+and these requests, so no shorter window can reach them. The ugr_code list outputs were compared
+in the second window only, because the first 10,000 cycles contain no list read.
+
+Routed netlists
+~~~~~~~~~~~~~~~
+
+A routed netlist (the routed ``6_final.v`` of ``make pnr``) is replayed with
+``make gate UNIT=<unit> NETLIST=<path> GATE_CYCLES=<value in the table>``.
+
+=========== ============= =============== ==================== ======== ====== =========
+Unit        Layout        ``GATE_CYCLES`` Replayed cycles      Outputs  Result Cycles a
+                                                               compared        second
+=========== ============= =============== ==================== ======== ====== =========
+ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   not
+            at ffe68d3,                                                        recorded
+            no macro
+=========== ============= =============== ==================== ======== ====== =========
+
+The routed ugr_intake netlist is that of the layout under Results, made before 8dacb1e, and it has
+not been replayed since. No routed netlist of ugr_regs, ugr_out, ugr_code or ugr_track had been
+replayed when these runs were made.
