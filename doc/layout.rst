@@ -144,18 +144,18 @@ The following were not run:
 Reset from unknown values
 -------------------------
 
-``make gate UNIT=<unit>`` runs the netlist of ``make synth`` in Icarus on the stimulus of the unit's
-own testbench and compares its outputs with those of the RTL in the same run. It runs the synthesis
-of ``make synth`` first, which does nothing when the netlist is up to date, and it replays
-``NETLIST=<path>`` instead when that is given, without synthesis. The RTL run is the testbench of
-``make test`` on seed 1, built in Verilator with a recorder bound into the unit. The recorder writes
-the value of every port at each rising clock edge to a vector file in ``build/gate/<unit>``. That
-run must pass its own checks, so the recorded outputs are the values that the testbench has already
-compared with its expected results. The netlist is then simulated with the platform's RVT cell
-models and the macro models in ``dv/macros``, in which every flop and every macro word starts
-unknown. The replay testbench drives the recorded inputs from the falling clock edge and compares
-each output with the RTL value just before the rising edge. An unknown bit in the netlist counts as
-a mismatch (the comparison uses ``!==``).
+``make gate UNIT=<unit>`` synthesizes the unit as ``make synth`` does, which is skipped when the
+netlist is up to date, runs the netlist in Icarus on the stimulus of the unit's own testbench and
+compares its outputs with those of the RTL in the same run. With ``NETLIST=<path>`` it replays that
+netlist instead, without synthesis. The RTL run is the testbench of ``make test`` on seed 1, built
+in Verilator with a recorder bound into the unit. The recorder writes the value of every port at
+each rising clock edge to a vector file in ``build/gate/<unit>``. That run must pass its own checks,
+so the recorded outputs are the values that the testbench has already compared with its expected
+results. The netlist is then simulated with the platform's RVT cell models and the macro models in
+``dv/macros``, in which every flop and every macro word starts unknown. The replay testbench drives
+the recorded inputs from the falling clock edge and compares each output with the RTL value just
+before the rising edge. An unknown bit in the netlist counts as a mismatch (the comparison uses
+``!==``).
 
 The outputs are compared as follows:
 
@@ -190,12 +190,12 @@ Unit        Testbench    ``GATE_CYCLES`` RTL run
 ugr_intake  ``intake``   0 (whole run)   30,002
 ugr_regs    ``regs``     0 (whole run)   48,576
 ugr_out     ``tb_out``   0 (whole run)   40,763
-ugr_code    ``code``     10,000          262,743
+ugr_code    ``code``     20,000          262,743
 ugr_track   ``track``    20,000          630,468
 ugr_llr     ``sbuf``     0 (whole run)   81,941
 =========== ============ =============== ==========
 
-The whole runs of ugr_code and ugr_track would take about 110 and 105 minutes at the speeds below,
+The whole runs of ugr_code and ugr_track would take about 50 and 105 minutes at the speeds below,
 so they are replayed in part.
 
 Synthesized netlists
@@ -205,7 +205,7 @@ Every netlist below was synthesized from commit 8dacb1e, with the present RAM ti
 ``make synth UNIT=<unit>``, which ``make gate`` also runs first, and each run was made with
 ``make gate UNIT=<unit> GATE_CYCLES=<value in the table>``. The Icarus speed is the number of
 replayed cycles over the run time of each window, on the eight-core machine shared with a layout
-and other jobs (a load average of 17 to 20).
+and other jobs (a load average of 8 to 20).
 
 =========== ============ =============== ====================== ======== ====== =========
 Unit        Netlist      ``GATE_CYCLES`` Replayed cycles        Outputs  Result Cycles a
@@ -222,9 +222,11 @@ ugr_out     20,718       0               0 to 40,762            23 of 23 pass   
             cells, 28
             macros
 ugr_out     the same     10,000          0 to 9,999             23 of 23 pass   37
-ugr_code    18,730       10,000          0 to 9,999 and         11 of 11 pass   40 and
-            cells, 81                    255,904 to 262,742                     36
+ugr_code    18,730       20,000          0 to 19,999 and        11 of 11 pass   88 and
+            cells, 81                    255,904 to 262,742                     87
             macros
+ugr_code    the same     10,000          0 to 9,999 and         11 of 11 pass   40 and
+                                         255,904 to 262,742                     36
 ugr_track   14,601       20,000          0 to 19,999 and        9 of 9   pass   101 and
             cells, 6                     624,420 to 630,467                     84
             macros
@@ -233,20 +235,20 @@ ugr_llr     27,018       0               0 to 81,940            8 of 8   pass   
             macro
 =========== ============ =============== ====================== ======== ====== =========
 
-The macros are fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in
+The macros are 5 fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in
 ugr_out, 60 fakeregfile_128x64 and 21 fakeram7_64x28 in ugr_code, and 4 fakeram7_256x256 and 2
-fakeregfile_64x64 in ugr_track. The second window of ugr_regs starts at the reset that its
-testbench asserts during a commit, that of ugr_code at the reset in the middle of a compile, and
-that of ugr_track at the second reset of its testbench. The runs of ugr_intake and ugr_out with
-12,000 and 10,000 cycles were made first, with the former defaults, and an earlier replay of the
-whole ugr_regs run, without its second window, also passed (44 cycles a second).
+fakeregfile_64x64 in ugr_track. The second window of ugr_regs starts at the reset that its testbench
+asserts during a commit, that of ugr_code at the reset in the middle of a compile, and that of
+ugr_track at the second reset of its testbench. The runs of ugr_intake, ugr_out and ugr_code with
+12,000, 10,000 and 10,000 cycles were made first, with the former defaults, and an earlier replay of
+the whole ugr_regs run, without its second window, also passed (44 cycles a second).
 
 Every output of the six units was compared. The whole runs of ugr_regs and ugr_llr reach the first
 statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161 requests) and the
 soft loads of ugr_llr (``llr_regs_table_req`` from cycle 48,793 and ``llr_ms_col`` from cycle
 48,802, 13 table reads and 1,937 columns). Neither testbench asserts a reset between its first one
-and these requests, so no shorter window can reach them. The ugr_code list outputs were compared
-in the second window only, because the first 10,000 cycles contain no list read.
+and these requests, so no shorter window can reach them. The list outputs of ugr_code are first
+read at cycle 14,607, so the run with 10,000 cycles compared them in its second window only.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
