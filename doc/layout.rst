@@ -235,13 +235,14 @@ ugr_llr     27,018       0               0 to 81,940            8 of 8   pass   
             macro
 =========== ============ =============== ====================== ======== ====== =========
 
-The macros are 5 fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in
-ugr_out, 60 fakeregfile_128x64 and 21 fakeram7_64x28 in ugr_code, and 4 fakeram7_256x256 and 2
-fakeregfile_64x64 in ugr_track. The second window of ugr_regs starts at the reset that its testbench
-asserts during a commit, that of ugr_code at the reset in the middle of a compile, and that of
-ugr_track at the second reset of its testbench. The runs of ugr_intake, ugr_out and ugr_code with
-12,000, 10,000 and 10,000 cycles were made first, with the former defaults, and an earlier replay of
-the whole ugr_regs run, without its second window, also passed (44 cycles a second).
+The cell counts are those of ``make synth`` and include the macros. The macros are 5
+fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in ugr_out, 60
+fakeregfile_128x64 and 21 fakeram7_64x28 in ugr_code, and 4 fakeram7_256x256 and 2 fakeregfile_64x64
+in ugr_track. The second window of ugr_regs starts at the reset that its testbench asserts during a
+commit, that of ugr_code at the reset in the middle of a compile, and that of ugr_track at the
+second reset of its testbench. The runs of ugr_intake, ugr_out and ugr_code with 12,000, 10,000 and
+10,000 cycles were made first, with the former defaults, and an earlier replay of the whole ugr_regs
+run, without its second window, also passed (44 cycles a second).
 
 Every output of the six units was compared. The whole runs of ugr_regs and ugr_llr reach the first
 statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161 requests) and the
@@ -260,11 +261,18 @@ A routed netlist (the routed ``6_final.v`` of ``make pnr``) is replayed with
 Unit        Layout        ``GATE_CYCLES`` Replayed cycles      Outputs  Result Cycles a
                                                                compared        second
 =========== ============= =============== ==================== ======== ====== =========
+ugr_track   ``make pnr``  60,000          0 to 59,999 and      9 of 9   pass   105 and
+            at 8dacb1e,                   624,420 to 630,467                   91
+            18,174 cells,
+            6 macros
 ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   not
             at ffe68d3,                                                        recorded
             no macro
 =========== ============= =============== ==================== ======== ====== =========
 
-The routed ugr_intake netlist is that of the layout under Results, made before 8dacb1e, and it has
-not been replayed since. No routed netlist of ugr_regs, ugr_out, ugr_code or ugr_track had been
-replayed when these runs were made.
+The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which finished
+routing with no unrouted net and no router DRC violation but failed on a hold slack of -0.4 ps at
+the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
+cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
+that of the layout under Results, made before 8dacb1e, and it has not been replayed since. No routed
+netlist of ugr_regs, ugr_out or ugr_code had been replayed when these runs were made.
