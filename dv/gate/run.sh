@@ -59,28 +59,64 @@ if ! iverilog -g2012 -o "$replay/sim" -s tb_gate_replay -f dv/macros/macros.f "$
   fail "netlist build error, see $replay/build.log"
 fi
 
-# The first window starts at cycle 0. A reset asserted after it starts a window of its own from
-# unknown flop values, because the netlist cannot be brought to the rtl state of that cycle.
-windows=(0)
-while read -r first; do
-  windows+=("$first")
-done < <(awk -v length_="$cycles" 'NR > 1 && $1 == "0" && previous == "1" && NR - 1 >= start + length_ \
-  { start = NR - 1; print start } { previous = $1 }' "$vectors")
-((cycles == 0)) && windows=(0)
+# The first window starts at cycle 0. A later reset starts a window of its own from unknown flop
+# values, because the netlist cannot be brought to the rtl state of that cycle. With a cycle count
+# of 0 the first window is the whole run, and the run from each later reset to the next one is
+# replayed again from unknown values.
+resets=$(awk 'NR > 1 && $1 == "0" && previous == "1" { print NR - 1 } { previous = $1 }' "$vectors")
+windows=("0:$cycles")
+if ((cycles == 0)); then
+  previous=""
+  for first in $resets; do
+    [[ -n $previous ]] && windows+=("$previous:$((first - previous))")
+    previous=$first
+  done
+  [[ -n $previous ]] && windows+=("$previous:0")
+else
+  end=$cycles
+  for first in $resets; do
+    if ((first >= end)); then
+      windows+=("$first:$cycles")
+      end=$((first + cycles))
+    fi
+  done
+fi
 
-rm -f "$replay"/run_*.log "$replay/time"
+rm -f "$replay"/run_*.log "$replay"/time*
 failed=()
-for first in "${windows[@]}"; do
+for window in "${windows[@]}"; do
+  first=${window%:*}
+  length=${window#*:}
   log=$replay/run_$first.log
-  TIMEFORMAT="replay from $first %R s"
+  TIMEFORMAT=%R
   { time timeout "${GATE_TIMEOUT:-3600}" vvp -n "$replay/sim" "+gate_vectors=$vectors" \
-    "+gate_first=$first" "+gate_cycles=$cycles" >"$log" 2>&1; } 2>>"$replay/time"
+    "+gate_first=$first" "+gate_cycles=$length" >"$log" 2>&1; } 2>"$replay/time_$first"
   status=$?
   if ((status == 124)); then
     failed+=("$first (time-out)")
   elif ((status != 0)) || grep -q 'FAIL' "$log" || ! grep -q '^PASS' "$log"; then
     failed+=("$first")
   fi
+
+  # replay speed
+  sed -nE 's/^(PASS|FAIL) \S+ cycles ([0-9]+) to ([0-9]+),.*/\2 \3/p' "$log" |
+    awk -v seconds="$(tail -n 1 "$replay/time_$first")" '{ cycles = $2 - $1 + 1
+      printf "window %d to %d, %d cycles in %.0f s, %.1f cycles/s\n", $1, $2, cycles, seconds,
+        cycles / (seconds > 0 ? seconds : 1) }' >>"$replay/time"
 done
 ((${#failed[@]} == 0)) || fail "replay from cycle ${failed[*]}, see $replay/run_<cycle>.log"
+
+# An output that no window compared is listed, because its valid output was never asserted.
 grep -h '^PASS' "$replay"/run_*.log | tee "$replay/result"
+awk '$1 == "output" && $3 == "compared" {
+    if (!($2 in count)) names[++outputs] = $2
+    count[$2] += $4
+  }
+  END {
+    for (position = 1; position <= outputs; position++) {
+      if (count[names[position]] > 0) compared++
+      else missing = missing " " names[position]
+    }
+    printf "compared %d of %d outputs%s\n", compared, outputs, missing == "" ? "" : ", never compared:" missing
+  }' "$replay"/run_*.log | tee -a "$replay/result"
+cat "$replay/time"
