@@ -261,10 +261,12 @@ A routed netlist (the routed ``6_final.v`` of ``make pnr``) is replayed with
 Unit        Layout        ``GATE_CYCLES`` Replayed cycles      Outputs  Result Cycles a
                                                                compared        second
 =========== ============= =============== ==================== ======== ====== =========
-ugr_track   ``make pnr``  60,000          0 to 59,999 and      9 of 9   pass   105 and
-            at 8dacb1e,                   624,420 to 630,467                   91
+ugr_track   ``make pnr``  100,000         0 to 99,999 and      9 of 9   pass   90 and
+            at 8dacb1e,                   624,420 to 630,467                   82
             18,174 cells,
             6 macros
+ugr_track   the same      60,000          0 to 59,999 and      9 of 9   pass   105 and
+                                          624,420 to 630,467                   91
 ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   not
             at ffe68d3,                                                        recorded
             no macro
@@ -274,5 +276,5 @@ The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``,
 routing with no unrouted net and no router DRC violation but failed on a hold slack of -0.4 ps at
 the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
-that of the layout under Results, made before 8dacb1e, and it has not been replayed since. No routed
-netlist of ugr_regs, ugr_out or ugr_code had been replayed when these runs were made.
+that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The layouts of
+ugr_regs, ugr_out and ugr_code had not been made, so no routed netlist of them has been replayed.
