@@ -276,5 +276,6 @@ The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``,
 routing with no unrouted net and no router DRC violation but failed on a hold slack of -0.4 ps at
 the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
-that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The layouts of
-ugr_regs, ugr_out and ugr_code had not been made, so no routed netlist of them has been replayed.
+that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The
+layouts of ugr_regs, ugr_out and ugr_code had not been made, so no routed netlist of them has been
+replayed.
