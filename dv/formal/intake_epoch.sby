@@ -25,16 +25,17 @@ cover: smtbmc boolector
 cover_swap: smtbmc boolector
 
 [script]
-order: read_slang -G GROUP=1 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
-progress: read_slang -G GROUP=2 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
-epoch: read_slang -G GROUP=3 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
-cover_swap: read_slang -G GROUP=3 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
-cover: read_slang --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
+order: read_slang -G GROUP=1 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
+progress: read_slang -G GROUP=2 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
+epoch: read_slang -G GROUP=3 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
+cover_swap: read_slang -G GROUP=3 --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
+cover: read_slang --top ugr_intake_epoch_fv ugr_pkg.sv ugr_fv_pkg.sv ugr_ram_pkg.sv ugr_ram_1r1w.sv ugr_intake_queue.sv ugr_intake.sv ugr_regs_epoch.sv ugr_intake_fv_tags.sv ugr_intake_epoch_fv.sv
 prep -top ugr_intake_epoch_fv
 
 [files]
 rtl/ugr_pkg.sv
 dv/formal/ugr_fv_pkg.sv
+rtl/ugr_ram_pkg.sv
 rtl/ugr_ram_1r1w.sv
 rtl/ugr_intake_queue.sv
 rtl/ugr_intake.sv
