@@ -278,3 +278,21 @@ to the second. ``dv/formal/style_equiv.sh`` copies the old files from git into
 ``build/style_equiv``, runs the six proofs one after another, prints the partitions proved per
 module and fails unless every partition is proved. It is run by hand from the repository root and is
 not part of ``make formal`` or CI.
+
+==================  ==========================================================================
+Unit                Result
+==================  ==========================================================================
+``ugr_code``        equivalent, 185 partitions proved (60 in ugr_code, 52 in ugr_code_compile,
+                    64 in ugr_code_layers and 9 in ugr_code_lists)
+``ugr_verify``      equivalent, 757 partitions proved
+``ugr_out``         equivalent, 143 partitions proved
+``ugr_ms_load``     equivalent, 38 partitions proved
+``ugr_bf_dec``      equivalent, 77 partitions proved, with a time limit of 3,600 s (a first run
+                    with a shorter limit was stopped with 46 proved)
+``ugr_ms_phase1``   not decided by eqy (abc pdr timed out on ``row_s2_q``); the change only splits
+                    declarations, and Yosys writes the same netlist for both versions
+==================  ==========================================================================
+
+The ugr_ms_phase1 comparison reads each version with ``read_slang --keep-hierarchy``, the RAM
+wrappers as black boxes, runs ``proc`` and ``opt_clean -purge`` and compares the output of
+``write_verilog -noattr`` as text. It was run by hand and is not scripted.
