@@ -66,34 +66,30 @@ under traffic through a shadow copy and an epoch commit.
 
 The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys, eqy and Icarus Verilog
 on PATH, and Python 3 with NumPy and pytest. The continuous-integration script `.ci/run` installs the
-Debian and Python packages and checks the rest.
+Debian and Python packages (ccache among them) and checks the rest.
 
 | Command | What it does |
 | --- | --- |
-| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` |
+| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
 | `make test` | unit testbenches on three seeds, top-level tests on seed 1 and the model's pytest suite, every bench built with line and user coverage |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
-| `make mutants` | deliberate one-line faults applied to copies, each run against its test (outside CI) |
-| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` and `make mutants` (outside CI) |
+| `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
+| `make regress` | seeds 2 and 3 of the top-level tests and `make test-long` (outside CI) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
-| `make gate UNIT=name` | the unit testbench's port values replayed on the unit's netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
+| `make gate UNIT=name` | the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
-`.ci/run` runs lint, `make test`, elaboration, the proofs and coverage. Seeds 2 and 3 of the
-top-level tests, the long tests and the mutants are outside CI, because with them `.ci/run` would not
-finish within an hour on a two-core machine (the mutants alone took 29 minutes on two cores).
-`make regress` runs them. On 21 December 2026 seeds 2 and 3 gave 84 passed and 2 failed, the two
-being top_latency_soft_cluster (known issue), on a shared machine with three times the usual time
-limits. The mutants gave 27 of 30 killed, with M012 and M027 waived and M028 listed. M024 and M031 were
-killed by the testbench watchdog in a second run, after the first run's time limit had proved too
-short for it. The four rows added since (M032 to M035, on the min-sum arithmetic) were each killed by
-tb_ms in a run of those rows alone, and M008 and M025, whose lines moved by a few lines, have not
-been run again. The long tests last ran on 20 December 2026, before the soft path was added.
+`.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
+of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take well
+over an hour on a two-core machine, and `make regress` runs them. Seeds 2 and 3 last ran on an
+earlier commit, before the three newest top-level tests and the explicit-enable changes of ugr_code
+and ugr_verify, and gave 84 passed and 2 failed, the two being top_latency_soft_cluster (known issue).
+The long tests last ran before the soft path was added.
 
 ## Documents
 
@@ -103,41 +99,46 @@ formal proofs, timing, layout and the design review.
 
 ## Measured results
 
-Figures from simulation of ugr_top (Verilator, the top-level testbench, seed 1), from unit
-testbenches, from the reference model and from synthesis of each unit alone. The make target that
-measured each is given; `doc/testbench.rst`, `doc/model.rst` and `doc/timing.rst` have the details.
+The simulation figures, coverage and mutants come from one run of `.ci/run` on commit 760ec65 (the
+top-level tests on seed 1). Later commits changed no RTL and no test stimulus or check. The model,
+synthesis, layout and gate-level figures were taken on commit 8dacb1e unless a row names another.
+The RTL changes after 8dacb1e (explicit enables in ugr_code and ugr_verify, named widths in ugr_out,
+ugr_bf_dec, ugr_ms_load and ugr_ms_phase1) are proved equivalent to it by eqy, except ugr_ms_phase1,
+where eqy did not decide and Yosys gives the same netlist for both versions (chapter Formal
+verification). The chapters Top-level testbench, Reference model, Timing and Layout give the
+details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
 | sense-port stall cycles, four channels at 2.4 GB/s, hard decoding at about three iterations, tR 2,000 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput` |
-| the same at tR 500 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput_short_tr` |
-| cycles from a hard codeword's last input beat to its completion, same runs | at most 1,500 | at most 1,065 | `test-bench-top_throughput` |
+| cycles from a hard codeword's last input beat to its completion, same run | at most 1,500 | at most 1,065 (average 800) | `test-bench-top_throughput` |
+| the two figures above at tR 500 to 3,000 | 0 and at most 1,500 | 0 on every port, at most 795 cycles | `test-bench-top_throughput_short_tr` |
 | latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
-| the same under rated hard traffic while ugr_ms loads and drains soft jobs (23 to 28 hard codewords inside a ugr_ms window) | at most 1,500 | at most 1,073 on seeds 1 to 3 | `test-bench-top_latency_soft` |
+| the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 841 over 253 hard codewords | `test-bench-top_latency_soft` |
 | soft decode, fixed 10 iterations, default code, four soft jobs queued, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
-| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 (the earlier cap of 15 failed 58, 25 and 16 of 5,000) | `floor` |
-| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.5 % higher | `test-bench-top_commit_rate` |
+| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 | `floor` |
+| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.55 % higher (38,091 cycles against 38,300) | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
-| code compile, default code and R = 20 | at most 8,000 cycles | 2,674 and 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms before the magnitude cap), next ugr_intake +648 ps and ugr_verify +656 ps | `synth UNIT=<unit>` |
-| the same for the ugr_ms phase-1 and phase-2 stages with the magnitude cap | 0 or more | +528 ps and +501 ps | `synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`, `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
-| RAM macros of the whole design, sum of the units | none set | 549 (807 before the tiling rule of the timing chapter) | `elab`, `synth UNIT=<unit>` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass, 10,000 to 20,000 cycles each plus a mid-traffic reset window where the testbench has one | `gate UNIT=<unit>` |
-| the routed ugr_intake netlist, the same check | the same | pass, 3,000 cycles, 11 of 11 outputs | `gate UNIT=ugr_intake NETLIST=...` |
-| ugr_llr placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
-| the same for ugr_intake | 0, 0, 0 or more | 0, 0, +557 ps setup and +35 ps hold | `pnr UNIT=ugr_intake` |
+| code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), next ugr_verify +656 ps and ugr_seq +666 ps; ugr_sbuf +762, ugr_regs +764 and ugr_track +919 ps; ugr_intake, ugr_llr, ugr_out, ugr_bf and ugr_code from older commits, +648 ps or more | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
+| RAM macros of the whole design | none set | 537 (807 before the tiling rule of the timing chapter) | `elab` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared; the whole testbench run for four units, 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
+| the routed ugr_track netlist, the same check | the same | pass, 100,000 cycles and a reset window, 9 of 9 outputs | `gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000` |
+| ugr_llr placed and routed (commit not recorded): unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
+| the same for ugr_intake (commit ffe68d3) | 0, 0, 0 or more | 0, 0, +557 ps setup and +35 ps hold | `pnr UNIT=ugr_intake` |
+| the same for ugr_track | 0, 0, 0 or more | 0, 0, +824 ps setup, hold +61 ps at WC and **-0.4 ps at BC** (miss) | `pnr UNIT=ugr_track NUM_CORES=5` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines, 99.1 % branches, 22 of 22 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed, M008 and M025 among them; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
+| cost of one mutant (CPU time, build and run) | none set | about 27 s on a unit bench (87 s before ccache), 100 to 190 s on the top-level bench (about 400 s before), and about 510 s for a fault that changes the model header (M025) | `mutants` |
 
-The synthesis figures are without placement or wire parasitics. They were taken on the RTL before
-the drain FIFO, the read request queue and the line helpers were shared between units and before
-ugr_regs was split in two, and eqy proves every module those changes touched equivalent to its
-earlier version. ugr_track, ugr_code and ugr_sbuf were synthesized again with the new RAM tiling
-(+919, +996 and +762 ps). The whole ugr_ms unit has not been synthesized with the magnitude cap.
+The synthesis figures are without placement or wire parasitics. ugr_seq, ugr_verify, ugr_sbuf, ugr_ms,
+ugr_regs and ugr_track were synthesized on commit 8dacb1e, ugr_ms with the magnitude cap. The other
+units keep the figures of older commits, and the timing chapter names the commit of each.
 
 ## Known issues
 
@@ -148,32 +149,48 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   cycles. The latency budget covers one engine held by a failing decode, and the decodes of that case
   average 4.15 iterations, outside the requirement's condition of at most three. Meeting 1,500 cycles
   there would need a lower iteration limit, preemption or a third decode engine.
-- The min-sum magnitude cap of 7 is timed in the two ugr_ms stages it changes (phase 1 +528 ps,
-  phase 2 +501 ps), and the whole ugr_ms unit has not been synthesized again with it.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
-  waivers. M012 and M027 (a cast of a one-bit operand to a narrower width) are waived with their eqy
-  proofs, and M028 (a clamp comparison that gives the same value at the boundary) is listed in
-  `dv/mutants/known_survivors.tsv` with the reason. The three proofs are run by hand with
-  `dv/mutants/equiv.sh` (M027's, on `ugr_drain_fifo` alone, takes about a minute), not in CI.
-- The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` now synthesizes
-  every unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros
-  with the former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB. Timing the joined
-  netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without that step, the
-  port paths meet 450 MHz with +755 ps or more and every path between two units has +880 ps or more,
-  but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run,
-  which meets +592 ps). Two attempts have been made; `doc/timing.rst` has the figures.
-- Only ugr_llr and ugr_intake have been placed and routed, and both pass `make pnr` (every net
-  routed, no router DRC violation, no negative slack at either corner). ugr_regs stalled in detailed routing on
-  its first attempt, and the wider macro halo and lower utilization now in `syn/config.mk` have been
-  taken through global routing only. ugr_out, ugr_code and ugr_track have not been run. ugr_seq,
-  ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what
-  one machine of this kind routes in a session, and ugr_top has no layout. `doc/layout.rst` has the
-  details.
-- `make gate` replays only part of each unit testbench (10,000 to 20,000 cycles, Icarus runs at 12 to
-  180 cycles a second), has been run on one routed netlist (ugr_intake, 3,000 cycles), and no
-  top-level test has been run on a netlist. The ugr_code and ugr_track runs used netlists of the
-  former RAM tiling. Three outputs were never compared (`regs_verify_stat_req`, `llr_regs_table_req` and
-  `llr_ms_col`), because no request falls inside the replayed windows.
+  waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to a
+  narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the same
+  value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The three
+  proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
+- The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` synthesizes every
+  unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros with the
+  former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB.
+  Timing the joined netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without
+  that step, the port paths meet 450 MHz with +755 ps or more and every path between two units has
+  +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in
+  the unit run, which meets +592 ps). Two attempts have been made, and the timing chapter has the
+  figures.
+- Synthesis figures not retaken on commit 8dacb1e: the flat run of ugr_bf was stopped in ABC after
+  41 minutes, so ugr_bf keeps its figure of commit e1f0ec0, and ugr_reset_sync, ugr_intake, ugr_llr,
+  ugr_code and ugr_out keep those of older commits. The units changed after 8dacb1e have not been
+  synthesized again.
+- Layout: ugr_llr and ugr_intake pass `make pnr`. ugr_track routes every net with no DRC violation
+  and meets setup at both corners, but misses hold at the fast corner by 0.4 ps on the chip enable of
+  a history RAM macro, because the flow repaired hold with no margin. `syn/config.mk` now repairs
+  hold with a margin of 20 ps, and that run has not been made (one attempt so far). ugr_regs stalled
+  in detailed routing on its first attempt with the former macro halo, and its second was stopped in
+  the floorplan for lack of time. ugr_out and ugr_code have not been run. ugr_seq, ugr_sbuf,
+  ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what one
+  machine of this kind routes in 24 GiB in reasonable time, and ugr_top has no layout. The chapter
+  Layout has the details.
+- Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
+  runs of 262,743 and 630,468 cycles. The synthesized netlists of ugr_code and ugr_out are those of
+  8dacb1e, before the explicit-enable change. Only the routed netlists of ugr_track and ugr_intake
+  have been replayed (the latter on commit ffe68d3, 3,000 cycles), and no top-level test has been run
+  on a netlist.
+- ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net reaches
+  a data path. The flops that drive those enables are already held low by the asynchronous reset, and
+  the gate keeps the random state of simulation before the first clock edge from writing the RAMs. It
+  was kept because the equivalence setup cannot prove its removal.
+- Findings of an RTL style read that are not applied, because they touch units whose layout and
+  timing figures were being taken: the frame table of ugr_ms_post is a small flop array with a
+  combinational read rather than a RAM wrapper instance; the completion queues of ugr_out are inline
+  flop arrays; about half of the RTL comments are short labels against roughly three quarters in the
+  house style, and some defend routine code; the checkers of ugr_bf and ugr_ms name 52 assertions
+  `a_*` rather than with the `ugr_` prefix, and two binds use `.*`; a few widths are written as
+  numbers in ugr_sbuf_port, ugr_track_est, ugr_llr, ugr_intake and ugr_line_pkg.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
@@ -185,11 +202,19 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   stimulus, and only top_history_order has meetings whose outcome does not depend on order; the
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
-  pytest check fails if a model change loses it).
-- The whole `.ci/run` took 47 minutes (2,826 s) on a clean clone with an empty HOME, held to two
-  cores (`taskset -c 0,1`), against an aim of thirty and the 120-minute CI limit. That run was made
-  before the repeated-flush checks (about 1,500 cycles) were added to top_flush. Other work loaded
-  the other six cores for its first 35 minutes. It gave 108 passed and 1 failed (the known
-  top_latency_soft_cluster seed), 9 of 9 proofs and the coverage above. On all eight cores of an
-  otherwise idle machine the same script took 15 minutes (924 s) on the final commit, with the same
-  results. The test command is over the aim of ten minutes, and the mutants are not in CI.
+  pytest check fails if a model change loses it); the wrap of the epoch number at 65,536 and RETIRED
+  for an epoch ahead of the active one have no top-level test; several of the FIFO underflow
+  assertions added to the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check.
+- `.ci/run` is over its aim of 60 minutes on two cores. On commit 760ec65, on a clean clone with an
+  empty HOME held to two cores (`taskset -c 0,1`) while other work ran on the other six, it took
+  74.5 minutes (4,469 s), under the limit of 90: 111 passed and 1 failed (the known
+  top_latency_soft_cluster) and 31 of 34 mutants killed. That run failed on three counts that later
+  commits fixed, each without a change to the RTL or to any test: the Verible format of the top-level
+  test module, two coverage exclusions of the RAM package, and the file lists of seven of the nine
+  proofs, which did not read the RAM package and so did not elaborate. Coverage read again from the
+  data of that run with the corrected exclusions passes with the figures above, and `make formal`
+  on commit 3880b1e passes 9 of 9 in 277 s on three jobs (670 s of CPU time in all). With those
+  seven proofs the two-core run is estimated at about 80 minutes. On commit 7907a13, held to six
+  cores (`taskset -c 2-7`), the same script took 40 minutes (2,414 s) with the same results. The
+  mutants are the largest part, about 30 minutes on two cores, and a top-level row that changes the
+  model's header rebuilds the whole top-level bench.
