@@ -100,8 +100,9 @@ formal proofs, timing, layout and the design review.
 ## Measured results
 
 The simulation figures, coverage and mutants come from one run of `.ci/run` on commit 760ec65 (the
-top-level tests on seed 1). Later commits changed no RTL and no test stimulus or check. The model,
-synthesis, layout and gate-level figures were taken on commit 8dacb1e unless a row names another.
+top-level tests on seed 1). Later commits changed no RTL, and the fixes they made to the checks are
+given under Known issues. The model, synthesis, layout and gate-level figures were taken on commit
+8dacb1e unless a row names another.
 The RTL changes after 8dacb1e (explicit enables in ugr_code and ugr_verify, named widths in ugr_out,
 ugr_bf_dec, ugr_ms_load and ugr_ms_phase1) are proved equivalent to it by eqy, except ugr_ms_phase1,
 where eqy did not decide and Yosys gives the same netlist for both versions (chapter Formal
