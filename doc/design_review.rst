@@ -2,11 +2,14 @@ Design review
 =============
 
 Each row below is a fault that was shown on a concrete case, either worked through the design
-before its RTL was written or found later in the same way. A row gives the failing case, its
-severity, the fix taken into the design (or the reason for none), the test or run that covers it,
-and its result. Tests are named as ``make test-bench-<name>`` runs them, and a run by its make
-target. The results are those of the last run of ``.ci/run`` that the README gives (the top-level
-tests on seed 1 and the unit testbenches on three seeds), except where a row names another run.
+before its RTL was written or found later in the same way. The first eleven rows come from the
+review of the plan before design, and the eleventh gives its two minor corrections. A row gives the
+failing case, its severity, the fix taken into the design (or the reason for none), the test or run
+that checks it, and its result. Where no test shows the fault, the row says so. Tests are named as
+``make test-bench-<name>`` runs them, and a run by its make target, so a figure in a row was
+measured by the test named with it. The results are those of the last run of ``.ci/run`` that the
+README gives (the top-level tests on seed 1 and the unit testbenches on three seeds), except where a
+row names another run.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +18,7 @@ tests on seed 1 and the unit testbenches on three seeds), except where a row nam
    * - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
      - Result
    * - One bit-flipping decode engine needs 219 cycles per codeword at three iterations against one
        arrival per 217.5 cycles, so the input queue grows without bound, and a codeword at the
@@ -23,22 +26,25 @@ tests on seed 1 and the unit testbenches on three seeds), except where a row nam
      - critical
      - ugr_bf has one load engine and two decode engines, each two block columns per cycle, and a
        loaded codeword goes to whichever engine is free.
-     - top_throughput, top_latency
-     - pass
+     - top_throughput (hard decoding at about three iterations, tR 2,000 to 3,000), top_latency
+     - pass, 0 stall cycles on every port and at most 1,065 cycles in top_throughput, at most 958
+       cycles behind the decode at the limit in top_latency
    * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
        every second commit at one commit per 20 us and locks table writes for a whole job lifetime.
      - critical
      - Three table slots rotate through active, draining and staging. The copy and compile go into
        the staging slot at the request, the shadow is locked only during the copy, and the swap
        waits for the draining epoch to retire.
-     - top_commit, top_commit_rate
-     - pass
+     - top_commit_rate (a commit every 9,000 cycles under the traffic of top_throughput), top_commit
+       (a RETRY job of epoch 1 completes after epoch 2 has swapped in)
+     - pass, throughput with commits 0.55 % higher than without in top_commit_rate
    * - Reserving a hard plane when a request enters the tag table caps the block at 45 jobs, so 64 in
        flight is never reached.
      - critical
      - A request is accepted into the tag table on a free tag and admitted later, oldest first, when
        a plane is free. The epoch is captured at admission.
-     - top_full_buffer
+     - top_full_buffer (64 jobs in flight while every read is held and the buffer is full),
+       top_soft_mixed
      - pass
    * - The 2-bit read generation wraps after four aborts or timeouts of one tag, so a late page of an
        old read lands in a reused tag's plane and completes CLEAN with another page's data.
@@ -46,49 +52,69 @@ tests on seed 1 and the unit testbenches on three seeds), except where a row nam
      - Each read port has a cancel channel, every accepted read ends exactly once (last page or
        cancel marker), a tag keeps one read outstanding and is not freed before its read has ended,
        and a flush ends every read of a channel.
-     - top_sense_timeout, top_stale, top_cancel_cross, top_abort, top_reset_traffic
+     - top_sense_timeout, top_cancel_cross (a timed-out read whose page lands while its cancel
+       waits), top_abort, top_stale, top_reset_traffic
      - pass
    * - Planes and soft slots freed only at a decode verdict leak on ERASED, a failed strobe read, a
        timeout or an abort, and quiesce never reports idle.
      - critical
      - Every terminal transition releases the job's segments and soft slot after its queued line
        writes drain. Free plus held segments equal 768 and free plus held slots equal four, both as
-       asserted invariants.
-     - sbuf, top_soft_abort, top_soft_fail (each followed by a run that fills the buffer), and the
-       segment and slot assertions in every top-level test
+       asserted invariants. The segment count has no formal proof.
+     - sbuf, top_soft_fail (ERASED, a malformed strobe read, a stage-S timeout and a failed stage-T
+       read) and top_soft_abort, each followed by a run that fills the buffer, and the
+       ugr_sbuf_segment_count and ugr_sbuf_slot_count assertions in every test that contains ugr_sbuf
      - pass
    * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
        soft load is slow and four ports merging strobes overload a bank.
      - major
      - Four soft slots get eight banks of their own, with the d bits of a column as one 512-bit word.
      - sbuf (four channels merging strobes with no tready-low cycle, soft load cycle count),
-       top_soft_merge
-     - pass
+       top_soft_merge. The soft load cycle count is not measured in top_soft_throughput, because the
+       load is not visible at the ports of ugr_top.
+     - pass, 0 stall cycles on every port in top_soft_merge, a soft load of 149 columns in 155
+       cycles (at most 163 beside hard reads) in sbuf
    * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
        draining at one column per cycle, put the fourth codeword past 1,500 cycles.
      - major
      - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
        a function of the iteration limit.
-     - top_latency, top_latency_soft (ugr_ms draining at the same time)
-     - pass
+     - top_latency (no soft job), top_latency_soft (rated hard traffic while ugr_ms loads and
+       drains). No test lands four pages together behind a decode at the limit while ugr_ms drains.
+     - pass, at most 958 and 841 cycles. top_latency_soft_cluster fails with 2,094 cycles on seed 1
+       and up to 2,428 on seeds 2 and 3 (known issue). In it eight decodes at the limit land
+       together, which lies outside the condition of the target.
    * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
        and a pass takes twice as long.
      - major
      - ugr_code writes one copy of the column list per consumer, in parallel.
-     - code, top_throughput
+     - code (all four list ports read back to back at once), top_throughput
      - pass
    * - Holding a soft slot for the whole min-sum decode limits soft throughput when tR is long.
      - major
      - The soft slot is freed once the ugr_ms load has read it, and the hard plane is kept until the
        drain.
-     - top_soft_throughput (four soft jobs queued, tR 2,000 to 3,000 cycles, fixed 10 iterations)
-     - pass
+     - top_soft_throughput (16 soft jobs submitted at once, tR 2,000 to 3,000 cycles, fixed 10
+       iterations), tb_ms (one slot release per load, after its last column). At this tR four slots
+       held through the decode would also keep ugr_ms busy, so the run does not show the fault, and
+       no test runs at a tR near 10,300 cycles, where it appears.
+     - pass, 4,378 cycles per codeword (3.37 Gb/s). The long tR is not tested.
    * - Live counts that end at the completion handshake let one stalled completion port hold up every
        commit.
      - major
      - A job stops being live when its completion is queued, after its last write response.
-     - tb_out (live decrements while a channel is stalled), top_commit_cpl_hold
+     - top_commit_cpl_hold (epoch 1 retires and epoch 3 swaps in while three completions of epoch
+       1 wait at a held port), tb_out (one live-count release per job, other channels complete while
+       one port is stalled)
      - pass
+   * - A codeword was counted as 130 AXI beats, and the full-rate limit was stated with the page
+       transfer added to tR.
+     - minor
+     - A codeword is written in 129 beats (eight data bursts of 16 beats and one metadata beat), and
+       the full-rate limit is a bound on tR alone.
+     - the scoreboard in every top-level test (each job writes each of its 129 words exactly once),
+       tb_out. No test runs at the tR bound, because the throughput tests take tR up to 3,000 cycles.
+     - pass for the beat count. The tR bound is not tested.
    * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
        A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
        completes CLEAN with another page's data.
@@ -117,7 +143,7 @@ tests on seed 1 and the unit testbenches on three seeds), except where a row nam
        next cycle look like a duplicate, and it is dropped.
      - major
      - ugr_out frees tags with a per-tag vector in the handshake cycle itself.
-     - tb_out
+     - tb_out, top_tag_handshake
      - pass
    * - A malformed strobe page that ended its read at once would let the tag's next read start while
        the sequencer still sends the remaining strobes of the old read.
@@ -163,7 +189,7 @@ tests on seed 1 and the unit testbenches on three seeds), except where a row nam
        computed from that count.
      - regs (reads in the swap cycle and the three after), ``make formal`` (epoch handover), the
        ugr_regs_retired_not_live assertion in every test
-     - pass
+     - pass, ``make formal`` on commit 3880b1e
    * - In-order issue of the layer list leaves ugr_ms about 1 % of margin on the soft-decode rate,
        because a read of a column whose write is still in the pipeline stalls the whole layer.
      - major
