@@ -1,13 +1,13 @@
 Formal verification
 ===================
 
-SymbiYosys proves the tag table of ``ugr_intake`` and the epoch handover of ``ugr_regs``
-(``ugr_regs_epoch``). Neither unit has a size parameter, so every run is at full size with 64 tags,
-four channels, three slots and a 16-bit epoch. Where an induction closes, the proof is unbounded. The
-properties that need the acceptance-order list or several admissions in a row are checked from reset
-to a stated depth. ``make formal`` runs every task of every ``.sby`` file in ``dv/formal``, two at a
-time, and prints one line per task with its result and its method or depth. An undecided or timed-out
-task fails the target.
+SymbiYosys proves the properties below of the tag table of ``ugr_intake`` and of the epoch handover
+of ``ugr_regs`` (``ugr_regs_epoch``). Neither unit has a size parameter, so every run is at full
+size with 64 tags, four channels, three slots and a 16-bit epoch. Where an induction closes, the
+proof is unbounded. The properties that need the acceptance-order list or several admissions in a
+row are checked from reset to a stated depth. ``make formal`` runs every task of every ``.sby`` file
+in ``dv/formal``, two at a time, and prints one line per task with its result and its method or
+depth. An undecided or timed-out task fails the target.
 
 Each harness ties the unit's ports to a model built from the same ports and checks the unit against
 it with immediate assertions, the form that the Yosys front end takes. Every property is also written
@@ -35,7 +35,8 @@ intake_epoch_cover_swap  ``ugr_intake_epoch_fv``   cover, depth 11 from reset   
 The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
 run, because the bounded check of all groups together takes several times longer than the three
 apart. The inductions use the smtbmc engine (bitwuzla for ``ugr_intake``, yices for the queue), the
-bounded runs use abc bmc3, and the covers smtbmc.
+bounded runs use abc bmc3, and the covers smtbmc. ``make formal`` on commit 3880b1e passed all nine
+runs in 277 s on three jobs (670 s of processor time in all).
 
 Epoch handover
 --------------
@@ -264,9 +265,10 @@ Split                                       Gold                    Result
 ==========================================  ======================  ===============================
 
 The explicit flop enables and named widths of ``ugr_code``, ``ugr_verify``, ``ugr_bf_dec``,
-``ugr_ms_load``, ``ugr_ms_phase1`` and ``ugr_out`` are proved equivalent to their versions at
-8dacb1e in the same way, one eqy file per unit (``dv/formal/style_<unit>.eqy``) with the hierarchy
-of the unit kept and the RAM wrappers and ``ugr_code_rom`` as black boxes. Each enable takes in
+``ugr_ms_load`` and ``ugr_out`` are proved equivalent to their versions at 8dacb1e in the same way,
+and those of ``ugr_ms_phase1`` are compared in the same way without a decision (table below). There
+is one eqy file per unit (``dv/formal/style_<unit>.eqy``), with the hierarchy of the unit kept and
+the RAM wrappers and ``ugr_code_rom`` as black boxes. Each enable takes in
 every flag that its flops load, so a disabled flop would have loaded its own value and all flops are
 matched by name. The exception is the first walk stage of ``ugr_code_compile`` and
 ``ugr_code_layers``, whose column now holds while the stage is idle. Its column, its valid bit and

@@ -158,8 +158,8 @@ drain                               ceil(C / 2) + 2 at full ready
 decode at the iteration limit L     L x ceil(C / 2) + 16
 ==================================  ============================================================
 
-The testbench measures 45 to 52 cycles from the page count of ugr_llr to the result, beyond the stop
-slot, with ugr_seq ready 60% of the time.
+``make test-bench-tb_bf`` measures 45 to 52 cycles from the page count of ugr_llr to the result,
+beyond the stop slot, with ugr_seq ready 60% of the time.
 
 Verification
 ------------
@@ -187,7 +187,7 @@ after random delays, with garbage in the column beyond C, and the result and dra
 ready. The test fails unless both engines were busy while a drain was stalled, a mid-pass stop was
 timed and a decode ran to the limit.
 
-Run it with ``make test-bench-tb_bf`` (seeds 1 and 2), or within ``make test``. Seeds 1 to 3 pass.
+Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass.
 Altered copies of the RTL (a stop rule that looks back two slots, the stop check one stage early,
 stops only at pass boundaries, an abort seen only before the first pass, a wrong corrected-bit sum, a
 drain without the decisions, a drain of a decode that did not converge) each fail the test.

@@ -149,7 +149,7 @@ shorter stream leaves empty are written into its half in cycles in which that ha
 to write, and every pass has more such cycles than the 48 entries a layer can hold. Three cycles
 between passes drain the pipeline. The walk takes (R + 1) x (C + 3) cycles, so a whole compile
 takes 2,674 cycles at R = 16 and 3,350 at R = 20 from the request to ``code_regs_compile_done``, as
-measured by the testbench, well inside the limit of 8,000.
+``make test-bench-code`` measures them, well inside the limit of 8,000.
 
 List reads
 ----------
@@ -208,17 +208,19 @@ every cycle and compared with what was read after their own compile. Every R fro
 compiled, the code at R = 18 with rows 0 and 9 left without circulants, and the largest legal code
 (R = 20, every column of weight 5, 745 circulants) is timed against the limit.
 
-=============================  =========================================================
-Run                            Result
-=============================  =========================================================
-tb_code, seeds 1 to 3          pass, 54 compiles and 41 layer lists each, every cause
-                               produced, at most 3,350 cycles per compile (largest code),
-                               over 100,000 live-slot reads during compiles, 2,980
-                               cycles of initialization
-Verilator -Wall, slang         clean
-Yosys elaboration              no latch, loop, undriven or multiply driven net
-=============================  =========================================================
+==================================  =========================================================
+make target                         Result
+==================================  =========================================================
+``test-bench-code``, seeds 1 to 3   pass, 54 compiles and 41 layer lists each, every cause
+                                    produced, at most 3,350 cycles per compile (largest code),
+                                    over 100,000 live-slot reads during compiles, 2,980
+                                    cycles of initialization
+``lint`` (Verilator -Wall, slang)   clean
+``elab`` (Yosys)                    no latch, loop, undriven or multiply driven net
+==================================  =========================================================
 
-No formal proof has been made of this unit. Its synthesized netlist under the former RAM tiling
-rule passes ``make gate UNIT=ugr_code`` (chapter Layout, section Reset from unknown values), and the
-netlist of the present rule has not been replayed.
+No property of this unit has a formal proof. The explicit flop enables added after commit 8dacb1e
+are proved equivalent to that commit (chapter Formal verification, section Equivalence after a
+split). The netlist synthesized on commit 8dacb1e, before that change, passes ``make gate
+UNIT=ugr_code`` over its first 20,000 cycles and one reset window (chapter Layout, section Reset
+from unknown values).

@@ -117,11 +117,11 @@ flush commands name all four channels at once), aborted
 admissions cycle by cycle, the order and fields of every admission, the captured epoch, the
 reservation size, and that a normal admission that may go is never held more than 66 cycles.
 
-=============  =====  ==========================================
-Run            Seeds  Result
-=============  =====  ==========================================
-ugr_intake_tb  1 2 3  pass (2,650 to 2,970 admissions each)
-=============  =====  ==========================================
+=====================  =====  ==========================================
+make target            Seeds  Result
+=====================  =====  ==========================================
+``test-bench-intake``  1 2 3  pass (2,650 to 2,970 admissions each)
+=====================  =====  ==========================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
 proofs of its tag table.

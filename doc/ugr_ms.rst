@@ -180,12 +180,12 @@ load after the first soft read                  C cycles at full sbuf rate, plus
 drain                                           ceil(C / 2) + 2 at full ready
 ==============================================  ================================================
 
-The testbench measures 4,277 to 4,278 cycles per codeword at a fixed 10 iterations on the default code, with
-codewords back to back and random ready on the result, drain and soft read ports. This is 3.45 Gb/s
-of user data at 450 MHz, against a requirement of at most 4,915 cycles. The issue stage waited on
-writes in flight for 323 cycles per codeword. With the window cut to its first entry (issue in list
-order) the same run took 4,868 cycles per codeword, with 913 stall cycles per codeword, and gave the
-same results.
+``make test-bench-tb_ms`` measures 4,277 to 4,278 cycles per codeword at a fixed 10 iterations on
+the default code, with codewords back to back and random ready on the result, drain and soft read
+ports. This is 3.45 Gb/s of user data at 450 MHz, against a requirement of at most 4,915 cycles. The
+issue stage waited on writes in flight for 323 cycles per codeword. On a copy of the RTL with the
+window cut to its first entry (issue in list order) the same target took 4,868 cycles per codeword,
+with 913 stall cycles per codeword, and gave the same results.
 
 At E / 2 cycles per iteration a decode would take about 4,070 cycles. The default code has 725
 circulants, but the even and odd columns of a layer are not balanced, so its list has 392 entries

@@ -189,11 +189,11 @@ the first cycle. One directed sequence admits a job in the swap cycle and reads 
 cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, seven
 commits in all.
 
-=============  =====  ==========================================
-Run            Seeds  Result
-=============  =====  ==========================================
-ugr_regs_tb    1 2 3  pass (about 13,500 to 14,000 checks each)
-=============  =====  ==========================================
+===================  =====  ==========================================
+make target          Seeds  Result
+===================  =====  ==========================================
+``test-bench-regs``  1 2 3  pass (about 13,500 to 14,000 checks each)
+===================  =====  ==========================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
 proofs of its epoch handover.

@@ -211,7 +211,7 @@ The bank stage stalls while the lane uses the h line's bank, while a merge reads
 banks, and when it loses a bank pair to a hard read. A hard pair and a soft column that want the same
 bank pair in one cycle take turns, the winner of one such cycle losing the next. Without a stall a
 response follows its request by five cycles, and a load of C = 149 columns returns its last column
-155 cycles after its first request (testbench measurement below).
+155 cycles after its first request (``make test-bench-sbuf``, below).
 
 Rules for verification
 ----------------------
@@ -277,7 +277,7 @@ strobe pages it sends, and acts as ugr_seq, ugr_ms and the LLR table of ugr_regs
 Monitors that watch the write and merge stages inside the design check the last rule above.
 
 =====================================================  ===================================
-Measurement (seeds 1 to 3)                             Result
+``make test-bench-sbuf``, seeds 1 to 3                 Result
 =====================================================  ===================================
 tready low at 0.67 beat per cycle per port, with the   0 of 23,840 valid cycles
 load engine reading two lines per cycle

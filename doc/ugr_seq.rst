@@ -241,7 +241,7 @@ Bound checker
 Verification
 ------------
 
-The unit has no testbench of its own and is tested at the top level. Verilator ``-Wall`` and slang
-``-Wextra`` report nothing for ugr_seq with its checker or for the whole of ugr_top, and synthesis
-of the unit alone on ASAP7 gives 163,228 cells with a worst setup slack of +678 ps (hold +74 ps) at
-the slow corner and 2,222 ps.
+The unit has no testbench of its own and is tested at the top level. In ``make lint``, Verilator
+``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its checker or for the whole of
+ugr_top. ``make synth UNIT=ugr_seq`` on commit 8dacb1e gives 162,877 cells with a worst setup slack
+of +666 ps (hold +74 ps) at the slow corner and 2,222 ps.

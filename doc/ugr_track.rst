@@ -176,7 +176,7 @@ including gains of 0 and 15 and limits of 0, 1 and 255, group shifts from 0 to 1
 second phase, and a reset in the middle of traffic.
 
 =============================================  ==========================================
-Measurement (seeds 1 to 3)                     Result
+``make test-bench-track``, seeds 1 to 3        Result
 =============================================  ==========================================
 lookups back to back, every one a miss         1,000 accepted in 1,000 cycles
 updates back to back                           1,000 accepted in 1,996 cycles
@@ -190,6 +190,7 @@ spreads, moves at the limit and levels clamped at either end.
 
 Which invalid way an update fills cannot be seen at the ports, because the ranks of the valid ways
 follow only the order of the requests, so no test detects a wrong choice of invalid way. No formal
-proof has been made of this unit. Its synthesized netlist under the former RAM tiling rule passes
-``make gate UNIT=ugr_track`` (chapter Layout, section Reset from unknown values), and the netlist of
-the present rule has not been replayed.
+proof has been made of this unit. Its netlist synthesized on commit 8dacb1e passes ``make gate
+UNIT=ugr_track`` over its first 20,000 cycles and one reset window, and the routed netlist of ``make
+pnr UNIT=ugr_track`` passes over 100,000 cycles and the same window (chapter Layout, section Reset
+from unknown values).

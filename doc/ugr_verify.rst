@@ -143,14 +143,16 @@ are then sent to one die until CORR_SUM saturates, every counter of every die is
 phase, and a reset is applied in the middle of event traffic with a read in its first cycle after
 it.
 
-=============================  =========================================================
-Run                            Result
-=============================  =========================================================
-tb_verify, seeds 1 to 3        pass, 60 verdicts, 7,740 slot columns and 60 starts in age
-                               order each, about 80,300 statistics events, 1,200 clears
-                               and 5,300 reads compared each
-Verilator -Wall, slang         clean with the unit's checkers
-Yosys elaboration              no latch, loop, undriven or multiply driven net
-=============================  =========================================================
+=====================================  =========================================================
+make target                            Result
+=====================================  =========================================================
+``test-bench-verify``, seeds 1 to 3    pass, 60 verdicts, 7,740 slot columns and 60 starts in age
+                                       order each, about 80,300 statistics events, 1,200 clears
+                                       and 5,300 reads compared each
+``lint`` (Verilator -Wall, slang)      clean with the unit's checkers
+``elab`` (Yosys)                       no latch, loop, undriven or multiply driven net
+=====================================  =========================================================
 
-No formal proof and no gate-level run has been made of this unit.
+No property of this unit has a formal proof, and no gate-level run has been made of it. The
+explicit flop enables added after commit 8dacb1e are proved equivalent to that commit (chapter
+Formal verification, section Equivalence after a split).
