@@ -2,8 +2,8 @@ Design review
 =============
 
 Each row below is a fault that was shown on a concrete case, either worked through the design
-before its RTL was written or found later in the same way. The first eleven rows come from the
-review of the plan before design, and the eleventh gives its two minor corrections. A row gives the
+before its RTL was written or found later in the same way. The first eleven rows were found before
+any RTL was written, and the eleventh holds two minor corrections made at that time. A row gives the
 failing case, its severity, the fix taken into the design (or the reason for none), the test or run
 that checks it, and its result. Where no test shows the fault, the row says so. Tests are named as
 ``make test-bench-<name>`` runs them, and a run by its make target, so a figure in a row was
@@ -26,7 +26,8 @@ row names another run.
      - critical
      - ugr_bf has one load engine and two decode engines, each two block columns per cycle, and a
        loaded codeword goes to whichever engine is free.
-     - top_throughput (hard decoding at about three iterations, tR 2,000 to 3,000), top_latency
+     - top_throughput (tR 2,000 to 3,000, with a case set for hard decoding at about three
+       iterations, an average that the test does not check), top_latency
      - pass, 0 stall cycles on every port and at most 1,065 cycles in top_throughput, at most 958
        cycles behind the decode at the limit in top_latency
    * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
@@ -59,10 +60,11 @@ row names another run.
        timeout or an abort, and quiesce never reports idle.
      - critical
      - Every terminal transition releases the job's segments and soft slot after its queued line
-       writes drain. Free plus held segments equal 768 and free plus held slots equal four, both as
-       asserted invariants. The segment count has no formal proof.
+       writes drain. Free, reserved and held segments add up to 768 and free plus held slots equal
+       four, both as asserted invariants. The segment count has no formal proof.
      - sbuf, top_soft_fail (ERASED, a malformed strobe read, a stage-S timeout and a failed stage-T
-       read) and top_soft_abort, each followed by a run that fills the buffer, and the
+       read) and top_soft_abort, each followed by a run that fills the buffer, top_soft_fail_refill
+       (the same failures one at a time, each followed by a soft-slot check and a fill), and the
        ugr_sbuf_segment_count and ugr_sbuf_slot_count assertions in every test that contains ugr_sbuf
      - pass
    * - Soft planes in the general banks share a bank with the hard plane most of the time, so the
@@ -172,8 +174,8 @@ row names another run.
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
        the check messages that are later subtracted from it. With compared magnitudes up to 15, a
        posterior stuck at -31 fell to -13 when four of its messages shrank, the next row saw Q of the
-       wrong sign, and the decode walked from the codeword to nearly every bit wrong (0.25 to 0.75 %
-       of codewords below the correction limit).
+       wrong sign, and the decode walked from the codeword to nearly every bit wrong (0.25 to 1.2 %
+       of codewords below the correction limit in ``make accuracy`` and ``make floor``).
      - major
      - Compared magnitudes are capped at 7, so five messages of at most 6 leave a saturated posterior
        at least 1 of its own sign. The posterior width is kept.
