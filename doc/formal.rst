@@ -6,8 +6,8 @@ of ``ugr_regs`` (``ugr_regs_epoch``). Neither unit has a size parameter, so ever
 size with 64 tags, four channels, three slots and a 16-bit epoch. Where an induction closes, the
 proof is unbounded. The properties that need the acceptance-order list or several admissions in a
 row are checked from reset to a stated depth. ``make formal`` runs every task of every ``.sby`` file
-in ``dv/formal``, two at a time, and prints one line per task with its result and its method or
-depth. An undecided or timed-out task fails the target.
+in ``dv/formal``, two at a time unless ``FORMAL_JOBS`` sets another number, and prints one line per
+task with its result and its method or depth. An undecided or timed-out task fails the target.
 
 Each harness ties the unit's ports to a model built from the same ports and checks the unit against
 it with immediate assertions, the form that the Yosys front end takes. Every property is also written
@@ -197,12 +197,12 @@ What is not proved
 Simulation of the assertions
 ----------------------------
 
-=============  =====  ======
-Run            Seeds  Result
-=============  =====  ======
-ugr_intake_tb  1 2 3  pass
-ugr_regs_tb    1 2 3  pass
-=============  =====  ======
+=====================  =====  ======
+make target            Seeds  Result
+=====================  =====  ======
+``test-bench-intake``  1 2 3  pass
+``test-bench-regs``    1 2 3  pass
+=====================  =====  ======
 
 Faults planted one at a time in a copy of the RTL were each found both by the formal runs and by the
 assertions in simulation: no check of the freed-tag bit at lookup, a lost queue bypass, normal

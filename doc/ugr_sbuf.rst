@@ -249,7 +249,7 @@ for requests.
 Verification
 ------------
 
-The testbench ``tb_sbuf`` (make test, bench sbuf, seeds 1 to 3) drives the four sense ports with
+The testbench ``tb_sbuf`` (``make test-bench-sbuf``, seeds 1 to 3) drives the four sense ports with
 random valid gaps, issues reservations, reads, flushes, aborts and releases, and reads the planes back
 through ugr_llr. Its model of the planes and of the ones counts is computed in the testbench from the
 page data. Like ugr_seq, it issues a read only once the tag's ``sbuf_seq_plane_ready`` bit is set, and
@@ -295,9 +295,10 @@ the same beside hard plane reads at full rate          at most 163 cycles
 
 In the rated and full-rate tests the testbench waits 600 cycles between a read and its page.
 
-``make synth UNIT=ugr_sbuf`` with the soft banks, the strobe merge and the soft reads gives 114,284
-cells, 42 macros and a worst setup slack of +762 ps at the slow corner (2,222 ps clock, before
-placement) under the present RAM tiling rule. Under the former rule (commit e1f0ec0) it gave 140,707
-cells and +766 ps, on the path from ``sense_tid`` through the read-table lookup to the line-slot
-control, and a first run with the soft path gave +765 ps on the same path. The Timing chapter gives
-the figures. Formal proofs and gate-level simulation of this unit have not been run.
+``make synth UNIT=ugr_sbuf`` on commit 8dacb1e, with the soft banks, the strobe merge and the soft
+reads, gives 114,284 cells, 42 macros and a worst setup slack of +762 ps at the slow corner (2,222
+ps clock, before placement) under the present RAM tiling rule. Under the former rule (commit
+e1f0ec0) it gave 140,707 cells and +766 ps, on the path from ``sense_tid`` through the read-table
+lookup to the line-slot control, and a first run with the soft path gave +765 ps on the same path.
+The Timing chapter gives the figures. Formal proofs and gate-level simulation of this unit have not
+been run.

@@ -158,12 +158,12 @@ observation and an estimate never read in the same cycle.
 Verification
 ------------
 
-The testbench ``tb_track`` (make test, bench track, seeds 1 to 3) drives all ports against a reference
-written in the testbench from the Algorithms chapter. Its history is an array of ways with ranks, and
-its estimator keeps every observation of a job and picks the best two by a search at each request,
-so the incremental update of the records is checked against the definition. Expected responses are
-formed in the cycle of acceptance and compared in order, and all lookup and estimate responses are
-checked.
+The testbench ``tb_track`` (``make test-bench-track``, seeds 1 to 3) drives all ports against a
+reference written in the testbench from the Algorithms chapter. Its history is an array of ways with
+ranks, and its estimator keeps every observation of a job and picks the best two by a search at each
+request, so the incremental update of the records is checked against the definition. Expected
+responses are formed in the cycle of acceptance and compared in order, and all lookup and estimate
+responses are checked.
 
 The directed part fills one set, reorders it with lookups and checks which keys survive two
 evictions, offers an update and a lookup of one key together and in both orders, runs a clear alone
