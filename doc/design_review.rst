@@ -115,8 +115,9 @@ row names another run.
      - A codeword is written in 129 beats (eight data bursts of 16 beats and one metadata beat), and
        the full-rate limit is a bound on tR alone.
      - the scoreboard in every top-level test (each job writes each of its 129 words exactly once),
-       tb_out. No test runs at the tR bound, because the throughput tests take tR up to 3,000 cycles.
-     - pass for the beat count. The tR bound is not tested.
+       tb_out. No chapter states the tR bound, and no test runs at it, because the throughput tests
+       take tR up to 3,000 cycles.
+     - pass for the beat count. The tR bound is neither stated nor tested.
    * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
        A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
        completes CLEAN with another page's data.
