@@ -130,10 +130,10 @@ of the timing chapter (``make synth UNIT=<unit>``, ugr_ms with ``SYNTH_HIERARCHI
 ========== ======== ======== ========== =======
 Unit       Cells    Macros   Area (um2) Commit
 ========== ======== ======== ========== =======
-ugr_sbuf   114,284  42       105,732    8dacb1e
-ugr_seq    162,877  none     21,558     8dacb1e
-ugr_verify 164,524  none     21,986     8dacb1e
-ugr_ms     452,389  303      119,053    8dacb1e
+ugr_sbuf   114,284  42       105,732    3b00cdb
+ugr_seq    162,877  none     21,558     3b00cdb
+ugr_verify 159,329  none     21,374     3b00cdb
+ugr_ms     452,389  303      119,053    3b00cdb
 ugr_bf     882,967  72       128,072    e1f0ec0
 ========== ======== ======== ========== =======
 
