@@ -175,3 +175,15 @@ def test_soft_fail_case_loses_reads_in_stages_s_and_t():
     tracked = results[(3, 0)][0]
     assert (tracked.status.name, [stage for stage, _, _ in tracked.stages][-2:]) == (
         "RETRY", ["T", "T"])
+
+
+def test_latency_soft_four_case_has_a_soft_job_a_decode_at_the_limit_and_four_hard_pages():
+    case, results = outcomes("top_latency_soft_four")
+    soft = results[(0, 0)][0]
+    assert (soft.status.name, soft.stages[-1][0]) == ("SOFT", "S")
+    failing = case.jobs[1]
+    result = bf.decode(case.matrix, case.read_page(failing)((0, 0, 0, 0)), case.bf).item()
+    assert not result.converged and result.iterations == case.bf.iter_limit
+    hard = [results[key][0] for key in ((0, 2), (1, 0), (2, 0), (3, 0))]
+    assert all(done.status.name == "HARD" for done in hard)
+    assert sum(done.iterations for done in hard) <= 3 * len(hard)

@@ -9,6 +9,8 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   commit_shadow err_saturate cancel_cross quiesce_abort commit_cpl_hold xfer_multi \
   flush_live abort_enable commit_error
 TOP_LONG_TESTS := throughput_long commit_rate_long
+TOP_TESTS += latency_soft_four throughput_rated
+TOP_LONG_TESTS += soft_long_tr
 
 # case, scenario and time limit where they differ from the test name and 300 s
 top_throughput_short_tr_CASE := throughput
@@ -23,6 +25,8 @@ top_latency_soft_TIMEOUT := 600
 top_soft_fail_refill_TIMEOUT := 600
 top_commit_shadow_TIMEOUT := 600
 top_commit_cpl_hold_TIMEOUT := 600
+top_latency_soft_four_TIMEOUT := 600
+top_soft_long_tr_TIMEOUT := 3600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case

@@ -3055,6 +3055,226 @@ module ugr_top_test;
     end
   endtask
 
+  // first AXI write of each tag's user data
+  longint first_data_write[NUM_TAGS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    logic [AXI_ADDR_W-1:0] offset;
+    tag_t                  t;
+    if (tb.rst_n) begin
+      for (int c = 0; c < NUM_CHANS; c++)
+      if (tb.req_valid[c] && tb.req_ready[c]) first_data_write[tb.req_data[c].tag] = -1;
+      if (tb.axi_awvalid && tb.axi_awready) begin
+        offset = tb.axi_awaddr - {data_base[AXI_ADDR_W-1:12], 12'h0};
+        t = tag_t'(offset / AXI_ADDR_W'(DATA_STRIDE));
+        if (offset < AXI_ADDR_W'(NUM_TAGS * DATA_STRIDE) && first_data_write[t] < 0)
+          first_data_write[t] = cycle;
+      end
+    end
+  end
+
+  // ugr_bf decodes of one expected completion, counted as count_decodes counts them
+  function automatic bit expected_decodes(cpl_expect_t exp, output longint decodes,
+                                          output longint iterations);
+    longint limit = longint'(BF_ITER_LIMIT_DEFAULT);
+    decodes = 0;
+    iterations = 0;
+    case (exp.status)
+      CPL_CLEAN: ;
+      CPL_HARD: begin
+        decodes = 1;
+        iterations = longint'(exp.iterations);
+      end
+      CPL_RETRY: begin
+        decodes = longint'(exp.steps) + 1;
+        iterations = limit * longint'(exp.steps) + longint'(exp.iterations);
+      end
+      CPL_SOFT: begin
+        decodes = longint'(exp.steps);
+        iterations = limit * longint'(exp.steps);
+      end
+      default:   return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // The hard-path targets hold for decodes that average at most three iterations, so the case
+  // must stay inside that condition. The average is taken over the model's completions.
+  localparam real RATED_ITERATIONS = 3.0;
+
+  function automatic void rated_iterations_check();
+    longint decodes = 0;
+    longint iterations = 0;
+    longint job_decodes;
+    longint job_iterations;
+    int     jobs = 0;
+    int     uncountable = 0;
+    int     index;
+    real    average;
+
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      for (
+          int found = tb.u_sb.expects[c].first(index);
+          found != 0;
+          found = tb.u_sb.expects[c].next(index)
+      ) begin
+        jobs++;
+        if (tb.u_sb.expects[c][index].size() == 1 && expected_decodes(
+                tb.u_sb.expects[c][index][0], job_decodes, job_iterations
+            )) begin
+          decodes += job_decodes;
+          iterations += job_iterations;
+        end else uncountable++;
+      end
+    end
+    average = (decodes > 0) ? real'(iterations) / real'(decodes) : 0.0;
+    $display(
+        "FIGURE rated_iterations jobs %0d decodes %0d iterations %0d average %0.3f limit %0.1f",
+        jobs, decodes, iterations, average, RATED_ITERATIONS);
+    if (uncountable > 0)
+      tb_error($sformatf("%0d expected completions whose decodes cannot be counted", uncountable));
+    if (decodes == 0) tb_error("the case has no ugr_bf decode");
+    if (average > RATED_ITERATIONS)
+      tb_error($sformatf(
+               "the model's decodes average %0.3f iterations, above the rated %0.1f",
+               average,
+               RATED_ITERATIONS
+               ));
+  endfunction
+
+  // Four hard pages landing together behind a decode at the iteration limit while ugr_ms drains
+  // a soft decode. The soft job's reads pass the held ports, and the page at the limit is let
+  // through a fixed lead after the last soft page, which puts the soft drain among the four.
+  localparam int FOUR_LEAD = 2900;
+
+  task automatic run_latency_soft_four();
+    localparam int HARD_LINE_CHAN0 = 2;
+    tag_t        soft_tag = line_tag(0, 0);
+    tag_t        failing = line_tag(0, 1);
+    tag_t        hard_tags                 [NUM_CHANS];
+    int          hard_lines                [NUM_CHANS];
+    int          lead = FOUR_LEAD;
+    longint      soft_end;
+    longint      landed = 0;
+    longint      last_write = 0;
+    longint      worst = 0;
+    longint      iterations = 0;
+    cpl_expect_t exp;
+
+    void'($value$plusargs("soft_lead=%d", lead));
+    tb.set_sequencers(500, 500, 1, 1, 0, 100, 100);
+    tb.set_order_random(0);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      hard_lines[c] = (c == 0) ? HARD_LINE_CHAN0 : 0;
+      hard_tags[c]  = line_tag(c, hard_lines[c]);
+      tb.set_hold(c, 1);
+    end
+    tb.g_seq[0].u_bfm.pass[soft_tag] = 1;
+    boot();
+    start_script();
+
+    // soft job through stages H, R and T to its strobe read
+    while (port_soft_end[soft_tag] < 0) begin
+      @(posedge tb.clk);
+      if (cycle > 300_000) begin
+        tb_error("the soft read of channel 0 line 1 never landed");
+        return;
+      end
+    end
+    soft_end = port_soft_end[soft_tag];
+    tb.g_seq[0].u_bfm.pass[soft_tag] = 0;
+
+    // the page at the limit, then the four pages at once
+    while (cycle < soft_end + longint'(lead)) @(posedge tb.clk);
+    tb.g_seq[0].u_bfm.pass[failing] = 1;
+    while (reads_done[failing] == 0) @(posedge tb.clk);
+    tb.g_seq[0].u_bfm.pass[failing] = 0;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      while (!tb.sequencer_has_ready(c)) @(posedge tb.clk);
+    end
+    repeat (100) @(posedge tb.clk);
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    finish_traffic();
+
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      $display("FIGURE latency_soft_four channel %0d tag %0d cycles %0d landed %0d first_write %0d",
+               c, hard_tags[c], tb.u_sb.latency_of_tag[hard_tags[c]], first_read_end[hard_tags[c]],
+               first_data_write[hard_tags[c]]);
+      if (tb.u_sb.latency_of_tag[hard_tags[c]] == 0)
+        tb_error($sformatf("tag %0d was not measured as a hard codeword", hard_tags[c]));
+      if (tb.u_sb.latency_of_tag[hard_tags[c]] > worst)
+        worst = tb.u_sb.latency_of_tag[hard_tags[c]];
+      if (first_read_end[hard_tags[c]] > landed) landed = first_read_end[hard_tags[c]];
+      if (first_data_write[hard_tags[c]] > last_write) last_write = first_data_write[hard_tags[c]];
+      exp = tb.u_sb.expects[c][hard_lines[c]][0];
+      if (exp.status != CPL_HARD)
+        tb_error($sformatf("channel %0d line %0d is not HARD in the model", c, hard_lines[c] + 1));
+      iterations += longint'(exp.iterations);
+    end
+    $display(
+        "FIGURE latency_soft_four soft_page %0d limit_page %0d hard_pages %0d soft_first_write %0d",
+        soft_end, first_read_end[failing], landed, first_data_write[soft_tag]);
+    $display("FIGURE latency_soft_four maximum %0d limit %0d model_iterations %0.2f", worst,
+             HARD_LATENCY_LIMIT, real'(iterations) / real'(NUM_CHANS));
+
+    if (worst > longint'(HARD_LATENCY_LIMIT))
+      tb_error($sformatf(
+               "a hard codeword behind the failing one and the soft drain took %0d cycles", worst));
+    if (real'(iterations) / real'(NUM_CHANS) > RATED_ITERATIONS)
+      tb_error($sformatf(
+               "the four hard codewords average %0.2f iterations in the model",
+               real'(iterations) / real'(NUM_CHANS)
+               ));
+
+    // the soft job's data must leave after the four pages landed and before the last of them
+    if (!(first_data_write[soft_tag] > landed && first_data_write[soft_tag] < last_write))
+      tb_error($sformatf(
+               "the soft job wrote first at cycle %0d, outside the hard pages' %0d to %0d",
+               first_data_write[soft_tag],
+               landed,
+               last_write
+               ));
+  endtask
+
+  // Soft decode rate at a tR near 10,300 cycles with six strobes per job, where a soft slot held
+  // through the min-sum decode would leave ugr_ms waiting. The first SOFT_SLOTS soft reads start
+  // together and hide the slot turnaround, so the rate after them is checked as well.
+  localparam int LONG_TR = 10300;
+
+  task automatic run_soft_long_tr();
+    longint times  [$];
+    longint whole;
+    longint steady;
+
+    tb.set_sequencers(LONG_TR, LONG_TR, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.set_order_random(0);
+    tb.u_dram.aw_ready_pct = 75;
+    tb.u_dram.w_ready_pct  = 75;
+    $display("FIGURE soft_long_tr_setup tR %0d cycles, fixed 10 iterations", LONG_TR);
+    boot();
+    start_script();
+    finish_traffic();
+
+    foreach (tb.u_sb.cpl_log[i])
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) times.push_back(tb.u_sb.cpl_log[i].cycle);
+    if (times.size() < 4 * SOFT_SLOTS) begin
+      tb_error($sformatf("only %0d SOFT completions to measure", times.size()));
+      return;
+    end
+    times.sort();
+    whole  = (times[$] - times[0]) / (longint'(times.size()) - 1);
+    steady = (times[$] - times[SOFT_SLOTS-1]) / (longint'(times.size()) - longint'(SOFT_SLOTS));
+    $display("FIGURE soft_long_tr codewords %0d cycles_per_codeword %0d gbps %0.2f", times.size(),
+             whole, USER_BITS * CLOCK_HZ / real'(whole) / 1.0e9);
+    $display("FIGURE soft_long_tr after_first_slots cycles_per_codeword %0d gbps %0.2f limit %0d",
+             steady, USER_BITS * CLOCK_HZ / real'(steady) / 1.0e9, SOFT_CYCLES_LIMIT);
+    if (whole > longint'(SOFT_CYCLES_LIMIT))
+      tb_error($sformatf("soft decoding took %0d cycles per codeword", whole));
+    if (steady > longint'(SOFT_CYCLES_LIMIT))
+      tb_error($sformatf("soft decoding took %0d cycles per codeword after the first slots", steady
+               ));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -3154,6 +3374,15 @@ module ugr_top_test;
       "flush_live": run_flush_live();
       "abort_enable": run_abort_enable();
       "commit_error": run_commit_error();
+      "latency_soft_four": begin
+        want_status = int'(CPL_SOFT);
+        run_latency_soft_four();
+      end
+      "soft_long_tr": run_soft_long_tr();
+      "throughput_rated": begin
+        run_throughput(2000, 3000);
+        rated_iterations_check();
+      end
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
