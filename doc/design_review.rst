@@ -26,10 +26,12 @@ row names another run.
      - critical
      - ugr_bf has one load engine and two decode engines, each two block columns per cycle, and a
        loaded codeword goes to whichever engine is free.
-     - top_throughput (tR 2,000 to 3,000, with a case set for hard decoding at about three
-       iterations, an average that the test does not check), top_latency
-     - pass, 0 stall cycles on every port and at most 1,065 cycles in top_throughput, at most 958
-       cycles behind the decode at the limit in top_latency
+     - top_throughput (tR 2,000 to 3,000, with a case whose decodes average 3.04 iterations in the
+       model, just above the condition of the target), top_throughput_rated (the same at 2.94, with
+       the average checked), top_latency
+     - pass, 0 stall cycles on every port and at most 1,065 cycles in top_throughput, 0 stall
+       cycles and at most 1,057 cycles in top_throughput_rated (seeds 1 to 3, on the RTL of commit
+       3b00cdb), at most 958 cycles behind the decode at the limit in top_latency
    * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
        every second commit at one commit per 20 us and locks table writes for a whole job lifetime.
      - critical
@@ -82,10 +84,13 @@ row names another run.
      - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
        a function of the iteration limit.
      - top_latency (no soft job), top_latency_soft (rated hard traffic while ugr_ms loads and
-       drains). No test lands four pages together behind a decode at the limit while ugr_ms drains.
-     - pass, at most 958 and 841 cycles. top_latency_soft_cluster fails with 2,094 cycles on seed 1
-       and up to 2,428 on seeds 2 and 3 (known issue). In it eight decodes at the limit land
-       together, which lies outside the condition of the target.
+       drains), top_latency_soft_four (four pages behind a decode at the limit while ugr_ms drains a
+       soft decode, whose writes come among theirs)
+     - pass, at most 958 and 841 cycles, and 518, 776, 905 and 1,034 cycles for the four in
+       top_latency_soft_four (seeds 1 to 3, on the RTL of commit 3b00cdb), where the soft job's
+       writes push the fourth back by 129 cycles. top_latency_soft_cluster fails with 2,094
+       cycles on seed 1 and up to 2,428 on seeds 2 and 3 (known issue). In it eight decodes at the
+       limit land together, which lies outside the condition of the target.
    * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
        and a pass takes twice as long.
      - major
@@ -97,10 +102,12 @@ row names another run.
      - The soft slot is freed once the ugr_ms load has read it, and the hard plane is kept until the
        drain.
      - top_soft_throughput (16 soft jobs submitted at once, tR 2,000 to 3,000 cycles, fixed 10
-       iterations), tb_ms (one slot release per load, after its last column). At this tR four slots
-       held through the decode would also keep ugr_ms busy, so the run does not show the fault, and
-       no test runs at a tR near 10,300 cycles, where it appears.
-     - pass, 4,378 cycles per codeword (3.37 Gb/s). The long tR is not tested.
+       iterations), top_soft_long_tr (``make test-long``, 32 soft jobs at six strobes, tR 10,300,
+       fixed 10 iterations), tb_ms (one slot release per load, after its last column). At tR 2,000
+       to 3,000 four slots held through the decode would also keep ugr_ms busy, so only
+       top_soft_long_tr runs where the fault appears. No RTL copy with the fault has been run.
+     - pass, 4,378 cycles per codeword (3.37 Gb/s) in top_soft_throughput, and 4,376 to 4,377
+       (3.37 Gb/s) in top_soft_long_tr (seeds 1 to 3, on the RTL of commit 3b00cdb)
    * - Live counts that end at the completion handshake let one stalled completion port hold up every
        commit.
      - major

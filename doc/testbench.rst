@@ -179,8 +179,8 @@ when every check passed and at least one job completed. A case generation error 
 fails every affected test.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
-``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random`` and ``+trace_sequencers``, which prints every
-read accepted, page started and stall cycle.
+``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)
+and ``+trace_sequencers``, which prints every read accepted, page started and stall cycle.
 
 ``tb_selftest`` checks the models without the design. It senses 24 reads of random offsets, strobe
 counts and steps from a random array and compares every beat with pages sensed by the model
@@ -300,6 +300,8 @@ top_reset_first_cycle      requests, sense beats, a write response, ready on eve
 top_random                 every job kind on four channels, random gaps and backpressure
 top_throughput             hard-path throughput and latency at tR 2,000 to 3,000
 top_throughput_short_tr    the same at tR 500 to 3,000
+top_throughput_rated       the same on a case whose decodes average at most three iterations in the
+                           model, with that average checked (see below)
 top_latency                four pages landing together behind a decode at the iteration limit
 top_stale_after_reset      an old page owed from before a reset arrives on channel 0 after the new
                            job of its tag, on channel 1, has issued its read
@@ -331,6 +333,8 @@ top_latency_soft           rated hard traffic on four channels with four spaced 
                            the soft windows and zero stall cycles
 top_latency_soft_cluster   rated hard traffic with two soft jobs per channel presented together, so
                            that decodes at the iteration limit land eight at a time
+top_latency_soft_four      four hard pages landing together behind a decode at the iteration limit
+                           while ugr_ms drains a soft decode (see below); each within 1,500 cycles
 top_soft_mixed             hard and soft jobs, 64 in flight while every read is held
 top_history                a second read of a block group that hits the history and completes CLEAN,
                            a read of the next group that misses, stage T where every row fails, and
@@ -376,6 +380,8 @@ top_commit_error           five commits refused by one code limit each under tra
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
+top_soft_long_tr           (long list) 32 soft jobs at six strobes and a fixed 10 iterations, tR
+                           10,300 (see below); cycles per codeword at most 4,915
 =========================  ========================================================================
 
 top_abort aborts channel 2 twice. First the channel is enabled before the first commit, so four
@@ -471,6 +477,40 @@ time and hold both engines for about 3,300 cycles, and ugr_bf averages 4.15 iter
 target assumes one engine held by a failing decode, so this case lies outside it. The test checks only
 the latency, the stall cycles and that a soft job completed, and prints the other figures.
 
+top_latency_soft_four holds every sense port and lets only the reads of the soft job on channel 0
+through, so that job passes stages H, R and T alone and lands its four strobe pages. ugr_ms decodes
+it at a fixed 10 iterations. 2,900 cycles after its last strobe beat, channel 0 lets through a page
+on which ugr_bf runs to its iteration limit, and 100 cycles after that page has landed every channel
+lets go one hard page at once, at one beat per cycle with tR 500. The lead (``+soft_lead`` overrides
+it) was taken from runs at 2,650 to 3,150 cycles. Between 2,750 and 2,950 the soft job's 129 words
+are written among those of the four hard codewords and push the last of them back by 129 cycles. The
+test fails when a hard codeword takes more than 1,500 cycles, when the four are not HARD in the
+model or average more than three iterations there, or when the soft job's first write address does
+not come after the four pages have landed and before the first write address of the last of them. It
+prints the latency of each of the four.
+
+top_throughput_rated runs top_throughput on a case of its own, with the same seed and the cell sigma
+lowered from 12.5 to 12.3 DAC steps. After the run it counts the ugr_bf decodes of the model's
+expected completions as top_latency_soft counts them at the ports, and it fails when they average
+more than three iterations or when a completion cannot be counted. Its case averages 2.94 (471
+iterations over 160 HARD decodes). The case of top_throughput averages 3.04 (487 over 160), just
+above the condition of the hard-path targets, and the same check fails on it.
+
+top_soft_long_tr runs 32 soft jobs, eight per channel, with three strobe pairs on every page type, a
+fixed 10 min-sum iterations and tR 10,300 cycles on every read, at 2/3 beat per cycle. The
+requirement sets the soft decode rate with no condition on tR, and four channels at the rated input
+carry the nine pages of a soft job (three single reads and six strobes, 870 cycles each) in about
+1,960 cycles, well under the 4,915 cycles of one codeword. The target therefore binds at this tR,
+and the test checks it. A soft slot is held from its read request for tR plus six strobe pages
+(15,520 cycles) and the ugr_ms load, and four slots then keep up with one decode per 4,280 cycles.
+Held through the decode as well, they would not. The rate is taken over every SOFT completion, as in
+top_soft_throughput, and also from the fourth one on, because the first four soft reads start
+together and their decodes follow back to back without a slot turning over. Both must be at most
+4,915 cycles per codeword. Run by hand at tR 13,000 and 16,000 (``+tr_min`` and ``+tr_max``) the
+test gives 4,599 and 5,348 cycles per codeword from the fourth completion on, so a slot turns over
+in about tR + 5,390 cycles. A slot also held through a decode of 4,280 cycles would give about 4,990
+cycles per codeword at tR 10,300, and the test would fail.
+
 top_history_evict orders its jobs by the stimulus. Channel 0 writes key K, then a second job hits K
 and is held at its stage-H read. Channel 1 writes four other keys of the same set, so the fourth
 evicts K, and that fourth job completes while channels 2 and 3 hold the sense buffer full. The held
@@ -511,10 +551,19 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - 0
      - 0 on every port, latency average 678, maximum 834
      - test-bench-top_throughput_short_tr
+   * - sense stall cycles and hard latency, tR 2,000 to 3,000, 160 codewords at 2.94 iterations on
+       average in the model
+     - 0, at most 1,500 cycles
+     - 0 on every port, average 794, maximum 1,057 on seed 1 (maximum 938 to 1,057 on seeds 1 to 3)
+     - test-bench-top_throughput_rated
    * - hard latency behind a decode at the iteration limit
      - at most 1,500 cycles
      - maximum 958
      - test-bench-top_latency
+   * - the same while ugr_ms drains a soft decode at a fixed 10 iterations
+     - at most 1,500 cycles
+     - 518, 776, 905 and 1,034 cycles (the fourth), equal on seeds 1 to 3
+     - test-bench-top_latency_soft_four
    * - post-reset initialization
      - at most 4,096 cycles
      - 2,982
@@ -536,6 +585,11 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - at most 4,915 cycles per codeword (3.0 Gb/s)
      - 4,378 cycles per codeword (3.37 Gb/s)
      - test-bench-top_soft_throughput
+   * - soft decode, 32 soft jobs at six strobes and a fixed 10 iterations, tR 10,300
+     - at most 4,915 cycles per codeword (3.0 Gb/s)
+     - 4,376 to 4,377 cycles per codeword (3.37 Gb/s) on seeds 1 to 3, over every SOFT completion
+       and from the fourth on
+     - test-long
    * - sense stall cycles, soft reads of four channels merged at once at 2/3 beat per cycle
      - 0
      - 0 on every port

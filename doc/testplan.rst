@@ -74,10 +74,12 @@ Features
      -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
-top_latency, top_latency_soft, top_soft_throughput and top_commit_rate (chapter Top-level testbench,
-section Measured targets). The scoreboard checks the invariants in every top-level test. Each
-admitted tag completes once, each read carries the offsets of one epoch, and each corrected codeword
-matches the model bit for bit.
+top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
+top_soft_long_tr (``make test-long``) and top_commit_rate (chapter Top-level testbench, section
+Measured targets). top_throughput_rated also checks that the model's decodes of its case average at
+most three iterations, the condition of the hard-path targets. The scoreboard checks the
+invariants in every top-level test. Each admitted tag completes once, each read carries the offsets
+of one epoch, and each corrected codeword matches the model bit for bit.
 
 Corner cases
 ------------
