@@ -22,9 +22,9 @@ its slack lines is missing.
 
 The floorplan is sized from a core utilization of 40 % at an aspect ratio of 1, with a global
 placement density of 0.60. Units whose macros fill most of the core are given a lower utilization
-in ``syn/config.mk``: 30 % for ugr_regs and ugr_out and 25 % for ugr_code. Macros are placed by the
-flow's macro placer with a halo of 6 um at their sides and 2 um above and below (see Macro
-placement). Flow variables given on the make command line override these values, and the results
+in ``syn/config.mk``: 30 % for ugr_regs and ugr_out and 20 % for ugr_code. Macros are placed by the
+flow's macro placer with a halo of 6 um at their sides and 2 um above and below, and of 6 um on
+every side in ugr_code (see Macro placement). Flow variables given on the make command line override these values, and the results
 below list every one that was set.
 
 Cells are counted after detailed placement and include the tap, tie and buffer cells that the flow
@@ -120,6 +120,67 @@ overflow, and uses 9.7 % of the routing resources against 12.3 % with the former
 These placements were made by running the flow's own targets (``floorplan`` and ``grt``) with
 ``syn/config.mk`` by hand, up to global routing for ugr_regs and up to macro placement for ugr_out.
 They are not make targets of the project, and the detailed router has not been run on either halo.
+
+ugr_code was placed in the same way on commit 3b00cdb before its first layout, through the targets
+``floorplan``, ``place``, ``cts`` and ``grt`` with ``NUM_CORES=2``. Its synthesis gives 18,629
+cells, among them 60 fakeregfile_128x64 and 21 fakeram7_64x28 macros. With the halo of ugr_regs and
+a utilization of 25 %, every pin edge has at least 12 um in front of it and none faces the die
+edge. Nine pairs of pin edges face each other across a 12 um channel (seven pairs of fakeram7_64x28
+in ``u_shadow`` and two pairs of list banks), and global routing found no overflow there. The 36
+layer banks (``u_layers``) stand in six columns of six, 4 um apart from row to row, with every pin
+edge towards the logic on their west side. The nets of the five far columns therefore cross the
+first column, where the macros block M1 to M4 and only M6 runs horizontally. Global placement
+missed its routability target. After the fifth extra iteration of global routing, 1,977 of the
+1,988 overflowed gcells lay over that first column, all of them horizontal, and the router needed
+22 extra iterations and 46 minutes to clear the overflow.
+
+``syn/config.mk`` therefore gives ugr_code a halo of 6 um on every side, which opens 12 um streets
+with M2 and M4 tracks between the rows of banks, and a utilization of 20 % to make room for them.
+The placer again sets the layer banks in six columns of six with their pins towards the logic, and
+two pairs of list banks still face each other across 12 um. Global routing then needs five extra
+iterations and uses 11.5 % of the routing resources against 17.1 %. The first run was stopped in the
+buffer repair after global routing, once its congestion report had been written, and the second ran
+to the end of the ``grt`` target. The detailed router was run on neither.
+
+================================================== ================ ================
+Figure                                             Halo 6 um at the Halo 6 um on
+                                                   sides, 25 %      every side, 20 %
+================================================== ================ ================
+Die (um)                                           292.4 x 292.4    326.7 x 326.7
+Utilization after clock tree synthesis             27 %             22 %
+Pairs of pin edges 12 um apart                     9                2
+Cells (tie cells) within 4 um of a pin edge        1,509 (1,241)    2,177 (1,848)
+Weighted routing congestion of global placement    1.031, above     0.988, within
+                                                   target           target
+Overflowed gcells after the fifth extra iteration  1,988            1
+Extra global routing iterations                    22               5
+Overflow at the end of global routing              0                0
+Routing resources used                             17.1 %           11.5 %
+Global routing wirelength (um)                     1,147,528        987,163
+Hold buffers after clock tree synthesis            4,175            5,315
+Worst setup slack after clock tree synthesis (ps)  +21.8            +184.4
+================================================== ================ ================
+
+===== ========== ================= =================
+Layer Direction  Used, halo 6 um   Used, halo 6 um
+                 at the sides      on every side
+===== ========== ================= =================
+M2    horizontal 16.9 %            17.8 %
+M3    vertical   26.6 %            15.1 %
+M4    horizontal 14.7 %            12.1 %
+M5    vertical   17.9 %            6.9 %
+M6    horizontal 19.4 %            14.4 %
+M7    vertical   3.2 %             0.5 %
+===== ========== ================= =================
+
+Tap cells are not counted at the pin edges. The tie cells hold the unused data and mask pins of the
+macros (6,731 in the unit). The clock tree delay at the macro clock pins reaches 816 ps in the first
+run and 892 ps in the second, far more than the minimum input delay of 222 ps, so hold repair pads
+the inputs with chains of buffers. The worst setup path of each run starts at an input and runs
+through such a chain. After global routing of the second run the worst setup slack at the slow
+corner is +15.0 ps, on a path from the input ``bf_code_load_req`` into the read enable of a list
+bank, which the repair brought up from -77.2 ps. The parasitics of the detailed route may take that
+margin.
 
 Large units
 -----------

@@ -27,12 +27,16 @@ export GDS_ALLOW_EMPTY = fake.*
 # Every macro has all of its pins on one side edge, which the macro placer may turn towards a
 # neighbour. Macros are kept 12 um apart side by side, so each pin edge has room for its escapes and
 # for the tie cells of the unused data and mask pins.
-export MACRO_PLACE_HALO = 6 2
+# The layer banks of ugr_code stand in columns with every pin edge towards the logic, so the nets
+# of the far columns cross the near ones, where M6 is the only horizontal layer. Their rows are kept
+# 12 um apart as well, to give those nets M2 and M4 tracks between the macros.
+UGR_MACRO_PLACE_HALO_ugr_code = 6 6
+export MACRO_PLACE_HALO = $(or $(UGR_MACRO_PLACE_HALO_$(UGR_UNIT)),6 2)
 
 # lower utilization where the macros and their halos take most of the core
 UGR_CORE_UTILIZATION_ugr_regs = 30
 UGR_CORE_UTILIZATION_ugr_out = 30
-UGR_CORE_UTILIZATION_ugr_code = 25
+UGR_CORE_UTILIZATION_ugr_code = 20
 
 export CORE_UTILIZATION ?= $(or $(UGR_CORE_UTILIZATION_$(UGR_UNIT)),40)
 export PLACE_DENSITY ?= 0.60
