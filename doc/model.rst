@@ -207,11 +207,10 @@ min-sum, scale 1.0, cap 15   8 4 3 1 -8 -4 -3 -1         17.364       0.01636   
 ===========================  ==========================  ===========  ================  =====
 
 The target is a ratio of at least 0.90, and the default rule (cap 7, offset 1, scale 1.25) meets it
-with 0.920. The cap-7 row was measured with ``ACCURACY_ARGS="--only ms --jobs 6 --low 17.25 --high
-18.0"``, and its ratio uses the sum-product limit of the full run, which sees the same codewords and
-did not change. The cap-15 rows come from full runs over the bracket from 15 to 21 with 15 as the cap
-of the rule (``--scale 1.0`` for the last), and ``--magnitude-max 15`` gives the same arithmetic.
-The channel LLRs at the limit are 7.77,
+with 0.920. The sum-product and cap-7 rows come from one run of ``make accuracy
+ACCURACY_ARGS="--jobs 2"`` on commit 3b00cdb over the bracket from 15 to 21. The cap-15 rows come
+from earlier full runs over the same bracket with 15 as the cap of the rule (``--scale 1.0`` for the
+last), and ``--magnitude-max 15`` gives the same arithmetic. The channel LLRs at the limit are 7.77,
 4.09, 2.45 and 0.82 for regions 0 to 3 and the same with opposite sign for regions 4 to 7. The table
 values above are those at the limit.
 
@@ -219,8 +218,8 @@ values above are those at the limit.
 Sigma       sum-product  min-sum, cap 7    min-sum, cap 15   min-sum, cap 15,
                                                              scale 1.0
 ==========  ===========  ================  ================  ================
-15.000      0                              5                 0
-16.500      0                              13                1
+15.000      0            0                 5                 0
+16.500      0            0                 13                1
 17.250      0            0                 8                 0
 17.344                                                       1
 17.438                   2                 15                88
@@ -229,13 +228,13 @@ Sigma       sum-product  min-sum, cap 7    min-sum, cap 15   min-sum, cap 15,
 17.812      0
 17.906      19
 18.000      52           1,727             1,731             1,945
-21.000      2,000                          2,000             2,000
+21.000      2,000        2,000             2,000             2,000
 ==========  ===========  ================  ================  ================
 
-The table gives the failures out of 2,000 at each point that the bisection visited. The cap-7 sweep
-took 868 s on 6 processes at a load average of about 40 from other jobs. The full run with the cap of
-15 took 1,836 s on 8 processes at a load average between about 6 and 60, and its sum-product sweep
-took 1,531 s of it.
+The table gives the failures out of 2,000 at each point that the bisection visited. The run on commit
+3b00cdb took 3,262 s on 2 processes at a load average between about 15 and 21 from other jobs, and its
+sum-product sweep took 1,702 s of it. The full run with the cap of 15 took 1,836 s on 8 processes at a
+load average between about 6 and 60, and its sum-product sweep took 1,531 s of it.
 
 Error floor (make floor)
 ------------------------
