@@ -257,10 +257,12 @@ Fraction  Sigma   Raw BER  Failures, cap 7    Failures, cap 15
 0.9       17.051  0.01517  0 of 10,000        16 of 5,000
 ========  ======  =======  =================  ================
 
-With the cap of 7 no codeword failed at any point. The cap-15 column was measured with
+With the cap of 7 no codeword failed at any point. The cap-7 column comes from ``make floor
+FLOOR_ARGS="--jobs 2"`` on commit 3b00cdb, which took 1,969 s on 2 processes at a load average
+between about 16 and 18 from other jobs. The cap-15 column was measured earlier with
 ``FLOOR_ARGS="--magnitude-max 15 --count 5000"`` on the first 5,000 of the same codewords, and every
-one of its 99 failures ended with more than 35,000 wrong bits. The runs took 2,368 s and 905 s on 6
-processes at a load average of about 40 from other jobs.
+one of its 99 failures ended with more than 35,000 wrong bits. That run took 905 s on 6 processes at
+a load average of about 40.
 
 With the cap of 15, between 0.25 % and 1.2 % of codewords failed at every sigma from 15 to 17.44 in
 the two tables, and each failure at sigma 15 and at the floor points ended with more than 35,000
