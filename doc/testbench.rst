@@ -208,7 +208,17 @@ through ccache, whose cache is kept in ``build/ccache`` because CI runs with an 
 follow ``nproc``.
 
 The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``: seeds
-2 and 3 of the top-level tests and the long tests.
+2 and 3 of the top-level tests and the long tests. On commit 3b00cdb, ``make regress JOBS=2`` took
+4,205 s, of which the testbench build took 1,217 s, the seeds 2,443 s and the long tests 545 s. Every
+run passed except the known top_latency_soft_cluster, whose slowest hard codeword took 2,428 and 2,331
+cycles against 1,500.
+
+==================================  ====  ======  ======================================
+Part                                Runs  Passed  Failed
+==================================  ====  ======  ======================================
+top-level tests on seeds 2 and 3    112   110     top_latency_soft_cluster on both seeds
+long tests                          2     2       none
+==================================  ====  ======  ======================================
 
 Mutants
 -------
@@ -505,11 +515,11 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_throughput
    * - sense stall cycles and hard latency, 800 codewords
      - 0, at most 1,500 cycles
-     - 0 on every port, average 632, maximum 748
+     - 0 on every port, average 795, maximum 1,071
      - test-long
    * - sense stall cycles, tR 500 to 3,000, 160 codewords
      - 0
-     - 0 on every port, latency average 678, maximum 834
+     - 0 on every port, latency maximum 771 and 940 on seeds 2 and 3 (average 672 and 782)
      - test-bench-top_throughput_short_tr
    * - hard latency behind a decode at the iteration limit
      - at most 1,500 cycles
@@ -525,7 +535,7 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_commit_rate
    * - the same, 800 codewords
      - within 2 % of the run without commits
-     - 177,413 cycles against 177,379 (ratio 0.9998), 19 commits, commit to swap at most 476
+     - 177,232 cycles against 177,459 (ratio 1.0013), 19 commits, commit to swap at most 2,708
        cycles
      - test-long
    * - sense and cancel timeouts at 2
@@ -543,20 +553,20 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
    * - hard latency with ugr_ms loading and draining, tR 2,000 to 3,000, 253 hard codewords, ugr_bf
        at 2.84 iterations on average
      - at most 1,500 cycles, at least one hard codeword inside a soft window
-     - average 602, maximum 841 on seed 1 (maximum 1,073 on seeds 1 to 3), 23 hard codewords inside
-       soft windows, 0 stall cycles on every port
+     - average 602, maximum 841 on seed 1 (1,056 and 1,073 on seeds 2 and 3), 23 hard codewords
+       inside soft windows, 0 stall cycles on every port
      - test-bench-top_latency_soft
    * - hard latency with decodes at the iteration limit landing eight at a time, 128 hard codewords,
        ugr_bf at 4.15 iterations on average
      - outside the target
-     - average 958, maximum 2,094 on seed 1 (2,428 on seed 2), 0 stall cycles on every port
+     - average 958, maximum 2,094 on seed 1 (2,428 and 2,331 on seeds 2 and 3), 0 stall cycles on
+       every port
      - test-bench-top_latency_soft_cluster
 
-The rows of ``make test-long`` and the latency figures of top_throughput_short_tr come from runs
-made before the soft path was added, and they have not been repeated since. The same earlier runs
-gave top_throughput an average latency of 815 and a maximum of 1,104 cycles, top_latency a maximum
-of 957, and top_commit_rate 38,122 cycles with commits against 38,149 without (commit to swap at
-most 425 cycles).
+The rows of ``make test-long`` and the figures of seeds 2 and 3 come from the run of ``make
+regress`` on commit 3b00cdb. Runs made before the soft path was added gave top_throughput an average
+latency of 815 and a maximum of 1,104 cycles, top_latency a maximum of 957, and top_commit_rate
+38,122 cycles with commits against 38,149 without (commit to swap at most 425 cycles).
 
 Not covered
 -----------
