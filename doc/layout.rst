@@ -210,61 +210,55 @@ ugr_track   ``track``    20,000          630,468
 ugr_llr     ``sbuf``     0 (whole run)   81,941
 =========== ============ =============== ==========
 
-The whole runs of ugr_code and ugr_track would take about 50 and 105 minutes at the speeds below,
+The whole runs of ugr_code and ugr_track would take about 70 and 115 minutes at the speeds below,
 so they are replayed in part.
 
 Synthesized netlists
 ~~~~~~~~~~~~~~~~~~~~
 
-Every netlist below was synthesized from commit 8dacb1e, with the present RAM tiling, by
-``make synth UNIT=<unit>``, which ``make gate`` also runs first, and each run was made with
-``make gate UNIT=<unit> GATE_CYCLES=<value in the table>``. The Icarus speed is the number of
-replayed cycles over the run time of each window, on the eight-core machine shared with a layout
-and other jobs (a load average of 8 to 20).
+Every netlist below was synthesized from commit 3b00cdb, with the present RAM tiling, by
+``make synth UNIT=<unit>``, which ``make gate`` runs first. The make target of each run is given in
+the table. The Icarus speed is the number of replayed cycles over the run time of each window, on
+the eight-core machine shared with two layouts and other jobs (a load average of 15 to 21), with
+two replays running at a time.
 
-=========== ============ =============== ====================== ======== ====== =========
-Unit        Netlist      ``GATE_CYCLES`` Replayed cycles        Outputs  Result Cycles a
-                                                                compared        second
-=========== ============ =============== ====================== ======== ====== =========
-ugr_intake  26,593       0               0 to 30,001            11 of 11 pass   34
-            cells, no
-            macro
-ugr_intake  the same     12,000          0 to 11,999            11 of 11 pass   43
-ugr_regs    13,649       0               0 to 48,575 and        26 of 26 pass   69 and
-            cells, 5                     46,917 to 48,575                       63
-            macros
-ugr_out     20,718       0               0 to 40,762            23 of 23 pass   42
-            cells, 28
-            macros
-ugr_out     the same     10,000          0 to 9,999             23 of 23 pass   37
-ugr_code    18,730       20,000          0 to 19,999 and        11 of 11 pass   88 and
-            cells, 81                    255,904 to 262,742                     87
-            macros
-ugr_code    the same     10,000          0 to 9,999 and         11 of 11 pass   40 and
-                                         255,904 to 262,742                     36
-ugr_track   14,601       20,000          0 to 19,999 and        9 of 9   pass   101 and
-            cells, 6                     624,420 to 630,467                     84
-            macros
-ugr_llr     27,018       0               0 to 81,940            8 of 8   pass   85
-            cells, no
-            macro
-=========== ============ =============== ====================== ======== ====== =========
+=========== ===================== =========== =================== ======== ====== =========
+Unit        Make target           Netlist     Replayed cycles     Outputs  Result Cycles a
+                                                                  compared        second
+=========== ===================== =========== =================== ======== ====== =========
+ugr_intake  ``make gate``         26,593      0 to 30,001         11 of 11 pass   19
+            ``UNIT=ugr_intake``   cells, no
+            ``GATE_CYCLES=0``     macro
+ugr_regs    ``make gate``         13,649      0 to 48,575 and     26 of 26 pass   28 and
+            ``UNIT=ugr_regs``     cells, 5    46,917 to 48,575                    27
+            ``GATE_CYCLES=0``     macros
+ugr_out     ``make gate``         20,718      0 to 40,762         23 of 23 pass   23
+            ``UNIT=ugr_out``      cells, 28
+            ``GATE_CYCLES=0``     macros
+ugr_code    ``make gate``         18,629      0 to 19,999 and     11 of 11 pass   62 and
+            ``UNIT=ugr_code``     cells, 81   255,904 to 262,742                  90
+            ``GATE_CYCLES=20000`` macros
+ugr_track   ``make gate``         14,601      0 to 19,999 and     9 of 9   pass   92 and
+            ``UNIT=ugr_track``    cells, 6    624,420 to 630,467                  51
+            ``GATE_CYCLES=20000`` macros
+ugr_llr     ``make gate``         27,018      0 to 81,940         8 of 8   pass   41
+            ``UNIT=ugr_llr``      cells, no
+            ``GATE_CYCLES=0``     macro
+=========== ===================== =========== =================== ======== ====== =========
 
 The cell counts are those of ``make synth`` and include the macros. The macros are 5
 fakeregfile_128x64 in ugr_regs, 24 fakeregfile_128x64 and 4 fakeregfile_32x46 in ugr_out, 60
 fakeregfile_128x64 and 21 fakeram7_64x28 in ugr_code, and 4 fakeram7_256x256 and 2 fakeregfile_64x64
 in ugr_track. The second window of ugr_regs starts at the reset that its testbench asserts during a
 commit, that of ugr_code at the reset in the middle of a compile, and that of ugr_track at the
-second reset of its testbench. The runs of ugr_intake, ugr_out and ugr_code with 12,000, 10,000 and
-10,000 cycles were made first, with the former defaults, and an earlier replay of the whole ugr_regs
-run, without its second window, also passed (44 cycles a second).
+second reset of its testbench. The same six runs also passed on the netlists of commit 8dacb1e, in
+which ugr_code had 18,730 cells and the other units the counts above.
 
 Every output of the six units was compared. The whole runs of ugr_regs and ugr_llr reach the first
 statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161 requests) and the
 soft loads of ugr_llr (``llr_regs_table_req`` from cycle 48,793 and ``llr_ms_col`` from cycle
 48,802, 13 table reads and 1,937 columns). Neither testbench asserts a reset between its first one
-and these requests, so no shorter window can reach them. The list outputs of ugr_code are first
-read at cycle 14,607, so the run with 10,000 cycles compared them in its second window only.
+and these requests, so no shorter window can reach them.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
