@@ -287,4 +287,4 @@ the fast corner. Its cell count is that of the netlist, macros included, whose b
 cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
 that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The
 layouts of ugr_regs, ugr_out and ugr_code had not been made, so no routed netlist of them has been
-replayed.
+replayed. No routed netlist of commit 3b00cdb has been replayed.
