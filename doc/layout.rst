@@ -16,7 +16,8 @@ runs the OpenROAD flow scripts through floorplan, placement, clock tree synthesi
 detailed routing and the finish step. ``syn/sta.tcl`` then loads the final database with its SPEF
 and reports both corners with the clock propagated. The constraints are those of the synthesis
 figures in the timing chapter (2,222 ps clock, separate minimum and maximum delays on every input
-and output), except that ``rst_n`` is timed, because the reset net is buffered by then. The script
+and output, the input delays counted from the clock arrival at a register of the unit), except
+that ``rst_n`` is timed, because the reset net is buffered by then. The script
 fails when any of the three conditions above is not met, and also when a timing report or one of
 its slack lines is missing.
 
@@ -181,6 +182,37 @@ through such a chain. After global routing of the second run the worst setup sla
 corner is +15.0 ps, on a path from the input ``bf_code_load_req`` into the read enable of a list
 bank, which the repair brought up from -77.2 ps. The parasitics of the detailed route may take that
 margin.
+
+Input delays
+------------
+
+The first ``make pnr UNIT=ugr_out`` (commit 3b00cdb) stopped in clock tree synthesis. Hold repair
+found 2,453 endpoints below its 20 ps margin, added 6,890 buffers and then reached the flow's limit
+on inserted buffers. Every one of those paths started at an input port. The constraints then
+counted the minimum input delay of 222 ps from the ideal clock edge, while the clock reached the
+registers 266 to 360 ps and the macros 277 to 373 ps after it at the fast corner, and 398 to 526 ps
+at the slow corner. The 1,633 write data pins of the slot RAMs, loaded straight from the
+``verify_out_wr`` port, were the worst (-272 ps at the slow corner). No path from a register or a
+macro was below 0. Different clock tree options (buffer distance, sink and macro clustering, level
+balancing), each tried on the placed database of that run, moved the worst hold slack by less than
+10 ps or made it worse.
+
+The logic that drives the inputs sits on the same clock tree, so its clock carries much the same
+insertion delay. ``syn/constraint.sdc`` therefore counts both input delays from the clock arrival
+at one register of the unit (``-reference_pin``). On the same placed database this leaves no hold
+violation at either corner before repair (+86 ps at the slow corner and +22 ps at the fast one),
+and the worst setup slack after clock tree synthesis falls from +304 to +242 ps because the input
+paths now also start late. Which register is taken moves the input checks by at most the skew of
+the unit's tree, about 130 to 150 ps here. The output delays still count from the ideal edge,
+which makes their setup check pessimistic by the insertion delay and leaves their hold check to the
+minimum input delay of the unit that receives them.
+
+The second ``make pnr UNIT=ugr_out NUM_CORES=3`` (commit 0471570, with the changed constraints)
+found no hold and no setup violation after clock tree synthesis. It was stopped in the first pass
+of detailed routing, when three detailed routers on the machine had used up its memory, and it does
+not count as an attempt. The ugr_llr and ugr_intake layouts, both ugr_track layouts and the second
+ugr_regs layout were made with the former constraints, in which hold repair padded the input paths
+instead (2,345 hold buffers in the first ugr_track layout).
 
 Large units
 -----------
