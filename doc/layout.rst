@@ -181,7 +181,8 @@ the inputs with chains of buffers. The worst setup path of each run starts at an
 through such a chain. After global routing of the second run the worst setup slack at the slow
 corner is +15.0 ps, on a path from the input ``bf_code_load_req`` into the read enable of a list
 bank, which the repair brought up from -77.2 ps. The parasitics of the detailed route may take that
-margin.
+margin. Both runs counted the input delays from the ideal clock edge, as the former constraints did
+(section Input delays), and neither has been repeated with the present constraints.
 
 Input delays
 ------------
