@@ -42,14 +42,14 @@ on the same clock tree, so their delays count from the clock arrival at a regist
 (``-reference_pin``). Before placement the clock is ideal and that arrival is the clock edge, so
 the synthesis figures are the same as with delays from the edge (``make synth UNIT=ugr_out`` gives
 +801 ps and +76 ps either way). After clock tree synthesis the arrival carries the insertion delay,
-which a minimum delay from the ideal edge would leave out (chapter Layout, section Input delays). In ugr_top the paths between
-units are timed as they are, and only the ports of ugr_top carry these delays.
+which a minimum delay from the ideal edge would leave out (chapter Layout, section Input delays).
+In ugr_top the paths between units are timed as they are, and only the ports of ugr_top carry these
+delays.
 
 Before the figure is taken, ``syn/sta.tcl`` runs ``repair_design -pre_placement``, which buffers
 nets with high fanout and resizes their drivers. This is needed because Yosys leaves nets into macro
 pins unbuffered. Without it, one adder output drives 108 write address pins of fakeregfile macros in
-ugr_out (-295 ps) and another drives 128 in ugr_code (-222 ps), nets that placement would buffer in
-any case. The figures include pin loads but no wire parasitics, and the clock is ideal. Paths are
+ugr_out and another drives 128 in ugr_code, nets that placement would buffer in any case. The figures include pin loads but no wire parasitics, and the clock is ideal. Paths are
 reported in four groups: input to register, register to register, register to output and input to
 output.
 
@@ -114,7 +114,8 @@ ugr_out     28: 24 fakeregfile_128x64,              28, unchanged
 ugr_top     807                                     549
 =========== ======================================= =======================================
 
-The liberty area of all macros of ugr_top rises from 216,579 to 216,635 um2 (+0.03 %).
+The liberty area of all macros of ugr_top, from these counts and the areas in the macro
+liberty files, rises from 216,579 to 216,635 um2 (+0.03 %).
 
 Both columns were counted on the RTL before the min-sum magnitude cap, which narrows the check
 memory of ugr_ms from 4,096 to 3,584 bits per word and maps it to 78 fakeregfile_32x46 instead of
@@ -148,8 +149,8 @@ of every black box onto its instance, and the Verilog reader of OpenROAD does no
 values, so the script removes them from the glue netlist. No instance in ugr_top overrides a
 parameter, and the unit netlists have none.
 
-Logic is not optimized across a unit boundary. As a check of the method, ugr_track was joined in
-the same way from its two submodules and gave 16,792 cells and +886 ps, against 16,789 cells and
+Logic is not optimized across a unit boundary. As a check of the method, ugr_track of commit
+9428f6c was joined in the same way from its two submodules and gave 16,792 cells and +886 ps, against 16,789 cells and
 +924 ps for the flat synthesis of the unit.
 
 Results
@@ -495,7 +496,8 @@ ugr_top replaces it.
 Placement
 ---------
 
-Two units were placed on earlier RTL with the flow's own place step and the same configuration,
+Two units were placed on earlier RTL with the flow's own place step, run by hand rather than by a
+make target, and the same configuration,
 which repairs setup by resizing and buffering, to see what wires take. ugr_intake, after detailed
 placement, has +435 ps (+745 ps after synthesis), and its register to register slack falls from
 +1,184 to +726 ps. ugr_seq, after global placement and resizing (its detailed placement did not
