@@ -42,9 +42,8 @@ The default code (R = 16, C = 145) and the alternative code (R = 20, C = 149) ar
 both files and the constant table ``ugr_code_rom.sv`` from fixed seeds, and ``--check`` compares them
 with the committed copies instead of writing.
 
-Every column of both codes has weight 5. Parity columns of weight 3 leave small clusters of errors
-that the bit-flipping decoder cannot flip, and a code with weight-4 information columns and weight-3
-parity columns fails about a quarter of its codewords at a raw bit error rate of 0.003. The parity part has a circulant pattern of odd
+Every column of both codes has weight 5, because parity columns of weight 3 leave small clusters of
+errors that the bit-flipping decoder cannot flip. The parity part has a circulant pattern of odd
 column weight. Because Z is a power of two, a block matrix of circulants is invertible exactly when
 its pattern is invertible over GF(2), so the parity part is invertible for every choice of shifts.
 Shifts are chosen greedily, column by column, among random candidates that close no 4-cycle, and are
@@ -76,9 +75,9 @@ The default settings are T = 5, 4, 3, 3, 3, 3, 3, 3 (T[0] first), W = 1 and L = 
 flips only bits whose five checks all fail. Compared with a schedule that starts at 4, this costs
 about one pass at low error rates and removes most failures at high ones.
 
-The results below were measured with ``python3 -m ugr_model.bfstats`` on the default code with these
-settings, 2,000 codewords per point, each bit flipped independently at the stated rate. The decoder is
-symmetric, so the all-zero codeword stands for any. Failures are decodes that did not converge, and
+The results below were measured with ``python3 -m ugr_model.bfstats``, which no make target runs, on
+the default code with these settings, 2,000 codewords per point, each bit flipped independently at
+the stated rate. The decoder is symmetric, so the all-zero codeword stands for any. Failures are decodes that did not converge, and
 the iteration columns cover the decodes that converged. No decode converged to a wrong codeword.
 
 ===============  ========  ===================  ==============
@@ -93,7 +92,7 @@ Raw error rate   Failures  Average iterations   Most iterations
 ===============  ========  ===================  ==============
 
 The decoder therefore averages about three iterations at a raw bit error rate of 0.0025. A cell
-sigma of 12.5 DAC steps gives that rate (between 0.0021 and 0.0026 depending on the page type).
+sigma of 12.5 DAC steps gives about that rate, somewhat more or less depending on the page type.
 
 Min-sum decoder
 ---------------
@@ -182,8 +181,8 @@ Each cell takes a random state that holds the codeword bit on that page. Every s
 included, has the same sigma, with no retention shift and no read disturb. The four levels of page
 type 2 then lie halfway between states of equal spread, so the valley is at zero offsets, and the
 stage-T page is read there. The soft read has P = 3 strobe pairs and a step of 8 DAC steps. Among
-steps of 3 to 12, that step is within 0.0001 bit of the highest mutual information between bit and
-region at sigma 16 and 18.
+steps of 3 to 12, that step comes close to the highest mutual information between bit and region
+at sigma 16 and 18, in a calculation from the model's cell statistics that no make target runs.
 
 The sum-product decoder takes the channel LLRs of the regions at the sigma of the point. The min-sum
 decoder takes a table quantized from the same LLRs as round(scale x LLR), with offset 1, iteration
