@@ -6,7 +6,8 @@ The hardest units (ugr_intake, ugr_regs, ugr_code, ugr_sbuf, ugr_track, ugr_bf, 
 ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr_llr are tested
 inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
 testbench chapter and check every completion, every DRAM word and every read against the model.
-SymbiYosys proves the tag table and the epoch handover (chapter Formal verification). The bound
+SymbiYosys proves properties of the tag table and the epoch handover, some of them only to a
+bounded depth (chapter Formal verification). The bound
 checkers of every unit run in every test.
 
 A feature is tested when a self-checking test exercises it and, where the event is not visible at
