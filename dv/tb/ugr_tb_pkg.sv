@@ -330,6 +330,12 @@ package ugr_tb_pkg;
     return 0;
   endfunction
 
+  // The swaps are counted on past 65,535 while the block reports epochs modulo 65,536, so a
+  // reported epoch is taken as the count nearest to the swaps seen.
+  function automatic int epoch_count_of(int epoch);
+    return epoch_known + int'(signed'(EPOCH_W'(epoch - epoch_known)));
+  endfunction
+
   // whether an epoch may have been active at some cycle of [first, last]
   function automatic bit epoch_possible(int epoch, longint first, longint last);
     swap_t  swap;

@@ -434,7 +434,7 @@ module ugr_tb_scoreboard
                ));
     if (exp.care[CARE_DATA]) check_data(job, t, exp);
     check_reads(job, c, index, t, int'(cpl.epoch), cpl.status == CPL_ABORTED);
-    check_epoch(job, t, int'(cpl.epoch));
+    check_epoch(job, t, epoch_count_of(int'(cpl.epoch)));
     check_abort(job, t, cpl);
 
     // latency of codewords decided by their stage-H read
