@@ -133,7 +133,8 @@ Three more checks apply to every completion.
 * The reported epoch must have been active at some cycle between the acceptance of the job and its
   first read, because admission falls between them and no read comes before it. For a job that
   issued no read the window runs to its completion. The epochs' activity comes from the swap
-  windows of the APB model.
+  windows of the APB model, which counts the swaps on past 65,535. A reported epoch, which wraps
+  at 65,536, is taken as the count nearest to the swaps seen.
 * When epoch e + 2 has swapped in, every job of epoch e must have had its last read end and its last
   write response before the swap window closed, because a second commit waits until the old epoch
   retires.
@@ -373,9 +374,14 @@ top_abort_enable           channel 2 enabled in the access after its abort, with
                            still in flight; they end ABORTED, later jobs run and no CHAN_IDLE rises
 top_commit_error           five commits refused by one code limit each under traffic, with
                            COMMIT_STATUS, EPOCH and DRAIN checked after each, then a good commit
+top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads;
+                           RETIRED of epochs ahead of epoch 3 and round both ends of its window,
+                           then of epoch 4 while its commit waits (see below)
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
+top_epoch_wrap             (long list) 65,538 commits, so the epoch wraps from 65,535 to 0 with jobs
+                           of 65,535 live; EPOCH, DRAIN and RETIRED on both sides (see below)
 =========================  ========================================================================
 
 top_abort aborts channel 2 twice. First the channel is enabled before the first commit, so four
@@ -425,10 +431,34 @@ epoch 4 must take the slot of epoch 1, and each epoch must have a SOFT completio
 completes after the next swap. No job of an epoch may complete more than 64 cycles after RETIRED
 read it retired, and every read must carry C = R + 129 of the epoch its job reports.
 
+top_retired_ahead lets go three jobs per channel in each of epochs 1 to 4, a phase at a time, and
+each phase must complete in its own epoch. With epoch 3 active and the reads of channel 2 held, so
+that epoch 2 drains with live jobs, RETIRED is read for the epochs within 64 of epoch 3, within 64
+of the far end of its window (32,768 ahead) and every 251st epoch in between. The expected value
+is the rule of the Interface chapter (section Commit and epochs), so the epochs read from 4 to
+32,771 must read 0 and the others 1, except epochs 2 and 3, which must read 0. While the commit of
+epoch 4 waits for epoch 2, epoch 4 must still read 0. After the swap, epoch 2 must read 1, and epoch 3 is polled as in top_commit_code.
+
+top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
+checking EPOCH after every commit and RETIRED round the window every 1,024 commits. From epoch
+65,533 the retry tables rotate through the three sets of the case, one a commit, so that epochs 1
+to 3 after the wrap have the sets of the case's epochs 1 to 3. The test copies each job's lines of
+``cpl.txt`` and ``reads.txt`` for the case epoch with the same set to epochs 65,533 to 0 before any
+job runs. Phases of three jobs per channel are let go in epochs 65,534, 65,535, 0, 1 and 2, each
+admitted before the next commit. The reads of channel 1 are held from its jobs of epoch 65,535 on,
+so epoch 0 must show 65,535 draining with live jobs and read RETIRED 0 for it, and the commit of
+epoch 1 must wait until the hold is released. Each phase must complete in its own epoch, and the
+held jobs of epoch 65,535 must complete after the swap to epoch 0. Every commit compiles the code,
+so the run-up takes 2,685 cycles a commit and the test about 176 million cycles. The first 2,048
+commits took 5.5 million cycles and about 48 minutes of CPU time (plain build, shared machine), so
+a whole run needs about 26 hours. Its cycle limit is 400 million, and it has not yet completed.
+
 In top_malformed and top_sense_timeout the failed reads are those of ``fail.txt``, so the model gives
-the whole completion of each such job, sense_error included. One expectation is derived in the
-testbench from a rule of the specification rather than read from ``cpl.txt``: in top_dup_tag a
+the whole completion of each such job, sense_error included. Some expectations are derived in the
+testbench from a rule of the specification rather than read from ``cpl.txt``. In top_dup_tag a
 duplicate is dropped, so it has no completion, and the count of duplicates must equal ERR_DUP_TAG.
+The RETIRED values of top_retired_ahead and top_epoch_wrap, and the epoch that each of their phases
+must report, are derived the same way.
 
 top_soft_commit waits until the first job of channel 0 has issued its stage-T read (tR 3,000) and
 then commits. The swap window must lie between the job's last retry read and its soft read, and the

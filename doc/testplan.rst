@@ -56,7 +56,8 @@ Features
      -
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
-       top_commit_shadow, top_commit_cpl_hold, top_commit_error
+       top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
+       top_epoch_wrap (long list)
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
@@ -104,6 +105,13 @@ Corner cases
    * - a history entry is evicted mid-escalation while the sense buffer is full
      - top_history_evict
      - cov_history_evict, cov_sbuf_full
+   * - RETIRED of epochs up to 32,768 ahead of the active one, and of the epoch a waiting commit
+       will make active
+     - top_retired_ahead
+     -
+   * - the epoch number wraps from 65,535 to 0 while jobs of 65,535 are live
+     - top_epoch_wrap (long list)
+     -
 
 Coverage
 --------

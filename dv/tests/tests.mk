@@ -7,8 +7,8 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   latency_soft_cluster soft_mixed history history_lru history_evict stats soft_page_types \
   soft_fail_refill history_order commit_code tag_handshake full_tags chan_meet history_clear \
   commit_shadow err_saturate cancel_cross quiesce_abort commit_cpl_hold xfer_multi \
-  flush_live abort_enable commit_error
-TOP_LONG_TESTS := throughput_long commit_rate_long
+  flush_live abort_enable commit_error retired_ahead
+TOP_LONG_TESTS := throughput_long commit_rate_long epoch_wrap
 
 # case, scenario and time limit where they differ from the test name and 300 s
 top_throughput_short_tr_CASE := throughput
@@ -16,6 +16,7 @@ top_throughput_long_SCENARIO := throughput
 top_throughput_long_TIMEOUT := 1800
 top_commit_rate_long_SCENARIO := commit_rate
 top_commit_rate_long_TIMEOUT := 3600
+top_epoch_wrap_TIMEOUT := 172800
 top_soft_mixed_SCENARIO := full_buffer
 top_soft_abort_TIMEOUT := 600
 top_soft_throughput_TIMEOUT := 600

@@ -3055,6 +3055,359 @@ module ugr_top_test;
     end
   endtask
 
+  // epoch numbers modulo 65,536 and the window of RETIRED
+  localparam int EPOCH_SPAN = 1 << EPOCH_W;
+  localparam int RETIRED_WINDOW = EPOCH_SPAN / 2 - 1;
+  localparam logic [APB_DATA_W-1:0] EPOCH_VALID = 32'(1) << UGR_EPOCH_VALID_LSB;
+  localparam logic [APB_DATA_W-1:0] EPOCH_FIELDS = EPOCH_VALID | APB_DATA_W'(EPOCH_SPAN - 1);
+
+  // RETIRED as the specification gives it, for the active epoch and the draining epoch while
+  // it has live jobs (-1 when it has none)
+  function automatic bit retired_rule(int epoch, int active, int draining_live);
+    int behind = (active - epoch) & (EPOCH_SPAN - 1);
+    return epoch != active && epoch != draining_live && behind >= 1 && behind <= RETIRED_WINDOW;
+  endfunction
+
+  task automatic retired_check(int epoch, bit expected, string what);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] want;
+    want = (APB_DATA_W'(expected) << UGR_RETIRED_FLAG_LSB) | APB_DATA_W'(epoch);
+    tb.u_apb.write(UGR_REG_RETIRED, APB_DATA_W'(epoch));
+    tb.u_apb.read(UGR_REG_RETIRED, data);
+    if (data != want)
+      tb_error($sformatf("%s: RETIRED of %0d reads %h, expected %h", what, epoch, data, want));
+  endtask
+
+  // the epoch itself, the epochs just ahead, both ends of the window and the epochs just behind
+  task automatic retired_around(int active, int draining_live, string what);
+    localparam int AHEAD[10] = '{
+        0,
+        1,
+        2,
+        RETIRED_WINDOW,
+        RETIRED_WINDOW + 1,
+        RETIRED_WINDOW + 2,
+        RETIRED_WINDOW + 3,
+        EPOCH_SPAN - 3,
+        EPOCH_SPAN - 2,
+        EPOCH_SPAN - 1
+    };
+    int epoch;
+    foreach (AHEAD[i]) begin
+      epoch = (active + AHEAD[i]) % EPOCH_SPAN;
+      retired_check(epoch, retired_rule(epoch, active, draining_live), what);
+    end
+  endtask
+
+  // the model's lines of one epoch copied to another epoch that committed the same tables
+  function automatic void expect_tables_of(int model_epoch, int epoch);
+    cpl_expect_t line;
+    longint      from;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (tb.u_sb.expects[c][index]) begin
+        foreach (tb.u_sb.expects[c][index][i]) begin
+          if (tb.u_sb.expects[c][index][i].epoch != model_epoch) continue;
+          line = tb.u_sb.expects[c][index][i];
+          line.epoch = epoch;
+          tb.u_sb.expects[c][index].push_back(line);
+          break;
+        end
+        from = tb.u_sb.read_key(index, model_epoch);
+        if (tb.u_sb.model_reads[c].exists(from))
+          tb.u_sb.model_reads[c][tb.u_sb.read_key(index, epoch)] = tb.u_sb.model_reads[c][from];
+      end
+    end
+  endfunction
+
+  // Commit count of the swaps since reset, and the shadow script written before it (none
+  // keeps the shadow of the last commit). EPOCH must follow the count modulo 65,536.
+  task automatic commit_count(int count, string tables);
+    logic [APB_DATA_W-1:0] unused;
+    bit                    refused;
+    if (tables != "") tb.u_apb.replay($sformatf("%s/%s", case_dir, tables), 0);
+    tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, refused);
+    if (refused) tb_error($sformatf("commit %0d was refused", count));
+    wait_commit_done($sformatf("commit %0d", count));
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | APB_DATA_W'(count % EPOCH_SPAN), EPOCH_FIELDS,
+                        $sformatf("epoch after commit %0d", count));
+  endtask
+
+  // a commit that must wait for the draining epoch, polled until the wait shows
+  task automatic commit_to_wait(int count, string tables);
+    logic   [APB_DATA_W-1:0] data;
+    bit                      refused;
+    longint                  start;
+    tb.u_apb.replay($sformatf("%s/%s", case_dir, tables), 0);
+    tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, data, refused);
+    if (refused) tb_error($sformatf("commit %0d was refused", count));
+    start = cycle;
+    do begin
+      tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+      if (!data[UGR_COMMIT_STATUS_BUSY_LSB]) begin
+        tb_error($sformatf("commit %0d did not wait for the draining epoch", count));
+        break;
+      end
+      if (cycle - start > 100_000) begin
+        tb_error($sformatf("commit %0d never reached its wait", count));
+        break;
+      end
+    end while (!data[UGR_COMMIT_STATUS_WAITING_LSB]);
+  endtask
+
+  // lines of each channel let go in phases, each admitted in an epoch of its own
+  function automatic void let_phase_go(int phase, int lines);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = (phase + 1) * lines;
+  endfunction
+
+  // a line whose job has been admitted, which its first read shows
+  function automatic bit line_admitted(int c, int index);
+    if (line_state[c][index] == LINE_WAITING) return 0;
+    return line_state[c][index] != LINE_LIVE || job_first_read[line_tag(c, index)] >= 0;
+  endfunction
+
+  task automatic wait_phase_admitted(int phase, int lines, string what);
+    longint start = cycle;
+    bit     admitted;
+    do begin
+      @(posedge tb.clk);
+      admitted = 1;
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        for (int i = phase * lines; i < (phase + 1) * lines; i++)
+        if (!line_admitted(c, i)) admitted = 0;
+      end
+    end while (!admitted && cycle - start < 100_000);
+    if (!admitted) tb_error($sformatf("the jobs of %s were not all admitted", what));
+  endtask
+
+  // every job of a phase must report the epoch active when the phase was let go
+  function automatic void phase_epochs(int lines, int epochs[$], string what);
+    int seen[$];
+    seen = '{};
+    foreach (epochs[p]) seen.push_back(0);
+    foreach (tb.u_sb.cpl_log[k]) begin
+      int phase = tb.u_sb.cpl_log[k].index / lines;
+      if (phase >= epochs.size()) continue;
+      seen[phase]++;
+      if (tb.u_sb.cpl_log[k].epoch != epochs[phase])
+        tb_error($sformatf(
+                 "%s: channel %0d line %0d of phase %0d completed in epoch %0d, expected %0d",
+                 what,
+                 tb.u_sb.cpl_log[k].chan,
+                 tb.u_sb.cpl_log[k].index + 1,
+                 phase,
+                 tb.u_sb.cpl_log[k].epoch,
+                 epochs[phase]
+                 ));
+    end
+    foreach (epochs[p]) begin
+      $display("FIGURE %s phase %0d epoch %0d completions %0d", what, p, epochs[p], seen[p]);
+      if (seen[p] != NUM_CHANS * lines)
+        tb_error($sformatf("%s: phase %0d has %0d completions", what, p, seen[p]));
+    end
+  endfunction
+
+  // Near the wrap the retry tables rotate through the three sets of the case's epochs 1 to 3,
+  // set (count - 65,537) mod 3 at commit count, so the second epoch 1 has the set of the first.
+  // The case writes the set of epoch 1 again as epoch 4.
+  function automatic int wrap_set(int count);
+    return (count - EPOCH_SPAN - 1 + 3 * EPOCH_SPAN) % 3;
+  endfunction
+
+  function automatic string wrap_file(int count);
+    return $sformatf("epoch%0d.txt", wrap_set(count) == 0 ? 4 : wrap_set(count) + 1);
+  endfunction
+
+  // Commits with no traffic until the epoch nears 65,535, then five phases of jobs admitted in
+  // epochs 65,534, 65,535, 0, 1 and 2, with the retry tables rotating through three sets. The
+  // jobs of epoch 65,535 on channel 1 hold their reads until the commit of epoch 1 waits for
+  // them, so they are live across the wrap.
+  task automatic run_epoch_wrap();
+    localparam int LINES = 3;
+    localparam int HELD = 1;
+    localparam int TABLES_FROM = EPOCH_SPAN - 3;
+    localparam int CHECK_EVERY = 1024;
+    localparam longint MAX_CYCLES = 400_000_000;
+    logic   [APB_DATA_W-1:0] data;
+    longint                  run_up;
+    int                      count;
+    int                      phase_epochs_list[$];
+    int                      held_done;
+    longint                  wrap_swap;
+
+    if (!$test$plusargs("max_cycles=")) tb.max_cycles = MAX_CYCLES;
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd1, EPOCH_FIELDS, "epoch after the script");
+    retired_around(1, -1, "epoch 1");
+
+    // the model's epochs 1 to 3 hold the three sets, which come round again as epochs 1 to 3
+    for (int later = TABLES_FROM; later <= EPOCH_SPAN; later++)
+      expect_tables_of(wrap_set(later) + 1, later % EPOCH_SPAN);
+
+    // run-up with the tables of epoch 1
+    run_up = cycle;
+    for (count = 2; count < TABLES_FROM; count++) begin
+      commit_count(count, "");
+      if (count % CHECK_EVERY == 0) begin
+        retired_around(count, -1, $sformatf("run-up at epoch %0d", count));
+        tb_note($sformatf("epoch %0d", count));
+        $fflush();
+      end
+    end
+    $display("FIGURE epoch_wrap run_up commits %0d cycles %0d per_commit %0d", count - 2,
+             cycle - run_up, (cycle - run_up) / (longint'(count) - 2));
+
+    // epochs 65,533 and 65,534, phase 0 let go in 65,534
+    for (; count <= EPOCH_SPAN - 2; count++) commit_count(count, wrap_file(count));
+    let_phase_go(0, LINES);
+    wait_phase_admitted(0, LINES, "epoch 65534");
+
+    // epoch 65,535 with channel 1 held once its jobs of 65,534 are done, phase 1 let go
+    commit_count(EPOCH_SPAN - 1, wrap_file(EPOCH_SPAN - 1));
+    for (int i = 0; i < LINES; i++) wait_until_done(HELD, i, "a job of epoch 65534");
+    tb.set_hold(HELD, 1);
+    let_phase_go(1, LINES);
+    wait_phase_admitted(1, LINES, "epoch 65535");
+
+    // the wrap to epoch 0 once 65,534 has retired
+    commit_count(EPOCH_SPAN, wrap_file(EPOCH_SPAN));
+    tb.u_apb.read_check(UGR_REG_STATUS, 32'(1) << UGR_STATUS_EPOCH_VALID_LSB,
+                        32'(1) << UGR_STATUS_EPOCH_VALID_LSB, "STATUS in epoch 0");
+    tb.u_apb.read(UGR_REG_DRAIN, data);
+    $display("FIGURE epoch_wrap epoch_0 drain %h", data);
+    if (data[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'(EPOCH_SPAN - 1) ||
+        !data[UGR_DRAIN_VALID_LSB] || data[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] == '0)
+      tb_error($sformatf("DRAIN reads %h in epoch 0 with jobs of 65535 held", data));
+    retired_around(0, EPOCH_SPAN - 1, "epoch 0");
+    let_phase_go(2, LINES);
+    wait_phase_admitted(2, LINES, "epoch 0");
+
+    // epoch 1 waits for the held jobs of 65,535
+    commit_to_wait(EPOCH_SPAN + 1, wrap_file(EPOCH_SPAN + 1));
+    wait_cycles(2000);
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
+                        32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
+                        "commit of epoch 1 with 65535 held");
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID, EPOCH_FIELDS, "epoch while 1 waits");
+    retired_around(0, EPOCH_SPAN - 1, "epoch 0 while epoch 1 waits");
+    tb.set_hold(HELD, 0);
+    wait_commit_done("commit of epoch 1");
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd1, EPOCH_FIELDS, "epoch after the wrap");
+    retired_check(EPOCH_SPAN - 1, 1, "epoch 1");
+    retired_check(EPOCH_SPAN - 2, 1, "epoch 1");
+    retired_check(2, 0, "epoch 1");
+    retired_check(RETIRED_WINDOW + 2, 0, "epoch 1");
+    retired_check(RETIRED_WINDOW + 3, 1, "epoch 1");
+    let_phase_go(3, LINES);
+    wait_phase_admitted(3, LINES, "epoch 1");
+
+    // epochs 2 and 3, each once the draining epoch has retired
+    commit_count(EPOCH_SPAN + 2, wrap_file(EPOCH_SPAN + 2));
+    let_phase_go(4, LINES);
+    wait_phase_admitted(4, LINES, "epoch 2");
+    commit_count(EPOCH_SPAN + 3, wrap_file(EPOCH_SPAN + 3));
+    finish_traffic();
+
+    // channel 1's jobs of 65,535 completed after the swap to epoch 0
+    held_done = 0;
+    wrap_swap = swap_hi(EPOCH_SPAN);
+    foreach (tb.u_sb.cpl_log[k]) begin
+      if (tb.u_sb.cpl_log[k].chan == HELD && tb.u_sb.cpl_log[k].index / LINES == 1 &&
+          tb.u_sb.cpl_log[k].cycle > wrap_swap)
+        held_done++;
+    end
+    $display("FIGURE epoch_wrap epoch_65535_jobs_completed_in_epoch_0 %0d", held_done);
+    if (held_done != LINES) tb_error("the held jobs of epoch 65535 did not outlive the wrap");
+    phase_epochs_list = '{EPOCH_SPAN - 2, EPOCH_SPAN - 1, 0, 1, 2};
+    phase_epochs(LINES, phase_epochs_list, "epoch_wrap");
+  endtask
+
+  // RETIRED of epoch numbers all round the active epoch 3 while epoch 2 drains with its jobs on
+  // channel 2 held, then of the epoch that a waiting commit will make active. Each phase of
+  // three jobs per channel is admitted in epochs 1 to 4 in turn.
+  task automatic run_retired_ahead();
+    localparam int LINES = 3;
+    localparam int HELD = 2;
+    localparam int ACTIVE = 3;
+    localparam int BAND = 64;
+    localparam int STRIDE = 251;
+    int                      epoch;
+    int                      checked;
+    logic   [APB_DATA_W-1:0] data;
+    longint                  start;
+    longint                  retired_at;
+    longint                  live_at;
+    int                      polls;
+    int                      phase_epochs_list[$];
+
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd1, EPOCH_FIELDS, "epoch after the script");
+    retired_around(1, -1, "epoch 1 before any job");
+
+    // phase 0 in epoch 1, done before epoch 2
+    let_phase_go(0, LINES);
+    wait_phase_admitted(0, LINES, "epoch 1");
+    for (int c = 0; c < NUM_CHANS; c++)
+      for (int i = 0; i < LINES; i++) wait_until_done(c, i, "a job of epoch 1");
+    commit_count(2, "epoch2.txt");
+
+    // phase 1 in epoch 2 with channel 2 held, then epoch 3
+    tb.set_hold(HELD, 1);
+    let_phase_go(1, LINES);
+    wait_phase_admitted(1, LINES, "epoch 2");
+    commit_count(3, "epoch3.txt");
+    tb.u_apb.read(UGR_REG_DRAIN, data);
+    $display("FIGURE retired_ahead epoch_3 drain %h", data);
+    if (data[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'd2 || !data[UGR_DRAIN_VALID_LSB] ||
+        data[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] == '0)
+      tb_error($sformatf("DRAIN reads %h in epoch 3 with jobs of epoch 2 held", data));
+
+    // bands around the active epoch and both ends of the window, and a stride over the rest
+    start   = cycle;
+    checked = 0;
+    for (int offset = 0; offset < EPOCH_SPAN; offset++) begin
+      if (offset > BAND && offset < EPOCH_SPAN - BAND &&
+          (offset < RETIRED_WINDOW + 1 - BAND || offset > RETIRED_WINDOW + 1 + BAND) &&
+          offset % STRIDE != 0)
+        continue;
+      epoch = (ACTIVE + offset) % EPOCH_SPAN;
+      retired_check(epoch, retired_rule(epoch, ACTIVE, ACTIVE - 1),
+                    "epoch 3 with epoch 2 draining");
+      checked++;
+    end
+    $display("FIGURE retired_ahead sweep epochs %0d cycles %0d", checked, cycle - start);
+    tb.u_apb.read_check(UGR_REG_DRAIN, 32'd2 | (32'(1) << UGR_DRAIN_VALID_LSB),
+                        32'hffff | (32'(1) << UGR_DRAIN_VALID_LSB), "DRAIN after the sweep");
+
+    // phase 2 in epoch 3, and epoch 4 waiting for epoch 2
+    let_phase_go(2, LINES);
+    wait_phase_admitted(2, LINES, "epoch 3");
+    commit_to_wait(4, "epoch4.txt");
+    retired_around(3, 2, "epoch 4 waiting");
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
+                        32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
+                        "commit of epoch 4 after the checks");
+    tb.set_hold(HELD, 0);
+    wait_commit_done("commit of epoch 4");
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd4, EPOCH_FIELDS, "epoch after the wait");
+    retired_check(2, 1, "epoch 4");
+    wait_retired(3, retired_at, live_at, polls);
+    $display("FIGURE retired_ahead epoch_3 retired_at %0d polls %0d", retired_at, polls);
+    retired_around(4, -1, "epoch 4 with epoch 3 retired");
+
+    // phase 3 in epoch 4
+    let_phase_go(3, LINES);
+    wait_phase_admitted(3, LINES, "epoch 4");
+    finish_traffic();
+    phase_epochs_list = '{1, 2, 3, 4};
+    phase_epochs(LINES, phase_epochs_list, "retired_ahead");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -3154,6 +3507,8 @@ module ugr_top_test;
       "flush_live": run_flush_live();
       "abort_enable": run_abort_enable();
       "commit_error": run_commit_error();
+      "epoch_wrap": run_epoch_wrap();
+      "retired_ahead": run_retired_ahead();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
