@@ -7,10 +7,12 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   latency_soft_cluster soft_mixed history history_lru history_evict stats soft_page_types \
   soft_fail_refill history_order commit_code tag_handshake full_tags chan_meet history_clear \
   commit_shadow err_saturate cancel_cross quiesce_abort commit_cpl_hold xfer_multi \
-  flush_live abort_enable commit_error
+  flush_live abort_enable commit_error retired_ahead
 TOP_LONG_TESTS := throughput_long commit_rate_long
 TOP_TESTS += latency_soft_four throughput_rated
 TOP_LONG_TESTS += soft_long_tr
+# top_epoch_wrap runs about 176 million cycles, a day of simulation, so only make test-wrap runs it
+TOP_WRAP_TESTS := epoch_wrap
 
 # case, scenario and time limit where they differ from the test name and 300 s
 top_throughput_short_tr_CASE := throughput
@@ -18,6 +20,7 @@ top_throughput_long_SCENARIO := throughput
 top_throughput_long_TIMEOUT := 1800
 top_commit_rate_long_SCENARIO := commit_rate
 top_commit_rate_long_TIMEOUT := 3600
+top_epoch_wrap_TIMEOUT := 172800
 top_soft_mixed_SCENARIO := full_buffer
 top_soft_abort_TIMEOUT := 600
 top_soft_throughput_TIMEOUT := 600
@@ -44,7 +47,7 @@ TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate sof
 TEST_FIRST += $(addprefix top_,$(filter $(TOP_TESTS),$(TOP_SLOW)) \
   $(filter-out $(TOP_SLOW),$(TOP_TESTS)))
 
-.PHONY: top-build tb-selftest-build test-long
+.PHONY: top-build tb-selftest-build test-long test-wrap
 
 top_case = $(TOP_MODEL) dv/tests/cases/top_$(or $(top_$(1)_CASE),$(1)).toml
 top_limits = "$(or $(top_$(1)_TIMEOUT),300)" "+test=$(or $(top_$(1)_SCENARIO),$(1))"
@@ -86,6 +89,13 @@ test-long:
 	  $(addprefix test-long-top_,$(TOP_LONG_TESTS)) || true
 	dv/scripts/summary.sh $(BUILD)/test-long dv/known_failing.txt \
 	  $(addsuffix /1,$(addprefix top_,$(TOP_LONG_TESTS)))
+
+test-wrap:
+	rm -rf $(addprefix $(BUILD)/test-long/top_,$(TOP_WRAP_TESTS))
+	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD) \
+	  $(addprefix test-long-top_,$(TOP_WRAP_TESTS)) || true
+	dv/scripts/summary.sh $(BUILD)/test-long dv/known_failing.txt \
+	  $(addsuffix /1,$(addprefix top_,$(TOP_WRAP_TESTS)))
 
 test-long-top_%: top-build
 	dv/tests/run.sh case $(BUILD)/test-long/top_$* "$(call top_case,$*)"
