@@ -87,7 +87,8 @@ H         history offsets, zero on a miss                  CLEAN or HARD       R
 R(i)      retry row i of the page type (i below the row    RETRY               R(i + 1), T after
           count)                                                               the last row
 T         valley estimate                                  RETRY               S
-S         2P strobes around the stage-T offsets            SOFT                UNCORRECTABLE
+S         2P strobes around the stage-T offsets, where P   SOFT                UNCORRECTABLE
+          is the strobe pair count of the page type
 ========  ===============================================  ==================  ===================
 
 Stage H checks for an erased page, and an erased page completes ERASED. Stage H succeeds CLEAN when its
@@ -102,10 +103,11 @@ stage T fails, it is repeated at the same offsets up to T_READ_TRIES times in al
 completes UNCORRECTABLE.
 
 The completion reports the offsets and the iterations and corrected bits of the read and decode that
-decided the outcome. For an UNCORRECTABLE job that ran out of stages they are those of its last decode and
-of the read that fed it, even when later reads failed (zero when no decode ran). steps counts the reads issued after stage H, each try included. An ERASED
-job reports the stage-H offsets. An ABORTED job reports zero iterations and corrected bits, the steps
-taken so far and the offsets of its last read issued (zero before the first).
+decided the outcome. For an UNCORRECTABLE job that ran out of stages they are those of its last
+decode and of the read that fed it, even when later reads failed (zero when no decode ran). The
+steps field counts the reads issued after stage H, each try included. An ERASED job reports the
+stage-H offsets. An ABORTED job reports zero iterations and corrected bits, the steps taken so far
+and the offsets of its last read issued (zero before the first).
 
 A stage S whose read or decode fails completes UNCORRECTABLE. After a RETRY or SOFT verdict the final
 offsets are written to the read-level history. A CLEAN, HARD, ERASED, UNCORRECTABLE or ABORTED job
@@ -116,9 +118,10 @@ Read rules
 
 A read request carries four signed offsets in DAC steps, a strobe count N (1, 2, 4 or 6) and a
 strobe step. Offset k applies to read level k of the page type, and a page type that uses fewer
-levels ignores the rest. With N = 1 the page is sensed at the offsets. With N = 2P the sequencer returns 2P pages,
-and page k is sensed at every offset plus ``(k even ? +1 : -1) x (k / 2 + 1) x step``, each sum
-saturated to the signed 8-bit range. Page k carries strobe index k.
+levels ignores the rest. With N = 1 the page is sensed at the offsets. A soft read has N = 2P for
+the P strobe pairs (1 to 3) of the page type. The sequencer then returns N pages, and page k is
+sensed at every offset plus ``(k even ? +1 : -1) x (k / 2 + 1) x step``, each sum saturated to the
+signed 8-bit range. Page k carries strobe index k.
 
 Soft regions
 ------------
@@ -172,8 +175,8 @@ decision is that of the loaded posterior.
 
 Stop. Iteration k is clean when, for every layer r, the check equations of row r are satisfied by the
 decisions of the posteriors that layer r wrote, and no posterior write of the iteration changed a
-decision. A clean iteration leaves
-every decision where it was through the whole iteration, so the decisions then form a codeword. Unless
+decision. A clean iteration leaves every decision where it was through the whole iteration, so the
+decisions then form a codeword. Unless
 the fixed-iteration flag is set, the decode stops after the first clean iteration and reports it as its
 iteration count. Otherwise, and when no iteration is clean, it stops after iteration L and reports L.
 The decode has converged when its last iteration was clean.
