@@ -176,9 +176,8 @@ row names another run.
      - ugr_intake takes the epoch in the cycle its admission outputs leave, the cycle that carries
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long (``make test-long``), intake, and the ugr_regs_admit_to_active assertion
-       in every test
-     - pass, except top_commit_rate_long (outside CI), which last passed before the soft path was
-       added
+       in every test that contains ugr_regs
+     - pass, top_commit_rate_long in ``make regress`` on commit 3b00cdb
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
        the check messages that are later subtracted from it. With compared magnitudes up to 15, a
        posterior stuck at -31 fell to -13 when four of its messages shrank, the next row saw Q of the
@@ -198,7 +197,7 @@ row names another run.
      - ugr_regs adds the admission still on its way to the draining epoch's count, and RETIRED is
        computed from that count.
      - regs (reads in the swap cycle and the three after), ``make formal`` (epoch handover), the
-       ugr_regs_retired_not_live assertion in every test
+       ugr_regs_retired_not_live assertion in every test that contains ugr_regs
      - pass, ``make formal`` on commit 3880b1e
    * - In-order issue of the layer list leaves ugr_ms about 1 % of margin on the soft-decode rate,
        because a read of a column whose write is still in the pipeline stalls the whole layer.
@@ -215,5 +214,5 @@ row names another run.
        a marker is owed is ignored and the channel syncs when that marker returns. Two assertions
        check that no flush reaches the sense buffer while one is owed.
      - top_flush, and the ugr_seq_chk_flush_single and ugr_sbuf_port_flush_single assertions in every
-       test
+       test that contains ugr_seq or ugr_sbuf
      - pass on seeds 1 to 3, in a run of top_flush alone
