@@ -204,10 +204,16 @@ make target            Seeds  Result
 ``test-bench-regs``    1 2 3  pass
 =====================  =====  ======
 
-Faults planted one at a time in a copy of the RTL were each found both by the formal runs and by the
-assertions in simulation: no check of the freed-tag bit at lookup, a lost queue bypass, normal
-admissions from the wrong channel, a field write on a duplicate, and a swap that checks the live
-count of the active slot instead of the draining one.
+The results are those of the last run of ``.ci/run`` that the README gives.
+
+Faults were planted by hand, one at a time, in a copy of the RTL, outside any make target. Each of
+the following was found both by the formal runs and by the assertions in simulation:
+
+- no check of the freed-tag bit at lookup;
+- a lost queue bypass;
+- normal admissions from the wrong channel;
+- a field write on a duplicate;
+- a swap that checks the live count of the active slot instead of the draining one.
 
 Mutant equivalence
 ------------------
@@ -268,18 +274,17 @@ The explicit flop enables and named widths of ``ugr_code``, ``ugr_verify``, ``ug
 ``ugr_ms_load`` and ``ugr_out`` are proved equivalent to their versions at 8dacb1e in the same way,
 and those of ``ugr_ms_phase1`` are compared in the same way without a decision (table below). There
 is one eqy file per unit (``dv/formal/style_<unit>.eqy``), with the hierarchy of the unit kept and
-the RAM wrappers and ``ugr_code_rom`` as black boxes. Each enable takes in
-every flag that its flops load, so a disabled flop would have loaded its own value and all flops are
-matched by name. The exception is the first walk stage of ``ugr_code_compile`` and
-``ugr_code_layers``, whose column now holds while the stage is idle. Its column, its valid bit and
-the nets built from them are left unmatched, and the partitions that read them are proved by the sat
-strategy with induction of depth 4. The sat strategy also goes first for ``ugr_verify``, whose
-partitions are many and small, and abc pdr goes first for the other units, because it merges the
-equal logic of both sides before it searches. A partition left open by the first strategy is passed
-to the second. ``dv/formal/style_equiv.sh`` copies the old files from git into
-``build/style_equiv``, runs the six proofs one after another, prints the partitions proved per
-module and fails unless every partition is proved. It is run by hand from the repository root and is
-not part of ``make formal`` or CI.
+the RAM wrappers and ``ugr_code_rom`` as black boxes. Each enable takes in every flag that its flops
+load, so a disabled flop would have loaded its own value and all flops are matched by name. The
+exception is the first walk stage of ``ugr_code_compile`` and ``ugr_code_layers``, whose column now
+holds while the stage is idle. Its column, its valid bit and the nets built from them are left
+unmatched, and the partitions that read them are proved by the sat strategy with induction of
+depth 4. The sat strategy also goes first for ``ugr_verify``, whose partitions are many and small, and abc
+pdr goes first for the other units, because it merges the equal logic of both sides before it
+searches. A partition left open by the first strategy is passed to the second.
+``dv/formal/style_equiv.sh`` copies the old files from git into ``build/style_equiv``, runs the six
+proofs one after another, prints the partitions proved per module and fails unless every partition
+is proved. It is run by hand from the repository root and is not part of ``make formal`` or CI.
 
 ==================  ==========================================================================
 Unit                Result
