@@ -1,8 +1,9 @@
 Microarchitecture
 =================
 
-Ugra-LDPC is built from eleven units that pass packed structs from ``ugr_pkg`` over valid/ready or
-valid-only interfaces. Every unit-to-unit interface follows the rules below. The port lists are in
+Ugra-LDPC is built from the eleven units below, which pass packed structs from ``ugr_pkg`` over
+valid/ready or valid-only interfaces. ``ugr_top`` also holds the reset synchronizer
+``ugr_reset_sync``. Every unit-to-unit interface follows the rules below. The port lists are in
 the unit sources, ``ugr_top`` connects them by name, and the internals of each unit are described in
 its own chapter.
 
@@ -121,17 +122,18 @@ codeword, which needs no decode engine, drains on whichever stream is idle.
 Column lists
 ------------
 
-Each consumer has its own read port into ugr_code. A request (valid-only) with a slot and a pair index
-returns the lists of columns 2 x pair and 2 x pair + 1 exactly ``CODE_LIST_LATENCY`` cycles later.
-A column's list holds its circulants in increasing row order from entry 0 up, followed by invalid
-(all-zero) entries. Entries of columns at or beyond C are invalid. ``code_slot_cfg`` holds the settings of each slot. It
-changes only for the slot being compiled, which never has a live job.
+Each consumer has its own read port into ugr_code. A request (valid-only) with a slot and a pair
+index returns the lists of columns 2 x pair and 2 x pair + 1 exactly ``CODE_LIST_LATENCY`` cycles
+later. A column's list holds its circulants in increasing row order from entry 0 up, followed by
+invalid (all-zero) entries. Entries of columns at or beyond C are invalid. ``code_slot_cfg`` holds
+the settings of each slot. It changes only for the slot being compiled, which never has a live job.
 
 ``regs_code_shadow_*`` carries decoded shadow reads and writes from ugr_regs. A read returns
-``code_regs_shadow_rdata`` with ``rvalid`` one cycle after the request transfer for a settings register
-and two cycles after it for a matrix entry, and only one access is outstanding at a time. A compile
-request that arrives during a shadow access waits until the access ends. ``regs_code_compile_valid`` (valid-only pulse) starts a compile into a slot,
-and ``code_regs_compile_done`` (valid-only pulse) ends it within 8,000 cycles with an error cause,
+``code_regs_shadow_rdata`` with ``rvalid`` one cycle after the request transfer for a settings
+register and two cycles after it for a matrix entry, and only one access is outstanding at a time. A
+compile request that arrives during a shadow access waits until the access ends.
+``regs_code_compile_valid`` (valid-only pulse) starts a compile into a slot, and
+``code_regs_compile_done`` (valid-only pulse) ends it within 8,000 cycles with an error cause,
 CODE_ERR_NONE on success.
 
 Verification and output
@@ -165,24 +167,23 @@ one-cycle pulses per event, one bit per channel where they are vectors, except
 Level tracking
 --------------
 
-``seq_track_lookup_*`` carries a ``hist_lookup_t`` for a job's stage H, and ``track_seq_lookup_*``
-(valid-only) returns one ``hist_rsp_t`` per lookup, in lookup order. ``seq_track_update_*`` carries
-a ``hist_update_t`` after a RETRY or SOFT verdict. ugr_track accepts at most one lookup or update per
-cycle, an update before a lookup offered in the same cycle, and applies them in acceptance order
-(chapter Algorithms, section Read-level history).
+``seq_track_lookup_*`` carries a ``hist_lookup_t`` for a job's stage H, and
+``track_seq_lookup_rsp_*`` (valid-only) returns one ``hist_rsp_t`` per lookup, in lookup order.
+``seq_track_update_*`` carries a ``hist_update_t`` after a RETRY or SOFT verdict. ugr_track accepts
+at most one lookup or update per cycle, an update before a lookup offered in the same cycle, and
+applies them in acceptance order (chapter Algorithms, section Read-level history).
 
 ``seq_track_observe_*`` (valid-only) gives one ``est_observe_t`` per observation of the valley
 estimator, with ``first`` set on the job's first observation (the stage-H one unless that read
 failed), which discards what the tag held before. ``seq_track_est_*`` asks for the estimate of a tag
-with its epoch slot and page type, and ``track_seq_est_*`` (valid-only) returns one ``est_rsp_t`` per
-request, in request order. ugr_seq never offers the request of a tag in the cycle of an observation
-of that tag, and ugr_track counts every observation given before the cycle in which it accepts the
-request. An accepted lookup also empties the observations held for its tag, so a job that gives none
-is estimated at zero offsets. ugr_track
-reads ``regs_track_group_shift``, ``regs_track_est_cfg`` and the C of ``code_slot_cfg``. A clear
-(``regs_track_clear``, valid-only pulse) walks the 1,024 sets while ``track_regs_clear_busy`` is high.
-Lookups during the walk miss and updates are dropped. The post-reset walk is the same clear and ends
-with ``track_init_done``.
+with its epoch slot and page type, and ``track_seq_est_rsp_*`` (valid-only) returns one
+``est_rsp_t`` per request, in request order. ugr_seq never offers the request of a tag in the cycle
+of an observation of that tag, and ugr_track counts every observation given before the cycle in
+which it accepts the request. An accepted lookup also empties the observations held for its tag, so
+a job that gives none is estimated at zero offsets. ugr_track reads ``regs_track_group_shift``,
+``regs_track_est_cfg`` and the C of ``code_slot_cfg``. A clear (``regs_track_clear``, valid-only
+pulse) walks the 1,024 sets while ``track_regs_clear_busy`` is high. Lookups during the walk miss
+and updates are dropped. The post-reset walk is the same clear and ends with ``track_init_done``.
 
 Soft slots and strobe merge
 ---------------------------
@@ -193,8 +194,8 @@ grants a free slot to the oldest job waiting for one with ``seq_sbuf_slot_claim_
 set is a strobe read. Page k of it is merged into the d words of ``soft_slot`` against the h lines
 of the tag's plane, and its read-end event comes after the last merge write. ``ms_sbuf_slot_release_*``
 (valid-only) frees a slot once the ugr_ms load has read its last column, and ``seq_sbuf_release``
-frees the slot of a tag together with its segments at any terminal transition. Free plus held slots
-is always four.
+frees the slot of a tag together with its segments at any terminal transition. Free and held slots
+always add up to four.
 
 Soft load and the LLR table
 ---------------------------
@@ -216,20 +217,20 @@ Min-sum decoder
 
 ``seq_ms_req_*`` starts a soft decode with an ``ms_req_t``. ``ms_seq_result_*`` returns one
 ``dec_result_t`` per request, in request order, with ``clean``, ``erased``, ``syndrome_weight`` and
-``ones`` zero. A result
-that is converged and not aborted is followed by a drain on ``ms_verify_dec_*``, two columns per
-cycle as the ugr_bf drains are, and ugr_seq then waits for the verdict. ugr_ms reads its layer list
-with ``ms_code_layer_*`` (valid-only, a ``code_layer_req_t``), which returns ``code_ms_layer`` (a
-``layer_slot_t``) exactly ``CODE_LIST_LATENCY`` cycles later. A slot's list has
-``code_slot_cfg.ms_slots`` entries, the layers in order 0 to R - 1, each with ``layer_first`` on its
-first entry and ``layer_last`` on its last. A block row without circulants has no entry.
-``circ[0]`` of an entry holds an even column and ``circ[1]`` an odd one, either may be invalid,
-and at least one is valid. ugr_ms drops a job whose abort bit is set at its next layer boundary.
+``ones`` zero. A result that is converged and not aborted is followed by a drain on
+``ms_verify_dec_*``, two columns per cycle as the ugr_bf drains are, and ugr_seq then waits for the
+verdict. ugr_ms reads its layer list with ``ms_code_layer_*`` (valid-only, a ``code_layer_req_t``),
+which returns ``code_ms_layer`` (a ``layer_slot_t``) exactly ``CODE_LIST_LATENCY`` cycles later. A
+slot's list has ``code_slot_cfg.ms_slots`` entries, the layers in order 0 to R - 1, each with
+``layer_first`` on its first entry and ``layer_last`` on its last. A block row without circulants
+has no entry. ``circ[0]`` of an entry holds an even column and ``circ[1]`` an odd one, either may be
+invalid, and at least one is valid. ugr_ms drops a job whose abort bit is set at its next layer
+boundary.
 
 Statistics
 ----------
 
 In the cycle after the handshake of every completion command, ugr_seq pulses ``seq_verify_stat_*``
-(valid-only, a ``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears the counters of a
-die with ``regs_verify_stat_*`` (valid-only, a ``stat_req_t``), and ``verify_regs_stat_rdata`` holds the
-counter ``STAT_RD_LATENCY`` cycles later.
+(valid-only, a ``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears
+the counters of a die with ``regs_verify_stat_*`` (valid-only, a ``stat_req_t``), and
+``verify_regs_stat_rdata`` holds the counter ``STAT_RD_LATENCY`` cycles later.
