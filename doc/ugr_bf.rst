@@ -143,8 +143,9 @@ with three rotator levels, and stage 6 holds the other five levels, the row scat
 sources) and the syndrome XOR. The zero flag of the 5,120-bit syndrome register is registered before
 use. The popcounts for the corrected bits and the load syndrome weight are split over two stages
 and summed by balanced adder trees. After synthesis the unit meets 450 MHz at the slow corner with
-+967 ps of setup slack (``make synth UNIT=ugr_bf``, flat, on the RTL of commit e1f0ec0), and an
-earlier hierarchical run (``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``) gave +941 ps.
++967 ps of setup slack (``make synth UNIT=ugr_bf``, flat, on the RTL of commit e1f0ec0), and a
+hierarchical run on older RTL (``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``) gave
++941 ps.
 The Timing chapter gives the figures and the worst paths.
 
 ==================================  ============================================================
@@ -159,7 +160,7 @@ decode at the iteration limit L     L x ceil(C / 2) + 16
 ==================================  ============================================================
 
 ``make test-bench-tb_bf`` measures 45 to 52 cycles from the page count of ugr_llr to the result,
-beyond the stop slot, with ugr_seq ready 60% of the time.
+beyond the stop slot, with ugr_seq ready 60 % of the time.
 
 Verification
 ------------
@@ -180,14 +181,16 @@ model's bit-flipping decoder. Its job list is written by ``dv/bf/gen_bf.py`` fro
 default code, the R = 20 code and a third slot with other thresholds, weight and limit. The list
 holds a clean page, an erased page, decodes at the iteration limit, an abort before the decode and
 one during it, mid-pass stops whose result time is checked against the stop slot, a page on which the
-stop must wait for a flip decided three slots earlier, and random pages at raw error rates from 0.05%
-to 0.5% issued back to back. A last group of jobs is cut by a reset while they load, decode and drain,
+stop must wait for a flip decided three slots earlier, and random pages at raw error rates from 0.05 %
+to 0.5 % issued back to back. A last group of jobs is cut by a reset while they load, decode and drain,
 and is then issued again from the first cycle after the reset. ugr_sbuf and ugr_llr return pairs
 after random delays, with garbage in the column beyond C, and the result and drain sides apply random
 ready. The test fails unless both engines were busy while a drain was stalled, a mid-pass stop was
 timed and a decode ran to the limit.
 
-Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass.
-Altered copies of the RTL (a stop rule that looks back two slots, the stop check one stage early,
-stops only at pass boundaries, an abort seen only before the first pass, a wrong corrected-bit sum, a
-drain without the decisions, a drain of a decode that did not converge) each fail the test.
+Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass
+in the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside
+``make mutants``, each failed the test. They had a stop rule that looks back two slots, the stop
+check one stage early, stops only at pass boundaries, an abort seen only before the first pass, a
+wrong corrected-bit sum, a drain without the decisions, or a drain of a decode that did not
+converge.
