@@ -186,17 +186,16 @@ Verification
 ------------
 
 The unit testbench ``dv/code`` (``tb_code``) drives the shadow port, the four list ports and the
-layer-list port directly.
-It reads back the default code after reset and compares it with the matrix file of the reference
-model, compiles it, loads the model's R = 20 matrix through the shadow port, then programs random
-legal codes with stray entries outside R x C and random settings, and codes that break each limit
-alone and together, including a layer of exactly 48 and 49 circulants and codes of exactly 768 and
-769 circulants. The expected column lists and causes are computed in the testbench from its own
-copy of the shadow. Every compile is checked for its cause, its slot settings and its cycle count,
-and most are followed by a sweep of every pair of every valid slot on all four ports at once, back to
-back, and then by random reads. The runs also cover a compile request that arrives during an entry
-write, and a reset in the middle of a compile (column or layer walk) followed by a shadow read as
-soon as the default code is loaded again.
+layer-list port directly. It reads back the default code after reset and compares it with the matrix
+file of the reference model, compiles it, loads the model's R = 20 matrix through the shadow port,
+then programs random legal codes with stray entries outside R x C and random settings, and codes
+that break each limit alone and together, including a layer of exactly 48 and 49 circulants and
+codes of exactly 768 and 769 circulants. The expected column lists and causes are computed in the
+testbench from its own copy of the shadow. Every compile is checked for its cause, its slot settings
+and its cycle count, and most are followed by a sweep of every pair of every valid slot on all four
+ports at once, back to back, and then by random reads. The runs also cover a compile request that
+arrives during an entry write, and a reset in the middle of a compile (column or layer walk)
+followed by a shadow read as soon as the default code is loaded again.
 
 After every successful compile the testbench reads the whole layer list of the slot and checks it
 against its own copy of the shadow: every circulant of R x C appears exactly once, in the entry half
@@ -221,6 +220,6 @@ make target                         Result
 
 No property of this unit has a formal proof. The explicit flop enables added after commit 8dacb1e
 are proved equivalent to that commit (chapter Formal verification, section Equivalence after a
-split). The netlist synthesized on commit 8dacb1e, before that change, passes ``make gate
-UNIT=ugr_code`` over its first 20,000 cycles and one reset window (chapter Layout, section Reset
-from unknown values).
+split). The netlist synthesized on commit 3b00cdb, which has that change, passes ``make gate
+UNIT=ugr_code`` over its first 20,000 cycles and one reset window, and so did the netlist of commit
+8dacb1e (chapter Layout, section Reset from unknown values).
