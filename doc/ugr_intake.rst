@@ -14,7 +14,7 @@ Part              Function
 acceptance        round-robin over the ports whose channel accepts, at most one request per cycle
 lookup stage      the accepted request is registered, its tag looked up and, unless it is a
                   duplicate, written into the tag table and the queues
-tag table         per tag: in flight, admitted, abort, channel (flops); request fields (RAM)
+tag table         per tag: in flight, admitted, abort, channel (flops) and request fields (RAM)
 channel queues    one queue of tags per channel in acceptance order (``ugr_intake_queue``)
 acceptance order  one channel id per waiting job in acceptance order over all channels
 admission         decision from registered state, outputs registered one cycle later
@@ -25,7 +25,7 @@ Storage          Wrapper              Size      Contents
 ===============  ===================  ========  =============================================
 request fields   ugr_ram_1r1w         64 x 34   die, plane, block, page, ptype and bucket of
                                                 each tag
-channel queues   ugr_ram_1r1w, 4      64 x 6    tags; the head is read ahead every cycle
+channel queues   ugr_ram_1r1w, 4      64 x 6    tags, with the head read ahead every cycle
 acceptance       flops                64 x 3    valid and channel per waiting job, a shift
 order                                           list with the oldest job at position 0
 tag state        flops                64 x 5    in flight, admitted, abort, channel
@@ -38,22 +38,22 @@ Timing
 Cycle          Step
 =============  ==================================================================================
 t              request handshake on ``req_*``
-t + 1          tag lookup; ``intake_regs_dup_tag`` pulses for a duplicate, otherwise the tag is
+t + 1          tag lookup. ``intake_regs_dup_tag`` pulses for a duplicate, otherwise the tag is
                in flight from the next cycle and the job joins its channel queue
 t + 2          earliest admission decision for the job
 decision + 1   ``intake_seq_admit_*``, ``intake_regs_admit_*`` and ``intake_sbuf_reserve_*``
 =============  ==================================================================================
 
 The admission outputs leave one cycle after the decision. The epoch reported with an admission is
-``regs_epoch_active`` in that output cycle, which also carries the live-count pulse to ugr_regs, so a
-commit swap can never fall between the capture and the count. Every legal code needs 19
-segments per plane, so the room found at the decision holds for the epoch taken a cycle later. A tag that is freed on ``out_intake_tag_free`` in the cycle
-of an acceptance with the same tag still counts as in flight, so that request is a duplicate. A
-request accepted in any later cycle takes the tag as new.
+``regs_epoch_active`` in that output cycle, which also carries the live-count pulse to ugr_regs, so
+a commit swap can never fall between the capture and the count. Every legal code needs 19 segments
+per plane, so the room found at the decision holds for the epoch taken a cycle later. A tag that is
+freed on ``out_intake_tag_free`` in the cycle of an acceptance with the same tag still counts as in
+flight, so that request is a duplicate. A request accepted in any later cycle takes the tag as new.
 
 A port is not ready in the cycle in which a quiesce or abort command for its channel arrives, so no
-request of a channel is accepted in the cycle of its abort or later, until the channel is enabled. ``intake_seq_flush`` repeats the flush command
-one cycle later.
+request of a channel is accepted in the cycle of its abort or later, until the channel is enabled.
+``intake_seq_flush`` repeats the flush command one cycle later.
 
 Admission
 ---------
@@ -113,9 +113,9 @@ The unit testbench ``dv/intake`` (``ugr_intake_tb``) runs 30,000 cycles of rando
 frequent duplicate tags, random frees of admitted tags, channel commands, epoch changes and a small
 sense-buffer pool, against its own model of the tag table. It checks the round-robin acceptance
 cycle by cycle, duplicate reports, abort bits, channel state and idle, the flush pulse (half of the
-flush commands name all four channels at once), aborted
-admissions cycle by cycle, the order and fields of every admission, the captured epoch, the
-reservation size, and that a normal admission that may go is never held more than 66 cycles.
+flush commands name all four channels at once), aborted admissions cycle by cycle, the order and
+fields of every admission, the captured epoch, the reservation size, and that a normal admission
+that may go is never held more than 66 cycles.
 
 =====================  =====  ==========================================
 make target            Seeds  Result
