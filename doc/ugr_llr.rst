@@ -43,7 +43,10 @@ Assertions and verification
 The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs and of the soft
 columns (every field except the LLRs), the five-cycle count and the forwarding of the table request.
 
-The ugr_sbuf testbench checks the counts against a count of the planes it wrote, including an all-ones
-page that is reported erased. It also checks every soft column against its own lookup of a random
-table, with the row returned by a model of ugr_regs ``LLR_RD_LATENCY`` cycles after each request, and
-a table chosen at random for each load.
+The ugr_sbuf testbench (``make test-bench-sbuf``) checks the counts against a count of the planes it
+wrote, including an all-ones page that is reported erased. It also checks every soft column against
+its own lookup of a random table, with the row returned by a model of ugr_regs ``LLR_RD_LATENCY``
+cycles after each request, and a table chosen at random for each load.
+
+The netlist of commit 3b00cdb replays that testbench with every output equal to the RTL run
+(``make gate UNIT=ugr_llr``, chapter Layout, section Reset from unknown values).

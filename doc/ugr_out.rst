@@ -37,3 +37,22 @@ most one completion is queued per cycle.
 Each channel has a 64-entry tag FIFO and an output register. One record is read per cycle, round-robin
 over the channels whose output register will be free, so a stalled channel keeps only its own
 completions back. At the completion handshake the tag is freed in the same cycle.
+
+Verification
+------------
+
+The checker ``ugr_out_chk`` is bound to ugr_out. It checks held AXI addresses, data and completions,
+at most 16 write addresses without a response, slot claims only of free slots, held commands, and
+the bounds of the job queue, the W FIFO and the completion queues against overflow and underflow.
+
+The unit testbench ``dv/out`` (``ugr_out_tb``) sends 400 jobs through the unit against a DRAM model
+with random ready, random response latency and occasional SLVERR responses, with random completion
+ready and the completion port of channel 3 stalled for 6,000 cycles. It compares every completion
+record, the DRAM contents of every job with data and the tag free in the handshake cycle. The run
+fails unless the live-count releases equal the admitted jobs, the transfer-error pulses equal the
+injected errors, the other channels complete while channel 3 is stalled and every slot is free at
+the end. Run it with ``make test-bench-tb_out`` (seeds 1 to 3) or within ``make test``.
+
+No property of this unit has a formal proof. The netlist of commit 3b00cdb replays the whole
+testbench run with every output equal to the RTL run (``make gate UNIT=ugr_out``, chapter Layout,
+section Reset from unknown values).
