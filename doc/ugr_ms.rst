@@ -12,8 +12,9 @@ Sources: ``ugr_ms`` (set pool, results, port multiplexing), ``ugr_ms_load``, ``u
 control) with ``ugr_ms_issue``, ``ugr_ms_phase1``, ``ugr_ms_qfifo`` and ``ugr_ms_phase2``,
 ``ugr_ms_drain`` with the output FIFO ``ugr_drain_fifo`` that the ugr_bf drains also use,
 ``ugr_ms_post`` (the RAMs of one set) and the packages ``ugr_ms_pkg`` and ``ugr_line_pkg``. The
-bound checkers are ``ugr_ms_chk``, ``ugr_ms_issue_chk`` and ``ugr_drain_fifo_chk`` (described in the
-chapter ugr_bf, section Verification).
+bound checkers are ``ugr_ms_chk``, ``ugr_ms_issue_chk``, ``ugr_ms_phase1_chk``,
+``ugr_ms_phase2_chk``, ``ugr_ms_qfifo_chk`` and ``ugr_drain_fifo_chk`` (described in the chapter
+ugr_bf, section Verification).
 
 Ports
 -----
@@ -39,8 +40,8 @@ Posterior sets
 
 A set holds two 1R1W RAMs, even columns in one and odd columns in the other, so that the two
 circulants of a list entry read and write different RAMs. Each word holds one column, that is the
-hard bit h of the stage-T page and the 6-bit posterior of every lane. Beside the RAMs, each set keeps for every
-column the shift of the circulant that last wrote it (the frame, 8 bits in flops).
+hard bit h of the stage-T page and the 6-bit posterior of every lane. Beside the RAMs, each set
+keeps for every column the shift of the circulant that last wrote it (the frame, 8 bits in flops).
 
 A set moves through the states below, and only its owner drives its ports.
 
@@ -124,10 +125,10 @@ The layer summary is the pair of least magnitudes (3 bits each), the position of
 and half, 7 bits) and the sign product per lane, 14 bits in all. The compared magnitude is capped at
 7, well below the posterior range. A message is then at most 7 less the offset, and at an offset of
 1 the messages of a column of weight five sum to at most 30, which a saturated posterior can still
-hold. The summary is pushed into a FIFO for phase 2 and written to the check memory
-for the next iteration. The FIFO has three entries, one per open layer, because a long layer can still
-be in phase 2 when the two short layers after it have finished phase 1. The first iteration ignores
-what it reads from the check memory and the sign memory, so neither is cleared between codewords.
+hold. The summary is pushed into a FIFO for phase 2 and written to the check memory for the next
+iteration. The FIFO has three entries, one per open layer, because a long layer can still be in
+phase 2 when the two short layers after it have finished phase 1. The first iteration ignores what
+it reads from the check memory and the sign memory, so neither is cleared between codewords.
 
 ==============  ============  =============  =====  ==========================================
 Memory          Wrapper       Width          Depth  Contents
@@ -182,16 +183,16 @@ drain                                           ceil(C / 2) + 2 at full ready
 
 ``make test-bench-tb_ms`` measures 4,277 to 4,278 cycles per codeword at a fixed 10 iterations on
 the default code, with codewords back to back and random ready on the result, drain and soft read
-ports. This is 3.45 Gb/s of user data at 450 MHz, against a requirement of at most 4,915 cycles. The
-issue stage waited on writes in flight for 323 cycles per codeword. On a copy of the RTL with the
-window cut to its first entry (issue in list order) the same target took 4,868 cycles per codeword,
-with 913 stall cycles per codeword, and gave the same results.
+ports. This is 3.45 Gb/s of user data at 450 MHz, against the 4,915 cycles that 3.0 Gb/s allows.
+The issue stage waited on writes in flight for 323 cycles per codeword. On a copy of the RTL made by
+hand with the window cut to its first entry (issue in list order) the same target took 4,868 cycles
+per codeword, with 913 stall cycles per codeword, and gave the same results.
 
-At E / 2 cycles per iteration a decode would take about 4,070 cycles. The default code has 725
-circulants, but the even and odd columns of a layer are not balanced, so its list has 392 entries
-rather than 363. The testbench builds its own lists with columns shared with the next layer first,
-then the others, then those shared only with the previous layer, each parity filled from the front
-and the last group aligned to the end of the layer.
+With one list entry per two circulants and no stall, a decode would take about 4,070 cycles. The
+default code has 725 circulants, but the even and odd columns of a layer are not balanced, so its
+list has 392 entries rather than 363. The testbench builds its own lists with columns shared with
+the next layer first, then the others, then those shared only with the previous layer, each parity
+filled from the front and the last group aligned to the end of the layer.
 
 Timing
 ------
@@ -230,7 +231,8 @@ and +528 ps of setup slack (+75 ps hold), on the same c3 path from the rotated p
 setup slack (+84 ps hold). On commit 8dacb1e, which has the cap, ``make synth UNIT=ugr_ms
 SYNTH_HIERARCHICAL=1 ABC_AREA=1`` gave 452,389 cells and 303 macros (78 fakeregfile_32x46 for the
 check memory) with +592 ps of setup and +76 ps of hold slack, on the same issue-stage path as
-before, and ``UNIT=ugr_ms_phase2`` gave the same cells and slack as above, its worst path now ending
+before, and commit 3b00cdb gave the same figures. ``UNIT=ugr_ms_phase2`` on both commits gave the
+same cells and slack as above, its worst path now ending
 at the posterior write data (``q_head`` to ``phase2_q_pop`` follows at +575 ps).
 
 The flat synthesis was not run, and nothing has been placed.
@@ -264,7 +266,10 @@ layer's first entry only from the head of the window, that the window never over
 list entry has at least one circulant, an even column in ``circ[0]``, an odd one in ``circ[1]`` and a
 row below R. The checker ``ugr_ms_phase1_chk`` is bound into phase 1. It checks that every old message
 lies within 7 less the offset (zero from an offset of 7) and that every layer summary has min1 at or
-below min2 in every lane.
+below min2 in every lane. ``ugr_ms_phase2_chk`` checks that a layer summary always finds room, that
+phase 2 pops an entry only with its summary present and that the verdicts come once per iteration
+in order. ``ugr_ms_qfifo_chk`` checks that the Q memory never overflows and pops only an entry it
+shows.
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
@@ -294,12 +299,13 @@ reset       3 pages cut by a reset while loading and decoding, then issued again
 
 The codes of 16 and 20 rows are the committed ones. The others use the row pattern of
 ``ugr_model.codegen`` with random shifts, because the generator keeps seeds only for 16 and 20 rows.
-Aborts are raised by the testbench once the decode has started the requested number of layers. Run the
-bench with ``make test-bench-tb_ms`` (seeds 1 to 3), or within ``make test``. Each seed passes in
-about 10 seconds. A copy of the RTL that always takes min1 for the message fails on the first result,
-and one with a two-entry summary FIFO fails the checker on the code of uneven layers. A copy with
-the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10 iterations
-with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311. It also
-differs on the decode at the limit. The bench stops at the first result that has not converged where
-the model drains, because that drain would never come. A copy that leaves the offset out of the message fails
+Aborts are raised by the testbench once the decode has started the requested number of layers. Run
+the bench with ``make test-bench-tb_ms`` (seeds 1 to 3), or within ``make test``. Each seed passes
+in about 10 seconds. Copies of the RTL altered by hand, outside ``make mutants``, gave the following
+results. A copy that always takes min1 for the message fails on the first result, and one with a
+two-entry summary FIFO fails the checker on the code of uneven layers. A copy with the earlier cap
+of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10 iterations with 36,294
+corrected bits on seed 1, where the model converges in 3 iterations with 311. It also differs on the
+decode at the limit. The bench stops at the first result that has not converged where the model
+drains, because that drain would never come. A copy that leaves the offset out of the message fails
 ``a_message_cap`` in the first decode.
