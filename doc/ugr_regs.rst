@@ -113,7 +113,7 @@ Cycle  Commit step (request accepted at the edge ending cycle 0)
 =====  ===========================================================================================
 1      COMMIT_STATUS.busy and copying are set. ``regs_code_compile_valid`` pulses with the staging
        slot, and the settings are copied into the staging slot at the end of the cycle.
-2      shadow read of entry 0; one RETRY entry per cycle follows, with the 32 LLR rows in the
+2      shadow read of entry 0, then one RETRY entry per cycle, with the 32 LLR rows in the
        first 32 cycles. A cycle with a ``ugr_seq`` table read holds the copy for one cycle.
 3      first slot write
 130    last slot write, later by one cycle for every held cycle
@@ -138,7 +138,7 @@ read shows an epoch retired while one of its jobs is live.
 
 Each ``ugr_seq`` table read during a commit copy holds the copy for one cycle. ``ugr_seq`` reads the
 table once per retry read that it issues, and a tag has at most one read outstanding, so the copy
-stays far inside the commit budget of 8,000 cycles.
+stays far inside the 8,000 cycles that the interface allows a commit copy.
 
 Interrupts, counters and channels
 ---------------------------------

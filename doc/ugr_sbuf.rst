@@ -76,16 +76,17 @@ this state, so its bit rises one cycle after the last id of the fill is written.
 bit in the next cycle. A plane of 19 segments is therefore ready 22 cycles after its reservation when
 no other fill is queued, and queued fills finish one plane every segment count plus one cycles.
 
-A release is queued only when the tag has a reservation that is not yet released (a job aborted before
-admission has none). The walk of the head release starts when the tag's map is filled and no resolved
-line of the tag waits in a line slot, in the write stage or in the merge stage. It reads the row and pushes one id per
-cycle, and each push adds one to the free count. A tag can be reserved again while its previous release
-is still queued. Its fill then waits until the previous map has been walked, and its lines wait for
-the new map, so a job never writes through the map of the job before it.
+A release is queued only when the tag has a reservation that is not yet released (a job aborted
+before admission has none). The walk of the head release starts when the tag's map is filled and no
+resolved line of the tag waits in a line slot, in the write stage or in the merge stage. It reads
+the row and pushes one id per cycle, and each push adds one to the free count. A tag can be reserved
+again while its previous release is still queued. Its fill then waits until the previous map has
+been walked, and its lines wait for the new map, so a job never writes through the map of the job
+before it.
 
 The checker keeps the segment count, and free plus reserved-and-unfilled plus held segments are 768
-in every cycle after initialization. Fills and releases queue up to 64 entries each, which holds for every plane of
-12 segments or more, and both depths are asserted at every push.
+in every cycle after initialization. Fills and releases queue up to 64 entries each, which holds for
+every plane of 12 segments or more, and both depths are asserted at every push.
 
 Landing
 -------
@@ -180,7 +181,7 @@ Plane reads
 =========  ================================================================================
 Stage      Work
 =========  ================================================================================
-queue      two request slots; ``sbuf_bf_rd_ready`` is low when both are full
+queue      two request slots, with ``sbuf_bf_rd_ready`` low when both are full
 map        the first pair of a page reads the tag's map row from the decoder copy
 bank       both banks read at the segment's row; stalls while the lane or a soft read has one of them
 data       even line from bank {group, 2(p mod 4)}, odd line from the next bank
@@ -199,7 +200,7 @@ The ugr_ms load reads one column per cycle through a pipeline of the same shape:
 =========  ================================================================================
 Stage      Work
 =========  ================================================================================
-queue      two request slots; ``sbuf_ms_soft_rd_ready`` is low when both are full
+queue      two request slots, with ``sbuf_ms_soft_rd_ready`` low when both are full
 map        every column reads the tag's map row from the soft copy
 bank       h line from bank {group, c mod 8} at the segment's row, d word from the slot's
            banks at address c
@@ -254,14 +255,15 @@ random valid gaps, issues reservations, reads, flushes, aborts and releases, and
 through ugr_llr. Its model of the planes and of the ones counts is computed in the testbench from the
 page data. Like ugr_seq, it issues a read only once the tag's ``sbuf_seq_plane_ready`` bit is set, and
 it checks that the bit is clear at every reservation, falls after a release and is never set without a
-live reservation. It covers landing at rated and full rate, plane reads during landing, stale pages,
+live reservation. It runs landing at rated and full rate, plane reads during landing, stale pages,
 short, long, one-beat and wrongly indexed pages, a cancel marker, an abort half-way through a page, an
 erased page, flushes before and during a page, reuse of a tag before its release has been walked,
 pages that follow their reads at once behind 40 back-to-back reservations, and the segment count
 after filling the buffer and releasing everything.
 
 For the soft path the testbench computes the regions of every slot from the stage-T page and the
-strobe pages it sends, and acts as ugr_seq, ugr_ms and the LLR table of ugr_regs. It covers:
+strobe pages it sends, and acts as ugr_seq, ugr_ms and the LLR table of ugr_regs. It runs the
+following:
 
 * strobe reads with P = 1, 2 and 3 on all four channels at once at 0.67 beat per cycle per port, with
   the slots reused between rounds so that strobe 0 must ignore the old d words, followed by a check
@@ -295,10 +297,10 @@ the same beside hard plane reads at full rate          at most 163 cycles
 
 In the rated and full-rate tests the testbench waits 600 cycles between a read and its page.
 
-``make synth UNIT=ugr_sbuf`` on commit 8dacb1e, with the soft banks, the strobe merge and the soft
-reads, gives 114,284 cells, 42 macros and a worst setup slack of +762 ps at the slow corner (2,222
-ps clock, before placement) under the present RAM tiling rule. Under the former rule (commit
-e1f0ec0) it gave 140,707 cells and +766 ps, on the path from ``sense_tid`` through the read-table
-lookup to the line-slot control, and a first run with the soft path gave +765 ps on the same path.
-The Timing chapter gives the figures. Formal proofs and gate-level simulation of this unit have not
-been run.
+``make synth UNIT=ugr_sbuf`` on commits 8dacb1e and 3b00cdb, with the soft banks, the strobe merge
+and the soft reads, gives 114,284 cells, 42 macros and a worst setup slack of +762 ps at the slow
+corner (2,222 ps clock, before placement) under the present RAM tiling rule. Under the former rule
+(commit e1f0ec0) it gave 140,707 cells and +766 ps, on the path from ``sense_tid`` through the
+read-table lookup to the line-slot control, and a first run with the soft path gave +765 ps on the
+same path. The Timing chapter gives the figures. Formal proofs and gate-level simulation of this
+unit have not been run.

@@ -99,19 +99,19 @@ Source              Handling
 ==================  =======================================================================
 admission           writes the context, the RAMs and the age matrix in its cycle
 read grant          registered pick, retry row request, address RAM read, port load after
-                    ``RETRY_RD_LATENCY`` + 1 cycles; one grant per cycle over all channels
-read end            up to four ``sbuf_seq_read_end`` per cycle mark tags RD_END; one tag per
-                    cycle is picked and escalated in the next cycle
-decode result       one stage for both decoders, escalated in the next cycle;
-                    ``seq_bf_result_ready`` is high and ``seq_ms_result_ready`` is low only
-                    while a ugr_bf result is offered
-verdict             registered, applied in the next cycle; ``seq_verify_verdict_ready`` is high
-decode dispatch     pick, age RAM read, ``seq_bf_req`` or ``seq_ms_req`` register; one pick in
+                    ``RETRY_RD_LATENCY`` + 1 cycles, one grant per cycle over all channels
+read end            up to four ``sbuf_seq_read_end`` per cycle mark tags RD_END, and one tag
+                    per cycle is picked and escalated in the next cycle
+decode result       one stage for both decoders, escalated in the next cycle, with
+                    ``seq_bf_result_ready`` high and ``seq_ms_result_ready`` low only while a
+                    ugr_bf result is offered
+verdict             registered, applied in the next cycle, ``seq_verify_verdict_ready`` held high
+decode dispatch     pick, age RAM read, ``seq_bf_req`` or ``seq_ms_req`` register, one pick in
                     flight, and a decoder's jobs take part only while its register is empty
-history lookup      pick, key RAM read, ``seq_track_lookup`` register; one lookup in flight
+history lookup      pick, key RAM read, ``seq_track_lookup`` register, one lookup in flight
 observation         result stage, last-read RAM read, ``seq_track_observe`` register
-estimate request    pick, ``seq_track_est`` register; one request in flight
-soft slot           oldest waiting job and lowest free slot, ``seq_sbuf_slot_claim`` register;
+estimate request    pick, ``seq_track_est`` register, one request in flight
+soft slot           oldest waiting job and lowest free slot, ``seq_sbuf_slot_claim`` register,
                     no claim in the cycle after a claim
 completion          pick, RAM reads, ``seq_out_cmd`` register and, after a RETRY or SOFT
                     verdict, ``seq_track_update``; one command in flight
@@ -150,9 +150,8 @@ The generation of a tag advances when its read is placed at the port, and it is 
 the tag. ``seq_sbuf_read`` is pulsed in that same cycle, one cycle before ``rd_valid`` rises, which
 is at or before the ``rd`` handshake. The notice is given at the port load rather than at the
 handshake because the four ports can take reads in the same cycle, while only the port load is held
-to one per cycle. A read accepted by the sequencer ends with
-an ``sbuf_seq_read_end`` event while the tag is RD_OUT. Ends for a tag in any other phase are late
-and ignored.
+to one per cycle. A read accepted by the sequencer ends with an ``sbuf_seq_read_end`` event while
+the tag is RD_OUT. Ends for a tag in any other phase are late and ignored.
 
 A flush (firmware's ``intake_seq_flush`` or the initial one when ``top_init_done`` first rises)
 pulses ``seq_sbuf_flush`` in the same cycle and has these effects on the channel. A firmware flush
@@ -243,5 +242,6 @@ Verification
 
 The unit has no testbench of its own and is tested at the top level. In ``make lint``, Verilator
 ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its checker or for the whole of
-ugr_top. ``make synth UNIT=ugr_seq`` on commit 8dacb1e gives 162,877 cells with a worst setup slack
+ugr_top, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commits 8dacb1e
+and 3b00cdb gives 162,877 cells with a worst setup slack
 of +666 ps (hold +74 ps) at the slow corner and 2,222 ps.

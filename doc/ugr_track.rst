@@ -190,7 +190,7 @@ spreads, moves at the limit and levels clamped at either end.
 
 Which invalid way an update fills cannot be seen at the ports, because the ranks of the valid ways
 follow only the order of the requests, so no test detects a wrong choice of invalid way. No formal
-proof has been made of this unit. Its netlist synthesized on commit 8dacb1e passes ``make gate
-UNIT=ugr_track`` over its first 20,000 cycles and one reset window, and the routed netlist of ``make
-pnr UNIT=ugr_track`` passes over 100,000 cycles and the same window (chapter Layout, section Reset
-from unknown values).
+proof has been made of this unit. Its netlist synthesized on commit 3b00cdb passes ``make gate
+UNIT=ugr_track`` over its first 20,000 cycles and one reset window, as did that of commit 8dacb1e.
+The routed netlist of ``make pnr UNIT=ugr_track`` on commit 8dacb1e passes over 100,000 cycles and
+the same window (chapter Layout, section Reset from unknown values).

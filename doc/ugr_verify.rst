@@ -3,12 +3,11 @@ ugr_verify
 
 ugr_verify checks every converged decode before its data may leave the block. It takes one decoded
 codeword at a time from the drain streams of the two ugr_bf decode engines and of ugr_ms, two
-columns per cycle, recomputes the syndrome
-with its own column lists and rotators, computes the CRC-32C of bytes 0 to 4,123, and copies the
-information columns into an output slot of ugr_out. It then gives ugr_seq a verdict with the tag, the
-two check results and the output slot. The rules of the checks are those of the chapter Algorithms,
-section Verification. The unit also keeps the per-die statistics of the chapter Interface, section
-Statistics.
+columns per cycle, recomputes the syndrome with its own column lists and rotators, computes the
+CRC-32C of bytes 0 to 4,123, and copies the information columns into an output slot of ugr_out. It
+then gives ugr_seq a verdict with the tag, the two check results and the output slot. The rules of
+the checks are those of the chapter Algorithms, section Verification. The unit also keeps the
+per-die statistics of the chapter Interface, section Statistics.
 
 Sources: ``ugr_verify`` (arbitration, slot claim, pipeline control, verdict queue),
 ``ugr_verify_syndrome``, ``ugr_verify_crc`` and ``ugr_verify_stats``. The bound checkers are
