@@ -7,8 +7,8 @@ ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr
 inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
 testbench chapter and check every completion, every DRAM word and every read against the model.
 SymbiYosys proves properties of the tag table and the epoch handover, some of them only to a
-bounded depth (chapter Formal verification). The bound
-checkers of every unit run in every test.
+bounded depth (chapter Formal verification). The bound checkers of a unit run in every test that
+contains it.
 
 A feature is tested when a self-checking test exercises it and, where the event is not visible at
 the ports, a cover point shows that it happened at the top level. The cover points are cover
@@ -72,7 +72,7 @@ Features
      - verify, regs, top_stats
      - cov_stats_read
    * - reset in traffic and an access in the first cycle after it
-     - every unit bench, top_reset_traffic, top_reset_first_cycle
+     - tb_bf, code, tb_ms, regs, track, verify, top_reset_traffic, top_reset_first_cycle
      -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
@@ -113,7 +113,7 @@ Corner cases
      - top_retired_ahead
      -
    * - the epoch number wraps from 65,535 to 0 while jobs of 65,535 are live
-     - top_epoch_wrap (make test-wrap)
+     - top_epoch_wrap (make test-wrap), which has not yet run to the end
      -
 
 Coverage
@@ -152,15 +152,15 @@ Results
 ^^^^^^^
 
 The last run of ``.ci/run`` that the README gives measured 99.7 % of lines and 99.1 % of branches
-over the runs of ``make test``, with every cover point hit. The counts below come from an earlier run
-of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
+over the runs of ``make test``, with every cover point hit. The counts below come from an earlier
+run of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
 ``make test`` were cut to seed 1. Two of those runs, top_flush on seeds 2 and 3, failed their checks
 and are counted. The macro choice of the RAM wrappers has since moved into the package
 ``ugr_ram_pkg``, which coverage does not count, so the wrappers no longer have excluded functions.
-Verilator records one point per block of statements, so every line of a reached block counts as reached. The generated default code table
-(``ugr_code_rom.sv``) is one such block of 728 lines, and without it the line figure of the earlier
-run is 99.7 % (4,363 of 4,374). A hit count is the number of cycles in which the cover property
-held.
+Verilator records one point per block of statements, so every line of a reached block counts as
+reached. The generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines, and
+without it the line figure of the earlier run is 99.7 % (4,363 of 4,374). A hit count is the number
+of cycles in which the cover property held.
 
 =========  ======  ================================  ===========
 Figure     Target  Measured                          make target
