@@ -65,10 +65,10 @@ Faults are attached to the next read of a given tag:
 Fault             Behaviour
 ================  ==================================================================================
 short, long       the first page has the given number of beats fewer or more
-wrong strobe      the first page carries strobe index + 1; a single-page read then stays open and
+wrong strobe      the first page carries strobe index + 1, so a single-page read stays open and
                   answers a cancel with a marker, because the block ends a read only at strobe N - 1
 late              tR is longer by the given number of cycles
-hang              no page; a cancel is answered with a marker
+hang              no page, and a cancel is answered with a marker
 hang, deaf        no page and no marker until the model is reset
 stale after       a copy of the last page is sent again, under the same read id, some cycles later
 stale before      a page under the read id of the next generation is sent before the real page
@@ -116,14 +116,14 @@ Scoreboard
 ^^^^^^^^^^
 
 On the first cycle a completion is presented, the scoreboard finds the job by tag (its channel and
-request line), takes the line of ``cpl.txt`` whose epoch matches when there are several (and among those the one
-whose status matches), and compares
-every field that the line's care bits select. A job with an image must have written each of its 129
-words exactly once, with the contents of the image, and a job without one must have written nothing.
-Every write burst of the job must have been answered, and the job's read must have ended. An error
-response expected from the DRAM model sets the expected xfer_error flag. Completions of a tag that is
-not in flight, or on the wrong channel, are errors. At the end every line must have been accepted and
-completed once, or taken as a duplicate.
+request line), takes the line of ``cpl.txt`` whose epoch matches when there are several (and among
+those the one whose status matches), and compares every field that the line's care bits select. A
+job with an image must have written each of its 129 words exactly once, with the contents of the
+image, and a job without one must have written nothing. Every write burst of the job must have been
+answered, and the job's read must have ended. An error response expected from the DRAM model sets
+the expected xfer_error flag. Completions of a tag that is not in flight, or on the wrong channel,
+are errors. At the end every line must have been accepted and completed once, or taken as a
+duplicate.
 
 Three more checks apply to every completion.
 
@@ -172,12 +172,13 @@ lists the jobs in flight, the reads they owe and the state of every model.
 Running
 -------
 
-``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test in
-``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long`` runs the
-long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test alone runs with ``make test-bench-top_<name>``. A test passes when the simulation
-exits cleanly, prints ``PASS <name>`` and no line with ERROR, FAIL or ``%Error``. A test prints PASS only
-when every check passed and at least one job completed. A case generation error or a build error
-fails every affected test.
+``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test
+in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
+runs the long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test
+alone runs with ``make test-bench-top_<name>``. A test passes when the simulation exits cleanly,
+prints ``PASS <name>`` and no line with ERROR, FAIL or ``%Error``. A test prints PASS only when
+every check passed and at least one job completed. A case generation error or a build error fails
+every affected test.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
 ``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)
@@ -231,7 +232,7 @@ kills it. A row that survives fails the target unless it is waived or listed as 
 ========  ==========================================================================================
 Column    Content
 ========  ==========================================================================================
-id        row name, M001 upwards; rows are only added
+id        row name, M001 upwards, and rows are only added
 file      the mutated RTL file
 line      the line number, which follows the line when the code around it moves
 class     control or data
@@ -286,26 +287,28 @@ Tests
 =========================  ========================================================================
 Test                       Scenario
 =========================  ========================================================================
-top_clean                  clean pages on four channels; at least one CLEAN
-top_hard                   60 raw errors per page; at least one HARD
+top_clean                  clean pages on four channels, with at least one CLEAN
+top_hard                   60 raw errors per page, with at least one HARD
 top_retry_one              pages that decode only at the single retry row of their page type
 top_retry_many             pages that decode only at rows 2 to 5 of five
 top_erased                 erased pages among clean ones
 top_uncorrectable          pages that fail stage H and all three retry rows
 top_bad_crc                codewords with a wrong CRC, which must end UNCORRECTABLE
 top_bf_pending_flip        T = 1 and W = 0 with one raw error, so the syndrome is zero while flips
-                           are still in flight; the model gives the result
-top_dup_tag                eight duplicates of live tags on the job's channel and the next one;
-                           ERR_DUP_TAG and the DUP_TAG interrupt
-top_malformed              short, long and wrong-strobe stage-H pages of retry jobs, with the sense
-                           timeout at 4; ERR_MALFORMED and the SENSE_ERROR interrupt
-top_stale                  stale pages before and after real ones on every channel; ERR_STALE and
-                           the STALE_PAGE interrupt
-top_sense_timeout          a hung and a late stage-H read, timeout 2; ERR_SENSE_TIMEOUT
-top_axi_error              SLVERR on one burst; xfer_error, ERR_XFER and the XFER_ERROR interrupt
+                           are still in flight, with the result taken from the model
+top_dup_tag                eight duplicates of live tags on the job's channel and the next one,
+                           with ERR_DUP_TAG and the DUP_TAG interrupt checked
+top_malformed              short, long and wrong-strobe stage-H pages of retry jobs at a sense
+                           timeout of 4, with ERR_MALFORMED and the SENSE_ERROR interrupt checked
+top_stale                  stale pages before and after real ones on every channel, with ERR_STALE
+                           and the STALE_PAGE interrupt checked
+top_sense_timeout          a hung and a late stage-H read, timeout 2, with ERR_SENSE_TIMEOUT
+                           checked
+top_axi_error              SLVERR on one burst, with xfer_error, ERR_XFER and the XFER_ERROR
+                           interrupt checked
 top_full_buffer            all reads held until 64 jobs are in flight, then released
 top_reset_traffic          a block reset after a third of the jobs, with channels 2 and 3 and the
-                           DRAM keeping what they owe; lost jobs are presented again
+                           DRAM keeping what they owe, and the lost jobs presented again
 top_reset_first_cycle      requests, sense beats, a write response, ready on every port and an APB
                            read in the first cycle after the reset input rises
 top_random                 every job kind on four channels, random gaps and backpressure
@@ -316,10 +319,10 @@ top_throughput_rated       the same on a case whose decodes average at most thre
 top_latency                four pages landing together behind a decode at the iteration limit
 top_stale_after_reset      an old page owed from before a reset arrives on channel 0 after the new
                            job of its tag, on channel 1, has issued its read
-top_abort                  channel 2 aborted before the first commit and under traffic (see
-                           below); the other channels keep completing
-top_quiesce                channel 1 quiesced with retry jobs in flight; idle, CHAN_IDLE and the
-                           irq edge, no acceptance until enabled again
+top_abort                  channel 2 aborted before the first commit and under traffic (see below),
+                           while the other channels keep completing
+top_quiesce                channel 1 quiesced with retry jobs in flight, with idle, CHAN_IDLE, the
+                           irq edge and no acceptance until enabled again checked
 top_flush                  a read that answers neither page nor cancel, sense and cancel timeouts
                            at 2, sequencer reset and CHAN_FLUSH by firmware
 top_commit                 commits of epochs 2 and 3 under traffic with differing retry tables
@@ -327,77 +330,79 @@ top_commit_rate            the top_throughput traffic run twice, the second time
                            every 9,000 cycles (20 us at 450 MHz)
 top_commit_code            R changes from 16 to 20, back to 16 and to 20 again in three commits
                            under hard and soft traffic on four channels (see below)
-top_soft                   soft jobs with P = 1, 2 and 3 among hard traffic, with random DRAM,
-                           completion and sequencer backpressure; a SOFT completion for every P
+top_soft                   soft jobs with P = 1, 2 and 3 among hard traffic under random DRAM,
+                           completion and sequencer backpressure, each P with a SOFT completion
 top_soft_commit            epoch 2 (other P, step and LLRs) swaps in while a soft job has its
-                           stage-T read out; the job completes SOFT in epoch 1
+                           stage-T read out, and the job completes SOFT in epoch 1
 top_soft_abort             channel 2 aborted with two soft jobs decoding and a hard page half
                            landed, then a buffer fill and four soft jobs
 top_soft_fail              a malformed strobe read, a stage-S sense timeout (timeout 8), an erased
                            page and a failed stage-T read, then a buffer fill with the timeout off
-top_soft_merge             the soft reads of four channels released together at the rated input;
-                           zero stall cycles
-top_soft_throughput        16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000; cycles per
-                           codeword at most 4,915
-top_latency_soft           rated hard traffic on four channels with four spaced soft jobs on channel
-                           0 (see below); hard latency at most 1,500 cycles, hard codewords inside
-                           the soft windows and zero stall cycles
+top_soft_merge             the soft reads of four channels released together at the rated input,
+                           with zero stall cycles
+top_soft_throughput        16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000, with at most
+                           4,915 cycles per codeword
+top_latency_soft           rated hard traffic on four channels with four spaced soft jobs on
+                           channel 0 (see below), with hard latency at most 1,500 cycles, hard
+                           codewords inside the soft windows and zero stall cycles
 top_latency_soft_cluster   rated hard traffic with two soft jobs per channel presented together, so
                            that decodes at the iteration limit land eight at a time
 top_latency_soft_four      four hard pages landing together behind a decode at the iteration limit
-                           while ugr_ms drains a soft decode (see below); each within 1,500 cycles
+                           while ugr_ms drains a soft decode (see below), each within 1,500 cycles
 top_soft_mixed             hard and soft jobs, 64 in flight while every read is held
-top_history                a second read of a block group that hits the history and completes CLEAN,
-                           a read of the next group that misses, stage T where every row fails, and
-                           a failed stage-T read repeated
+top_history                a second read of a block group that hits the history and completes
+                           CLEAN, a read of the next group that misses, stage T where every row
+                           fails, and a failed stage-T read repeated
 top_history_lru            nine jobs on five keys of one set, whose hits and misses follow the
                            replacement order
 top_history_evict          an entry evicted while the job that hit it escalates, with the sense
                            buffer full
-top_stats                  every outcome on four channels; all 128 statistics counters against the
-                           model, then a clear of die 0
-top_soft_page_types        soft jobs of every page type, page type 0 at six strobes; strobe count
-                           and step of every soft read, and SOFT and UNCORRECTABLE counts per page
-                           type as the model gives them
+top_stats                  every outcome on four channels, with all 128 statistics counters checked
+                           against the model, then a clear of die 0
+top_soft_page_types        soft jobs of every page type, page type 0 at six strobes, with the
+                           strobe count and step of every soft read and the SOFT and UNCORRECTABLE
+                           counts per page type checked against the model
 top_soft_fail_refill       the failures of top_soft_fail one at a time, each followed by five soft
                            jobs with soft reads held (exactly four may issue one) and a buffer fill
 top_history_order          five keys of one history set in five phases, channels let go in random
-                           order inside a phase; the case makes every outcome free of that order
+                           order inside a phase. The case makes every outcome free of that order
 top_tag_handshake          a tag presented on channel 1 in the cycle its completion on channel 0 is
                            taken is dropped as a duplicate, and its reuse a cycle later runs
 top_full_tags              one request more with all 64 tags in flight is taken and dropped
 top_chan_meet              channel 2 takes a request every cycle while it is quiesced and again
-                           while it is aborted; the requests taken up to the write are its jobs in
+                           while it is aborted. The requests taken up to the write are its jobs in
                            flight, and a quiesce of an idle channel raises CHAN_IDLE
 top_history_clear          a history clear just before a lookup of the same key, which must miss
-top_commit_shadow          the shadow tables of epoch 4 written while the commit of epoch 3 waits;
-                           epoch 3 runs its own tables and epoch 4 the ones written
+top_commit_shadow          the shadow tables of epoch 4 written while the commit of epoch 3 waits.
+                           Epoch 3 runs its own tables and epoch 4 the ones written
 top_err_saturate           ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
 top_cancel_cross           a timed-out read whose page lands while its cancel waits at the port
 top_quiesce_abort          channel 2 quiesced with eight jobs whose reads are held, then aborted
-                           and quiesced again; every job ends ABORTED and the channel stays aborting
+                           and quiesced again. Every job ends ABORTED and the channel stays
+                           aborting
 top_commit_cpl_hold        epochs 2 and 3 committed while channel 1 holds three completions of
-                           epoch 1 at its port; epoch 1 retires and epoch 3 swaps in with them
+                           epoch 1 at its port. Epoch 1 retires and epoch 3 swaps in with them
                            still queued, and they complete once in epoch 1 after the release
-top_xfer_multi             five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs;
+top_xfer_multi             five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs.
                            ERR_XFER counts 5, XFER_ERROR is raised and each job completes once
 top_flush_live             channel 1 flushed with a page half landed, two reads held and a READ
-                           waiting at the port; the waiting READ goes out ahead of the one FLUSH,
+                           waiting at the port. The waiting READ goes out ahead of the one FLUSH,
                            nothing is counted as a sense error and the other channels keep going
 top_abort_enable           channel 2 enabled in the access after its abort, with eight aborted jobs
-                           still in flight; they end ABORTED, later jobs run and no CHAN_IDLE rises
+                           still in flight. They end ABORTED, later jobs run and no CHAN_IDLE rises
 top_commit_error           five commits refused by one code limit each under traffic, with
                            COMMIT_STATUS, EPOCH and DRAIN checked after each, then a good commit
-top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads;
-                           RETIRED of epochs ahead of epoch 3 and round both ends of its window,
-                           then of epoch 4 while its commit waits (see below)
+top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads.
+                           RETIRED is read for epochs ahead of epoch 3 and round both ends of its
+                           window, then for epoch 4 while its commit waits (see below)
 tb_selftest                the models without the design
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
 top_soft_long_tr           (long list) 32 soft jobs at six strobes and a fixed 10 iterations, tR
-                           10,300 (see below); cycles per codeword at most 4,915
-top_epoch_wrap             (make test-wrap) 65,538 commits, so the epoch wraps from 65,535 to 0 with jobs
-                           of 65,535 live; EPOCH, DRAIN and RETIRED on both sides (see below)
+                           10,300 (see below), with at most 4,915 cycles per codeword
+top_epoch_wrap             (make test-wrap) 65,538 commits, so the epoch wraps from 65,535 to 0
+                           with jobs of 65,535 live. EPOCH, DRAIN and RETIRED are checked on both
+                           sides (see below)
 =========================  ========================================================================
 
 top_abort aborts channel 2 twice. First the channel is enabled before the first commit, so four
@@ -450,10 +455,11 @@ read it retired, and every read must carry C = R + 129 of the epoch its job repo
 top_retired_ahead lets go three jobs per channel in each of epochs 1 to 4, a phase at a time, and
 each phase must complete in its own epoch. With epoch 3 active and the reads of channel 2 held, so
 that epoch 2 drains with live jobs, RETIRED is read for the epochs within 64 of epoch 3, within 64
-of the far end of its window (32,768 ahead) and every 251st epoch in between. The expected value
-is the rule of the Interface chapter (section Commit and epochs), so the epochs read from 4 to
-32,771 must read 0 and the others 1, except epochs 2 and 3, which must read 0. While the commit of
-epoch 4 waits for epoch 2, epoch 4 must still read 0. After the swap, epoch 2 must read 1, and epoch 3 is polled as in top_commit_code.
+of the far end of its window (32,768 ahead) and every 251st epoch in between. The expected value is
+the rule of the Interface chapter (section Commit and epochs), so the epochs read from 4 to 32,771
+must read 0 and the others 1, except epochs 2 and 3, which must read 0. While the commit of epoch 4
+waits for epoch 2, epoch 4 must still read 0. After the swap, epoch 2 must read 1, and epoch 3 is
+polled as in top_commit_code.
 
 top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
 checking EPOCH after every commit and RETIRED round the window every 1,024 commits. From epoch
@@ -563,9 +569,10 @@ Measured targets
 The throughput tests stream four channels at 2/3 beat per cycle, with the case's cells set so that
 hard decoding averages about three iterations, DRAM ready at 75 % on AW and W, and pages in read
 order. A stall cycle is a cycle with tvalid high and tready low on a sense port. Latency runs from
-the last beat of a hard codeword's read to the first cycle of its completion. The soft decode rate is the span from the
-first to the last SOFT completion divided by one less than their number. All 16 soft jobs are
-submitted at once, so the four soft slots stay taken and ugr_ms always has a job waiting.
+the last beat of a hard codeword's read to the first cycle of its completion. The soft decode rate
+is the span from the first to the last SOFT completion divided by one less than their number. All 16
+soft jobs are submitted at once, so the four soft slots stay taken and ugr_ms always has a job
+waiting.
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +617,7 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
      - test-bench-top_reset_first_cycle
    * - throughput with a commit every 9,000 cycles, 160 codewords
      - within 2 % of the run without commits
-     - throughput 0.5 % higher than without commits, 4 commits
+     - throughput 0.55 % higher than without commits (38,091 cycles against 38,300), 4 commits
      - test-bench-top_commit_rate
    * - the same, 800 codewords
      - within 2 % of the run without commits
@@ -647,16 +654,18 @@ submitted at once, so the four soft slots stay taken and ugr_ms always has a job
        every port
      - test-bench-top_latency_soft_cluster
 
-The rows of ``make test-long`` and the figures of seeds 2 and 3 come from the run of ``make
-regress`` on commit 3b00cdb. Runs made before the soft path was added gave top_throughput an average
-latency of 815 and a maximum of 1,104 cycles, top_latency a maximum of 957, and top_commit_rate
-38,122 cycles with commits against 38,149 without (commit to swap at most 425 cycles).
+The rows of top_throughput_long and top_commit_rate_long and the figures of seeds 2 and 3 come from
+the run of ``make regress`` on commit 3b00cdb. top_throughput_rated, top_latency_soft_four and
+top_soft_long_tr were added after that commit without a change to the RTL, and their figures on
+seeds 1 to 3 come from separate runs of those tests on the RTL of commit 3b00cdb. Runs made before
+the soft path was added gave top_throughput an average latency of 815 and a maximum of 1,104 cycles,
+top_latency a maximum of 957, and top_commit_rate 38,122 cycles with commits against 38,149 without
+(commit to swap at most 425 cycles).
 
 Not covered
 -----------
 
 No top-level test has a commit that changes the decoder settings (CODE_BF, CODE_BF_THRESH or
 CODE_MS) under traffic. top_commit_code changes the code, and top_soft_commit the strobe pairs, step
-and LLRs. The soft-load cycles inside ugr_ms are not measured at
-the top level, because they are not visible at the ports of ugr_top. The abort and quiesce tests use
-one channel each.
+and LLRs. The soft-load cycles inside ugr_ms are not measured at the top level, because they are not
+visible at the ports of ugr_top. The abort and quiesce tests use one channel each.
