@@ -657,8 +657,9 @@ waiting.
 The rows of top_throughput_long and top_commit_rate_long and the figures of seeds 2 and 3 come from
 the run of ``make regress`` on commit 3b00cdb. top_throughput_rated, top_latency_soft_four and
 top_soft_long_tr were added after that commit without a change to the RTL, and their figures on
-seeds 1 to 3 come from separate runs of those tests on the RTL of commit 3b00cdb. Runs made before
-the soft path was added gave top_throughput an average latency of 815 and a maximum of 1,104 cycles,
+seeds 1 to 3 come from separate runs of those tests on the RTL of commit 3b00cdb. The other figures
+on seed 1 come from the last run of ``.ci/run`` that the README gives. Runs made before the soft
+path was added gave top_throughput an average latency of 815 and a maximum of 1,104 cycles,
 top_latency a maximum of 957, and top_commit_rate 38,122 cycles with commits against 38,149 without
 (commit to swap at most 425 cycles).
 
