@@ -3,11 +3,10 @@ Interface
 
 Ugra-LDPC serves four NAND channels. A channel controller submits read jobs on its request port and
 receives one completion per job on its completion port. For each job the block reads sense pages
-through the channel sequencer of that channel, decodes them, writes the corrected data to DRAM over an
-AXI4 write manager, and only then returns the completion. Firmware configures the block over APB4.
-This chapter specifies everything seen at the ports of ``ugr_top`` and in its registers. The types
-named below are packed structs and enums of ``ugr_pkg``, and field order is the declaration order,
-first field in the most significant bits.
+through the channel sequencer of that channel, decodes them, writes the corrected data to DRAM over
+an AXI4 write manager, and only then returns the completion. Firmware configures the block over
+APB4. The types named below are packed structs and enums of ``ugr_pkg``, and field order is the
+declaration order, first field in the most significant bits.
 
 Clock and reset
 ---------------
@@ -79,7 +78,7 @@ axi_bvalid              in     logic                  AXI4 write response valid
 axi_bready              out    logic                  AXI4 write response ready
 ======================  =====  =====================  ==============================================
 
-Every valid/ready pair follows the AXI rule: a transfer takes place at a rising edge where both are
+Every valid/ready pair follows the AXI rule. A transfer takes place at a rising edge where both are
 high, valid never waits for ready, and payload and valid hold until the transfer. Ready may depend on
 valid.
 
@@ -91,17 +90,17 @@ Requests
 from the acceptance of its request until the handshake of its completion.
 
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
-round-robin over the ports that have one: the first such port after the one accepted last, in rising
-channel order with channel 0 following channel 3. After reset the search starts at channel 1, as if
-channel 0 had been accepted last. A request whose tag is already in flight is accepted and
-dropped: it counts in ``ERR_DUP_TAG``, raises the DUP_TAG interrupt, and the job already using the tag
-is not touched. A tag is still in flight in the cycle of its completion handshake and becomes free
-at the end of that cycle. A request with that tag accepted in the same cycle is therefore dropped as
-a duplicate, and one accepted from the next cycle on starts a new job. A request on a disabled or
-quiescing channel waits with ``req_ready`` low. Up to 64 jobs are in flight whatever the state of the
-sense buffer. With 64 jobs in flight every tag is taken, so any further request is accepted and
-dropped as a duplicate. ``req_ready`` of an enabled channel never waits for a free tag or for buffer
-space.
+round-robin over the ports that have one. The port taken is the first such port after the one
+accepted last, in rising channel order with channel 0 following channel 3. After reset the search
+starts at channel 1, as if channel 0 had been accepted last. A request whose tag is already in
+flight is accepted and dropped. It counts in ``ERR_DUP_TAG`` and raises the DUP_TAG interrupt, and
+the job already using the tag is not touched. A tag is still in flight in the cycle of its
+completion handshake and becomes free at the end of that cycle. A request with that tag accepted in
+the same cycle is therefore dropped as a duplicate, and one accepted from the next cycle on starts a
+new job. A request on a disabled or quiescing channel waits with ``req_ready`` low. Up to 64 jobs
+are in flight whatever the state of the sense buffer. With 64 jobs in flight every tag is taken, so
+any further request is accepted and dropped as a duplicate. ``req_ready`` of an enabled channel
+never waits for a free tag or for buffer space.
 
 Completions
 -----------
@@ -156,9 +155,9 @@ marker carries ``tid`` zero. Pages of different reads of one channel may return 
 the strobes of one read return in index order.
 
 A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly once, either with its
-last page or with a cancel marker: one beat with ``tlast`` high, ``tuser.kind`` = SENSE_CANCEL and
-``tid`` equal to the read id. A page already started is finished before the marker. A cancel of a read
-that has already ended is ignored by the sequencer.
+last page or with a cancel marker. A cancel marker is one beat with ``tlast`` high, ``tuser.kind`` =
+SENSE_CANCEL and ``tid`` equal to the read id. A page already started is finished before the marker.
+A cancel of a read that has already ended is ignored by the sequencer.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
 beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
@@ -178,8 +177,8 @@ page of wrong length or unexpected strobe index        page discarded, the read 
 read outstanding longer than the sense timeout         cancel sent, the read fails when it ends,
                                                        ERR_SENSE_TIMEOUT, SENSE_ERROR interrupt
 no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
-                                                       and channel status bit; the jobs wait for a
-                                                       flush
+                                                       and channel status bit, and the jobs wait
+                                                       for a flush
 beats arriving on a channel between a flush and its    discarded, with no count and no interrupt
 flush marker
 =====================================================  =============================================
@@ -238,7 +237,7 @@ Offset      Name                 Type  Reset       Fields
 ==========  ===================  ====  ==========  ================================================
 0x0000      ID                   RO    0x55475231  block identifier
 0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid
-0x0010      COMMIT               WO    0           [0] request: write 1 to start a commit
+0x0010      COMMIT               WO    0           [0] request, write 1 to start a commit
 0x0014      COMMIT_STATUS        RO    0           [0] busy, [1] copying, [2] waiting for the
                                                    draining epoch to retire, [3] error of the last
                                                    commit, [6:4] cause
@@ -246,8 +245,8 @@ Offset      Name                 Type  Reset       Fields
                                                    [18] valid
 0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid (not retired),
                                                    [30:24] live jobs of the draining epoch
-0x0020      RETIRED              RW    0           write [15:0] an epoch; read [15:0] that epoch
-                                                   and [16] retired
+0x0020      RETIRED              RW    0           write [15:0] an epoch, then read [15:0] that
+                                                   epoch and [16] retired
 0x0030      CHAN_ENABLE          WO    0           [3:0] write 1 to enable a channel
 0x0034      CHAN_QUIESCE         WO    0           [3:0] write 1 to quiesce a channel
 0x0038      CHAN_ABORT           WO    0           [3:0] write 1 to abort a channel
@@ -274,16 +273,16 @@ Offset      Name                 Type  Reset       Fields
 0x008C      ERR_SENSE_TIMEOUT    RC    0           [15:0] sense timeouts
 0x0090      ERR_CANCEL_TIMEOUT   RC    0           [15:0] cancel timeouts
 0x0094      ERR_XFER             RC    0           [15:0] write responses other than OKAY
-0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows; C = R + 129
+0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows (C = R + 129)
 0x1604      CODE_BF              RW    0x10A       [5:0] iteration limit, [9:8] weight W
 0x1608      CODE_BF_THRESH       RW    0x6DB6E5    T[k] in bits [3k+2:3k], k = 0 to 7
 0x160C      CODE_MS              RW    0x10A       [5:0] iteration limit, [10:8] offset,
                                                    [16] fixed-iteration mode
 ==========  ===================  ====  ==========  ================================================
 
-The CODE registers are part of the CODE shadow. Their reset values are the package defaults: a limit
-of 10 with W = 1 and thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and a limit of
-10 with offset 1 for the min-sum decoder.
+The CODE registers are part of the CODE shadow. Their reset values are the package defaults, which
+are a limit of 10 with W = 1 and thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and
+a limit of 10 with offset 1 for the min-sum decoder.
 
 =====  ===============  ==========================================================================
 Bit    Interrupt        Cause
@@ -310,21 +309,21 @@ Reads return the shadow.
 ==========================================  ============================================================
 Address                                     Contents
 ==========================================  ============================================================
-0x1000 + ptype x 0x80 + row x 4             RETRY row (row 0 to 31): offset of level k in byte k,
+0x1000 + ptype x 0x80 + row x 4             RETRY row (row 0 to 31), offset of level k in byte k,
                                             signed DAC steps
-0x1200 + ptype x 4                          RETRY_CFG: [5:0] rows (0 to 32, larger values refused),
+0x1200 + ptype x 4                          RETRY_CFG, [5:0] rows (0 to 32, larger values refused),
                                             [11:8] estimator ones gain, [15:12] estimator syndrome
                                             gain, [23:16] estimator limit
-0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR: regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
+0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR, regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
                                             each byte as a signed LLR, bits [7:5] read as zero
-0x1500 + ptype x 4                          LLR_CFG: [1:0] strobe pairs P (1 to 3, others refused),
+0x1500 + ptype x 4                          LLR_CFG, [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step in unsigned DAC steps
-0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below; read only,
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read only,
                                             and a write of any value clears all 16 counters of
                                             the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
-                                            148: [7:0] shift, [8] valid; other rows and columns are
-                                            unmapped
+                                            148: [7:0] shift, [8] valid (other rows and columns
+                                            are unmapped)
 ==========================================  ============================================================
 
 The RETRY, LLR and CODE shadows reset to the values the post-reset initialization loads: RETRY rows,
@@ -490,7 +489,7 @@ second commit while one is busy                        refused with PSLVERR
 commit refused by the code checks while jobs run       EPOCH, DRAIN, the slots and every live job are
                                                        untouched, and the shadows are free again
 request with a tag in flight on any channel            dropped with DUP_TAG, the live job untouched
-requests on several ports in one cycle                 one accepted, round-robin; the others wait
+requests on several ports in one cycle                 one accepted, round-robin, and the others wait
 abort and a decode verdict in the same cycle           a job whose decode has converged is past its
                                                        verdict and completes with its real status
 late page of an old read of a reused tag               discarded as stale (generation mismatch), and
