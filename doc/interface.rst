@@ -322,12 +322,12 @@ Address                                     Contents
                                             and a write of any value clears all 16 counters of
                                             the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
-                                            148: [7:0] shift, [8] valid (other rows and columns
+                                            148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
 ==========================================  ============================================================
 
-The RETRY, LLR and CODE shadows reset to the values the post-reset initialization loads: RETRY rows,
-row counts and LLR entries of zero, P = 1 with step 0, and the default code.
+The RETRY, LLR and CODE shadows reset to the values that the post-reset initialization loads, which
+are RETRY rows, row counts and LLR entries of zero, P = 1 with step 0, and the default code.
 
 Statistics
 ----------
