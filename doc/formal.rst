@@ -278,9 +278,9 @@ the RAM wrappers and ``ugr_code_rom`` as black boxes. Each enable takes in every
 load, so a disabled flop would have loaded its own value and all flops are matched by name. The
 exception is the first walk stage of ``ugr_code_compile`` and ``ugr_code_layers``, whose column now
 holds while the stage is idle. Its column, its valid bit and the nets built from them are left
-unmatched, and the partitions that read them are proved by the sat strategy with induction of
-depth 4. The sat strategy also goes first for ``ugr_verify``, whose partitions are many and small, and abc
-pdr goes first for the other units, because it merges the equal logic of both sides before it
+unmatched, and the partitions that read them are proved by the sat strategy with an induction depth
+of 4. The sat strategy also goes first for ``ugr_verify``, whose partitions are many and small, and
+abc pdr goes first for the other units, because it merges the equal logic of both sides before it
 searches. A partition left open by the first strategy is passed to the second.
 ``dv/formal/style_equiv.sh`` copies the old files from git into ``build/style_equiv``, runs the six
 proofs one after another, prints the partitions proved per module and fails unless every partition
