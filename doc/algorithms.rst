@@ -40,9 +40,9 @@ threshold, the result is erased and no decode runs. Otherwise, when S is zero th
 converged with zero iterations.
 
 Slots. A pass visits the columns in pairs, one pair per slot. Slot j of a pass holds columns 2j and
-2j + 1 (the second only when it is below C), so a pass has P = ceil(C / 2) slots. Slots are numbered
-t = 0, 1, 2 and so on from the start of the first pass. Slot t belongs to pass k = t / P + 1 and uses the
-threshold T[min(k - 1, 7)].
+2j + 1 (the second only when it is below C), so a pass has P = ceil(C / 2) slots (P has this meaning
+only in this section). Slots are numbered t = 0, 1, 2 and so on from the start of the first pass.
+Slot t belongs to pass k = t / P + 1 and uses the threshold T[min(k - 1, 7)].
 
 Decision. In slot t, for every lane l of each column c of the pair, the unsatisfied count u is the sum,
 over the circulants (r, s) of column c, of ``S_t[r][(l - s) % 256]``. The energy is u, plus W when

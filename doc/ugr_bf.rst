@@ -103,11 +103,12 @@ the read of slot t + 4 and not that of slot t + 3, which is the flip delay D = 4
 decisions of a pair are read again only one pass later, and a pass is at least 73 cycles, so the
 write-back at stage 8 never races a read.
 
-The stop rule is evaluated at stage 6 for every slot. The zero flag of the syndrome register is taken
-as the slot reads it at stage 3, and a flag for each of the three slots before it says whether that
-slot flipped any bit. The first slot t that sees a zero syndrome with no such flip ends the decode
-with ``ceil(t / P)`` iterations. Slots issued after t, until the stop reaches the issue stage, are
-harmless, because a slot that sees a zero syndrome cannot flip (every threshold is above W).
+The stop rule is evaluated at stage 6 for every slot. The zero flag of the syndrome register is
+taken as the slot reads it at stage 3, and a flag for each of the three slots before it says whether
+that slot flipped any bit. The first slot t that sees a zero syndrome with no such flip ends the
+decode with ``ceil(t / P)`` iterations, where P = ceil(C / 2) is the number of slots of a pass.
+Slots issued after t, until the stop reaches the issue stage, are harmless, because a slot that sees
+a zero syndrome cannot flip (every threshold is above W).
 
 Before a slot that starts a pass, the engine stops issuing when the pass count has reached the
 iteration limit L, or otherwise when the abort bit of the tag is set. It then sends a stop token

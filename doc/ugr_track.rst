@@ -91,10 +91,10 @@ Clear walk
 
 After reset the unit walks the 1,024 sets, writing one set per cycle with every way invalid and the
 rank of way w equal to w. ``track_init_done`` rises in the cycle after the last write, 1,024 cycles
-after reset, and stays high. A pulse on ``regs_track_clear`` runs the same walk. ``track_regs_clear_busy``
-rises in the cycle after the pulse. The walk starts once every request accepted before that cycle has
-left stage 4, and the flag falls after the last write. A pulse while the flag is high is absorbed by
-the running clear.
+after reset, and stays high. A pulse on ``regs_track_clear`` runs the same walk.
+``track_regs_clear_busy`` rises in the cycle after the pulse. The walk starts once every request
+accepted before that cycle has left stage 4, and the flag falls after the last write. A pulse while
+the flag is high is absorbed by the running clear.
 
 While the flag is high, including the post-reset walk, requests are still accepted and kept in order.
 A lookup returns a miss with zero offsets and an update is dropped, and neither touches the RAM.
