@@ -76,6 +76,7 @@ help:
 	@echo "make coverage  line, branch and cover-point coverage of the make test runs"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
 	@echo "make regress   the seeds and long tests that CI leaves out"
+	@echo "make test-long the long tests alone, which make regress also runs"
 	@echo "make test-wrap top_epoch_wrap, a day of simulation, which no other target runs"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make floor     min-sum failures below the correction limit"
