@@ -227,7 +227,7 @@ table windows. An access to an unmapped address, a write to a read-only register
 (the CODE registers included) while a commit is copying, a commit request while one is pending and a
 write of an out-of-range value listed below end with ``apb_pslverr`` and have no effect. A write of 0
 to COMMIT has no effect and no error. Reads of write-only registers return zero. Bits that no field
-names read as zero and ignore writes. The ERR registers (type RC) are read-only counters that a read
+names read as zero and ignore writes. The ERR registers (type WC) are counters that a read
 leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. An interrupt cause
 raised in the same cycle as a write that clears it stays set, and a counter cleared in the cycle of an
 event keeps that event.
@@ -267,12 +267,12 @@ Offset      Name                 Type  Reset       Fields
                                                    block group), [8] clear, write 1 to clear
                                                    the history (reads 0), [9] clear_busy,
                                                    clear in progress (RO)
-0x0080      ERR_DUP_TAG          RC    0           [15:0] dropped duplicate requests
-0x0084      ERR_STALE            RC    0           [15:0] stale pages
-0x0088      ERR_MALFORMED        RC    0           [15:0] malformed pages
-0x008C      ERR_SENSE_TIMEOUT    RC    0           [15:0] sense timeouts
-0x0090      ERR_CANCEL_TIMEOUT   RC    0           [15:0] cancel timeouts
-0x0094      ERR_XFER             RC    0           [15:0] write responses other than OKAY
+0x0080      ERR_DUP_TAG          WC    0           [15:0] dropped duplicate requests
+0x0084      ERR_STALE            WC    0           [15:0] stale pages
+0x0088      ERR_MALFORMED        WC    0           [15:0] malformed pages
+0x008C      ERR_SENSE_TIMEOUT    WC    0           [15:0] sense timeouts
+0x0090      ERR_CANCEL_TIMEOUT   WC    0           [15:0] cancel timeouts
+0x0094      ERR_XFER             WC    0           [15:0] write responses other than OKAY
 0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows (C = R + 129)
 0x1604      CODE_BF              RW    0x10A       [5:0] iteration limit, [9:8] weight W
 0x1608      CODE_BF_THRESH       RW    0x6DB6E5    T[k] in bits [3k+2:3k], k = 0 to 7
