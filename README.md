@@ -120,8 +120,8 @@ details.
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
-| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
-| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 | `floor` |
+| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1), commit cdb2de8 | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
+| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685), commit cdb2de8 | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.55 % higher (38,091 cycles against 38,300) | `test-bench-top_commit_rate` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
