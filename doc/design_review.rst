@@ -216,3 +216,61 @@ row names another run.
      - top_flush, and the ugr_seq_chk_flush_single and ugr_sbuf_port_flush_single assertions in every
        test that contains ugr_seq or ugr_sbuf
      - pass on seeds 1 to 3, in a run of top_flush alone
+
+Findings of the code read
+-------------------------
+
+A read of ugr_out, ugr_code, ugr_track, the ugr_regs modules and ugr_pkg, with a repeated-code scan
+of rtl/ and dv/, found the items below. None of them is applied, because they came after the
+release figures were taken on the commit named in the README. None changes the behaviour at the
+ports, except where a row says so.
+
+======================================= ================================================================
+Where                                   Finding
+======================================= ================================================================
+ugr_code_layers                         ``rst_n`` gates the write enables of the two list RAMs, the only
+                                        use of the reset as logic in the RTL (see the known issues)
+ugr_regs_tables, ugr_regs               the output ``tables_copy_active`` is driven but used nowhere
+ugr_regs, ugr_regs_apb, ugr_regs_events the count of error counters (6) is declared three times, and
+                                        their order once as an enumeration and once from the register
+                                        addresses; both orders agree
+ugr_regs_apb                            the LLR_CFG read takes the page-type field position of
+                                        RETRY_CFG; both are 2
+ugr_out                                 the comment on ``aw_jobs_q`` says first address where the
+                                        counter runs to the last (metadata) address
+ugr_track                               the comment on ``ports_open`` says the first cycle after reset,
+                                        where it rises at the first edge, as the unit chapter says
+ugr_out                                 ``DATA_STRIDE`` is both the DRAM stride and the payload size,
+                                        and the column index assumes a power-of-two burst count, with no
+                                        static check
+ugr_pkg                                 field widths and reset values of the register map that the RTL
+                                        does not use (it has its own), pairs of constants with one
+                                        meaning, and four unused parameters; a whole-file lint waiver
+                                        hides the unused ones
+several                                 widths and limits written as numbers (the estimator's clamp and
+                                        shifts, the history word width, the compile limit of 8,000 in
+                                        a checker and two testbenches)
+ugr_out, ugr_track, ugr_track_est,      flops named without ``_q``, stage suffixes other than ``_sN``,
+ugr_regs_epoch, ugr_code_layers,        and names that say less than they hold (``dec_s1``,
+ugr_regs_tables                         ``next_count``, ``byte_index``, ``cfifo``, ``wfifo``, ``rec``)
+ugr_out, ugr_regs                       combinational paths from inputs to outputs that the unit
+                                        chapters do not state (AXI write response to the error and
+                                        live-count outputs, the command valid to its ready and to
+                                        ``axi_bready``, the APB request to PREADY and PSLVERR)
+ugr_code, ugr_track                     list, layer and history response fields left unreset until the
+                                        first request; consumers read them only against a request
+ugr_regs_events                         ``irq`` is combinational from flops (registering it adds a cycle
+                                        at the port)
+ugr_bf_drain, ugr_ms_drain, ugr_bf_load about three quarters of the two drain units is the same code,
+                                        and the copies already differ in one reset
+ugr_bf, ugr_out, ugr_verify and others  flop FIFOs written out by hand beside ``ugr_drain_fifo``,
+                                        ``ugr_sbuf_fifo`` and ``ugr_ms_qfifo``
+checkers                                three idioms for arming assertions after reset
+lint waivers                            the ``SYNCASYNCNET`` waiver on ``rst_n`` covers every file, and
+                                        twelve unused-signal sinks have no reason or only part of one
+dv/scripts/sim.sh, dv/tests/run.sh      the pass rule is written twice; ``run.sh`` fails a log line that
+                                        begins with ERROR and ``sim.sh`` does not, so a unit testbench
+                                        fails only through its own FAIL line
+dv/tb                                   hexadecimal row readers of the scoreboard and self-test written
+                                        out per file
+======================================= ================================================================
