@@ -310,34 +310,34 @@ so they are replayed in part.
 Synthesized netlists
 ~~~~~~~~~~~~~~~~~~~~
 
-Every netlist below was synthesized from commit 3b00cdb, with the present RAM tiling, by
-``make synth UNIT=<unit>``, which ``make gate`` runs first. The make target of each run is given in
-the table. The Icarus speed is the number of replayed cycles over the run time of each window, on
-the eight-core machine shared with two layouts and other jobs (a load average of 15 to 21), with
-two replays running at a time.
+Every netlist below was synthesized from commit cdb2de8, with the present RAM tiling, by
+``make synth UNIT=<unit>`` and then replayed by the make target in the table, which reuses that
+netlist and takes the ``GATE_CYCLES`` of the table above. The Icarus speed is the number of
+replayed cycles over the run time of each window, on the eight-core machine shared with two
+layouts and other jobs (a load average of 4 to 13), with one replay at a time.
 
 =========== ===================== =========== =================== ======== ====== =========
 Unit        Make target           Netlist     Replayed cycles     Outputs  Result Cycles a
                                                                   compared        second
 =========== ===================== =========== =================== ======== ====== =========
-ugr_intake  ``make gate``         26,593      0 to 30,001         11 of 11 pass   19
+ugr_intake  ``make gate``         26,593      0 to 30,001         11 of 11 pass   65
             ``UNIT=ugr_intake``   cells, no
-            ``GATE_CYCLES=0``     macro
-ugr_regs    ``make gate``         13,649      0 to 48,575 and     26 of 26 pass   28 and
-            ``UNIT=ugr_regs``     cells, 5    46,917 to 48,575                    27
-            ``GATE_CYCLES=0``     macros
-ugr_out     ``make gate``         20,718      0 to 40,762         23 of 23 pass   23
+                                  macro
+ugr_regs    ``make gate``         13,649      0 to 48,575 and     26 of 26 pass   69 and
+            ``UNIT=ugr_regs``     cells, 5    46,917 to 48,575                    53
+                                  macros
+ugr_out     ``make gate``         20,718      0 to 40,762         23 of 23 pass   55
             ``UNIT=ugr_out``      cells, 28
-            ``GATE_CYCLES=0``     macros
-ugr_code    ``make gate``         18,629      0 to 19,999 and     11 of 11 pass   62 and
-            ``UNIT=ugr_code``     cells, 81   255,904 to 262,742                  90
-            ``GATE_CYCLES=20000`` macros
-ugr_track   ``make gate``         14,601      0 to 19,999 and     9 of 9   pass   92 and
-            ``UNIT=ugr_track``    cells, 6    624,420 to 630,467                  51
-            ``GATE_CYCLES=20000`` macros
-ugr_llr     ``make gate``         27,018      0 to 81,940         8 of 8   pass   41
+                                  macros
+ugr_code    ``make gate``         18,629      0 to 19,999 and     11 of 11 pass   113 and
+            ``UNIT=ugr_code``     cells, 81   255,904 to 262,742                  112
+                                  macros
+ugr_track   ``make gate``         14,601      0 to 19,999 and     9 of 9   pass   651 and
+            ``UNIT=ugr_track``    cells, 6    624,420 to 630,467                  162
+                                  macros
+ugr_llr     ``make gate``         27,018      0 to 81,940         8 of 8   pass   117
             ``UNIT=ugr_llr``      cells, no
-            ``GATE_CYCLES=0``     macro
+                                  macro
 =========== ===================== =========== =================== ======== ====== =========
 
 The cell counts are those of ``make synth`` and include the macros. The macros are 5

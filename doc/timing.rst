@@ -3,7 +3,7 @@ Timing
 
 The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
 MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
-RTL it was taken on. Every unit in Results was synthesized on commit 3b00cdb except ugr_bf, whose
+RTL it was taken on. Every unit in Results was synthesized on commit cdb2de8 except ugr_bf, whose
 row is from commit e1f0ec0 (see Not run). Every unit meets 450 MHz after synthesis. The smallest
 margin is +592 ps, on a register path of ugr_ms from the issue window into phase 1, followed by
 ugr_intake (+648 ps) and ugr_seq (+666 ps). The whole design has been joined from the unit
@@ -122,9 +122,9 @@ memory of ugr_ms from 4,096 to 3,584 bits per word and maps it to 78 fakeregfile
 90 (chapter ugr_ms, section Timing). ``make elab`` on commit 8dacb1e, which has the cap, counts 537
 macros in ugr_top (290 fakeregfile_128x64, 82 fakeregfile_32x46, 76 fakeregfile_64x64, 36
 fakeram7_256x256, 32 fakeram7_128x64 and 21 fakeram7_64x28), so ugr_ms holds 303.
-``make elab`` on commit 3b00cdb counts the same 537. Counted by unit from the instance names of its
-netlist, they agree kind by kind with the ``make synth`` runs of that commit in Results (ugr_ms
-holds 303), and ugr_bf holds the 72 macros of its row of commit e1f0ec0.
+``make elab`` on commits 3b00cdb and cdb2de8 counts the same 537. Counted by unit from the instance
+names of the netlist of cdb2de8, they agree kind by kind with the ``make synth`` runs of that commit
+in Results (ugr_ms holds 303), and ugr_bf holds the 72 macros of its row of commit e1f0ec0.
 
 Whole design
 ~~~~~~~~~~~~
@@ -163,58 +163,67 @@ Setup and hold slack are the worst at the slow corner, after the buffering step 
 The run time is that of the whole make target and peak memory is the largest resident size of one
 process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 
-The runs on commit 3b00cdb were made under an address-space limit of 9,000,000 KiB per process
-(``ulimit -v``), on six cores of an eight-core machine shared with a layout, gate-level simulations
-and other synthesis runs (a load average of 13 to 23). Two units were synthesized at a time, except
-ugr_ms and ugr_bf, which were run alone. ugr_ms was run with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``,
-as ``syn/top.sh`` runs it. The ugr_bf row is the flat synthesis of commit e1f0ec0, made under a load
-average of 15 to 50, and its hold slack was not kept.
+The runs on commit cdb2de8 were made one at a time under ``nice -n 10``, with the default
+``NUM_CORES`` and no address-space limit, on an eight-core machine shared with two layouts, a
+continuous-integration run and model jobs (a load average of 4 to 15). ugr_ms was run with
+``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, as ``syn/top.sh`` runs it. The ugr_bf row is the flat
+synthesis of commit e1f0ec0, made under a load average of 15 to 50, and its hold slack was not
+kept.
 
 ============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
 Unit           make target               Commit  Cells   Macros                  Area    Setup  Hold  Run   Peak
                                                                                  (um2)   slack  slack time  memory
                                                                                          (ps)   (ps)  (min) (GiB)
 ============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-ugr_reset_sync ``synth``                 3b00cdb 5       none                    1       +1,565 +72   0.6   0.3
+ugr_reset_sync ``synth``                 cdb2de8 5       none                    1       +1,565 +72   0.5   0.3
                ``UNIT=ugr_reset_sync``
-ugr_regs       ``synth UNIT=ugr_regs``   3b00cdb 13,649  5 fakeregfile_128x64    3,243   +764   +70   2.2   0.4
-ugr_intake     ``synth UNIT=ugr_intake`` 3b00cdb 26,593  none                    3,697   +648   +78   3.2   0.4
-ugr_seq        ``synth UNIT=ugr_seq``    3b00cdb 162,877 none                    21,558  +666   +74   27    1.1
-ugr_track      ``synth UNIT=ugr_track``  3b00cdb 14,601  4 fakeram7_256x256,     13,320  +919   +75   2.2   0.4
+ugr_regs       ``synth UNIT=ugr_regs``   cdb2de8 13,649  5 fakeregfile_128x64    3,243   +764   +70   1.4   0.4
+ugr_intake     ``synth UNIT=ugr_intake`` cdb2de8 26,593  none                    3,697   +648   +78   2.5   0.4
+ugr_seq        ``synth UNIT=ugr_seq``    cdb2de8 162,877 none                    21,558  +666   +74   16    1.1
+ugr_track      ``synth UNIT=ugr_track``  cdb2de8 14,601  4 fakeram7_256x256,     13,320  +919   +75   1.4   0.4
                                                          2 fakeregfile_64x64
-ugr_ms         ``synth UNIT=ugr_ms``     3b00cdb 452,389 160 fakeregfile_128x64, 119,053 +592   +76   36    3.1
+ugr_ms         ``synth UNIT=ugr_ms``     cdb2de8 452,389 160 fakeregfile_128x64, 119,053 +592   +76   25    3.1
                ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
                ``ABC_AREA=1``                            65 fakeregfile_64x64
-ugr_sbuf       ``synth UNIT=ugr_sbuf``   3b00cdb 114,284 32 fakeram7_256x256,    105,732 +762   +54   12    0.9
+ugr_sbuf       ``synth UNIT=ugr_sbuf``   cdb2de8 114,284 32 fakeram7_256x256,    105,732 +762   +54   7.0   0.9
                                                          1 fakeregfile_128x64,
                                                          9 fakeregfile_64x64
-ugr_llr        ``synth UNIT=ugr_llr``    3b00cdb 27,018  none                    3,225   +1,090 +72   2.8   0.4
-ugr_code       ``synth UNIT=ugr_code``   3b00cdb 18,629  60 fakeregfile_128x64,  20,479  +977   +75   2.4   0.4
+ugr_llr        ``synth UNIT=ugr_llr``    cdb2de8 27,018  none                    3,225   +1,090 +72   1.5   0.4
+ugr_code       ``synth UNIT=ugr_code``   cdb2de8 18,629  60 fakeregfile_128x64,  20,479  +977   +75   1.7   0.4
                                                          21 fakeram7_64x28
 ugr_bf         ``synth UNIT=ugr_bf``     e1f0ec0 882,967 40 fakeregfile_128x64,  128,072 +967   n/a   83    4.1
                                                          32 fakeram7_128x64
-ugr_verify     ``synth UNIT=ugr_verify`` 3b00cdb 159,329 none                    21,374  +693   +72   22    1.2
-ugr_out        ``synth UNIT=ugr_out``    3b00cdb 20,718  24 fakeregfile_128x64,  9,653   +801   +76   2.0   0.4
+ugr_verify     ``synth UNIT=ugr_verify`` cdb2de8 159,329 none                    21,374  +693   +72   11    1.1
+ugr_out        ``synth UNIT=ugr_out``    cdb2de8 20,718  24 fakeregfile_128x64,  9,653   +801   +76   1.4   0.4
                                                          4 fakeregfile_32x46
 ============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
 
-ugr_reset_sync, ugr_regs, ugr_intake, ugr_seq, ugr_track, ugr_ms, ugr_sbuf, ugr_llr and ugr_out
-gave exactly the cells, macros and setup slack of their former rows on commits 8dacb1e and e1f0ec0.
-The explicit enables of the flops changed two units. ugr_code has 18,629 cells and +977 ps, against
-18,730 cells and +996 ps on commit 6592627, and ugr_verify has 159,329 cells, 21,374 um2 and
-+693 ps, against 164,524 cells, 21,986 um2 and +656 ps on commit 8dacb1e. The former row of ugr_out
-gave the LEF footprint (9,869 um2) as its area, which ``syn/sta.tcl`` also prints for this
-netlist. The run times are 10 to 40 % longer than on commit 8dacb1e (ugr_ms 36 against 30
-minutes). ugr_ms has 12 fewer fakeregfile_32x46 than on commit e1f0ec0, because the magnitude cap
-narrowed its check memory, and its worst path is still the one from the issue window into phase 1.
+Commit cdb2de8 has the RTL of commit 3b00cdb, and its constraints count the input delays from the
+clock arrival at a register of the unit instead of the clock edge. Before placement the clock is
+ideal, so that arrival is the edge, and every unit synthesized on both commits gave exactly the
+cells, macros, area, setup and hold slack of its row on commit 3b00cdb, with the same worst path in
+each group (Worst paths). The run times are about 15 to 50 % shorter than on commit 3b00cdb (ugr_ms
+25 against 36 minutes), because the runs were made one at a time on a less loaded machine. Peak
+memory is the same to within 0.1 GiB.
+
+On commit 3b00cdb, ugr_reset_sync, ugr_regs, ugr_intake, ugr_seq, ugr_track, ugr_ms, ugr_sbuf,
+ugr_llr and ugr_out gave exactly the cells, macros and setup slack of their rows on commits 8dacb1e
+and e1f0ec0. The explicit enables of the flops changed two units. ugr_code has 18,629 cells and
++977 ps, against 18,730 cells and +996 ps on commit 6592627, and ugr_verify has 159,329 cells,
+21,374 um2 and +693 ps, against 164,524 cells, 21,986 um2 and +656 ps on commit 8dacb1e. An older
+row of ugr_out gave the LEF footprint (9,869 um2) as its area, which ``syn/sta.tcl`` also prints
+for this netlist. ugr_ms has 12 fewer fakeregfile_32x46 than on commit e1f0ec0, because the
+magnitude cap narrowed its check memory, and its worst path is still the one from the issue window
+into phase 1.
 
 The runs below synthesize a unit in another way or one module of it alone, under the same
 constraints, which give every port of the module a quarter of the period. Only ugr_ms_phase2 has
-been run on commit 3b00cdb (hold slack +84 ps, 1.0 GiB), where its worst path runs from ``q_head``
+been run on commit cdb2de8 (hold slack +84 ps, 1.0 GiB), where its worst path runs from ``q_head``
 to the posterior write data register, and ``q_head`` to ``phase2_q_pop`` follows with +575 ps. It
-gave the cells and slacks of commit 8dacb1e. The ugr_ms_phase1 row was taken with the magnitude
-cap, after commit efe85ce and before 8dacb1e. The others were taken on RTL older than commit
-e1f0ec0, and their run times on a machine with less load.
+gave the cells and slacks of commits 8dacb1e and 3b00cdb, in 15 minutes against 23 on commit
+3b00cdb. The ugr_ms_phase1 row was taken with the magnitude cap, after commit efe85ce and before
+8dacb1e. The others were taken on RTL older than commit e1f0ec0, and their run times on a machine
+with less load.
 
 ============= ============================ ======= ======= ===================== ====== =====
 Module        make target                  Commit  Cells   Macros                Setup  Run
@@ -230,7 +239,7 @@ ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                 
               ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
 ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
               ``SYN_F=rtl/ugr_ms.f``       efe85ce
-ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` 3b00cdb 118,891 none                  +501   23
+ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` cdb2de8 118,891 none                  +501   15
               ``SYN_F=rtl/ugr_ms.f``
 ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
               ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
@@ -276,7 +285,7 @@ the RTL. Each table names the run it comes from.
 ugr_intake
 ~~~~~~~~~~
 
-``make synth UNIT=ugr_intake`` on commit 3b00cdb.
+``make synth UNIT=ugr_intake`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -296,7 +305,7 @@ ugr_regs
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
 fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
 of area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
-on commit 3b00cdb.
+on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -312,7 +321,7 @@ reg to reg      +1,321     ``addr_q`` through the write decode to the clear of a
 ugr_seq
 ~~~~~~~
 
-``make synth UNIT=ugr_seq`` on commit 3b00cdb.
+``make synth UNIT=ugr_seq`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -330,7 +339,7 @@ reg to reg      +1,036     ``r1_tag`` through the escalation step of the tag to 
 ugr_sbuf
 ~~~~~~~~
 
-``make synth UNIT=ugr_sbuf`` on commit 3b00cdb.
+``make synth UNIT=ugr_sbuf`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -346,7 +355,7 @@ reg to out      +1,302     ``in_packet`` of a port to ``sense_tready``
 ugr_llr
 ~~~~~~~
 
-``make synth UNIT=ugr_llr`` on commit 3b00cdb.
+``make synth UNIT=ugr_llr`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -361,7 +370,7 @@ reg to reg      +1,413     chunk counts to the group sums
 ugr_out
 ~~~~~~~
 
-``make synth UNIT=ugr_out`` on commit 3b00cdb.
+``make synth UNIT=ugr_out`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -375,7 +384,7 @@ reg to reg      +1,466     ``aw_ptr_q`` to ``axi_awaddr``
 ugr_code
 ~~~~~~~~
 
-``make synth UNIT=ugr_code`` on commit 3b00cdb.
+``make synth UNIT=ugr_code`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -389,7 +398,7 @@ reg to out      +1,459     ``state_q`` to ``code_regs_shadow_ready``
 ugr_verify
 ~~~~~~~~~~
 
-``make synth UNIT=ugr_verify`` on commit 3b00cdb.
+``make synth UNIT=ugr_verify`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -404,7 +413,7 @@ reg to reg      +1,211     ``s1_pair_q`` to the first-beat flag ``c2_first_q`` o
 ugr_ms
 ~~~~~~
 
-``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit 3b00cdb. Each group has the
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit cdb2de8. Each group has the
 worst path that it had on commit e1f0ec0, before the magnitude cap, and the unit has no path from an
 input to an output.
 
@@ -419,7 +428,7 @@ in to reg       +1,121     ``verify_ms_dec_ready`` to the pins of a post-process
 ugr_track
 ~~~~~~~~~
 
-``make synth UNIT=ugr_track`` on commit 3b00cdb.
+``make synth UNIT=ugr_track`` on commit cdb2de8.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -519,13 +528,16 @@ e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recor
 attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures of the
 whole design are therefore without buffering (see Whole design, results).
 
-On commit 3b00cdb every unit has been synthesized for this chapter except ugr_bf, whose row in
-Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was
-stopped after 15 minutes to keep memory free for a layout that was routing on the same machine.
-By then ABC had mapped the logic of ugr_bf outside the decode engines and had spent 5 minutes on
-the first engine (``ugr_bf_dec``), and its process had grown to 4.5 GiB at more than 1 GiB a minute,
-with 4.1 GiB of the machine left available. The flat synthesis of ugr_bf was stopped in ABC after
-41 minutes on commit 8dacb1e, because it could not have finished within the time set for it, and
-it has not been tried on commit 3b00cdb. ``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was
-not run on commit 3b00cdb, and neither were the other module runs of the second table in Results
-apart from ugr_ms_phase2. ugr_top has not been joined again since commit e1f0ec0.
+On commit cdb2de8 every unit has been synthesized for this chapter except ugr_bf, whose row in
+Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not started on commit cdb2de8,
+because the synthesis and gate-level runs of the other units, made one at a time before it, left too
+little time for a flat run of about 80 minutes. On commit 3b00cdb, ``make synth UNIT=ugr_bf
+SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was stopped after 15 minutes to keep memory free for a layout that
+was routing on the same machine. By then ABC had mapped the logic of ugr_bf outside the decode
+engines and had spent 5 minutes on the first engine (``ugr_bf_dec``), and its process had grown to
+4.5 GiB at more than 1 GiB a minute, with 4.1 GiB of the machine left available. The flat synthesis
+of ugr_bf was stopped in ABC after 41 minutes on commit 8dacb1e, because it could not have finished
+within the time set for it, and it has not been tried on commit 3b00cdb or cdb2de8. ``make synth
+UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not run on commit cdb2de8, and neither were the other
+module runs of the second table in Results apart from ugr_ms_phase2. ugr_top has not been joined
+again since commit e1f0ec0.
