@@ -37,7 +37,7 @@ Results
 -------
 
 The runs below were made on an eight-core machine shared with other jobs (a load average of 30 to
-45), so the run times are long. The run time and peak memory are those of the whole ``make pnr``,
+45 for the earlier runs and 9 to 12 for ugr_out), so the run times are long. The run time and peak memory are those of the whole ``make pnr``,
 synthesis included.
 
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
@@ -51,6 +51,8 @@ ugr\_   27,586 none   98.1 x 98.1 42 %   26,602  0        0      +557 /   +61 / 
 intake                                                           +852     +35
 ugr\_   20,784 6      185.7 x     42 %   19,807  0        0      +824 /   +61 /   133 min 11.7 GiB
 track                 185.7                                      +975     -0.4
+ugr_out 34,094 28     183.4 x     32.0 % 27,227  0        0      +391 /   +84 /   152 min 14.4 GiB
+                      183.4                                      +732     +35
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 
 Each run is listed below with its make target, the sources it was made from and the RAM tiling
@@ -63,8 +65,19 @@ Unit       Target                                     Commit       RAM tiling   
 ugr_llr    ``make pnr UNIT=ugr_llr``                  not recorded no macros       pass
 ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       pass
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=5``    8dacb1e      present rule    fails hold at BC
+ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=4``    3b00cdb      present rule    cut off in
+                                                                                   detailed routing
 ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=5``     8dacb1e      same under both stopped in
                                                                    rules           floorplan
+ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=3``     3b00cdb      same under both cut off in
+                                                                   rules           detailed routing
+ugr_out    ``make pnr UNIT=ugr_out``                  3b00cdb      present rule    fails in clock
+                                                                                   tree synthesis
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      0471570      present rule    stopped in
+                                                                                   detailed routing
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      cdb2de8      present rule    pass           
+ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     cdb2de8      present rule    stopped in
+                                                                                   detailed routing
 ========== ========================================== ============ =============== ===============
 
 ugr_llr passes with ``make pnr UNIT=ugr_llr`` and no other variable. Detailed routing took 80 of
@@ -94,6 +107,42 @@ slow corner. Detailed routing took 80 of the 133 minutes and converged from 3,97
 its first pass to 595, 336, 3 and none after its fifth. The run shared the machine with the synthesis, simulation and
 model jobs of other work (a load average of 7 to 25 on eight cores). ugr_regs was started after it
 and stopped in its floorplan step, because the run would not have ended in the time available.
+
+ugr_out passes with ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit cdb2de8, the first layout made
+with the present constraints (section Input delays). Clock tree synthesis found no hold violation
+below the margin of 20 ps and added no hold buffer. Global placement and global routing took 3 and 9
+minutes, and detailed routing 125 of the 152 minutes. The detailed router converged from 8,025
+violations after its first pass to 1,179, 838, 119, 7 and none after its sixth, and it alone
+reached the peak memory. The run shared the machine with ugr_code, a run of ``.ci/run`` and
+synthesis and simulation jobs (a load average of 9 to 12 on eight cores, with memory swapped out
+while ugr_code was routing). The unit had 20,718 cells after synthesis and 118,028 after the
+finish step, fill cells included.
+
+The second ``make pnr UNIT=ugr_track NUM_CORES=4`` (commit 3b00cdb, the hold margin of 20 ps and the
+former constraints) and the second ``make pnr UNIT=ugr_regs NUM_CORES=3`` with the 6 um halo and 30 %
+(commit 3b00cdb, former constraints) ran side by side with the first ugr_out run and other jobs. Both
+were cut off in detailed routing when the machine they ran on was shut down, and their build folders
+were lost with it. ugr_track had run for about three hours and was in the second pass of the
+detailed router, with 1,555 violations to repair. ugr_regs had run for about 1 hour 45 minutes and
+was in the third pass, with 291 violations to repair. Neither reached the finish step, so neither has
+setup, hold or DRC figures after routing. Each of the two units has had two attempts, and each is a
+listed miss with its best figures: for ugr_track the first layout above, which misses hold at the
+fast corner by 0.4 ps, and for ugr_regs the global routing of its first attempt (Not run).
+
+ugr_code was run once, on commit cdb2de8 with the present constraints, the halo of 6 um on every side
+and 20 % (section Macro placement). The die is 326.7 x 326.7 um, with 53,630 cells after detailed
+placement besides the 81 macros, 21.8 % utilization after clock tree synthesis, and 2,418 hold
+buffers from the repair after clock tree synthesis, which had found 708 endpoints below its 20 ps
+margin. After global routing (14 minutes, 975,980 um of wire, no overflow left) the flow reports
++263 ps of setup slack and +29.6 ps of hold slack, the worst over both corners. The detailed router
+started its first pass at 2.4 GiB, and within 30 minutes, at 10 % of that pass, it held 24 GiB (13 GiB
+in memory and 11 GiB swapped out) while a second layout and other jobs ran beside it. The run was
+stopped there to keep the machine's memory for the other layout. ugr_out, with a die of 183 um,
+peaked at 13 GiB in detailed routing, and the ugr_code die has 3.2 times its area, so the detailed
+route of ugr_code needs more memory than the 24 GiB of this machine even when it runs alone. A second
+attempt would need a smaller die, which the congestion at 25 % (Macro placement) rules out, or a
+machine with more memory, so ugr_code is a listed miss after one attempt, with the figures of global
+routing above as its best.
 
 Macro placement
 ---------------
@@ -211,9 +260,10 @@ minimum input delay of the unit that receives them.
 The second ``make pnr UNIT=ugr_out NUM_CORES=3`` (commit 0471570, with the changed constraints)
 found no hold and no setup violation after clock tree synthesis. It was stopped in the first pass
 of detailed routing, when three detailed routers on the machine had used up its memory, and it does
-not count as an attempt. The ugr_llr and ugr_intake layouts, both ugr_track layouts and the second
-ugr_regs layout were made with the former constraints, in which hold repair padded the input paths
-instead (2,345 hold buffers in the first ugr_track layout).
+not count as an attempt. The ugr_out and ugr_code runs of commit cdb2de8 use the present constraints.
+The ugr_llr and ugr_intake layouts, both ugr_track layouts and both ugr_regs layouts were made with
+the former constraints, in which hold repair padded the input paths instead (2,345 hold buffers in
+the first ugr_track layout).
 
 Large units
 -----------
@@ -224,10 +274,10 @@ of the timing chapter (``make synth UNIT=<unit>``, ugr_ms with ``SYNTH_HIERARCHI
 ========== ======== ======== ========== =======
 Unit       Cells    Macros   Area (um2) Commit
 ========== ======== ======== ========== =======
-ugr_sbuf   114,284  42       105,732    3b00cdb
-ugr_seq    162,877  none     21,558     3b00cdb
-ugr_verify 159,329  none     21,374     3b00cdb
-ugr_ms     452,389  303      119,053    3b00cdb
+ugr_sbuf   114,284  42       105,732    cdb2de8
+ugr_seq    162,877  none     21,558     cdb2de8
+ugr_verify 159,329  none     21,374     cdb2de8
+ugr_ms     452,389  303      119,053    cdb2de8
 ugr_bf     882,967  72       128,072    e1f0ec0
 ========== ======== ======== ========== =======
 
@@ -241,13 +291,12 @@ Not run
 
 The following were not run:
 
-- ``make pnr`` of ugr_out, ugr_code and ugr_regs to the end, because only one layout runs at a time
-  and ugr_intake and ugr_track took the time available. ugr_code is to be run on the present tiling
-  rule. ugr_regs has been run once to detailed routing, with the former halo and utilization
-  (16,149 cells, 92.4 x 92.4 um, 41.5 %), and was stopped there as described above. After global
-  routing that run had +454 ps of setup slack and +0.14 ps of hold slack.
-- ``make pnr UNIT=ugr_track`` with the hold margin of 20 ps.
-- Detailed routing of the floorplans with the 6 um halo.
+- Detailed routing to the end for ugr_track with the hold margin of 20 ps, for ugr_regs with the
+  6 um halo, and for ugr_code, as described above. The first ugr_regs attempt, with the former halo
+  and utilization (16,149 cells, 92.4 x 92.4 um, 41.5 %), was stopped in detailed routing (section
+  Macro placement). After global routing it had +454 ps of setup slack and +0.14 ps of hold slack
+  at the slow corner, its best figures.
+- Layouts of ugr_llr, ugr_intake, ugr_track and ugr_regs with the present constraints.
 - The large units above, at reduced size or submodule by submodule.
 
 Reset from unknown values
@@ -304,8 +353,8 @@ ugr_track   ``track``    20,000          630,468
 ugr_llr     ``sbuf``     0 (whole run)   81,941
 =========== ============ =============== ==========
 
-The whole runs of ugr_code and ugr_track would take about 70 and 115 minutes at the speeds below,
-so they are replayed in part.
+The whole runs of ugr_code and ugr_track would take about 40 minutes and between 16 and 65 minutes
+at the speeds below, so they are replayed in part.
 
 Synthesized netlists
 ~~~~~~~~~~~~~~~~~~~~
@@ -373,6 +422,11 @@ ugr_track   the same      60,000          0 to 59,999 and      9 of 9   pass   1
 ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   not
             at ffe68d3,                                                        recorded
             no macro
+ugr_out     ``make pnr``  0 (whole run)   0 to 40,762          23 of 23 pass   50
+            at cdb2de8,
+            24,940 cells,
+            28 macros
+ugr_out     the same      10,000          0 to 9,999           23 of 23 pass   57
 =========== ============= =============== ==================== ======== ====== =========
 
 The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which finished
@@ -380,5 +434,7 @@ routing with no unrouted net and no router DRC violation but failed on a hold sl
 the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
 that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The
-layouts of ugr_regs, ugr_out and ugr_code had not been made, so no routed netlist of them has been
-replayed. No routed netlist of commit 3b00cdb has been replayed.
+routed ugr_out netlist is that of ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit cdb2de8, which
+passes, and its cell count is counted in the same way. Its whole run and a run of 10,000 cycles were
+replayed side by side on the same machine as a run of ``.ci/run``. ugr_regs and ugr_code have no
+routed netlist, and the routed ugr_llr netlist has not been replayed.
