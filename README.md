@@ -77,7 +77,8 @@ Debian and Python packages (ccache among them) and checks the rest.
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
 | `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
-| `make regress` | seeds 2 and 3 of the top-level tests and `make test-long` (outside CI) |
+| `make regress` | seeds 2 and 3 of the top-level tests and `make test-long`, the long tests (outside CI) |
+| `make test-wrap` | top_epoch_wrap, about 176 million cycles (outside CI and `make regress`) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
@@ -86,10 +87,10 @@ Debian and Python packages (ccache among them) and checks the rest.
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take well
-over an hour on a two-core machine, and `make regress` runs them. Seeds 2 and 3 last ran on an
-earlier commit, before the three newest top-level tests and the explicit-enable changes of ugr_code
-and ugr_verify, and gave 84 passed and 2 failed, the two being top_latency_soft_cluster (known issue).
-The long tests last ran before the soft path was added.
+over an hour on a two-core machine, and `make regress` runs them. On commit cdb2de8 `make regress`
+passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3 of
+top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has not
+been run to the end.
 
 ## Documents
 
@@ -99,57 +100,65 @@ formal proofs, timing, layout and the design review.
 
 ## Measured results
 
-The simulation figures, coverage and mutants come from one run of `.ci/run` on commit 760ec65 (the
-top-level tests on seed 1). Later commits changed no RTL, and the fixes they made to the checks are
-given under Known issues. The model, synthesis, layout and gate-level figures were taken on commit
-8dacb1e unless a row names another.
-The RTL changes after 8dacb1e (explicit enables in ugr_code and ugr_verify, named widths in ugr_out,
-ugr_bf_dec, ugr_ms_load and ugr_ms_phase1) are proved equivalent to it by eqy, except ugr_ms_phase1,
-where eqy did not decide and Yosys gives the same netlist for both versions (chapter Formal
-verification). The chapters Top-level testbench, Reference model, Timing and Layout give the
+Every figure below was taken on commit cdb2de8, by the make target in the last column, unless its row
+names another commit. The simulation figures, coverage and mutants come from one run of `.ci/run` on
+a clean clone of that commit (top-level tests on seed 1). Commits after cdb2de8 change only the
+documents and the help text of the Makefile. The RTL of cdb2de8 is that of commit 3b00cdb, and only
+the constraints of `syn/constraint.sdc` and the macro halo and utilization of ugr_code in
+`syn/config.mk` differ. The chapters Top-level testbench, Reference model, Timing and Layout give the
 details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
-| sense-port stall cycles, four channels at 2.4 GB/s, hard decoding at about three iterations, tR 2,000 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput` |
+| sense-port stall cycles, four channels at 2.4 GB/s, hard decoding, tR 2,000 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput` |
 | cycles from a hard codeword's last input beat to its completion, same run | at most 1,500 | at most 1,065 (average 800) | `test-bench-top_throughput` |
+| the two figures above with the case drawn to average 2.944 iterations (the requirement's condition of at most three) | 0 and at most 1,500 | 0 on every port, at most 1,057 (991 and 938 on seeds 2 and 3) | `test-bench-top_throughput_rated` |
 | the two figures above at tR 500 to 3,000 | 0 and at most 1,500 | 0 on every port, at most 795 cycles | `test-bench-top_throughput_short_tr` |
+| the two figures above over 800 codewords | 0 and at most 1,500 | 0 on every port, at most 1,071 cycles (average 795) | `regress` (`test-long`) |
 | latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
 | the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 841 over 253 hard codewords | `test-bench-top_latency_soft` |
+| the fourth of four hard pages landing while ugr_ms drains a soft decode of 10 iterations | at most 1,500 | 1,034 | `test-bench-top_latency_soft_four` |
 | soft decode, fixed 10 iterations, default code, four soft jobs queued, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
+| the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,376 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
-| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1), commit cdb2de8 | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
-| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685), commit cdb2de8 | none set (aim none) | 0, 0 and 0 | `floor` |
+| correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
+| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.55 % higher (38,091 cycles against 38,300) | `test-bench-top_commit_rate` |
+| the same over 800 codewords, 19 commits | within 2 % | 0.13 % higher (177,232 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), next ugr_verify +656 ps and ugr_seq +666 ps; ugr_sbuf +762, ugr_regs +764 and ugr_track +919 ps; ugr_intake, ugr_llr, ugr_out, ugr_bf and ugr_code from older commits, +648 ps or more | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps; every other unit +762 ps or more; ugr_bf +967 ps on commit e1f0ec0 | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
-| RAM macros of the whole design | none set | 537 (807 before the tiling rule of the timing chapter) | `elab` |
+| RAM macros of the whole design | none set | 537 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared; the whole testbench run for four units, 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
-| the routed ugr_track netlist, the same check | the same | pass, 100,000 cycles and a reset window, 9 of 9 outputs | `gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000` |
-| ugr_llr placed and routed (commit not recorded): unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
+| ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
+| the same for ugr_llr (commit not recorded) | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
 | the same for ugr_intake (commit ffe68d3) | 0, 0, 0 or more | 0, 0, +557 ps setup and +35 ps hold | `pnr UNIT=ugr_intake` |
-| the same for ugr_track | 0, 0, 0 or more | 0, 0, +824 ps setup, hold +61 ps at WC and **-0.4 ps at BC** (miss) | `pnr UNIT=ugr_track NUM_CORES=5` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines, 99.1 % branches, 22 of 22 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed, M008 and M025 among them; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
-| cost of one mutant (CPU time, build and run) | none set | about 27 s on a unit bench (87 s before ccache), 100 to 190 s on the top-level bench (about 400 s before), and about 510 s for a fault that changes the model header (M025) | `mutants` |
+| the same for ugr_track (commit 8dacb1e) | 0, 0, 0 or more | 0, 0, +824 ps setup, hold +61 ps at WC and **-0.4 ps at BC** (miss) | `pnr UNIT=ugr_track NUM_CORES=5` |
+| the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| the routed ugr_track netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, 100,000 cycles and a reset window, 9 of 9 outputs | `gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,055 of 5,070), 99.1 % branches (2,792 of 2,818), 22 of 22 cover points | `coverage` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
+| cost of one mutant (build and run, wall time on two cores) | none set | 6 to 122 s on a unit bench, 120 to 200 s on the top-level bench, and 562 s for a fault that changes the model header (M025) | `mutants` |
+| formal proofs | every proof passes | 9 of 9 (three unbounded proofs, three bounded at depths 9 to 15, three covers) | `formal` |
 
-The synthesis figures are without placement or wire parasitics. ugr_seq, ugr_verify, ugr_sbuf, ugr_ms,
-ugr_regs and ugr_track were synthesized on commit 8dacb1e, ugr_ms with the magnitude cap. The other
-units keep the figures of older commits, and the timing chapter names the commit of each.
+The synthesis figures are without placement or wire parasitics.
 
 ## Known issues
 
 Each line is a known issue, a missed or unmeasured target, or a feature not yet built.
 
 - top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
-  limit land together they hold both decode engines, and hard codewords behind them take up to 2,428
-  cycles. The latency budget covers one engine held by a failing decode, and the decodes of that case
-  average 4.15 iterations, outside the requirement's condition of at most three. Meeting 1,500 cycles
-  there would need a lower iteration limit, preemption or a third decode engine.
+  limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
+  cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held by
+  a failing decode, and the decodes of that case average 4.15 iterations, outside the requirement's
+  condition of at most three. Meeting 1,500 cycles there would need a lower iteration limit,
+  preemption or a third decode engine.
+- The case of top_throughput averages 3.04 iterations in the model, just above the requirement's
+  condition of at most three. top_throughput_rated runs the same traffic with a case drawn to 2.944
+  iterations and checks that average, so it is the run that stands for the rated condition.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
   waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to a
   narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the same
@@ -161,61 +170,74 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   Timing the joined netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without
   that step, the port paths meet 450 MHz with +755 ps or more and every path between two units has
   +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in
-  the unit run, which meets +592 ps). Two attempts have been made, and the timing chapter has the
-  figures.
-- Synthesis figures not retaken on commit 8dacb1e: the flat run of ugr_bf was stopped in ABC after
-  41 minutes, so ugr_bf keeps its figure of commit e1f0ec0, and ugr_reset_sync, ugr_intake, ugr_llr,
-  ugr_code and ugr_out keep those of older commits. The units changed after 8dacb1e have not been
-  synthesized again.
-- Layout: ugr_llr and ugr_intake pass `make pnr`. ugr_track routes every net with no DRC violation
-  and meets setup at both corners, but misses hold at the fast corner by 0.4 ps on the chip enable of
-  a history RAM macro, because the flow repaired hold with no margin. `syn/config.mk` now repairs
-  hold with a margin of 20 ps, and that run has not been made (one attempt so far). ugr_regs stalled
-  in detailed routing on its first attempt with the former macro halo, and its second was stopped in
-  the floorplan for lack of time. ugr_out and ugr_code have not been run. ugr_seq, ugr_sbuf,
-  ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what one
-  machine of this kind routes in 24 GiB in reasonable time, and ugr_top has no layout. The chapter
-  Layout has the details.
+  the unit run). Two attempts have been made, and the timing chapter has the figures, which no make
+  target measures.
+- ugr_bf keeps the synthesis figure of commit e1f0ec0 (882,967 cells, +967 ps). A flat run on commit
+  8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run with `ABC_AREA=1` on commit
+  3b00cdb was stopped in ABC to keep memory free for a layout. After those two attempts it was not
+  run on commit cdb2de8. ugr_bf has changed since e1f0ec0: named widths in ugr_bf_dec, which eqy
+  proves equivalent (chapter Formal verification), and the drain FIFO and line helpers now shared
+  with ugr_ms, whose equivalence proof is in no chapter or make target.
+- Layout misses: ugr_track routes every net with no DRC violation and meets setup at both corners in
+  its first layout (commit 8dacb1e), but misses hold at the fast corner by 0.4 ps on the chip enable
+  of a history RAM macro. Its second layout, with a hold margin of 20 ps, and the second ugr_regs
+  layout, with a wider macro halo, were cut off in detailed routing when the machine they ran on was
+  shut down (1,555 and 291 violations left to repair). The best ugr_regs figures are those of global
+  routing in its first attempt (+454 ps setup, +0.14 ps hold at the slow corner). The detailed
+  router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, more than this
+  machine has, and was stopped there; after global routing it had +263 ps of setup and +29.6 ps of
+  hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
+  synthesis) are beyond what this machine routes in 24 GiB, and ugr_top has no layout. ugr_llr,
+  ugr_intake, ugr_track and ugr_regs were laid out with the former input delays, counted from the
+  ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
-  runs of 262,743 and 630,468 cycles. The synthesized netlists of ugr_code and ugr_out are those of
-  8dacb1e, before the explicit-enable change. Only the routed netlists of ugr_track and ugr_intake
-  have been replayed (the latter on commit ffe68d3, 3,000 cycles), and no top-level test has been run
-  on a netlist.
+  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out (cdb2de8), ugr_track (8dacb1e) and ugr_intake (ffe68d3, 3,000 cycles) have been replayed, and that of ugr_llr has not. No top-level test has been run on a
+  netlist.
 - ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net reaches
   a data path. The flops that drive those enables are already held low by the asynchronous reset, and
   the gate keeps the random state of simulation before the first clock edge from writing the RAMs. It
   was kept because the equivalence setup cannot prove its removal.
-- Findings of an RTL style read that are not applied, because they touch units whose layout and
-  timing figures were being taken: the frame table of ugr_ms_post is a small flop array with a
-  combinational read rather than a RAM wrapper instance; the completion queues of ugr_out are inline
-  flop arrays; about half of the RTL comments are short labels against roughly three quarters in the
-  house style, and some defend routine code; the checkers of ugr_bf and ugr_ms name 52 assertions
-  `a_*` rather than with the `ugr_` prefix, and two binds use `.*`; a few widths are written as
-  numbers in ugr_sbuf_port, ugr_track_est, ugr_llr, ugr_intake and ugr_line_pkg.
+- Findings of code reads that are not applied, because they came after the figures above were taken
+  (the design review chapter, section Findings of the code read, lists them): a dead output of
+  ugr_regs_tables, constants of the error counters declared in three places, two comments that
+  contradict their code, register-map constants of ugr_pkg that the RTL does not use, widths written
+  as numbers, flop and stage names outside the house style, input-to-output paths of ugr_out and
+  ugr_regs that the unit chapters do not state, two drain units that are three quarters the same
+  code, hand-written flop FIFOs beside the FIFO modules, a lint waiver on `rst_n` that covers every
+  file, and unit testbench verdicts that do not fail on an ERROR line alone. From an earlier read:
+  the frame table of ugr_ms_post is a flop array rather than a RAM wrapper, the checkers of ugr_bf and
+  ugr_ms name 52 assertions `a_*` rather than with the `ugr_` prefix, and about half of the RTL
+  comments are short labels against roughly three quarters in the house style.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
 - The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
-  15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. Under
-  load, two proofs need more than the default 480 s per proof; CI runs them with a longer limit.
+  15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. The
+  segment count of the sense buffer has no proof. Under load, two proofs need more than the default
+  480 s per proof; CI runs them with a longer limit.
+- top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are live)
+  needs about 176 million cycles, a day of simulation, and has not been run to the end. Every commit
+  compiles the code (about 2,700 cycles) even when the code is unchanged, which the interface allows
+  and which sets the length of that test.
 - Test limitations: the soft-load cycle count is measured only in the ugr_sbuf testbench;
   top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
   stimulus, and only top_history_order has meetings whose outcome does not depend on order; the
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
-  pytest check fails if a model change loses it); the wrap of the epoch number at 65,536 and RETIRED
-  for an epoch ahead of the active one have no top-level test; several of the FIFO underflow
-  assertions added to the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check.
-- `.ci/run` is over its aim of 60 minutes on two cores. On commit 760ec65, on a clean clone with an
-  empty HOME held to two cores (`taskset -c 0,1`) while other work ran on the other six, it took
-  74.5 minutes (4,469 s), under the limit of 90: 111 passed and 1 failed (the known
-  top_latency_soft_cluster) and 31 of 34 mutants killed. That run failed on three counts that later
-  commits fixed, each without a change to the RTL or to any test: the Verible format of the top-level
-  test module, two coverage exclusions of the RAM package, and the file lists of seven of the nine
-  proofs, which did not read the RAM package and so did not elaborate. Coverage read again from the
-  data of that run with the corrected exclusions passes with the figures above, and `make formal`
-  on commit 3880b1e passes 9 of 9 in 277 s on three jobs (670 s of CPU time in all). With those
-  seven proofs the two-core run is estimated at about 80 minutes. On commit 7907a13, held to six
-  cores (`taskset -c 2-7`), the same script took 40 minutes (2,414 s) with the same results. The
-  mutants are the largest part, about 30 minutes on two cores, and a top-level row that changes the
-  model's header rebuilds the whole top-level bench.
+  pytest check fails if a model change loses it); several of the FIFO underflow assertions added to
+  the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check; the hard-latency
+  figure that every top-level test prints is checked against 1,500 cycles only in the latency and
+  throughput tests, and reaches about 16,000 cycles in tests with commits, held reads or soft work,
+  where it is no target; no test states or measures the shortest tR at which the hard path keeps
+  full rate (top_throughput_short_tr runs tR 500 to 3,000). In top_retired_ahead, epoch 3 has
+  retired before its first RETIRED poll, so the check of DRAIN while it drains does not run there,
+  and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
+  would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
+  number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+- `.ci/run` is over its aim of 60 minutes on two cores. On commit cdb2de8, on a clean clone with an
+  empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
+  other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results above (114
+  passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same commit, in
+  which other jobs could also run on those two cores and the machine was swapping, took 96 minutes
+  (5,771 s) with the same results. The mutants take about 32 minutes of it, and a top-level row that
+  changes the model's header rebuilds the whole top-level bench.
