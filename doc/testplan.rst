@@ -151,49 +151,44 @@ ugr_track_hist.sv   cleared_word                    constant function for the cl
 Results
 ^^^^^^^
 
-The last run of ``.ci/run`` that the README gives measured 99.7 % of lines and 99.1 % of branches
-over the runs of ``make test``, with every cover point hit. The counts below come from an earlier
-run of ``make coverage``, over 153 runs on seeds 1 to 3 of every test, before the top-level tests of
-``make test`` were cut to seed 1. Two of those runs, top_flush on seeds 2 and 3, failed their checks
-and are counted. The macro choice of the RAM wrappers has since moved into the package
-``ugr_ram_pkg``, which coverage does not count, so the wrappers no longer have excluded functions.
-Verilator records one point per block of statements, so every line of a reached block counts as
-reached. The generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines, and
-without it the line figure of the earlier run is 99.7 % (4,363 of 4,374). A hit count is the number
-of cycles in which the cover property held.
+The run of ``.ci/run`` on commit cdb2de8 that the README gives measured the figures below over the 98
+runs of ``make test`` that leave coverage data (the unit testbenches on seeds 1 to 3 and the
+top-level tests on seed 1), the known failing top_latency_soft_cluster included. Verilator records
+one point per block of statements, so every line of a reached block counts as reached. The
+generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines. The macro choice
+of the RAM wrappers is made in the package ``ugr_ram_pkg``, which coverage does not count. A hit
+count is the number of cycles in which the cover property held.
 
 =========  ======  ================================  ===========
 Figure     Target  Measured                          make target
 =========  ======  ================================  ===========
-lines      90 %    99.7 %, earlier run 99.8 %        coverage
-                   (5,091 of 5,102)
-branches   90 %    99.1 %, earlier run 99.2 %        coverage
-                   (2,790 of 2,813)
+lines      90 %    99.7 % (5,055 of 5,070)           coverage
+branches   90 %    99.1 % (2,792 of 2,818)           coverage
 =========  ======  ================================  ===========
 
 ========================  =======================================================  =======
 Cover point               Event                                                    Hits
 ========================  =======================================================  =======
-cov_cpl_clean             a CLEAN completion is taken                              267
-cov_cpl_hard              a HARD completion is taken                               5,124
-cov_cpl_retry             a RETRY completion is taken                              205
-cov_cpl_soft              a SOFT completion is taken                               165
-cov_cpl_uncorrectable     an UNCORRECTABLE completion is taken                     141
-cov_cpl_erased            an ERASED completion is taken                            45
-cov_cpl_aborted           an ABORTED completion is taken                           39
-cov_read_strobes_2        a sequencer takes a read of 2 strobes                    147
-cov_read_strobes_4        a sequencer takes a read of 4 strobes                    81
-cov_read_strobes_6        a sequencer takes a read of 6 strobes                    45
-cov_stage_t_repeat        a stage-T read is issued again after a failed one        6
-cov_sense_merge_four      four sense ports take later-strobe beats in one cycle    2,018
-cov_history_hit           a history lookup hits                                    15
-cov_history_evict         an update evicts a valid entry of a full history set     18
-cov_ms_scoreboard_stall   every entry of the ugr_ms issue window waits on a write  68,001
-cov_ms_abort_layer        ugr_ms stops an aborted decode at a layer boundary       6
-cov_chan_abort_in_ms      a channel is aborted while ugr_ms holds one of its jobs  3
-cov_commit_swap_live      a commit swaps banks while old-epoch jobs are live       18
-cov_soft_slots_held       all four soft slots are held                             253,740
-cov_sbuf_full             the sense buffer has no room for a plane                 649,043
-cov_verify_miscorrection  ugr_verify fails a converged codeword                    129
-cov_stats_read            a statistics counter is read over APB                    480
+cov_cpl_clean             a CLEAN completion is taken                              112
+cov_cpl_hard              a HARD completion is taken                               2,834
+cov_cpl_retry             a RETRY completion is taken                              199
+cov_cpl_soft              a SOFT completion is taken                               113
+cov_cpl_uncorrectable     an UNCORRECTABLE completion is taken                     68
+cov_cpl_erased            an ERASED completion is taken                            16
+cov_cpl_aborted           an ABORTED completion is taken                           31
+cov_read_strobes_2        a sequencer takes a read of 2 strobes                    60
+cov_read_strobes_4        a sequencer takes a read of 4 strobes                    69
+cov_read_strobes_6        a sequencer takes a read of 6 strobes                    41
+cov_stage_t_repeat        a stage-T read is issued again after a failed one        3
+cov_sense_merge_four      four sense ports take later-strobe beats in one cycle    1,839
+cov_history_hit           a history lookup hits                                    29
+cov_history_evict         an update evicts a valid entry of a full history set     8
+cov_ms_scoreboard_stall   every entry of the ugr_ms issue window waits on a write  35,211
+cov_ms_abort_layer        ugr_ms stops an aborted decode at a layer boundary       2
+cov_chan_abort_in_ms      a channel is aborted while ugr_ms holds one of its jobs  1
+cov_commit_swap_live      a commit swaps banks while old-epoch jobs are live       16
+cov_soft_slots_held       all four soft slots are held                             244,826
+cov_sbuf_full             the sense buffer has no room for a plane                 320,549
+cov_verify_miscorrection  ugr_verify fails a converged codeword                    46
+cov_stats_read            a statistics counter is read over APB                    160
 ========================  =======================================================  =======
