@@ -75,8 +75,8 @@ ugr_out    ``make pnr UNIT=ugr_out``                  3b00cdb      present rule 
                                                                                    tree synthesis
 ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      0471570      present rule    stopped in
                                                                                    detailed routing
-ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      cdb2de8      present rule    pass           
-ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     cdb2de8      present rule    stopped in
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      f914837      present rule    pass           
+ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     f914837      present rule    stopped in
                                                                                    detailed routing
 ========== ========================================== ============ =============== ===============
 
@@ -108,7 +108,7 @@ its first pass to 595, 336, 3 and none after its fifth. The run shared the machi
 model jobs of other work (a load average of 7 to 25 on eight cores). ugr_regs was started after it
 and stopped in its floorplan step, because the run would not have ended in the time available.
 
-ugr_out passes with ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit cdb2de8, the first layout made
+ugr_out passes with ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit f914837, the first layout made
 with the present constraints (section Input delays). Clock tree synthesis found no hold violation
 below the margin of 20 ps and added no hold buffer. Global placement and global routing took 3 and 9
 minutes, and detailed routing 125 of the 152 minutes. The detailed router converged from 8,025
@@ -129,7 +129,7 @@ setup, hold or DRC figures after routing. Each of the two units has had two atte
 listed miss with its best figures: for ugr_track the first layout above, which misses hold at the
 fast corner by 0.4 ps, and for ugr_regs the global routing of its first attempt (Not run).
 
-ugr_code was run once, on commit cdb2de8 with the present constraints, the halo of 6 um on every side
+ugr_code was run once, on commit f914837 with the present constraints, the halo of 6 um on every side
 and 20 % (section Macro placement). The die is 326.7 x 326.7 um, with 53,630 cells after detailed
 placement besides the 81 macros, 21.8 % utilization after clock tree synthesis, and 2,418 hold
 buffers from the repair after clock tree synthesis, which had found 708 endpoints below its 20 ps
@@ -260,7 +260,7 @@ minimum input delay of the unit that receives them.
 The second ``make pnr UNIT=ugr_out NUM_CORES=3`` (commit 0471570, with the changed constraints)
 found no hold and no setup violation after clock tree synthesis. It was stopped in the first pass
 of detailed routing, when three detailed routers on the machine had used up its memory, and it does
-not count as an attempt. The ugr_out and ugr_code runs of commit cdb2de8 use the present constraints.
+not count as an attempt. The ugr_out and ugr_code runs of commit f914837 use the present constraints.
 The ugr_llr and ugr_intake layouts, both ugr_track layouts and both ugr_regs layouts were made with
 the former constraints, in which hold repair padded the input paths instead (2,345 hold buffers in
 the first ugr_track layout).
@@ -274,10 +274,10 @@ of the timing chapter (``make synth UNIT=<unit>``, ugr_ms with ``SYNTH_HIERARCHI
 ========== ======== ======== ========== =======
 Unit       Cells    Macros   Area (um2) Commit
 ========== ======== ======== ========== =======
-ugr_sbuf   114,284  42       105,732    cdb2de8
-ugr_seq    162,877  none     21,558     cdb2de8
-ugr_verify 159,329  none     21,374     cdb2de8
-ugr_ms     452,389  303      119,053    cdb2de8
+ugr_sbuf   114,284  42       105,732    f914837
+ugr_seq    162,877  none     21,558     f914837
+ugr_verify 159,329  none     21,374     f914837
+ugr_ms     452,389  303      119,053    f914837
 ugr_bf     882,967  72       128,072    e1f0ec0
 ========== ======== ======== ========== =======
 
@@ -359,7 +359,7 @@ at the speeds below, so they are replayed in part.
 Synthesized netlists
 ~~~~~~~~~~~~~~~~~~~~
 
-Every netlist below was synthesized from commit cdb2de8, with the present RAM tiling, by
+Every netlist below was synthesized from commit f914837, with the present RAM tiling, by
 ``make synth UNIT=<unit>`` and then replayed by the make target in the table, which reuses that
 netlist and takes the ``GATE_CYCLES`` of the table above. The Icarus speed is the number of
 replayed cycles over the run time of each window, on the eight-core machine shared with two
@@ -423,7 +423,7 @@ ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   n
             at ffe68d3,                                                        recorded
             no macro
 ugr_out     ``make pnr``  0 (whole run)   0 to 40,762          23 of 23 pass   50
-            at cdb2de8,
+            at f914837,
             24,940 cells,
             28 macros
 ugr_out     the same      10,000          0 to 9,999           23 of 23 pass   57
@@ -434,7 +434,7 @@ routing with no unrouted net and no router DRC violation but failed on a hold sl
 the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
 that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The
-routed ugr_out netlist is that of ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit cdb2de8, which
+routed ugr_out netlist is that of ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit f914837, which
 passes, and its cell count is counted in the same way. Its whole run and a run of 10,000 cycles were
 replayed side by side on the same machine as a run of ``.ci/run``. ugr_regs and ugr_code have no
 routed netlist, and the routed ugr_llr netlist has not been replayed.

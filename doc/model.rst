@@ -207,7 +207,7 @@ min-sum, scale 1.0, cap 15   8 4 3 1 -8 -4 -3 -1         17.364       0.01636   
 
 The target is a ratio of at least 0.90, and the default rule (cap 7, offset 1, scale 1.25) meets it
 with 0.920. The sum-product and cap-7 rows come from one run of ``make accuracy
-ACCURACY_ARGS="--jobs 2"`` on commit cdb2de8 over the bracket from 15 to 21. The cap-15 rows come
+ACCURACY_ARGS="--jobs 2"`` on commit f914837 over the bracket from 15 to 21. The cap-15 rows come
 from earlier full runs over the same bracket with 15 as the cap of the rule (``--scale 1.0`` for the
 last), and ``--magnitude-max 15`` gives the same arithmetic. The channel LLRs at the limit are 7.77,
 4.09, 2.45 and 0.82 for regions 0 to 3 and the same with opposite sign for regions 4 to 7. The table
@@ -231,7 +231,7 @@ Sigma       sum-product  min-sum, cap 7    min-sum, cap 15   min-sum, cap 15,
 ==========  ===========  ================  ================  ================
 
 The table gives the failures out of 2,000 at each point that the bisection visited. The run on
-commit cdb2de8 took 1,193 s on 2 processes at a one-minute load average (``uptime``) between about
+commit f914837 took 1,193 s on 2 processes at a one-minute load average (``uptime``) between about
 6.5 and 14, its own processes included, and its sum-product sweep took 687 s of it. It visited the
 same points with the same failures as the earlier run on commit 3b00cdb, which has the same model
 and took 3,262 s at a load average between about 15 and 21. The full run with the cap of 15 took
@@ -260,7 +260,7 @@ Fraction  Sigma   Raw BER  Failures, cap 7    Failures, cap 15
 ========  ======  =======  =================  ================
 
 With the cap of 7 no codeword failed at any point. The cap-7 column comes from ``make floor
-FLOOR_ARGS="--jobs 2"`` on commit cdb2de8, which took 663 s on 2 processes at a one-minute load
+FLOOR_ARGS="--jobs 2"`` on commit f914837, which took 663 s on 2 processes at a one-minute load
 average between about 10 and 15, its own processes included. The earlier run on commit 3b00cdb gave
 the same failures. The cap-15 column was measured earlier with ``FLOOR_ARGS="--magnitude-max 15
 --count 5000"`` on the first 5,000 of the same codewords, and every one of its 99 failures ended

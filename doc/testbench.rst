@@ -210,13 +210,13 @@ through ccache, whose cache is kept in ``build/ccache`` because CI runs with an 
 follow ``nproc``.
 
 The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``: seeds
-2 and 3 of the top-level tests and the long tests. On commit cdb2de8, ``make regress JOBS=2`` took
+2 and 3 of the top-level tests and the long tests. On commit f914837, ``make regress JOBS=2`` took
 2,278 s on 2 processes at a one-minute load average (``uptime``) between about 7 and 15, its own
 processes included. The testbench build and the case generation took 698 s of it, the seeds 1,198 s
 and the long tests 382 s. Every run passed except the known top_latency_soft_cluster, whose slowest
 hard codeword took 2,428 and 2,331 cycles against 1,500. The earlier run on commit 3b00cdb had no
 runs of top_retired_ahead, top_latency_soft_four, top_throughput_rated and top_soft_long_tr, and
-every figure that this chapter quoted from it is the same in the run on commit cdb2de8.
+every figure that this chapter quoted from it is the same in the run on commit f914837.
 
 ==================================  ====  ======  ======================================
 Part                                Runs  Passed  Failed
@@ -658,9 +658,9 @@ waiting.
      - test-bench-top_latency_soft_cluster
 
 The rows of ``make test-long`` and the figures of seeds 2 and 3 come from the run of ``make
-regress`` on commit cdb2de8, which runs the long tests on seed 1 only. The figures of
+regress`` on commit f914837, which runs the long tests on seed 1 only. The figures of
 top_soft_long_tr on seeds 2 and 3 were taken by separate runs on the RTL of commit 3b00cdb, which
-commit cdb2de8 does not change. The other figures on seed 1 come from the run of ``.ci/run`` that
+commit f914837 does not change. The other figures on seed 1 come from the run of ``.ci/run`` that
 the README gives. Runs made before the soft path was added gave top_throughput an average latency
 of 815 and a maximum of 1,104 cycles, top_latency a maximum of 957, and top_commit_rate 38,122
 cycles with commits against 38,149 without (commit to swap at most 425 cycles).

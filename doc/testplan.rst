@@ -151,7 +151,7 @@ ugr_track_hist.sv   cleared_word                    constant function for the cl
 Results
 ^^^^^^^
 
-The run of ``.ci/run`` on commit cdb2de8 that the README gives measured the figures below over the 98
+The run of ``.ci/run`` on commit f914837 that the README gives measured the figures below over the 98
 runs of ``make test`` that leave coverage data (the unit testbenches on seeds 1 to 3 and the
 top-level tests on seed 1), the known failing top_latency_soft_cluster included. Verilator records
 one point per block of statements, so every line of a reached block counts as reached. The

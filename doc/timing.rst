@@ -3,7 +3,7 @@ Timing
 
 The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
 MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
-RTL it was taken on. Every unit in Results was synthesized on commit cdb2de8 except ugr_bf, whose
+RTL it was taken on. Every unit in Results was synthesized on commit f914837 except ugr_bf, whose
 row is from commit e1f0ec0 (see Not run). Every unit meets 450 MHz after synthesis. The smallest
 margin is +592 ps, on a register path of ugr_ms from the issue window into phase 1, followed by
 ugr_intake (+648 ps) and ugr_seq (+666 ps). The whole design has been joined from the unit
@@ -122,8 +122,8 @@ memory of ugr_ms from 4,096 to 3,584 bits per word and maps it to 78 fakeregfile
 90 (chapter ugr_ms, section Timing). ``make elab`` on commit 8dacb1e, which has the cap, counts 537
 macros in ugr_top (290 fakeregfile_128x64, 82 fakeregfile_32x46, 76 fakeregfile_64x64, 36
 fakeram7_256x256, 32 fakeram7_128x64 and 21 fakeram7_64x28), so ugr_ms holds 303.
-``make elab`` on commits 3b00cdb and cdb2de8 counts the same 537. Counted by unit from the instance
-names of the netlist of cdb2de8, they agree kind by kind with the ``make synth`` runs of that commit
+``make elab`` on commits 3b00cdb and f914837 counts the same 537. Counted by unit from the instance
+names of the netlist of f914837, they agree kind by kind with the ``make synth`` runs of that commit
 in Results (ugr_ms holds 303), and ugr_bf holds the 72 macros of its row of commit e1f0ec0.
 
 Whole design
@@ -163,7 +163,7 @@ Setup and hold slack are the worst at the slow corner, after the buffering step 
 The run time is that of the whole make target and peak memory is the largest resident size of one
 process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 
-The runs on commit cdb2de8 were made one at a time under ``nice -n 10``, with the default
+The runs on commit f914837 were made one at a time under ``nice -n 10``, with the default
 ``NUM_CORES`` and no address-space limit, on an eight-core machine shared with two layouts, a
 continuous-integration run and model jobs (a load average of 4 to 15). ugr_ms was run with
 ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, as ``syn/top.sh`` runs it. The ugr_bf row is the flat
@@ -175,30 +175,30 @@ Unit           make target               Commit  Cells   Macros                 
                                                                                  (um2)   slack  slack time  memory
                                                                                          (ps)   (ps)  (min) (GiB)
 ============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-ugr_reset_sync ``synth``                 cdb2de8 5       none                    1       +1,565 +72   0.5   0.3
+ugr_reset_sync ``synth``                 f914837 5       none                    1       +1,565 +72   0.5   0.3
                ``UNIT=ugr_reset_sync``
-ugr_regs       ``synth UNIT=ugr_regs``   cdb2de8 13,649  5 fakeregfile_128x64    3,243   +764   +70   1.4   0.4
-ugr_intake     ``synth UNIT=ugr_intake`` cdb2de8 26,593  none                    3,697   +648   +78   2.5   0.4
-ugr_seq        ``synth UNIT=ugr_seq``    cdb2de8 162,877 none                    21,558  +666   +74   16    1.1
-ugr_track      ``synth UNIT=ugr_track``  cdb2de8 14,601  4 fakeram7_256x256,     13,320  +919   +75   1.4   0.4
+ugr_regs       ``synth UNIT=ugr_regs``   f914837 13,649  5 fakeregfile_128x64    3,243   +764   +70   1.4   0.4
+ugr_intake     ``synth UNIT=ugr_intake`` f914837 26,593  none                    3,697   +648   +78   2.5   0.4
+ugr_seq        ``synth UNIT=ugr_seq``    f914837 162,877 none                    21,558  +666   +74   16    1.1
+ugr_track      ``synth UNIT=ugr_track``  f914837 14,601  4 fakeram7_256x256,     13,320  +919   +75   1.4   0.4
                                                          2 fakeregfile_64x64
-ugr_ms         ``synth UNIT=ugr_ms``     cdb2de8 452,389 160 fakeregfile_128x64, 119,053 +592   +76   25    3.1
+ugr_ms         ``synth UNIT=ugr_ms``     f914837 452,389 160 fakeregfile_128x64, 119,053 +592   +76   25    3.1
                ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
                ``ABC_AREA=1``                            65 fakeregfile_64x64
-ugr_sbuf       ``synth UNIT=ugr_sbuf``   cdb2de8 114,284 32 fakeram7_256x256,    105,732 +762   +54   7.0   0.9
+ugr_sbuf       ``synth UNIT=ugr_sbuf``   f914837 114,284 32 fakeram7_256x256,    105,732 +762   +54   7.0   0.9
                                                          1 fakeregfile_128x64,
                                                          9 fakeregfile_64x64
-ugr_llr        ``synth UNIT=ugr_llr``    cdb2de8 27,018  none                    3,225   +1,090 +72   1.5   0.4
-ugr_code       ``synth UNIT=ugr_code``   cdb2de8 18,629  60 fakeregfile_128x64,  20,479  +977   +75   1.7   0.4
+ugr_llr        ``synth UNIT=ugr_llr``    f914837 27,018  none                    3,225   +1,090 +72   1.5   0.4
+ugr_code       ``synth UNIT=ugr_code``   f914837 18,629  60 fakeregfile_128x64,  20,479  +977   +75   1.7   0.4
                                                          21 fakeram7_64x28
 ugr_bf         ``synth UNIT=ugr_bf``     e1f0ec0 882,967 40 fakeregfile_128x64,  128,072 +967   n/a   83    4.1
                                                          32 fakeram7_128x64
-ugr_verify     ``synth UNIT=ugr_verify`` cdb2de8 159,329 none                    21,374  +693   +72   11    1.1
-ugr_out        ``synth UNIT=ugr_out``    cdb2de8 20,718  24 fakeregfile_128x64,  9,653   +801   +76   1.4   0.4
+ugr_verify     ``synth UNIT=ugr_verify`` f914837 159,329 none                    21,374  +693   +72   11    1.1
+ugr_out        ``synth UNIT=ugr_out``    f914837 20,718  24 fakeregfile_128x64,  9,653   +801   +76   1.4   0.4
                                                          4 fakeregfile_32x46
 ============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
 
-Commit cdb2de8 has the RTL of commit 3b00cdb, and its constraints count the input delays from the
+Commit f914837 has the RTL of commit 3b00cdb, and its constraints count the input delays from the
 clock arrival at a register of the unit instead of the clock edge. Before placement the clock is
 ideal, so that arrival is the edge, and every unit synthesized on both commits gave exactly the
 cells, macros, area, setup and hold slack of its row on commit 3b00cdb, with the same worst path in
@@ -218,7 +218,7 @@ into phase 1.
 
 The runs below synthesize a unit in another way or one module of it alone, under the same
 constraints, which give every port of the module a quarter of the period. Only ugr_ms_phase2 has
-been run on commit cdb2de8 (hold slack +84 ps, 1.0 GiB), where its worst path runs from ``q_head``
+been run on commit f914837 (hold slack +84 ps, 1.0 GiB), where its worst path runs from ``q_head``
 to the posterior write data register, and ``q_head`` to ``phase2_q_pop`` follows with +575 ps. It
 gave the cells and slacks of commits 8dacb1e and 3b00cdb, in 15 minutes against 23 on commit
 3b00cdb. The ugr_ms_phase1 row was taken with the magnitude cap, after commit efe85ce and before
@@ -239,7 +239,7 @@ ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                 
               ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
 ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
               ``SYN_F=rtl/ugr_ms.f``       efe85ce
-ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` cdb2de8 118,891 none                  +501   15
+ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` f914837 118,891 none                  +501   15
               ``SYN_F=rtl/ugr_ms.f``
 ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
               ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
@@ -285,7 +285,7 @@ the RTL. Each table names the run it comes from.
 ugr_intake
 ~~~~~~~~~~
 
-``make synth UNIT=ugr_intake`` on commit cdb2de8.
+``make synth UNIT=ugr_intake`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -305,7 +305,7 @@ ugr_regs
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
 fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
 of area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
-on commit cdb2de8.
+on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -321,7 +321,7 @@ reg to reg      +1,321     ``addr_q`` through the write decode to the clear of a
 ugr_seq
 ~~~~~~~
 
-``make synth UNIT=ugr_seq`` on commit cdb2de8.
+``make synth UNIT=ugr_seq`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -339,7 +339,7 @@ reg to reg      +1,036     ``r1_tag`` through the escalation step of the tag to 
 ugr_sbuf
 ~~~~~~~~
 
-``make synth UNIT=ugr_sbuf`` on commit cdb2de8.
+``make synth UNIT=ugr_sbuf`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -355,7 +355,7 @@ reg to out      +1,302     ``in_packet`` of a port to ``sense_tready``
 ugr_llr
 ~~~~~~~
 
-``make synth UNIT=ugr_llr`` on commit cdb2de8.
+``make synth UNIT=ugr_llr`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -370,7 +370,7 @@ reg to reg      +1,413     chunk counts to the group sums
 ugr_out
 ~~~~~~~
 
-``make synth UNIT=ugr_out`` on commit cdb2de8.
+``make synth UNIT=ugr_out`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -384,7 +384,7 @@ reg to reg      +1,466     ``aw_ptr_q`` to ``axi_awaddr``
 ugr_code
 ~~~~~~~~
 
-``make synth UNIT=ugr_code`` on commit cdb2de8.
+``make synth UNIT=ugr_code`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -398,7 +398,7 @@ reg to out      +1,459     ``state_q`` to ``code_regs_shadow_ready``
 ugr_verify
 ~~~~~~~~~~
 
-``make synth UNIT=ugr_verify`` on commit cdb2de8.
+``make synth UNIT=ugr_verify`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -413,7 +413,7 @@ reg to reg      +1,211     ``s1_pair_q`` to the first-beat flag ``c2_first_q`` o
 ugr_ms
 ~~~~~~
 
-``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit cdb2de8. Each group has the
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit f914837. Each group has the
 worst path that it had on commit e1f0ec0, before the magnitude cap, and the unit has no path from an
 input to an output.
 
@@ -428,7 +428,7 @@ in to reg       +1,121     ``verify_ms_dec_ready`` to the pins of a post-process
 ugr_track
 ~~~~~~~~~
 
-``make synth UNIT=ugr_track`` on commit cdb2de8.
+``make synth UNIT=ugr_track`` on commit f914837.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -528,8 +528,8 @@ e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recor
 attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures of the
 whole design are therefore without buffering (see Whole design, results).
 
-On commit cdb2de8 every unit has been synthesized for this chapter except ugr_bf, whose row in
-Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not started on commit cdb2de8,
+On commit f914837 every unit has been synthesized for this chapter except ugr_bf, whose row in
+Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not started on commit f914837,
 because the synthesis and gate-level runs of the other units, made one at a time before it, left too
 little time for a flat run of about 80 minutes. On commit 3b00cdb, ``make synth UNIT=ugr_bf
 SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was stopped after 15 minutes to keep memory free for a layout that
@@ -537,7 +537,7 @@ was routing on the same machine. By then ABC had mapped the logic of ugr_bf outs
 engines and had spent 5 minutes on the first engine (``ugr_bf_dec``), and its process had grown to
 4.5 GiB at more than 1 GiB a minute, with 4.1 GiB of the machine left available. The flat synthesis
 of ugr_bf was stopped in ABC after 41 minutes on commit 8dacb1e, because it could not have finished
-within the time set for it, and it has not been tried on commit 3b00cdb or cdb2de8. ``make synth
-UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not run on commit cdb2de8, and neither were the other
+within the time set for it, and it has not been tried on commit 3b00cdb or f914837. ``make synth
+UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not run on commit f914837, and neither were the other
 module runs of the second table in Results apart from ugr_ms_phase2. ugr_top has not been joined
 again since commit e1f0ec0.

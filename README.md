@@ -87,7 +87,7 @@ Debian and Python packages (ccache among them) and checks the rest.
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take well
-over an hour on a two-core machine, and `make regress` runs them. On commit cdb2de8 `make regress`
+over an hour on a two-core machine, and `make regress` runs them. On commit f914837 `make regress`
 passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3 of
 top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has not
 been run to the end.
@@ -100,10 +100,10 @@ formal proofs, timing, layout and the design review.
 
 ## Measured results
 
-Every figure below was taken on commit cdb2de8, by the make target in the last column, unless its row
+Every figure below was taken on commit f914837, by the make target in the last column, unless its row
 names another commit. The simulation figures, coverage and mutants come from one run of `.ci/run` on
-a clean clone of that commit (top-level tests on seed 1). Commits after cdb2de8 change only the
-documents and the help text of the Makefile. The RTL of cdb2de8 is that of commit 3b00cdb, and only
+a clean clone of that commit (top-level tests on seed 1). Commits after f914837 change only the
+documents and the help text of the Makefile. The RTL of f914837 is that of commit 3b00cdb, and only
 the constraints of `syn/constraint.sdc` and the macro halo and utilization of ugr_code in
 `syn/config.mk` differ. The chapters Top-level testbench, Reference model, Timing and Layout give the
 details.
@@ -175,7 +175,7 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
 - ugr_bf keeps the synthesis figure of commit e1f0ec0 (882,967 cells, +967 ps). A flat run on commit
   8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run with `ABC_AREA=1` on commit
   3b00cdb was stopped in ABC to keep memory free for a layout. After those two attempts it was not
-  run on commit cdb2de8. ugr_bf has changed since e1f0ec0: named widths in ugr_bf_dec, which eqy
+  run on commit f914837. ugr_bf has changed since e1f0ec0: named widths in ugr_bf_dec, which eqy
   proves equivalent (chapter Formal verification), and the drain FIFO and line helpers now shared
   with ugr_ms, whose equivalence proof is in no chapter or make target.
 - Layout misses: ugr_track routes every net with no DRC violation and meets setup at both corners in
@@ -191,7 +191,7 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   ugr_intake, ugr_track and ugr_regs were laid out with the former input delays, counted from the
   ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
-  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out (cdb2de8), ugr_track (8dacb1e) and ugr_intake (ffe68d3, 3,000 cycles) have been replayed, and that of ugr_llr has not. No top-level test has been run on a
+  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out (f914837), ugr_track (8dacb1e) and ugr_intake (ffe68d3, 3,000 cycles) have been replayed, and that of ugr_llr has not. No top-level test has been run on a
   netlist.
 - ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net reaches
   a data path. The flops that drive those enables are already held low by the asynchronous reset, and
@@ -234,7 +234,7 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
   would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
   number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
-- `.ci/run` is over its aim of 60 minutes on two cores. On commit cdb2de8, on a clean clone with an
+- `.ci/run` is over its aim of 60 minutes on two cores. On commit f914837, on a clean clone with an
   empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
   other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results above (114
   passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same commit, in
