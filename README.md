@@ -96,7 +96,8 @@ been run to the end.
 
 The reference manual is in `doc/`: the interface (ports, registers, protocols), the algorithms, the
 microarchitecture, one chapter per unit, the reference model, the testbench, the test plan, the
-formal proofs, timing, layout and the design review.
+formal proofs, timing, layout and the design review. The chapter Release notes says what release 1.0
+contains, what is known not to work in it and what it leaves out.
 
 ## Measured results
 
