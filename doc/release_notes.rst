@@ -232,9 +232,10 @@ Known issues
   neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the draining slot. The
   interface chapter does not say whether EPOCH.valid stays set when the epoch number wraps to 0, nor
   how soon RETIRED and DRAIN follow the completion of an epoch's last job.
-- ``.ci/run`` is over its aim. On commit f914837 it took 88.5 minutes on two cores while other jobs
-  ran on the rest of the machine (96 minutes in an earlier run of the same commit under heavier
-  load), and the mutants take about 32 minutes of it.
+- ``.ci/run`` is over its aims of half an hour in the requirements and of 60 minutes on two
+  cores. On commit f914837 it took 88.5 minutes on two cores while other jobs ran on the rest of
+  the machine (96 minutes in an earlier run of the same commit under heavier load), and the mutants
+  take about 32 minutes of it.
 
 Not in 1.0
 ^^^^^^^^^^

@@ -149,7 +149,10 @@ The synthesis figures are without placement or wire parasitics.
 
 ## Known issues
 
-Each line is a known issue, a missed or unmeasured target, or a feature not yet built.
+Each line is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
+does not meet the release criteria of the requirements in full: only ugr_out, ugr_llr and ugr_intake
+pass `make pnr`, the design has no layout and no timing figure after buffering as a whole, and no
+top-level test has been run on a netlist. The items below give each of these.
 
 - top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
@@ -235,7 +238,8 @@ Each line is a known issue, a missed or unmeasured target, or a feature not yet 
   and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
   would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
   number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
-- `.ci/run` is over its aim of 60 minutes on two cores. On commit f914837, on a clean clone with an
+- `.ci/run` is over its aims: the requirements aim the full CI at half an hour, and on a two-core
+  machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone with an
   empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
   other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results above (114
   passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same commit, in
