@@ -81,8 +81,9 @@ row names another run.
    * - Four pages landing together behind a decode at the iteration limit, with the soft decoder
        draining at one column per cycle, put the fourth codeword past 1,500 cycles.
      - major
-     - Two decode engines, a two-column drain from every decoder, and a worst-case latency stated as
-       a function of the iteration limit.
+     - Two decode engines and a two-column drain from every decoder. The ugr_bf chapter gives the
+       decode time at the iteration limit, but no chapter states the worst-case latency as a
+       function of the limit (a known issue in the README).
      - top_latency (no soft job), top_latency_soft (rated hard traffic while ugr_ms loads and
        drains), top_latency_soft_four (four pages behind a decode at the limit while ugr_ms drains a
        soft decode, whose writes come among theirs)

@@ -89,7 +89,7 @@ Results
 
 The section Measured results of the README holds every figure of the release with the make target
 that measured it, and the chapters Top-level testbench, Reference model, Timing and Layout describe
-how each was taken. The table below repeats the figures that have a target in the requirements. They
+how each was taken. The table below repeats the figures that have a target in the specification. They
 were taken on commit f914837 unless a row names another commit, and the simulation figures come from
 one run of ``.ci/run`` on a clean clone of that commit (top-level tests on seed 1).
 
@@ -170,7 +170,7 @@ Known issues
 - top_latency_soft_cluster fails. When the decodes of eight soft-bound jobs at the ugr_bf iteration
   limit land together they hold both decode engines, and the hard codewords behind them take up to
   2,094 cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3, the two failures among the 118 seeded
-  runs of ``make regress``. Those decodes average 4.15 iterations, outside the requirement's
+  runs of ``make regress``. Those decodes average 4.15 iterations, outside the specification's
   condition of at most three, and meeting 1,500 cycles there would need a lower iteration limit,
   preemption or a third decode engine.
 - The case of top_throughput averages 3.04 iterations in the model, just above the condition of the
@@ -180,6 +180,9 @@ Known issues
   waivers. M012 and M027 are waived with their eqy proofs and M028 is listed in
   ``dv/mutants/known_survivors.tsv``, and the three proofs are run by hand with
   ``dv/mutants/equiv.sh``, not in CI.
+- Row M013 left the mutant table when its line moved, although the line is still there, so it was
+  never run and is likely a fourth equivalent mutant. Rows M032 to M035 were added by hand, not
+  drawn. Of the 30 drawn rows, 27 are killed.
 - The whole design has no timing figure after buffering. ``make synth UNIT=ugr_top`` joins the unit
   netlists because one Yosys run over the design ran out of memory, and after two attempts timing
   the joined netlist was still in ``repair_design`` after 80 minutes.
@@ -211,8 +214,8 @@ Known issues
   code, widths written as numbers, names outside the house style, input-to-output paths of ugr_out
   and ugr_regs that the unit chapters do not state, duplicated drain code and flop FIFOs, a lint
   waiver on ``rst_n`` that covers every file, unit testbench verdicts that do not fail on an ERROR
-  line alone, the flop array of ugr_ms_post, 52 assertions named ``a_*`` without the ``ugr_``
-  prefix, and RTL comments of which about half are short labels.
+  line alone, the flop array of ugr_ms_post, 58 checker assertions named ``a_*`` without the
+  ``ugr_`` prefix, and RTL comments of which about half are short labels.
 - The per-die statistics are 4,096 flops rather than a RAM, because the update pipeline and the APB
   read each need a read port in the same cycle and reset must clear them without a walk.
 - The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
@@ -228,11 +231,15 @@ Known issues
   on a searched case seed, several FIFO underflow assertions of ugr_out, ugr_bf and ugr_ms restate
   the pop logic they check, and the hard latency that every top-level test prints is checked against
   1,500 cycles only in the latency and throughput tests.
-- No test measures the shortest tR at which the hard path keeps full rate, and top_retired_ahead
+- No chapter states and no test measures the shortest tR at which the hard path keeps full rate,
+  and no chapter states the worst-case hard latency as a function of the iteration limit.
+- No top-level test commits new decoder settings under traffic, and the register header is checked
+  against the register map of ``ugr_pkg``, which the RTL does not use for its decode.
+- top_retired_ahead
   neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the draining slot. The
   interface chapter does not say whether EPOCH.valid stays set when the epoch number wraps to 0, nor
   how soon RETIRED and DRAIN follow the completion of an epoch's last job.
-- ``.ci/run`` is over its aims of half an hour in the requirements and of 60 minutes on two
+- ``.ci/run`` is over its aims of half an hour in the specification and of 60 minutes on two
   cores. On commit f914837 it took 88.5 minutes on two cores while other jobs ran on the rest of
   the machine (96 minutes in an earlier run of the same commit under heavier load), and the mutants
   take about 32 minutes of it.

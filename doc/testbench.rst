@@ -547,7 +547,7 @@ above the condition of the hard-path targets, and the same check fails on it.
 
 top_soft_long_tr runs 32 soft jobs, eight per channel, with three strobe pairs on every page type, a
 fixed 10 min-sum iterations and tR 10,300 cycles on every read, at 2/3 beat per cycle. The
-requirement sets the soft decode rate with no condition on tR, and four channels at the rated input
+specification sets the soft decode rate with no condition on tR, and four channels at the rated input
 carry the nine pages of a soft job (three single reads and six strobes, 870 cycles each) in about
 1,960 cycles, well under the 4,915 cycles of one codeword. The target therefore binds at this tR,
 and the test checks it. A soft slot is held from its read request for tR plus six strobe pages

@@ -257,7 +257,7 @@ was lost in the join. That netlist predates the present tiling rule, under which
 
 The joined netlist was timed by hand with ``syn/sta.tcl`` with its ``repair_design`` step left
 out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its figures are not the
-requirement's figure, which needs the buffering step:
+specification's figure, which needs the buffering step:
 
 ==============  =========  ===================================================================
 Group           Slack      Path

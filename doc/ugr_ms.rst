@@ -242,7 +242,7 @@ Design choices
 
 * Issue takes any entry of the front layer from a window of six instead of stalling on the head of
   the list. With in-order issue the default code loses about 91 cycles per iteration, mostly at columns
-  that three consecutive layers share, and the rate is only 1 % inside the requirement.
+  that three consecutive layers share, and the rate is only 1 % inside the specification's figure.
 * Posteriors are kept in the frame of their last circulant. Phase 2 then needs no rotator, and a
   column can be read again 5 cycles after its layer's last issue rather than 7. The drain rotates the
   decisions back instead.

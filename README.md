@@ -113,7 +113,7 @@ details.
 | --- | --- | --- | --- |
 | sense-port stall cycles, four channels at 2.4 GB/s, hard decoding, tR 2,000 to 3,000 | 0 | 0 on every port | `test-bench-top_throughput` |
 | cycles from a hard codeword's last input beat to its completion, same run | at most 1,500 | at most 1,065 (average 800) | `test-bench-top_throughput` |
-| the two figures above with the case drawn to average 2.944 iterations (the requirement's condition of at most three) | 0 and at most 1,500 | 0 on every port, at most 1,057 (991 and 938 on seeds 2 and 3) | `test-bench-top_throughput_rated` |
+| the two figures above with the case drawn to average 2.944 iterations (the specification's condition of at most three) | 0 and at most 1,500 | 0 on every port, at most 1,057 (991 and 938 on seeds 2 and 3) | `test-bench-top_throughput_rated` |
 | the two figures above at tR 500 to 3,000 | 0 and at most 1,500 | 0 on every port, at most 795 cycles | `test-bench-top_throughput_short_tr` |
 | the two figures above over 800 codewords | 0 and at most 1,500 | 0 on every port, at most 1,071 cycles (average 795) | `regress` (`test-long`) |
 | latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
@@ -150,17 +150,17 @@ The synthesis figures are without placement or wire parasitics.
 ## Known issues
 
 Each line is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-does not meet the release criteria of the requirements in full: only ugr_out, ugr_llr and ugr_intake
+does not meet the release criteria of the specification in full: only ugr_out, ugr_llr and ugr_intake
 pass `make pnr`, the design has no layout and no timing figure after buffering as a whole, and no
 top-level test has been run on a netlist. The items below give each of these.
 
 - top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
   cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held by
-  a failing decode, and the decodes of that case average 4.15 iterations, outside the requirement's
+  a failing decode, and the decodes of that case average 4.15 iterations, outside the specification's
   condition of at most three. Meeting 1,500 cycles there would need a lower iteration limit,
   preemption or a third decode engine.
-- The case of top_throughput averages 3.04 iterations in the model, just above the requirement's
+- The case of top_throughput averages 3.04 iterations in the model, just above the specification's
   condition of at most three. top_throughput_rated runs the same traffic with a case drawn to 2.944
   iterations and checks that average, so it is the run that stands for the rated condition.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
@@ -168,6 +168,12 @@ top-level test has been run on a netlist. The items below give each of these.
   narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the same
   value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The three
   proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
+- The mutant table breaks its own rules in two places. Row M013 (a cast of a one-bit operand in
+  ugr_intake to a narrower width, the form of M027) left the table when its line moved by two lines,
+  although the line is still there, so it was never run and is likely a fourth equivalent mutant.
+  Rows M032 to M035 were added by hand on lines of the min-sum arithmetic, not drawn by
+  `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and the three above are
+  equivalent; the four added rows are killed.
 - The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` synthesizes every
   unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros with the
   former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB.
@@ -210,7 +216,8 @@ top-level test has been run on a netlist. The items below give each of these.
   code, hand-written flop FIFOs beside the FIFO modules, a lint waiver on `rst_n` that covers every
   file, and unit testbench verdicts that do not fail on an ERROR line alone. From an earlier read:
   the frame table of ugr_ms_post is a flop array rather than a RAM wrapper, the checkers of ugr_bf and
-  ugr_ms name 52 assertions `a_*` rather than with the `ugr_` prefix, and about half of the RTL
+  ugr_ms and of the drain FIFO name 58 assertions `a_*` rather than with the `ugr_` prefix, and the
+  top-level testbench checker 19 more, and about half of the RTL
   comments are short labels against roughly three quarters in the house style.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
@@ -232,13 +239,18 @@ top-level test has been run on a netlist. The items below give each of these.
   the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check; the hard-latency
   figure that every top-level test prints is checked against 1,500 cycles only in the latency and
   throughput tests, and reaches about 16,000 cycles in tests with commits, held reads or soft work,
-  where it is no target; no test states or measures the shortest tR at which the hard path keeps
-  full rate (top_throughput_short_tr runs tR 500 to 3,000). In top_retired_ahead, epoch 3 has
+  where it is no target; no chapter states and no test measures the shortest tR at which the hard
+  path keeps full rate (top_throughput_short_tr runs tR 500 to 3,000); no chapter states the
+  worst-case hard latency as a function of the iteration limit (the ugr_bf chapter gives only the
+  decode time at the limit); no top-level test commits new decoder settings (CODE_BF,
+  CODE_BF_THRESH or CODE_MS) under traffic; `sw/test_ugr_regs.py` checks the register header against
+  the register map of ugr_pkg, which the RTL does not use for its decode, so the header could
+  disagree with the RTL without a failure. In top_retired_ahead, epoch 3 has
   retired before its first RETIRED poll, so the check of DRAIN while it drains does not run there,
   and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
   would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
   number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
-- `.ci/run` is over its aims: the requirements aim the full CI at half an hour, and on a two-core
+- `.ci/run` is over its aims: the specification aims the full CI at half an hour, and on a two-core
   machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone with an
   empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
   other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results above (114
