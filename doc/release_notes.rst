@@ -235,10 +235,9 @@ Known issues
   and no chapter states the worst-case hard latency as a function of the iteration limit.
 - No top-level test commits new decoder settings under traffic, and the register header is checked
   against the register map of ``ugr_pkg``, which the RTL does not use for its decode.
-- top_retired_ahead
-  neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the draining slot. The
-  interface chapter does not say whether EPOCH.valid stays set when the epoch number wraps to 0, nor
-  how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+- top_retired_ahead neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the
+  draining slot. The interface chapter does not say whether EPOCH.valid stays set when the epoch
+  number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
 - ``.ci/run`` is over its aims of half an hour in the specification and of 60 minutes on two
   cores. On commit f914837 it took 88.5 minutes on two cores while other jobs ran on the rest of
   the machine (96 minutes in an earlier run of the same commit under heavier load), and the mutants
