@@ -64,9 +64,12 @@ under traffic through a shadow copy and an epoch commit.
 
 ## Build and test
 
-The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys, eqy and Icarus Verilog
-on PATH, and Python 3 with NumPy and pytest. The continuous-integration script `.ci/run` installs the
-Debian and Python packages (ccache among them) and checks the rest.
+The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with the yices and
+bitwuzla solvers, eqy and Icarus Verilog on PATH, and Python 3.11 or later with NumPy and pytest.
+`make synth`, `make pnr` and `make gate` also need the OpenROAD flow scripts with the ASAP7 platform,
+found through `FLOW_HOME`. The continuous-integration script `.ci/run` installs the Debian and Python
+packages (ccache among them) and checks that Verilator 5, slang, Verible, Yosys, SymbiYosys and
+Icarus Verilog are on PATH.
 
 | Command | What it does |
 | --- | --- |
