@@ -6,7 +6,7 @@ Units under 40,000 cells are placed and routed one at a time for ASAP7 by
 (``syn/constraint.sdc``) that ``make synth`` uses. A unit passes when every net is routed, the
 detailed router reports no DRC violation, and neither setup nor hold slack is negative at the slow
 (WC, SS libraries) or the fast (BC, FF libraries) corner. The five units past 40,000 cells are too
-large for a layout on this machine (see Large units), and ugr_top has no layout.
+large for a layout on the 24 GiB machine of these runs (see Large units), and ugr_top has no layout.
 
 Method
 ------
@@ -139,7 +139,7 @@ started its first pass at 2.4 GiB, and within 30 minutes, at 10 % of that pass, 
 in memory and 11 GiB swapped out) while a second layout and other jobs ran beside it. The run was
 stopped there to keep the machine's memory for the other layout. ugr_out, with a die of 183 um,
 peaked at 13 GiB in detailed routing, and the ugr_code die has 3.2 times its area, so the detailed
-route of ugr_code needs more memory than the 24 GiB of this machine even when it runs alone. A second
+route of ugr_code needs more memory than the 24 GiB of the machine of these runs even when it runs alone. A second
 attempt would need a smaller die, which the congestion at 25 % (Macro placement) rules out, or a
 machine with more memory, so ugr_code is a listed miss after one attempt, with the figures of global
 routing above as its best.
@@ -283,7 +283,7 @@ ugr_bf     882,967  72       128,072    e1f0ec0
 
 ugr_llr, with 29,539 cells, reached 9.8 GiB in detailed routing and took almost two hours. The
 smallest of these units has nearly four times as many cells, so none of them can be routed in the
-24 GiB and the time available on this machine. A layout at reduced size or submodule by
+24 GiB and the time available on the machine of these runs. A layout at reduced size or submodule by
 submodule has not been set up. ugr_top, which holds all twelve units, has no layout either.
 
 Not run

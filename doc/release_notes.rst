@@ -238,6 +238,9 @@ Known issues
 - top_retired_ahead neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the
   draining slot. The interface chapter does not say whether EPOCH.valid stays set when the epoch
   number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+- A single bench target (``make test-bench-<name>``) exits 0 when its bench fails or does not
+  build, so only ``make test`` fails on a failing bench. Two code files written by the model's code
+  generator do not say so, and the check that they match it is in no make target.
 - ``.ci/run`` is over its aims of half an hour in the specification and of 60 minutes on two
   cores. On commit f914837 it took 88.5 minutes on two cores while other jobs ran on the rest of
   the machine (96 minutes in an earlier run of the same commit under heavier load), and the mutants

@@ -86,7 +86,7 @@ Icarus Verilog are on PATH.
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
-| `make gate UNIT=name` | the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
+| `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take well
@@ -200,7 +200,7 @@ top-level test has been run on a netlist. The items below give each of these.
   router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, more than this
   machine has, and was stopped there; after global routing it had +263 ps of setup and +29.6 ps of
   hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
-  synthesis) are beyond what this machine routes in 24 GiB, and ugr_top has no layout. ugr_llr,
+  synthesis) are beyond what the 24 GiB machine of these runs can route, and ugr_top has no layout. ugr_llr,
   ugr_intake, ugr_track and ugr_regs were laid out with the former input delays, counted from the
   ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
@@ -253,6 +253,15 @@ top-level test has been run on a netlist. The items below give each of these.
   and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
   would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
   number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+- Build scripts: a single bench target (`make test-bench-<name>`) writes FAIL into its result files
+  but exits 0 on a build error, a failing seed or an unknown bench name, so only `make test`, whose
+  summary step reads those files, fails on them. The figures of the table above were read from the
+  result files of those targets. The code files `dv/tests/cases/code_r16.txt` and `code_r20.txt` are
+  written by the model's code generator but do not say so, and the check that they match it
+  (`python3 -m ugr_model.codegen --check`) is in no make target. Six scripts set `TMPDIR` to the
+  system temporary folder, a workaround for ABC inside Yosys that the scripts do not explain.
+  `.ci/run` installs the Debian and Python packages, but only checks that the other tools are on
+  PATH and does not check the solvers or the Python version, whose absence fails later in a target.
 - `.ci/run` is over its aims: the specification aims the full CI at half an hour, and on a two-core
   machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone with an
   empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
