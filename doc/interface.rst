@@ -13,21 +13,22 @@ Clock and reset
 
 The block has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. APB runs on
 ``clk``. The deassertion of ``rst_n`` is synchronized inside the block with two flops, so the block
-leaves reset two cycles after ``rst_n`` rises.
+leaves reset at the second rising edge of ``clk`` at which ``rst_n`` is high.
 
 A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer
-in progress on every port. After reset the block runs a post-reset initialization of at most 4,096
-cycles. It loads the default code into the CODE shadow, clears the RETRY and LLR shadows, fills the
+in progress on every port. After reset the block runs a post-reset initialization that ends at most
+4,096 cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code into the CODE shadow, clears the RETRY and LLR shadows, fills the
 segment free list and clears the read-level history. While ``rst_n`` is low and until initialization
 ends, no port accepts a transfer: ``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``,
 ``cpl_valid``, ``axi_awvalid``, ``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held
-with ``apb_pready`` low until initialization ends. ``STATUS.init_done`` reads 1 afterwards.
+with ``apb_pready`` low until initialization ends. No register is exempt, so a read of STATUS
+always returns init_done = 1.
 
 When initialization ends, the block sends one FLUSH request on each ``rd`` port and issues no read on a
 channel until that channel's flush marker has returned, so that no page from before the reset can be
-taken as data. The DRAM subordinate and the channel sequencers are expected to be reset with the
-block or to drop what they owe it. A write response that arrives while no write is outstanding is
-accepted and ignored.
+taken as data. Each of these markers sets the channel's synced bit and raises FLUSH_DONE, as the marker
+of a firmware flush does. The DRAM subordinate and the channel sequencers are expected to be reset with
+the block or to drop what they owe it.
 
 Ports
 -----
@@ -48,7 +49,7 @@ apb_pwdata              in     [31:0]                 APB4 write data
 apb_pstrb               in     [3:0]                  APB4 byte strobes, ignored (whole words)
 apb_pprot               in     [2:0]                  APB4 protection, ignored
 apb_pready              out    logic                  APB4 ready
-apb_prdata              out    [31:0]                 APB4 read data
+apb_prdata              out    [31:0]                 APB4 read data, zero when ``apb_pslverr`` is high
 apb_pslverr             out    logic                  APB4 error
 irq                     out    logic                  level interrupt
 req_valid               in     [4]                    request valid
@@ -69,16 +70,29 @@ sense_tdata             in     [4][63:0]              AXI4-Stream data
 sense_tid               in     read_id_t [4]          read id of the page
 sense_tuser             in     sense_user_t [4]       marker kind and strobe index
 sense_tlast             in     [4]                    last beat of a page or marker
-axi_aw*                 out                           AXI4 write address (id 4, addr 40, len 8 bits)
+axi_awid                out    [3:0]                  AXI4 write address id
+axi_awaddr              out    [39:0]                 AXI4 write address
+axi_awlen               out    [7:0]                  AXI4 burst length
+axi_awsize              out    [2:0]                  AXI4 burst size
+axi_awburst             out    [1:0]                  AXI4 burst type
+axi_awlock              out    logic                  AXI4 lock
+axi_awcache             out    [3:0]                  AXI4 cache attributes
+axi_awprot              out    [2:0]                  AXI4 protection
+axi_awqos               out    [3:0]                  AXI4 quality of service
+axi_awvalid             out    logic                  AXI4 write address valid
 axi_awready             in     logic                  AXI4 write address ready
-axi_w*                  out                           AXI4 write data (256 bits, strobes 32 bits)
+axi_wdata               out    [255:0]                AXI4 write data
+axi_wstrb               out    [31:0]                 AXI4 write strobes
+axi_wlast               out    logic                  AXI4 last beat of a burst
+axi_wvalid              out    logic                  AXI4 write data valid
 axi_wready              in     logic                  AXI4 write data ready
-axi_bid, axi_bresp      in     [3:0], [1:0]           AXI4 write response
+axi_bid                 in     [3:0]                  AXI4 write response id, not checked
+axi_bresp               in     [1:0]                  AXI4 write response
 axi_bvalid              in     logic                  AXI4 write response valid
 axi_bready              out    logic                  AXI4 write response ready
 ======================  =====  =====================  ==============================================
 
-Every valid/ready pair follows the AXI rule. A transfer takes place at a rising edge where both are
+The write manager has no AWREGION and no user signals. Every valid/ready pair follows the AXI rule. A transfer takes place at a rising edge where both are
 high, valid never waits for ready, and payload and valid hold until the transfer. Ready may depend on
 valid.
 
