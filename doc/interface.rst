@@ -135,7 +135,11 @@ ERASED          5      the stage H page was erased
 ABORTED         6      the job's channel was aborted
 ==============  =====  ===================================================================
 
-The fields are defined in the Escalation section of the Algorithms chapter. A job with status CLEAN,
+The fields are defined in the Escalation section of the Algorithms chapter. An ERASED job reports the
+offsets of its stage-H read and zero steps, iterations and corrected bits. An ABORTED job reports zero
+iterations and corrected bits, the steps of the reads issued so far and the offsets of its last read
+issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
+is set by any failed read of the job, and it stays set when the job is then aborted. A job with status CLEAN,
 HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other statuses
 write nothing. Completions leave each channel's port in the order the jobs finished, which is free
 with respect to submission order and tags, and a stalled completion port holds back only its own
@@ -145,8 +149,14 @@ queue never fills. A channel whose port is stalled goes on accepting, reading, d
 its later jobs, whose completions queue behind the waiting one. A job stops being live when its
 completion is queued, so a stalled port does not delay a commit. The tags of the queued jobs stay in
 flight until their handshakes, so a request that reuses one of them on any channel is dropped as a
-duplicate. ``epoch`` is the epoch captured at admission, or for a job aborted before admission the
-active epoch when it completed.
+duplicate.
+
+``epoch`` is the epoch captured at admission. A job aborted before admission reports the epoch active
+when its completion record is built, a few cycles before the completion is queued, so a scoreboard
+accepts for it any epoch active from the abort to the presentation of the completion. The completion
+has no bit that tells an epoch number from the absence of an epoch. Epoch 0 is reported by a job
+aborted before the first commit and also by the jobs of the epoch 0 that follows 65,535, so a
+scoreboard tells the two apart by counting commits.
 
 Reads
 -----
@@ -155,10 +165,18 @@ Reads
 {generation 2 bits, tag 6 bits}, die (3), plane (2), block (12), page (12), ptype (2), cols (8), four
 signed offsets (8 bits each, level 3 in the most significant byte), strobes (3) and step (8,
 unsigned). Die, plane, block, page and ptype are copied from the job's request. cols is the number of
-block columns C of the job's code, which sets the page length. strobes is 1, 2, 4 or 6, and step is
-the strobe step, which the sequencer ignores when strobes is 1. The block keeps at most one read
-outstanding per tag, and the generation advances with every read of a tag. The strobe rule is given in
-the Read rules section of the Algorithms chapter.
+block columns C of the code of the job's epoch, which sets the page length. strobes is 1 on the reads
+of stages H, R and T and 2P on the strobe read of stage S, whose step is the strobe step. P and the
+step are those of LLR_CFG for the job's epoch and page type, and step is zero when strobes is 1. The
+block keeps at most one read outstanding per tag. The generation of a tag is 1 on its first READ after
+reset and advances by one, modulo 4, with every READ of the tag, across its jobs and channels. The
+offsets of each stage and the strobe rule are given in the Escalation and Read rules sections of the
+Algorithms chapter.
+
+Each channel holds at most one READ that the sequencer has not taken. The block grants reads oldest job
+first, by admission order, among the jobs that are ready for one, with at most one grant per cycle over
+the four channels. Whether a job is ready depends on its decodes, history lookup and soft slot, which
+the ports do not show, so a testbench takes the order of READs among jobs as free.
 
 The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
 with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
@@ -172,6 +190,12 @@ A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly on
 last page or with a cancel marker. A cancel marker is one beat with ``tlast`` high, ``tuser.kind`` =
 SENSE_CANCEL and ``tid`` equal to the read id. A page already started is finished before the marker.
 A cancel of a read that has already ended is ignored by the sequencer.
+
+The block presents a cancel only for a READ that the sequencer has taken, no earlier than the second
+cycle after that handshake, and at most once for each READ, so a sense timeout followed by an abort
+sends one cancel. Each channel presents one cancel at a time. A cancel already presented when a flush
+ends its read is still transferred, so the sequencer can receive a cancel for a read that the flush
+has ended.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
 beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
@@ -191,19 +215,29 @@ page of wrong length or unexpected strobe index        page discarded, the read 
 read outstanding longer than the sense timeout         cancel sent, the read fails when it ends,
                                                        ERR_SENSE_TIMEOUT, SENSE_ERROR interrupt
 no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
-                                                       and channel status bit, and the jobs wait
-                                                       for a flush
+                                                       and channel status bit, and the job of the
+                                                       read waits for its end or a flush
 beats arriving on a channel between a flush and its    discarded, with no count and no interrupt
 flush marker
+cancel or flush marker with ``tlast`` low              the marker acts on its first beat, and the
+                                                       beats that follow, up to and including the
+                                                       next ``tlast``, are discarded with no count
+``tuser.kind`` = 3                                     taken as SENSE_PAGE
+``tid`` or ``tuser`` changing within a page            ignored, the page belongs to the read and
+                                                       strobe index of its first beat
+``tdata`` or strobe index not zero in a marker         ignored
 =====================================================  =============================================
 
-After a page with an unexpected strobe index, the next expected index is that page's index plus one,
-so one skipped strobe costs one malformed page. A cancel marker for a read that is not outstanding
+After every page, including a page of wrong length, the next expected index is that page's index plus
+one, so one skipped strobe costs one malformed page. A page longer than C x 4 beats is discarded up to
+its ``tlast`` beat and counts once, at that beat. A cancel marker for a read that is not outstanding
 counts as a stale page. A flush marker with no flush pending is dropped without a count.
 
-A page with an unexpected strobe index does not end its read, so with the sense timeout at 0 such a
-read waits until firmware flushes the channel. A cancel sent because of an abort does not set
-sense_error.
+The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether
+or not its index was expected. The read then fails unless every page of it was well formed and had the
+expected index. A page with another index never ends the read, so a read whose page N - 1 does not come
+waits, with the sense timeout at 0, until firmware flushes the channel. A cancel sent because of an
+abort does not set sense_error unless the read had already timed out.
 
 A cancel can cross the last page of its read. When the read ends with its last page before the
 sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is counted.
@@ -215,6 +249,17 @@ states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T
 (T + 1) x 1,024 cycles after the sequencer took the read request or the cancel. A new value written to
 SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads issued and cancels sent after the write. Whether a
 read or cancel already under way is timed with the old or the new value is free.
+
+Whether a sense timeout that falls due close to the end of its read fires is free. When it fires, the
+read fails, counts once in ERR_SENSE_TIMEOUT and raises SENSE_ERROR, even if its last page arrived
+first, and a cancel is sent only if the read had not ended by then. Once the cancel of an abort has
+been queued, the read is no longer timed by the sense timeout. When the two fall close together, which
+comes first is free, and a sense timeout that comes first counts and sets sense_error.
+
+A cancel timeout fires at most once for a read and concerns that read alone. Its job waits until the
+read ends, either by a late page or marker, which ends it as a cancelled read, or by a flush of the
+channel. The channel meanwhile goes on issuing reads for its other jobs, and its cancel_error bit stays
+set until a flush clears it.
 
 DRAM writes
 -----------
