@@ -266,46 +266,75 @@ DRAM writes
 
 For a job with data, the block writes user data bytes 0 to 4,095 of tag t to ``DATA_BASE + t x 4096``
 in eight bursts of 16 beats and metadata bytes 4,096 to 4,127 to ``META_BASE + t x 32`` in one beat.
+Byte b of the codeword, numbered as in the Code conventions section of the Algorithms chapter, is
+written to ``DATA_BASE + t x 4096 + b``, or for the metadata to ``META_BASE + t x 32 + b - 4096``.
 Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS
-0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At
-most 16 write addresses are outstanding without a response. The order of writes among jobs is free.
+0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. The
+writes of one job are issued in address order, the eight data bursts and then the metadata beat, and
+the writes of different jobs never interleave. The data beats of a burst follow the handshake of its
+address. At most 16 write addresses are outstanding without a response. The order of writes among jobs
+is free. Addresses are computed modulo 2^40, so a base near the top of the space wraps to address 0,
+and no base value is refused.
+
 The completion is presented after the last write response of the job. A response other than OKAY sets
 the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
 interrupt, and the status is kept. Each such response counts once, so a job with several failed bursts
-adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. The
-low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
+adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY.
+Responses are matched to writes in the order of their addresses, and ``axi_bid`` is not checked. A
+write counts as outstanding from the cycle in which its address is presented. A response that arrives
+while no write is outstanding is accepted and ignored, whatever its code, with no count and no
+interrupt. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
 written. The base registers are read when each write address is issued, so firmware changes them only
 while no job has data to write.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Register accesses complete without wait states, except
-the CODE registers (0x1600 to 0x160C), which are held in ugr_code and may insert wait states like the
-table windows. An access to an unmapped address, a write to a read-only register, a shadow table write
+Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only register, a shadow table write
 (the CODE registers included) while a commit is copying, a commit request while one is pending and a
 write of an out-of-range value listed below end with ``apb_pslverr`` and have no effect. A write of 0
 to COMMIT has no effect and no error. Reads of write-only registers return zero. Bits that no field
 names read as zero and ignore writes. The ERR registers (type WC) are counters that a read
-leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. An interrupt cause
-raised in the same cycle as a write that clears it stays set, and a counter cleared in the cycle of an
-event keeps that event.
+leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and
+ERR_MALFORMED add the events of all four channels that fall in one cycle, and the other counters see
+at most one event per cycle. An interrupt cause raised in the same cycle as a write that clears it
+stays set, and a counter cleared in the cycle of an event keeps that event.
+
+An access is decided in the last cycle of its access phase, the one in which ``apb_pready`` is high. A
+read returns the state of that cycle, before any update made at the rising edge that ends it, and a
+write is stored at that edge. A refusal is decided on the state that a read in the same cycle would
+return, so a shadow write is refused when COMMIT_STATUS.copying is 1 in that cycle and accepted from
+the first cycle in which it reads 0. Values that change together change at the same edge, so two reads
+never show them out of step. At a swap these are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit
+of IRQ_STATUS. The statistics window is sampled later, as its section states.
+
+Plain registers, RETRY_CFG, LLR_CFG, writes to the RETRY, LLR and statistics windows and refused
+accesses complete without wait states. The other accesses insert wait states (access cycles with
+``apb_pready`` low) as follows. A read of the RETRY or LLR window takes 3, and a RETRY read one more
+for every cycle in which the block reads the RETRY table of a slot meanwhile, for which no bound is
+given. A write to a CODE register (0x1600 to 0x160C) or to the CODE window takes 2, a read of a CODE
+register 3 and a read of the CODE window 4. A read of the statistics window takes 4. During a commit
+copy, a read of a RETRY, LLR or CODE shadow is also held until the copy of its table has ended, which
+is no later than the cycle in which COMMIT_STATUS.copying clears.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
 ==========  ===================  ====  ==========  ================================================
 0x0000      ID                   RO    0x55475231  block identifier
-0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid
+0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid, equal to
+                                                   EPOCH.valid in every cycle
 0x0010      COMMIT               WO    0           [0] request, write 1 to start a commit
 0x0014      COMMIT_STATUS        RO    0           [0] busy, [1] copying, [2] waiting for the
                                                    draining epoch to retire, [3] error of the last
                                                    commit, [6:4] cause
 0x0018      EPOCH                RO    0           [15:0] active epoch, [17:16] active slot,
-                                                   [18] valid
-0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid (not retired),
-                                                   [30:24] live jobs of the draining epoch
+                                                   [18] valid, set by the first commit and never
+                                                   cleared
+0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid, set while
+                                                   the live count is not zero, [30:24] live jobs
+                                                   of the draining epoch
 0x0020      RETIRED              RW    0           write [15:0] an epoch, then read [15:0] that
-                                                   epoch and [16] retired
+                                                   epoch and [16] retired, evaluated at every read
 0x0030      CHAN_ENABLE          WO    0           [3:0] write 1 to enable a channel
 0x0034      CHAN_QUIESCE         WO    0           [3:0] write 1 to quiesce a channel
 0x0038      CHAN_ABORT           WO    0           [3:0] write 1 to abort a channel
@@ -321,7 +350,8 @@ Offset      Name                 Type  Reset       Fields
 0x006C      META_BASE_HI         RW    0           [7:0] META_BASE bits 39:32
 0x0070      SENSE_TIMEOUT        RW    0           [15:0] units of 1,024 cycles, 0 disables
 0x0074      CANCEL_TIMEOUT       RW    0           [15:0] units of 1,024 cycles, 0 disables
-0x0078      ERASED_THRESH        RW    0x100       [15:0] erased when the zero count is at or below
+0x0078      ERASED_THRESH        RW    0x100       [15:0] erased when the zero count of the
+                                                   stage-H page is at or below
 0x007C      HIST_CFG             RW    0           [3:0] group shift (log2 of the blocks per
                                                    block group), [8] clear, write 1 to clear
                                                    the history (reads 0), [9] clear_busy,
@@ -377,25 +407,31 @@ Address                                     Contents
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG, [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step in unsigned DAC steps
-0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read only,
-                                            and a write of any value clears all 16 counters of
-                                            the die
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read and
+                                            clear, a write of any value completes without error
+                                            and clears all 16 counters of the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
 ==========================================  ============================================================
 
 The RETRY, LLR and CODE shadows reset to the values that the post-reset initialization loads, which
-are RETRY rows, row counts and LLR entries of zero, P = 1 with step 0, and the default code.
+are RETRY rows, row counts, estimator gains, estimator limits and LLR entries of zero, P = 1 with
+step 0, and the default code. The default code is the R = 16 base matrix of the Code section of the
+Reference model chapter. Its circulants lie in block rows 0 to 15 and block columns 0 to 144, five to a
+column, and every other CODE entry reads as zero.
 
 Statistics
 ----------
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
-job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
-it is taken is free. The corrected-bit and iteration counters take the completion's reported
+job of the die counts, whatever its status. Completions are counted one at a time, at most one per
+cycle, and each before it is presented on its port, so a read whose access phase begins after
+``cpl_valid`` of a completion has risen includes it. A read samples the counter in its third access
+cycle. The corrected-bit and iteration counters (1 to 8) take the completion's reported
 ``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT
-or UNCORRECTABLE.
+or UNCORRECTABLE, so an ERASED or ABORTED completion adds only to CODEWORDS and to its status
+counter.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
