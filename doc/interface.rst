@@ -473,8 +473,8 @@ Shadow reads are served during the copy, possibly with wait states, and return t
 copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
 writes made then are accepted, read back at once and go into the next commit, never into the one that
 is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error also
-clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be accepted
-or refused, so firmware reads busy clear before it commits again. Writes to registers outside the
+clears busy. A COMMIT write is refused when busy reads 1 in its access cycle, which includes the cycle
+of the swap, and accepted from the first cycle in which busy reads 0. Writes to registers outside the
 shadows are accepted during the whole commit.
 
 =====  =====================  ============================================================
@@ -491,14 +491,51 @@ Cause  Name                   Rule broken
 When several rules are broken, the cause reported is the first in the order 1, 4, 2, 3, 5 (a code over
 768 circulants is reported as such even though it also has a column over weight 5). The compile reads
 only the shadow entries inside the R x C of CODE_DIM and ignores the rest. An iteration limit of 0 is
-accepted and runs no pass, so only a codeword with a zero load syndrome succeeds.
+accepted for both decoders. The bit-flipping decoder then runs no pass, so only a codeword with a zero
+load syndrome succeeds. The min-sum decoder counts iterations in 6 bits and takes a limit of 0 as 64.
+It runs up to 64 iterations, stops early on a clean iteration unless fixed-iteration mode is set, and
+a decode that runs all 64 reports 0 iterations.
 
 After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
-completed, which makes epoch 1 active. Epoch numbers count modulo 65,536. A job captures the active
-epoch when it is admitted. A job is live from admission until its completion is queued on its
-channel, which is after its last write response. An epoch is retired when it is not active and none
-of its jobs is live. RETIRED reads 1 for a written epoch e when e is not the active epoch, e is not
-a draining epoch with live jobs, and ``(active - e) mod 65536`` is between 1 and 32,767.
+completed, which makes epoch 1 active. Epoch numbers count modulo 65,536, and EPOCH.valid stays 1 from
+the first commit to the next reset, also when the number wraps from 65,535 to 0. After reset slot 0 is
+active, slot 1 draining and slot 2 staging, so the active slot in EPOCH reads 0 after reset and 2, 1,
+0, 2, 1 and so on after successive commits.
+
+A job is admitted once an epoch is valid and the sense buffer has room for a page of the active code.
+Jobs are admitted one at a time in the order in which they were accepted over all four channels, at
+most one every three cycles and no earlier than the third cycle after acceptance. No upper bound is
+given, because admission waits for buffer space. A job captures the epoch active in its admission
+cycle, so the captured epochs follow the acceptance order and never go back to an earlier epoch, and
+each is an epoch active from the job's acceptance to the handshake of its first READ.
+
+Every read, LLR lookup and decode of a job uses the slot of its epoch. That slot holds the RETRY rows,
+the row count and estimator settings of RETRY_CFG, the LLR entries, the strobe pairs and step of
+LLR_CFG, the CODE entries and the settings of CODE_DIM (and with it cols and the page length),
+CODE_BF, CODE_BF_THRESH and CODE_MS. The other settings are live and are read when they are used.
+ERASED_THRESH is compared with the zero count of the stage-H page, taken over all its C x 256 bits,
+when that count is complete during the load of its decode. A new threshold therefore applies to the
+pages whose count completes after the write, and a page loading at the time of the write may use
+either value. HIST_CFG and the history are read at each lookup and update, the timeouts as the Reads
+section states and the bases at each write address.
+
+A job is live from admission until its completion is queued on its channel, which for a job with data
+is the cycle of the handshake of its metadata write response. An epoch is retired when it is not
+active and none of its jobs is live. RETIRED reads 1 for a written epoch e when e is not the active
+epoch, e is not a draining epoch with live jobs, and ``(active - e) mod 65536`` is between 1 and
+32,767. RETIRED is evaluated at every read from the number last written, so it reads 1 once the
+epoch has retired, whenever the number was written. DRAIN shows the epoch that the last swap made
+draining and its count of live jobs, and [16] is set while that count is not zero. After the first
+commit DRAIN shows epoch 0 with no live job, because no job runs before the first commit, and once
+the draining epoch has retired DRAIN keeps its number with [16] and the count at zero until the next
+swap.
+
+From the second cycle after a job's completion is queued, DRAIN and RETIRED count the job as no
+longer live. When it was the last live job of the draining epoch and a commit is waiting, the swap
+takes place in that cycle, so EPOCH, DRAIN, COMMIT_STATUS and IRQ_STATUS show it from the third
+cycle. A completion is presented no earlier than the third cycle after it is queued, so a read whose
+access phase ends in or after the first cycle in which that completion is presented already shows
+the retirement and the swap.
 
 Channels
 --------
