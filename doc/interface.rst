@@ -542,11 +542,12 @@ Channels
 
 Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting,
 and returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
-channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiesced or
-aborted channel becomes idle, and also when the quiesce or abort finds the channel idle already, so
-firmware can always wait for the interrupt. CHAN_ABORT quiesces the channel and makes every job of the
-channel in flight at that time complete ABORTED unless it is already past its final decode verdict.
-Where the abort finds a job decides how it ends.
+channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiescing channel
+becomes idle, and also when a quiesce or abort makes an idle channel quiescing, so firmware can wait
+for the interrupt after its first quiesce or abort. A quiesce or abort of a channel that is already
+quiescing and idle raises no new CHAN_IDLE. CHAN_ABORT quiesces the channel and makes every job of the
+channel in flight at that time complete ABORTED unless it is already past its final decode verdict,
+which is a converged decode or an erased page. Where the abort finds a job decides how it ends.
 
 =====================================================  =============================================
 Job at the abort                                       Outcome
@@ -559,29 +560,63 @@ read request presented on ``rd`` and not yet taken     the request is still tran
 read outstanding                                       cancel sent, ABORTED once the read has ended
                                                        by its last page or its cancel marker, and
                                                        the rest of a page already half landed is
-                                                       discarded
+                                                       not written, though still checked for
+                                                       length, and never counts as stale
 decoding                                               decode dropped at its next pass or layer
                                                        boundary, ABORTED
 decode converged or verdict reached, DRAM writes       real status, data written as usual
 under way or completion queued
+last stage failed, waiting to complete                 UNCORRECTABLE
 =====================================================  =============================================
 
-A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT takes effect at the end of its APB access phase. A
-request accepted in that cycle or earlier belongs to the channel's jobs in flight at that time, so
-after a quiesce it finishes normally and after an abort it completes ABORTED. From the next cycle on a
-quiesced or aborted channel accepts nothing until CHAN_ENABLE, and requests waiting on an enabled
-channel are accepted from the cycle after the enable. A quiesce of an aborting channel leaves it
+At the ports these cases come down to three rules, taken at the access cycle of the abort write. A job
+of the channel that has had no READ taken on ``rd`` by then completes ABORTED. A job whose completion or
+first write address has been presented by then keeps its real status. Every other job in flight at the
+abort may complete either ABORTED or with its real status, so a scoreboard accepts both. A job aborted
+while its READ is in the block's issue pipeline still presents that READ a few cycles after the abort,
+and the READ is then transferred and cancelled.
+
+The byte of a channel in CHAN_STATUS changes as follows.
+
+=====================================================  =============================================
+Event                                                  Outcome
+=====================================================  =============================================
+reset                                                  idle set, every other bit clear
+CHAN_ENABLE                                            enabled set, quiescing and aborting cleared
+CHAN_QUIESCE                                           enabled cleared, quiescing set, aborting
+                                                       unchanged
+CHAN_ABORT                                             enabled cleared, quiescing and aborting set
+request accepted                                       idle cleared from the next cycle until the
+                                                       cycle after the completion handshake of the
+                                                       channel's last job in flight, or for one
+                                                       cycle when the request is a duplicate
+flush acting on a synced channel                       synced cleared until its marker returns
+flush write                                            cancel_error cleared
+cancel timeout                                         cancel_error set
+=====================================================  =============================================
+
+Quiescing and aborting stay set after the channel is idle, until CHAN_ENABLE. A quiesce or abort of a
+disabled channel sets its bits in the same way and, since the channel is idle, raises CHAN_IDLE.
+A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT is taken at the end of its APB access phase and
+acts in the next cycle, so the next access sees its effect. A request accepted in the access cycle or
+earlier belongs to the channel's jobs in flight at the quiesce or abort, so after a quiesce it
+finishes normally and after an abort it completes ABORTED. From the next cycle on a quiesced or
+aborted channel accepts nothing until CHAN_ENABLE. After an enable, waiting requests are accepted from
+the second cycle after its access cycle. A quiesce of an aborting channel leaves it
 aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
 channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
 abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
-CHAN_IDLE is raised only for a channel that is still quiescing or aborting when it becomes idle, so
-after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts
-on each of them as if written alone.
+CHAN_IDLE is raised only for a channel that is still quiescing when it becomes idle. It is therefore
+raised when the last completion handshake of the channel comes in or before the access cycle of the
+enable, and not when it comes later. A write naming several channels acts on each of them as if
+written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. A write to CHAN_FLUSH takes effect at the end of its APB access
-phase. A READ presented on ``rd`` and not yet taken at that time is still transferred, as the
-handshake rule requires, ahead of the FLUSH request, and it fails like the others. The pages of the
+channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase
+and acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at
+that time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it
+fails like the others. A read whose last page or marker arrives a few cycles before the flush acts
+may end either way. The pages of the
 failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
 failed read sets the sense_error flag of its job and escalation continues as for any failed read, but
 a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is
@@ -589,9 +624,14 @@ clear from the flush until its marker returns, and FLUSH_DONE is raised then. A 
 while synced is clear, including one written before the marker of the initial flush has returned, is
 ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
 of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
-because no read is issued on a channel while its marker is owed. After a cancel timeout, firmware
-resets the channel sequencer and then flushes the channel, which also clears the channel's
-cancel_error status bit. A sequencer must answer every FLUSH it has taken, also across its own reset,
+because no read is issued on a channel while its marker is owed. The owed marker sets synced two
+cycles after its beat is taken, so a write whose access cycle comes in or after the cycle in which
+that beat is taken sends a new FLUSH and raises a FLUSH_DONE of its own later, and an earlier write is
+ignored. After a cancel timeout, firmware resets the channel sequencer and then flushes the channel,
+which also clears the channel's cancel_error status bit. Every flush write clears the bit in the
+cycle after its access cycle, also when the flush is ignored. A cancel timeout counted in
+ERR_CANCEL_TIMEOUT in that cycle or in either of the next two sets it again, because the cancel timers
+stop only when the flush acts. A sequencer must answer every FLUSH it has taken, also across its own reset,
 because a channel whose marker is lost stays unsynced until the block is reset. Nothing in any of
 these sequences stalls another channel's acceptance, admission, reads, decodes, writes or completions.
 
@@ -604,9 +644,12 @@ states. A write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.cl
 the clear has ended. A lookup made after the write of the clear never returns an entry written
 before it, whether or not the clear has ended, so such a job reads stage H at offsets of zero.
 Whether an update that meets the clear is kept or dropped is free. A write of 1 to clear while a
-clear is in progress has no further effect. A change of the group shift applies to lookups and
-updates after the write and does not clear the entries, so firmware clears the history with the same
-write.
+clear is in progress has no further effect on the entries, but the group shift of that write applies
+as for any HIST_CFG write. A change of the group shift applies to lookups and updates after the write
+and does not clear the entries, so firmware clears the history with the same write. Updates are sent
+one at a time in the order of the jobs' completion commands, which is the order of their DRAM writes.
+When two jobs of one key reach RETRY or SOFT verdicts close together, the entry therefore ends with
+the offsets of the job whose writes were issued later.
 
 Requests that meet
 ------------------
@@ -617,6 +660,9 @@ Case                                                   Outcome
 commit swap and an admission in the same cycle         the admission captures the epoch active before
                                                        the swap and counts as a live job of it
 shadow write during the commit copy                    refused with PSLVERR, the shadow is unchanged
+shadow write in the cycle in which copying clears      refused while copying reads 1 in its access
+                                                       cycle, and from the next cycle accepted and
+                                                       taken by the next commit
 second commit while one is busy                        refused with PSLVERR
 commit refused by the code checks while jobs run       EPOCH, DRAIN, the slots and every live job are
                                                        untouched, and the shadows are free again
@@ -627,23 +673,34 @@ abort and a decode verdict in the same cycle           a job whose decode has co
 late page of an old read of a reused tag               discarded as stale (generation mismatch), and
                                                        after reset or a flush discarded before the
                                                        flush marker
-last live job of the draining epoch completing while   the commit swaps once that completion is
-a commit waits                                         queued, never earlier
+last live job of the draining epoch completing while   the commit swaps in the second cycle after
+a commit waits                                         that completion is queued, never earlier, and
+                                                       before the completion is presented
 abort and enable of one channel in quick succession    jobs in flight at the abort still complete
                                                        ABORTED, new requests are accepted from the
-                                                       cycle after the enable and run normally, and
-                                                       no CHAN_IDLE is raised
-COMMIT write in the cycle in which busy clears         accepted or refused, the order is free
+                                                       second cycle after the enable's access cycle
+                                                       and run normally, and CHAN_IDLE is raised
+                                                       only if the last completion handshake comes
+                                                       in or before that access cycle
+enable and the last completion handshake of a          CHAN_IDLE raised when the handshake comes in
+quiescing channel                                      or before the enable's access cycle, and not
+                                                       when it comes later
+COMMIT write in the cycle of the swap                  refused with PSLVERR, because busy still
+                                                       reads 1, and accepted from the next cycle
 flush and a READ presented on ``rd`` but not yet       the READ is transferred ahead of the FLUSH
 taken                                                  request and fails with the channel's other
                                                        reads
-read of a statistics counter and a completion of its   the read returns the counter without that
-die counted in the same cycle                          completion, which shows from the next read on
+read of a statistics counter and a completion of its   the read includes the completion when its
+die                                                    access phase begins after the completion is
+                                                       presented, and may or may not include it
+                                                       when it begins earlier
 clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
 die counted in the same cycle                          then hold that completion alone
 stage-H lookup of a history key while another job of   the order of the lookup and the update is
 that key reaches its RETRY or SOFT verdict             free, so the lookup returns the offsets from
                                                        before or after the update
+two jobs of one history key reaching RETRY or SOFT     the updates apply in the order of the jobs'
+verdicts close together                                DRAM writes, and the later one stays
 request reusing a tag in the cycle of that tag's       dropped with DUP_TAG, the completing job
 completion handshake                                   completes once
 request while 64 jobs are in flight                    accepted and dropped with DUP_TAG
@@ -658,7 +715,16 @@ history clear and an update                            the update is kept or dro
                                                        free
 cancel and the last page of its read                   the read ends with the page, no marker is
                                                        owed and the read counts as cancelled
+sense timeout due close to the last page of its read   free, and a timeout that fires fails the read
+                                                       and counts once
 flush of a channel whose flush marker is still owed    ignored apart from clearing cancel_error, no
                                                        FLUSH request is sent, and the channel is
                                                        synced when the owed marker returns
+flush write and the return of the owed marker          a write whose access cycle comes in or after
+                                                       the cycle in which the marker's beat is taken
+                                                       sends a new FLUSH, and an earlier one is
+                                                       ignored
+flush write and a cancel timeout of that channel       a timeout counted in the cycle of the clear
+                                                       or in either of the next two cycles leaves
+                                                       cancel_error set
 =====================================================  =============================================
