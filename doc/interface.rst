@@ -15,14 +15,14 @@ The block has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n
 ``clk``. The deassertion of ``rst_n`` is synchronized inside the block with two flops, so the block
 leaves reset at the second rising edge of ``clk`` at which ``rst_n`` is high.
 
-A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer
-in progress on every port. After reset the block runs a post-reset initialization that ends at most
-4,096 cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code into the CODE shadow, clears the RETRY and LLR shadows, fills the
-segment free list and clears the read-level history. While ``rst_n`` is low and until initialization
-ends, no port accepts a transfer: ``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``,
-``cpl_valid``, ``axi_awvalid``, ``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held
-with ``apb_pready`` low until initialization ends. No register is exempt, so a read of STATUS
-always returns init_done = 1.
+A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer in
+progress on every port. After reset the block runs a post-reset initialization that ends at most 4,096
+cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code into
+the CODE shadow, clears the RETRY and LLR shadows, fills the segment free list and clears the read-level
+history. While ``rst_n`` is low and until initialization ends, no port accepts a transfer:
+``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``, ``cpl_valid``, ``axi_awvalid``,
+``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held with ``apb_pready`` low until
+initialization ends. No register is exempt, so a read of STATUS always returns init_done = 1.
 
 When initialization ends, the block sends one FLUSH request on each ``rd`` port and issues no read on a
 channel until that channel's flush marker has returned, so that no page from before the reset can be
@@ -92,9 +92,9 @@ axi_bvalid              in     logic                  AXI4 write response valid
 axi_bready              out    logic                  AXI4 write response ready
 ======================  =====  =====================  ==============================================
 
-The write manager has no AWREGION and no user signals. Every valid/ready pair follows the AXI rule. A transfer takes place at a rising edge where both are
-high, valid never waits for ready, and payload and valid hold until the transfer. Ready may depend on
-valid.
+The write manager has no AWREGION and no user signals. Every valid/ready pair follows the AXI rule. A
+transfer takes place at a rising edge where both are high, valid never waits for ready, and payload and
+valid hold until the transfer. Ready may depend on valid.
 
 Requests
 --------
@@ -139,17 +139,16 @@ The fields are defined in the Escalation section of the Algorithms chapter. An E
 offsets of its stage-H read and zero steps, iterations and corrected bits. An ABORTED job reports zero
 iterations and corrected bits, the steps of the reads issued so far and the offsets of its last read
 issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
-is set by any failed read of the job, and it stays set when the job is then aborted. A job with status CLEAN,
-HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other statuses
-write nothing. Completions leave each channel's port in the order the jobs finished, which is free
-with respect to submission order and tags, and a stalled completion port holds back only its own
-channel. The completion records are held per tag and the queue of each channel has room for all 64
-tags, so every job in flight can have its completion queued whatever the state of the ports, and a
-queue never fills. A channel whose port is stalled goes on accepting, reading, decoding and writing
-its later jobs, whose completions queue behind the waiting one. A job stops being live when its
-completion is queued, so a stalled port does not delay a commit. The tags of the queued jobs stay in
-flight until their handshakes, so a request that reuses one of them on any channel is dropped as a
-duplicate.
+is set by any failed read of the job, and it stays set when the job is then aborted. A job with status
+CLEAN, HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other
+statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
+free with respect to submission order and tags, and a stalled completion port holds back only its own
+channel. The completion records are held per tag and the queue of each channel has room for all 64 tags,
+so every job in flight can have its completion queued whatever the state of the ports, and a queue never
+fills. A channel whose port is stalled goes on accepting, reading, decoding and writing its later jobs,
+whose completions queue behind the waiting one. A job stops being live when its completion is queued, so
+a stalled port does not delay a commit. The tags of the queued jobs stay in flight until their
+handshakes, so a request that reuses one of them on any channel is dropped as a duplicate.
 
 ``epoch`` is the epoch captured at admission. A job aborted before admission reports the epoch active
 when its completion record is built, a few cycles before the completion is queued, so a scoreboard
@@ -277,36 +276,37 @@ is free. Addresses are computed modulo 2^40, so a base near the top of the space
 and no base value is refused.
 
 The completion is presented after the last write response of the job. A response other than OKAY sets
-the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
-interrupt, and the status is kept. Each such response counts once, so a job with several failed bursts
-adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY.
-Responses are matched to writes in the order of their addresses, and ``axi_bid`` is not checked. A
-write counts as outstanding from the cycle in which its address is presented. A response that arrives
-while no write is outstanding is accepted and ignored, whatever its code, with no count and no
-interrupt. The low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
-written. The base registers are read when each write address is issued, so firmware changes them only
-while no job has data to write.
+the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR interrupt,
+and the status is kept. Each such response counts once, so a job with several failed bursts adds as many
+to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. Responses are
+matched to writes in the order of their addresses, and ``axi_bid`` is not checked. A write counts as
+outstanding from the cycle in which its address is presented. A response that arrives while no write is
+outstanding is accepted and ignored, whatever its code, with no count and no interrupt. The low 12 bits
+of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as written. The base
+registers are read when each write address is issued, so firmware changes them only while no job has
+data to write.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only register, a shadow table write
-(the CODE registers included) while a commit is copying, a commit request while one is pending and a
-write of an out-of-range value listed below end with ``apb_pslverr`` and have no effect. A write of 0
-to COMMIT has no effect and no error. Reads of write-only registers return zero. Bits that no field
-names read as zero and ignore writes. The ERR registers (type WC) are counters that a read
-leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and
-ERR_MALFORMED add the events of all four channels that fall in one cycle, and the other counters see
-at most one event per cycle. An interrupt cause raised in the same cycle as a write that clears it
-stays set, and a counter cleared in the cycle of an event keeps that event.
+Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only
+register, a shadow table write (the CODE registers included) while a commit is copying, a commit request
+while one is pending and a write of an out-of-range value listed below end with ``apb_pslverr`` and have
+no effect. A write of 0 to COMMIT has no effect and no error. Reads of write-only registers return zero.
+Bits that no field names read as zero and ignore writes. The ERR registers (type WC) are counters that a
+read leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and
+ERR_MALFORMED add the events of all four channels that fall in one cycle, and the other counters see at
+most one event per cycle. An interrupt cause raised in the same cycle as a write that clears it stays
+set, and a counter cleared in the cycle of an event keeps that event.
 
-An access is decided in the last cycle of its access phase, the one in which ``apb_pready`` is high. A
-read returns the state of that cycle, before any update made at the rising edge that ends it, and a
-write is stored at that edge. A refusal is decided on the state that a read in the same cycle would
-return, so a shadow write is refused when COMMIT_STATUS.copying is 1 in that cycle and accepted from
-the first cycle in which it reads 0. Values that change together change at the same edge, so two reads
-never show them out of step. At a swap these are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit
-of IRQ_STATUS. The statistics window is sampled later, as its section states.
+Every access is decided in the first cycle of its access phase, which for an access without wait states
+is the cycle in which ``apb_pready`` is high. A plain register read returns the state of that cycle,
+before any update made at the rising edge that ends it, and a write is stored at that edge. A refusal is
+decided on the state that a read in the same cycle would return, so a shadow write is refused when
+COMMIT_STATUS.copying is 1 in that cycle and accepted from the first cycle in which it reads 0. Values
+that change together change at the same edge, so two reads never show them out of step. At a swap these
+are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit of IRQ_STATUS. The statistics window is sampled
+later, as its section states.
 
 Plain registers, RETRY_CFG, LLR_CFG, writes to the RETRY, LLR and statistics windows and refused
 accesses complete without wait states. The other accesses insert wait states (access cycles with
@@ -612,28 +612,27 @@ enable, and not when it comes later. A write naming several channels acts on eac
 written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase
-and acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at
-that time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it
-fails like the others. A read whose last page or marker arrives a few cycles before the flush acts
-may end either way. The pages of the
-failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
-failed read sets the sense_error flag of its job and escalation continues as for any failed read, but
-a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is
-clear from the flush until its marker returns, and FLUSH_DONE is raised then. A flush that arrives
-while synced is clear, including one written before the marker of the initial flush has returned, is
-ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
-of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
-because no read is issued on a channel while its marker is owed. The owed marker sets synced two
-cycles after its beat is taken, so a write whose access cycle comes in or after the cycle in which
+channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase and
+acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at that
+time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it fails like
+the others. A read whose last page or marker arrives a few cycles before the flush acts may end either
+way. The pages of the failed reads, and the rest of a page half landed, arrive before the marker and are
+discarded. Each failed read sets the sense_error flag of its job and escalation continues as for any
+failed read, but a read failed by a flush counts in no error counter and raises no interrupt.
+CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then. A
+flush that arrives while synced is clear, including one written before the marker of the initial flush
+has returned, is ignored except that the write clears cancel_error. It sends no FLUSH request and raises
+no FLUSH_DONE of its own, and the channel becomes synced when the marker already owed returns. Nothing
+is lost, because no read is issued on a channel while its marker is owed. The owed marker sets synced
+two cycles after its beat is taken, so a write whose access cycle comes in or after the cycle in which
 that beat is taken sends a new FLUSH and raises a FLUSH_DONE of its own later, and an earlier write is
 ignored. After a cancel timeout, firmware resets the channel sequencer and then flushes the channel,
-which also clears the channel's cancel_error status bit. Every flush write clears the bit in the
-cycle after its access cycle, also when the flush is ignored. A cancel timeout counted in
-ERR_CANCEL_TIMEOUT in that cycle or in either of the next two sets it again, because the cancel timers
-stop only when the flush acts. A sequencer must answer every FLUSH it has taken, also across its own reset,
-because a channel whose marker is lost stays unsynced until the block is reset. Nothing in any of
-these sequences stalls another channel's acceptance, admission, reads, decodes, writes or completions.
+which also clears the channel's cancel_error status bit. Every flush write clears the bit in the cycle
+after its access cycle, also when the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT
+in that cycle or in either of the next two sets it again, because the cancel timers stop only when the
+flush acts. A sequencer must answer every FLUSH it has taken, also across its own reset, because a
+channel whose marker is lost stays unsynced until the block is reset. Nothing in any of these sequences
+stalls another channel's acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
