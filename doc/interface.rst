@@ -229,8 +229,8 @@ cancel or flush marker with ``tlast`` low              the marker acts on its fi
 
 After every page, including a page of wrong length, the next expected index is that page's index plus
 one, so one skipped strobe costs one malformed page. A page longer than C x 4 beats is discarded up to
-its ``tlast`` beat and counts once, at that beat. A cancel marker for a read that is not outstanding
-counts as a stale page. A flush marker with no flush pending is dropped without a count.
+its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel marker for a read that is
+not outstanding counts as a stale page. A flush marker with no flush pending is dropped without a count.
 
 The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether
 or not its index was expected. The read then fails unless every page of it was well formed and had the
@@ -426,12 +426,11 @@ Statistics
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
 job of the die counts, whatever its status. Completions are counted one at a time, at most one per
-cycle, and each before it is presented on its port, so a read whose access phase begins after
-``cpl_valid`` of a completion has risen includes it. A read samples the counter in its third access
+cycle, and each before it is presented on its port, so a read whose access phase begins after the first
+cycle in which a completion is presented includes it. A read samples the counter in its third access
 cycle. The corrected-bit and iteration counters (1 to 8) take the completion's reported
-``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT
-or UNCORRECTABLE, so an ERASED or ABORTED completion adds only to CODEWORDS and to its status
-counter.
+``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT or
+UNCORRECTABLE, so an ERASED or ABORTED completion adds only to CODEWORDS and to its status counter.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
@@ -540,14 +539,16 @@ the retirement and the swap.
 Channels
 --------
 
-Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting,
-and returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
+Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting, and
+returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
 channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiescing channel
-becomes idle, and also when a quiesce or abort makes an idle channel quiescing, so firmware can wait
-for the interrupt after its first quiesce or abort. A quiesce or abort of a channel that is already
-quiescing and idle raises no new CHAN_IDLE. CHAN_ABORT quiesces the channel and makes every job of the
-channel in flight at that time complete ABORTED unless it is already past its final decode verdict,
-which is a converged decode or an erased page. Where the abort finds a job decides how it ends.
+becomes idle, and also when a quiesce or abort makes an idle channel quiescing, so firmware can wait for
+the interrupt after the quiesce or abort of a channel that was not quiescing. A quiesce or abort of a
+channel that is already quiescing and idle raises no new CHAN_IDLE, so firmware that aborts a channel it
+has quiesced reads CHAN_STATUS.idle rather than wait for the interrupt. CHAN_ABORT quiesces the channel
+and makes every job of the channel in flight at that time complete ABORTED unless it is already past its
+final decode verdict, which is a converged decode or an erased page. Where the abort finds a job decides
+how it ends.
 
 =====================================================  =============================================
 Job at the abort                                       Outcome
