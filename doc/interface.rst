@@ -556,6 +556,8 @@ Job at the abort                                       Outcome
 accepted and not yet admitted                          ABORTED at once, no read issued
 between reads, waiting for the read port, a soft       ABORTED without a further read
 slot or a decoder
+read granted inside the block and not yet presented    the request is still presented a few cycles
+                                                       after the abort, transferred, then cancelled
 read request presented on ``rd`` and not yet taken     the request is still transferred, as the
                                                        handshake rule requires, then cancelled
 read outstanding                                       cancel sent, ABORTED once the read has ended
@@ -573,9 +575,7 @@ last stage failed, waiting to complete                 UNCORRECTABLE
 At the ports these cases come down to three rules, taken at the access cycle of the abort write. A job
 of the channel that has had no READ taken on ``rd`` by then completes ABORTED. A job whose completion or
 first write address has been presented by then keeps its real status. Every other job in flight at the
-abort may complete either ABORTED or with its real status, so a scoreboard accepts both. A job aborted
-while its READ is in the block's issue pipeline still presents that READ a few cycles after the abort,
-and the READ is then transferred and cancelled.
+abort may complete either ABORTED or with its real status, so a scoreboard accepts both.
 
 The byte of a channel in CHAN_STATUS changes as follows.
 
