@@ -232,10 +232,10 @@ one, so one skipped strobe costs one malformed page. A page longer than C x 4 be
 its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel marker for a read that is
 not outstanding counts as a stale page. A flush marker with no flush pending is dropped without a count.
 
-The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether
-or not its index was expected. The read then fails unless every page of it was well formed and had the
-expected index. A page with another index never ends the read, so a read whose page N - 1 does not come
-waits, with the sense timeout at 0, until firmware flushes the channel. A cancel sent because of an
+The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether or
+not its index was expected. The read then fails unless every page of it was well formed and had the
+expected index. A page with another index does not end the read, so a read whose page N - 1 does not
+come waits, with the sense timeout at 0, until firmware flushes the channel. A cancel sent because of an
 abort does not set sense_error unless the read had already timed out.
 
 A cancel can cross the last page of its read. When the read ends with its last page before the
@@ -270,7 +270,7 @@ written to ``DATA_BASE + t x 4096 + b``, or for the metadata to ``META_BASE + t 
 Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS
 0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. The
 writes of one job are issued in address order, the eight data bursts and then the metadata beat, and
-the writes of different jobs never interleave. The data beats of a burst follow the handshake of its
+the writes of different jobs do not interleave. The data beats of a burst follow the handshake of its
 address. At most 16 write addresses are outstanding without a response. The order of writes among jobs
 is free. Addresses are computed modulo 2^40, so a base near the top of the space wraps to address 0,
 and no base value is refused.
@@ -564,7 +564,7 @@ read outstanding                                       cancel sent, ABORTED once
                                                        by its last page or its cancel marker, and
                                                        the rest of a page already half landed is
                                                        not written, though still checked for
-                                                       length, and never counts as stale
+                                                       length, and does not count as stale
 decoding                                               decode dropped at its next pass or layer
                                                        boundary, ABORTED
 decode converged or verdict reached, DRAM writes       real status, data written as usual
@@ -620,20 +620,22 @@ the others. A read whose last page or marker arrives a few cycles before the flu
 way. The pages of the failed reads, and the rest of a page half landed, arrive before the marker and are
 discarded. Each failed read sets the sense_error flag of its job and escalation continues as for any
 failed read, but a read failed by a flush counts in no error counter and raises no interrupt.
-CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then. A
-flush that arrives while synced is clear, including one written before the marker of the initial flush
-has returned, is ignored except that the write clears cancel_error. It sends no FLUSH request and raises
-no FLUSH_DONE of its own, and the channel becomes synced when the marker already owed returns. Nothing
-is lost, because no read is issued on a channel while its marker is owed. The owed marker sets synced
-two cycles after its beat is taken, so a write whose access cycle comes in or after the cycle in which
-that beat is taken sends a new FLUSH and raises a FLUSH_DONE of its own later, and an earlier write is
-ignored. After a cancel timeout, firmware resets the channel sequencer and then flushes the channel,
-which also clears the channel's cancel_error status bit. Every flush write clears the bit in the cycle
-after its access cycle, also when the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT
-in that cycle or in either of the next two sets it again, because the cancel timers stop only when the
-flush acts. A sequencer must answer every FLUSH it has taken, also across its own reset, because a
-channel whose marker is lost stays unsynced until the block is reset. Nothing in any of these sequences
-stalls another channel's acceptance, admission, reads, decodes, writes or completions.
+CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
+Because synced clears at the end of the cycle in which the flush acts, a read of CHAN_STATUS in the
+access right after the write can still show it set. A flush that arrives while synced is clear,
+including one written before the marker of the initial flush has returned, is ignored except that the
+write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the
+channel becomes synced when the marker already owed returns. Nothing is lost, because no read is issued
+on a channel while its marker is owed. The owed marker sets synced two cycles after its beat is taken,
+so a write whose access cycle comes in or after the cycle in which that beat is taken sends a new FLUSH
+and raises a FLUSH_DONE of its own later, and an earlier write is ignored. After a cancel timeout,
+firmware resets the channel sequencer and then flushes the channel, which also clears the channel's
+cancel_error status bit. Every flush write clears the bit in the cycle after its access cycle, also when
+the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT in that cycle or in either of the
+next two sets it again, because the cancel timers stop only when the flush acts. A sequencer must answer
+every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
+unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
+acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
