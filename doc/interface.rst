@@ -640,18 +640,19 @@ acceptance, admission, reads, decodes, writes or completions.
 Read-level history
 ------------------
 
-A job looks up the history entry of its key (die, block group and page type) before its stage-H
-read, and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter
-states. A write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until
-the clear has ended. A lookup made after the write of the clear never returns an entry written
-before it, whether or not the clear has ended, so such a job reads stage H at offsets of zero.
-Whether an update that meets the clear is kept or dropped is free. A write of 1 to clear while a
-clear is in progress has no further effect on the entries, but the group shift of that write applies
-as for any HIST_CFG write. A change of the group shift applies to lookups and updates after the write
-and does not clear the entries, so firmware clears the history with the same write. Updates are sent
-one at a time in the order of the jobs' completion commands, which is the order of their DRAM writes.
-When two jobs of one key reach RETRY or SOFT verdicts close together, the entry therefore ends with
-the offsets of the job whose writes were issued later.
+A job looks up the history entry of its key (die, block group and page type) before its stage-H read,
+and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter states. A
+write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until the clear has
+ended. A lookup made after the write of the clear never returns an entry written before it, whether or
+not the clear has ended, so such a job reads stage H at offsets of zero. Whether an update that meets
+the clear is kept or dropped is free. A write of 1 to clear while a clear is in progress has no further
+effect on the entries, but the group shift of that write applies as for any HIST_CFG write. A change of
+the group shift applies to lookups and updates after the write and does not clear the entries, so
+firmware clears the history with the same write. Since block is 12 bits wide, a group shift of 12 to 15
+puts every block of a die and page type in group 0. Updates are sent one at a time in the order of the
+jobs' completion commands, which is the order of their DRAM writes. When two jobs of one key reach RETRY
+or SOFT verdicts close together, the entry therefore ends with the offsets of the job whose writes were
+issued later.
 
 Requests that meet
 ------------------
