@@ -49,7 +49,7 @@ apb_pwdata              in     [31:0]                 APB4 write data
 apb_pstrb               in     [3:0]                  APB4 byte strobes, ignored (whole words)
 apb_pprot               in     [2:0]                  APB4 protection, ignored
 apb_pready              out    logic                  APB4 ready
-apb_prdata              out    [31:0]                 APB4 read data, zero on a read with ``apb_pslverr``
+apb_prdata              out    [31:0]                 APB4 read data, zero on a refused read
 apb_pslverr             out    logic                  APB4 error
 irq                     out    logic                  level interrupt
 req_valid               in     [4]                    request valid
