@@ -13,21 +13,22 @@ Clock and reset
 
 The block has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. APB runs on
 ``clk``. The deassertion of ``rst_n`` is synchronized inside the block with two flops, so the block
-leaves reset two cycles after ``rst_n`` rises.
+leaves reset at the second rising edge of ``clk`` at which ``rst_n`` is high.
 
-A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer
-in progress on every port. After reset the block runs a post-reset initialization of at most 4,096
-cycles. It loads the default code into the CODE shadow, clears the RETRY and LLR shadows, fills the
-segment free list and clears the read-level history. While ``rst_n`` is low and until initialization
-ends, no port accepts a transfer: ``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``,
-``cpl_valid``, ``axi_awvalid``, ``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held
-with ``apb_pready`` low until initialization ends. ``STATUS.init_done`` reads 1 afterwards.
+A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer in
+progress on every port. After reset the block runs a post-reset initialization that ends at most 4,096
+cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code into
+the CODE shadow, clears the RETRY and LLR shadows, fills the segment free list and clears the read-level
+history. While ``rst_n`` is low and until initialization ends, no port accepts a transfer:
+``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``, ``cpl_valid``, ``axi_awvalid``,
+``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held with ``apb_pready`` low until
+initialization ends. No register is exempt, so a read of STATUS always returns init_done = 1.
 
 When initialization ends, the block sends one FLUSH request on each ``rd`` port and issues no read on a
 channel until that channel's flush marker has returned, so that no page from before the reset can be
-taken as data. The DRAM subordinate and the channel sequencers are expected to be reset with the
-block or to drop what they owe it. A write response that arrives while no write is outstanding is
-accepted and ignored.
+taken as data. Each of these markers sets the channel's synced bit and raises FLUSH_DONE, as the marker
+of a firmware flush does. The DRAM subordinate and the channel sequencers are expected to be reset with
+the block or to drop what they owe it.
 
 Ports
 -----
@@ -48,7 +49,7 @@ apb_pwdata              in     [31:0]                 APB4 write data
 apb_pstrb               in     [3:0]                  APB4 byte strobes, ignored (whole words)
 apb_pprot               in     [2:0]                  APB4 protection, ignored
 apb_pready              out    logic                  APB4 ready
-apb_prdata              out    [31:0]                 APB4 read data
+apb_prdata              out    [31:0]                 APB4 read data, zero on a refused read
 apb_pslverr             out    logic                  APB4 error
 irq                     out    logic                  level interrupt
 req_valid               in     [4]                    request valid
@@ -69,18 +70,31 @@ sense_tdata             in     [4][63:0]              AXI4-Stream data
 sense_tid               in     read_id_t [4]          read id of the page
 sense_tuser             in     sense_user_t [4]       marker kind and strobe index
 sense_tlast             in     [4]                    last beat of a page or marker
-axi_aw*                 out                           AXI4 write address (id 4, addr 40, len 8 bits)
+axi_awid                out    [3:0]                  AXI4 write address id
+axi_awaddr              out    [39:0]                 AXI4 write address
+axi_awlen               out    [7:0]                  AXI4 burst length
+axi_awsize              out    [2:0]                  AXI4 burst size
+axi_awburst             out    [1:0]                  AXI4 burst type
+axi_awlock              out    logic                  AXI4 lock
+axi_awcache             out    [3:0]                  AXI4 cache attributes
+axi_awprot              out    [2:0]                  AXI4 protection
+axi_awqos               out    [3:0]                  AXI4 quality of service
+axi_awvalid             out    logic                  AXI4 write address valid
 axi_awready             in     logic                  AXI4 write address ready
-axi_w*                  out                           AXI4 write data (256 bits, strobes 32 bits)
+axi_wdata               out    [255:0]                AXI4 write data
+axi_wstrb               out    [31:0]                 AXI4 write strobes
+axi_wlast               out    logic                  AXI4 last beat of a burst
+axi_wvalid              out    logic                  AXI4 write data valid
 axi_wready              in     logic                  AXI4 write data ready
-axi_bid, axi_bresp      in     [3:0], [1:0]           AXI4 write response
+axi_bid                 in     [3:0]                  AXI4 write response id, not checked
+axi_bresp               in     [1:0]                  AXI4 write response
 axi_bvalid              in     logic                  AXI4 write response valid
 axi_bready              out    logic                  AXI4 write response ready
 ======================  =====  =====================  ==============================================
 
-Every valid/ready pair follows the AXI rule. A transfer takes place at a rising edge where both are
-high, valid never waits for ready, and payload and valid hold until the transfer. Ready may depend on
-valid.
+The write manager has no AWREGION and no user signals. Every valid/ready pair follows the AXI rule. A
+transfer takes place at a rising edge where both are high, valid never waits for ready, and payload and
+valid hold until the transfer. Ready may depend on valid.
 
 Requests
 --------
@@ -121,18 +135,27 @@ ERASED          5      the stage H page was erased
 ABORTED         6      the job's channel was aborted
 ==============  =====  ===================================================================
 
-The fields are defined in the Escalation section of the Algorithms chapter. A job with status CLEAN,
-HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other statuses
-write nothing. Completions leave each channel's port in the order the jobs finished, which is free
-with respect to submission order and tags, and a stalled completion port holds back only its own
-channel. The completion records are held per tag and the queue of each channel has room for all 64
-tags, so every job in flight can have its completion queued whatever the state of the ports, and a
-queue never fills. A channel whose port is stalled goes on accepting, reading, decoding and writing
-its later jobs, whose completions queue behind the waiting one. A job stops being live when its
-completion is queued, so a stalled port does not delay a commit. The tags of the queued jobs stay in
-flight until their handshakes, so a request that reuses one of them on any channel is dropped as a
-duplicate. ``epoch`` is the epoch captured at admission, or for a job aborted before admission the
-active epoch when it completed.
+The fields are defined in the Escalation section of the Algorithms chapter. An ERASED job reports the
+offsets of its stage-H read and zero steps, iterations and corrected bits. An ABORTED job reports zero
+iterations and corrected bits, the steps of the reads issued so far and the offsets of its last read
+issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
+is set by any failed read of the job, and it stays set when the job is then aborted. A job with status
+CLEAN, HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other
+statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
+free with respect to submission order and tags, and a stalled completion port holds back only its own
+channel. The completion records are held per tag and the queue of each channel has room for all 64 tags,
+so every job in flight can have its completion queued whatever the state of the ports, and a queue never
+fills. A channel whose port is stalled goes on accepting, reading, decoding and writing its later jobs,
+whose completions queue behind the waiting one. A job stops being live when its completion is queued, so
+a stalled port does not delay a commit. The tags of the queued jobs stay in flight until their
+handshakes, so a request that reuses one of them on any channel is dropped as a duplicate.
+
+``epoch`` is the epoch captured at admission. A job aborted before admission reports the epoch active
+when its completion record is built, a few cycles before the completion is queued, so a scoreboard
+accepts for it any epoch active from the abort to the presentation of the completion. The completion
+has no bit that tells an epoch number from the absence of an epoch. Epoch 0 is reported by a job
+aborted before the first commit and also by the jobs of the epoch 0 that follows 65,535, so a
+scoreboard tells the two apart by counting commits.
 
 Reads
 -----
@@ -141,10 +164,18 @@ Reads
 {generation 2 bits, tag 6 bits}, die (3), plane (2), block (12), page (12), ptype (2), cols (8), four
 signed offsets (8 bits each, level 3 in the most significant byte), strobes (3) and step (8,
 unsigned). Die, plane, block, page and ptype are copied from the job's request. cols is the number of
-block columns C of the job's code, which sets the page length. strobes is 1, 2, 4 or 6, and step is
-the strobe step, which the sequencer ignores when strobes is 1. The block keeps at most one read
-outstanding per tag, and the generation advances with every read of a tag. The strobe rule is given in
-the Read rules section of the Algorithms chapter.
+block columns C of the code of the job's epoch, which sets the page length. strobes is 1 on the reads
+of stages H, R and T and 2P on the strobe read of stage S, whose step is the strobe step. P and the
+step are those of LLR_CFG for the job's epoch and page type, and step is zero when strobes is 1. The
+block keeps at most one read outstanding per tag. The generation of a tag is 1 on its first READ after
+reset and advances by one, modulo 4, with every READ of the tag, across its jobs and channels. The
+offsets of each stage and the strobe rule are given in the Escalation and Read rules sections of the
+Algorithms chapter.
+
+Each channel holds at most one READ that the sequencer has not taken. The block grants reads oldest job
+first, by admission order, among the jobs that are ready for one, with at most one grant per cycle over
+the four channels. Whether a job is ready depends on its decodes, history lookup and soft slot, which
+the ports do not show, so a testbench takes the order of READs among jobs as free.
 
 The sequencer returns each page as C x 4 beats of 64 bits on the channel's ``sense`` port, contiguous,
 with ``tlast`` on the last beat. Beat k holds codeword bits 64k to 64k + 63, bit 64k in ``tdata[0]``.
@@ -158,6 +189,12 @@ A cancel on ``rd_cancel_*`` names a read id. Every accepted READ ends exactly on
 last page or with a cancel marker. A cancel marker is one beat with ``tlast`` high, ``tuser.kind`` =
 SENSE_CANCEL and ``tid`` equal to the read id. A page already started is finished before the marker.
 A cancel of a read that has already ended is ignored by the sequencer.
+
+The block presents a cancel only for a READ that the sequencer has taken, no earlier than the second
+cycle after that handshake, and at most once for each READ, so a sense timeout followed by an abort
+sends one cancel. Each channel presents one cancel at a time. A cancel already presented when a flush
+ends its read is still transferred, so the sequencer can receive a cancel for a read that the flush
+has ended.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
 beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
@@ -177,19 +214,29 @@ page of wrong length or unexpected strobe index        page discarded, the read 
 read outstanding longer than the sense timeout         cancel sent, the read fails when it ends,
                                                        ERR_SENSE_TIMEOUT, SENSE_ERROR interrupt
 no end of a cancelled read within the cancel timeout   ERR_CANCEL_TIMEOUT, CANCEL_TIMEOUT interrupt
-                                                       and channel status bit, and the jobs wait
-                                                       for a flush
+                                                       and channel status bit, and the job of the
+                                                       read waits for its end or a flush
 beats arriving on a channel between a flush and its    discarded, with no count and no interrupt
 flush marker
+cancel or flush marker with ``tlast`` low              the marker acts on its first beat, and the
+                                                       beats that follow, up to and including the
+                                                       next ``tlast``, are discarded with no count
+``tuser.kind`` = 3                                     taken as SENSE_PAGE
+``tid`` or ``tuser`` changing within a page            ignored, the page belongs to the read and
+                                                       strobe index of its first beat
+``tdata`` or strobe index not zero in a marker         ignored
 =====================================================  =============================================
 
-After a page with an unexpected strobe index, the next expected index is that page's index plus one,
-so one skipped strobe costs one malformed page. A cancel marker for a read that is not outstanding
-counts as a stale page. A flush marker with no flush pending is dropped without a count.
+After every page, including a page of wrong length, the next expected index is that page's index plus
+one, so one skipped strobe costs one malformed page. A page longer than C x 4 beats is discarded up to
+its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel marker for a read that is
+not outstanding counts as a stale page. A flush marker with no flush pending is dropped without a count.
 
-A page with an unexpected strobe index does not end its read, so with the sense timeout at 0 such a
-read waits until firmware flushes the channel. A cancel sent because of an abort does not set
-sense_error.
+The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether or
+not its index was expected. The read then fails unless every page of it was well formed and had the
+expected index. A page with another index does not end the read, so a read whose page N - 1 does not
+come waits, with the sense timeout at 0, until firmware flushes the channel. A cancel sent because of an
+abort does not set sense_error unless the read had already timed out.
 
 A cancel can cross the last page of its read. When the read ends with its last page before the
 sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is counted.
@@ -202,51 +249,92 @@ states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T
 SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads issued and cancels sent after the write. Whether a
 read or cancel already under way is timed with the old or the new value is free.
 
+Whether a sense timeout that falls due close to the end of its read fires is free. When it fires, the
+read fails, counts once in ERR_SENSE_TIMEOUT and raises SENSE_ERROR, even if its last page arrived
+first, and a cancel is sent only if the read had not ended by then. Once the cancel of an abort has
+been queued, the read is no longer timed by the sense timeout. When the two fall close together, which
+comes first is free, and a sense timeout that comes first counts and sets sense_error.
+
+A cancel timeout fires at most once for a read and concerns that read alone. Its job waits until the
+read ends, either by a late page or marker, which ends it as a cancelled read, or by a flush of the
+channel. The channel meanwhile goes on issuing reads for its other jobs, and its cancel_error bit stays
+set until a flush clears it.
+
 DRAM writes
 -----------
 
 For a job with data, the block writes user data bytes 0 to 4,095 of tag t to ``DATA_BASE + t x 4096``
 in eight bursts of 16 beats and metadata bytes 4,096 to 4,127 to ``META_BASE + t x 32`` in one beat.
+Byte b of the codeword, numbered as in the Code conventions section of the Algorithms chapter, is
+written to ``DATA_BASE + t x 4096 + b``, or for the metadata to ``META_BASE + t x 32 + b - 4096``.
 Every write uses AWID 0, AWSIZE 5 (32 bytes), AWBURST INCR, AWLOCK 0, AWCACHE 0011, AWPROT 000, AWQOS
-0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. At
-most 16 write addresses are outstanding without a response. The order of writes among jobs is free.
+0 and full strobes. Beat k of a burst holds 32 bytes with the lowest byte in ``axi_wdata[7:0]``. The
+writes of one job are issued in address order, the eight data bursts and then the metadata beat, and
+the writes of different jobs do not interleave. The data beats of a burst follow the handshake of its
+address. At most 16 write addresses are outstanding without a response. The order of writes among jobs
+is free. Addresses are computed modulo 2^40, so a base near the top of the space wraps to address 0,
+and no base value is refused.
+
 The completion is presented after the last write response of the job. A response other than OKAY sets
-the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR
-interrupt, and the status is kept. Each such response counts once, so a job with several failed bursts
-adds as many to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. The
-low 12 bits of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as
-written. The base registers are read when each write address is issued, so firmware changes them only
-while no job has data to write.
+the xfer_error flag of the job's completion, counts in ``ERR_XFER`` and raises the XFER_ERROR interrupt,
+and the status is kept. Each such response counts once, so a job with several failed bursts adds as many
+to ``ERR_XFER`` and still has exactly one completion. An EXOKAY response is not OKAY. Responses are
+matched to writes in the order of their addresses, and ``axi_bid`` is not checked. A write counts as
+outstanding from the cycle in which its address is presented. A response that arrives while no write is
+outstanding is accepted and ignored, whatever its code, with no count and no interrupt. The low 12 bits
+of DATA_BASE and the low 5 bits of META_BASE are taken as zero, and they read back as written. The base
+registers are read when each write address is issued, so firmware changes them only while no job has
+data to write.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Register accesses complete without wait states, except
-the CODE registers (0x1600 to 0x160C), which are held in ugr_code and may insert wait states like the
-table windows. An access to an unmapped address, a write to a read-only register, a shadow table write
-(the CODE registers included) while a commit is copying, a commit request while one is pending and a
-write of an out-of-range value listed below end with ``apb_pslverr`` and have no effect. A write of 0
-to COMMIT has no effect and no error. Reads of write-only registers return zero. Bits that no field
-names read as zero and ignore writes. The ERR registers (type WC) are counters that a read
-leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. An interrupt cause
-raised in the same cycle as a write that clears it stays set, and a counter cleared in the cycle of an
-event keeps that event.
+Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only
+register, a shadow table write (the CODE registers included) while a commit is copying, a commit request
+while one is pending and a write of an out-of-range value listed below end with ``apb_pslverr`` and have
+no effect. A write of 0 to COMMIT has no effect and no error. Reads of write-only registers return zero.
+Bits that no field names read as zero and ignore writes. The ERR registers (type WC) are counters that a
+read leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and
+ERR_MALFORMED add the events of all four channels that fall in one cycle, and the other counters see at
+most one event per cycle. An interrupt cause raised in the same cycle as a write that clears it stays
+set, and a counter cleared in the cycle of an event keeps that event.
+
+Every access is decided in the first cycle of its access phase, which for an access without wait states
+is the cycle in which ``apb_pready`` is high. A plain register read returns the state of that cycle,
+before any update made at the rising edge that ends it, and a write is stored at that edge. A refusal is
+decided on the state that a read in the same cycle would return, so a shadow write is refused when
+COMMIT_STATUS.copying is 1 in that cycle and accepted from the first cycle in which it reads 0. Values
+that change together change at the same edge, so two reads never show them out of step. At a swap these
+are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit of IRQ_STATUS. The statistics window is sampled
+later, as its section states.
+
+Plain registers, RETRY_CFG, LLR_CFG, writes to the RETRY, LLR and statistics windows and refused
+accesses complete without wait states. The other accesses insert wait states (access cycles with
+``apb_pready`` low) as follows. A read of the RETRY or LLR window takes 3, and a RETRY read one more
+for every cycle in which the block reads the RETRY table of a slot meanwhile, for which no bound is
+given. A write to a CODE register (0x1600 to 0x160C) or to the CODE window takes 2, a read of a CODE
+register 3 and a read of the CODE window 4. A read of the statistics window takes 4. During a commit
+copy, a read of a RETRY, LLR or CODE shadow is also held until the copy of its table has ended, which
+is no later than the cycle in which COMMIT_STATUS.copying clears.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
 ==========  ===================  ====  ==========  ================================================
 0x0000      ID                   RO    0x55475231  block identifier
-0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid
+0x0004      STATUS               RO    0           [0] init_done, [1] epoch_valid, equal to
+                                                   EPOCH.valid in every cycle
 0x0010      COMMIT               WO    0           [0] request, write 1 to start a commit
 0x0014      COMMIT_STATUS        RO    0           [0] busy, [1] copying, [2] waiting for the
                                                    draining epoch to retire, [3] error of the last
                                                    commit, [6:4] cause
 0x0018      EPOCH                RO    0           [15:0] active epoch, [17:16] active slot,
-                                                   [18] valid
-0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid (not retired),
-                                                   [30:24] live jobs of the draining epoch
+                                                   [18] valid, set by the first commit and never
+                                                   cleared
+0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid, set while
+                                                   the live count is not zero, [30:24] live jobs
+                                                   of the draining epoch
 0x0020      RETIRED              RW    0           write [15:0] an epoch, then read [15:0] that
-                                                   epoch and [16] retired
+                                                   epoch and [16] retired, evaluated at every read
 0x0030      CHAN_ENABLE          WO    0           [3:0] write 1 to enable a channel
 0x0034      CHAN_QUIESCE         WO    0           [3:0] write 1 to quiesce a channel
 0x0038      CHAN_ABORT           WO    0           [3:0] write 1 to abort a channel
@@ -262,7 +350,8 @@ Offset      Name                 Type  Reset       Fields
 0x006C      META_BASE_HI         RW    0           [7:0] META_BASE bits 39:32
 0x0070      SENSE_TIMEOUT        RW    0           [15:0] units of 1,024 cycles, 0 disables
 0x0074      CANCEL_TIMEOUT       RW    0           [15:0] units of 1,024 cycles, 0 disables
-0x0078      ERASED_THRESH        RW    0x100       [15:0] erased when the zero count is at or below
+0x0078      ERASED_THRESH        RW    0x100       [15:0] erased when the zero count of the
+                                                   stage-H page is at or below
 0x007C      HIST_CFG             RW    0           [3:0] group shift (log2 of the blocks per
                                                    block group), [8] clear, write 1 to clear
                                                    the history (reads 0), [9] clear_busy,
@@ -318,25 +407,30 @@ Address                                     Contents
                                             each byte as a signed LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG, [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step in unsigned DAC steps
-0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read only,
-                                            and a write of any value clears all 16 counters of
-                                            the die
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read and
+                                            clear, a write of any value completes without error
+                                            and clears all 16 counters of the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
 ==========================================  ============================================================
 
 The RETRY, LLR and CODE shadows reset to the values that the post-reset initialization loads, which
-are RETRY rows, row counts and LLR entries of zero, P = 1 with step 0, and the default code.
+are RETRY rows, row counts, estimator gains, estimator limits and LLR entries of zero, P = 1 with
+step 0, and the default code. The default code is the R = 16 base matrix of the Code section of the
+Reference model chapter. Its circulants lie in block rows 0 to 15 and block columns 0 to 144, five to a
+column, and every other CODE entry reads as zero.
 
 Statistics
 ----------
 
 ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
-job of the die counts, whatever its status. Whether a job counts when its completion is queued or when
-it is taken is free. The corrected-bit and iteration counters take the completion's reported
-``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT
-or UNCORRECTABLE.
+job of the die counts, whatever its status. Completions are counted one at a time, at most one per
+cycle, and each before it is presented on its port, so a read whose access phase begins after the first
+cycle in which a completion is presented includes it. A read samples the counter in its third access
+cycle. The corrected-bit and iteration counters (1 to 8) take the completion's reported
+``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT or
+UNCORRECTABLE, so an ERASED or ABORTED completion adds only to CODEWORDS and to its status counter.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
@@ -378,8 +472,8 @@ Shadow reads are served during the copy, possibly with wait states, and return t
 copy has ended the shadows are free again, even while the commit waits for the draining epoch. Shadow
 writes made then are accepted, read back at once and go into the next commit, never into the one that
 is waiting. Error and cause are cleared when a commit starts, and a commit that ends in error also
-clears busy. A COMMIT write whose access phase ends in the cycle in which busy clears may be accepted
-or refused, so firmware reads busy clear before it commits again. Writes to registers outside the
+clears busy. A COMMIT write is refused when busy reads 1 in its access cycle, which includes the cycle
+of the swap, and accepted from the first cycle in which busy reads 0. Writes to registers outside the
 shadows are accepted during the whole commit.
 
 =====  =====================  ============================================================
@@ -396,25 +490,65 @@ Cause  Name                   Rule broken
 When several rules are broken, the cause reported is the first in the order 1, 4, 2, 3, 5 (a code over
 768 circulants is reported as such even though it also has a column over weight 5). The compile reads
 only the shadow entries inside the R x C of CODE_DIM and ignores the rest. An iteration limit of 0 is
-accepted and runs no pass, so only a codeword with a zero load syndrome succeeds.
+accepted for both decoders. The bit-flipping decoder then runs no pass, so only a codeword with a zero
+load syndrome succeeds. The min-sum decoder counts iterations in 6 bits and takes a limit of 0 as 64.
+It runs up to 64 iterations, stops early on a clean iteration unless fixed-iteration mode is set, and
+a decode that runs all 64 reports 0 iterations.
 
 After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
-completed, which makes epoch 1 active. Epoch numbers count modulo 65,536. A job captures the active
-epoch when it is admitted. A job is live from admission until its completion is queued on its
-channel, which is after its last write response. An epoch is retired when it is not active and none
-of its jobs is live. RETIRED reads 1 for a written epoch e when e is not the active epoch, e is not
-a draining epoch with live jobs, and ``(active - e) mod 65536`` is between 1 and 32,767.
+completed, which makes epoch 1 active. Epoch numbers count modulo 65,536, and EPOCH.valid stays 1 from
+the first commit to the next reset, also when the number wraps from 65,535 to 0. After reset slot 0 is
+active, slot 1 draining and slot 2 staging, so the active slot in EPOCH reads 0 after reset and 2, 1,
+0, 2, 1 and so on after successive commits.
+
+A job is admitted once an epoch is valid and the sense buffer has room for a page of the active code.
+Jobs are admitted one at a time in the order in which they were accepted over all four channels, at
+most one every three cycles and no earlier than the third cycle after acceptance. No upper bound is
+given, because admission waits for buffer space. A job captures the epoch active in its admission
+cycle, so the captured epochs follow the acceptance order and never go back to an earlier epoch, and
+each is an epoch active from the job's acceptance to the handshake of its first READ.
+
+Every read, LLR lookup and decode of a job uses the slot of its epoch. That slot holds the RETRY rows,
+the row count and estimator settings of RETRY_CFG, the LLR entries, the strobe pairs and step of
+LLR_CFG, the CODE entries and the settings of CODE_DIM (and with it cols and the page length),
+CODE_BF, CODE_BF_THRESH and CODE_MS. The other settings are live and are read when they are used.
+ERASED_THRESH is compared with the zero count of the stage-H page, taken over all its C x 256 bits,
+when that count is complete during the load of its decode. A new threshold therefore applies to the
+pages whose count completes after the write, and a page loading at the time of the write may use
+either value. HIST_CFG and the history are read at each lookup and update, the timeouts as the Reads
+section states and the bases at each write address.
+
+A job is live from admission until its completion is queued on its channel, which for a job with data
+is the cycle of the handshake of its metadata write response. An epoch is retired when it is not
+active and none of its jobs is live. RETIRED reads 1 for a written epoch e when e is not the active
+epoch, e is not a draining epoch with live jobs, and ``(active - e) mod 65536`` is between 1 and
+32,767. RETIRED is evaluated at every read from the number last written, so it reads 1 once the
+epoch has retired, whenever the number was written. DRAIN shows the epoch that the last swap made
+draining and its count of live jobs, and [16] is set while that count is not zero. After the first
+commit DRAIN shows epoch 0 with no live job, because no job runs before the first commit, and once
+the draining epoch has retired DRAIN keeps its number with [16] and the count at zero until the next
+swap.
+
+From the second cycle after a job's completion is queued, DRAIN and RETIRED count the job as no
+longer live. When it was the last live job of the draining epoch and a commit is waiting, the swap
+takes place in that cycle, so EPOCH, DRAIN, COMMIT_STATUS and IRQ_STATUS show it from the third
+cycle. A completion is presented no earlier than the third cycle after it is queued, so a read whose
+access phase ends in or after the first cycle in which that completion is presented already shows
+the retirement and the swap.
 
 Channels
 --------
 
-Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting,
-and returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
-channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiesced or
-aborted channel becomes idle, and also when the quiesce or abort finds the channel idle already, so
-firmware can always wait for the interrupt. CHAN_ABORT quiesces the channel and makes every job of the
-channel in flight at that time complete ABORTED unless it is already past its final decode verdict.
-Where the abort finds a job decides how it ends.
+Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting, and
+returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
+channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiescing channel
+becomes idle, and also when a quiesce or abort makes an idle channel quiescing, so firmware can wait for
+the interrupt after the quiesce or abort of a channel that was not quiescing. A quiesce or abort of a
+channel that is already quiescing and idle raises no new CHAN_IDLE, so firmware that aborts a channel it
+has quiesced reads CHAN_STATUS.idle rather than wait for the interrupt. CHAN_ABORT quiesces the channel
+and makes every job of the channel in flight at that time complete ABORTED unless it is already past its
+final decode verdict, which is a converged decode or an erased page. Where the abort finds a job decides
+how it ends.
 
 =====================================================  =============================================
 Job at the abort                                       Outcome
@@ -422,59 +556,103 @@ Job at the abort                                       Outcome
 accepted and not yet admitted                          ABORTED at once, no read issued
 between reads, waiting for the read port, a soft       ABORTED without a further read
 slot or a decoder
+read granted inside the block and not yet presented    the request is still presented a few cycles
+                                                       after the abort, transferred, then cancelled
 read request presented on ``rd`` and not yet taken     the request is still transferred, as the
                                                        handshake rule requires, then cancelled
 read outstanding                                       cancel sent, ABORTED once the read has ended
                                                        by its last page or its cancel marker, and
                                                        the rest of a page already half landed is
-                                                       discarded
+                                                       not written, though still checked for
+                                                       length, and does not count as stale
 decoding                                               decode dropped at its next pass or layer
                                                        boundary, ABORTED
 decode converged or verdict reached, DRAM writes       real status, data written as usual
 under way or completion queued
+last stage failed, waiting to complete                 UNCORRECTABLE
 =====================================================  =============================================
 
-A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT takes effect at the end of its APB access phase. A
-request accepted in that cycle or earlier belongs to the channel's jobs in flight at that time, so
-after a quiesce it finishes normally and after an abort it completes ABORTED. From the next cycle on a
-quiesced or aborted channel accepts nothing until CHAN_ENABLE, and requests waiting on an enabled
-channel are accepted from the cycle after the enable. A quiesce of an aborting channel leaves it
+At the ports these cases come down to three rules, taken at the access cycle of the abort write. A job
+of the channel that has had no READ taken on ``rd`` by then completes ABORTED. A job whose completion or
+first write address has been presented by then keeps its real status. Every other job in flight at the
+abort may complete either ABORTED or with its real status, so a scoreboard accepts both.
+
+The byte of a channel in CHAN_STATUS changes as follows.
+
+=====================================================  =============================================
+Event                                                  Outcome
+=====================================================  =============================================
+reset                                                  idle set, every other bit clear
+CHAN_ENABLE                                            enabled set, quiescing and aborting cleared
+CHAN_QUIESCE                                           enabled cleared, quiescing set, aborting
+                                                       unchanged
+CHAN_ABORT                                             enabled cleared, quiescing and aborting set
+request accepted                                       idle cleared from the next cycle until the
+                                                       cycle after the completion handshake of the
+                                                       channel's last job in flight, or for one
+                                                       cycle when the request is a duplicate
+flush acting on a synced channel                       synced cleared until its marker returns
+flush write                                            cancel_error cleared
+cancel timeout                                         cancel_error set
+=====================================================  =============================================
+
+Quiescing and aborting stay set after the channel is idle, until CHAN_ENABLE. A quiesce or abort of a
+disabled channel sets its bits in the same way and, since the channel is idle, raises CHAN_IDLE.
+A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT is taken at the end of its APB access phase and
+acts in the next cycle, so the next access sees its effect. A request accepted in the access cycle or
+earlier belongs to the channel's jobs in flight at the quiesce or abort, so after a quiesce it
+finishes normally and after an abort it completes ABORTED. From the next cycle on a quiesced or
+aborted channel accepts nothing until CHAN_ENABLE. After an enable, waiting requests are accepted from
+the second cycle after its access cycle. A quiesce of an aborting channel leaves it
 aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
 channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
 abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
-CHAN_IDLE is raised only for a channel that is still quiescing or aborting when it becomes idle, so
-after an early enable the quiesce or abort raises no CHAN_IDLE. A write naming several channels acts
-on each of them as if written alone.
+CHAN_IDLE is raised only for a channel that is still quiescing when it becomes idle. It is therefore
+raised when the last completion handshake of the channel comes in or before the access cycle of the
+enable, and not when it comes later. A write naming several channels acts on each of them as if
+written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. A write to CHAN_FLUSH takes effect at the end of its APB access
-phase. A READ presented on ``rd`` and not yet taken at that time is still transferred, as the
-handshake rule requires, ahead of the FLUSH request, and it fails like the others. The pages of the
-failed reads, and the rest of a page half landed, arrive before the marker and are discarded. Each
-failed read sets the sense_error flag of its job and escalation continues as for any failed read, but
-a read failed by a flush counts in no error counter and raises no interrupt. CHAN_STATUS.synced is
-clear from the flush until its marker returns, and FLUSH_DONE is raised then. A flush that arrives
-while synced is clear, including one written before the marker of the initial flush has returned, is
-ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
-of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
-because no read is issued on a channel while its marker is owed. After a cancel timeout, firmware
-resets the channel sequencer and then flushes the channel, which also clears the channel's
-cancel_error status bit. A sequencer must answer every FLUSH it has taken, also across its own reset,
-because a channel whose marker is lost stays unsynced until the block is reset. Nothing in any of
-these sequences stalls another channel's acceptance, admission, reads, decodes, writes or completions.
+channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase and
+acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at that
+time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it fails like
+the others. A read whose last page or marker arrives a few cycles before the flush acts may end either
+way. The pages of the failed reads, and the rest of a page half landed, arrive before the marker and are
+discarded. Each failed read sets the sense_error flag of its job and escalation continues as for any
+failed read, but a read failed by a flush counts in no error counter and raises no interrupt.
+CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
+Because synced clears at the end of the cycle in which the flush acts, a read of CHAN_STATUS in the
+access right after the write can still show it set. A flush that arrives while synced is clear,
+including one written before the marker of the initial flush has returned, is ignored except that the
+write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the
+channel becomes synced when the marker already owed returns. Nothing is lost, because no read is issued
+on a channel while its marker is owed. The owed marker sets synced two cycles after its beat is taken,
+so a write whose access cycle comes in or after the cycle in which that beat is taken sends a new FLUSH
+and raises a FLUSH_DONE of its own later, and an earlier write is ignored. After a cancel timeout,
+firmware resets the channel sequencer and then flushes the channel, which also clears the channel's
+cancel_error status bit. Every flush write clears the bit in the cycle after its access cycle, also when
+the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT in that cycle or in either of the
+next two sets it again, because the cancel timers stop only when the flush acts. A sequencer must answer
+every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
+unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
+acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
 
-A job looks up the history entry of its key (die, block group and page type) before its stage-H
-read, and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter
-states. A write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until
-the clear has ended. A lookup made after the write of the clear never returns an entry written
-before it, whether or not the clear has ended, so such a job reads stage H at offsets of zero.
-Whether an update that meets the clear is kept or dropped is free. A write of 1 to clear while a
-clear is in progress has no further effect. A change of the group shift applies to lookups and
-updates after the write and does not clear the entries, so firmware clears the history with the same
-write.
+A job looks up the history entry of its key (die, block group and page type) before its stage-H read,
+and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter states. A
+write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until the clear has
+ended. A lookup made after the write of the clear never returns an entry written before it, whether or
+not the clear has ended, so such a job reads stage H at offsets of zero. Whether an update that meets
+the clear is kept or dropped is free. A write of 1 to clear while a clear is in progress has no further
+effect on the entries, but the group shift of that write applies as for any HIST_CFG write. A change of
+the group shift applies to lookups and updates after the write and does not clear the entries, so
+firmware clears the history with the same write. Since block is 12 bits wide, a group shift of 12 to 15
+puts every block of a die and page type in group 0. Updates are sent one at a time in the order of the
+jobs' completion commands, which is the order of their DRAM writes. When two jobs of one key reach RETRY
+or SOFT verdicts close together, the entry therefore ends with the offsets of the job whose writes were
+issued later.
 
 Requests that meet
 ------------------
@@ -485,6 +663,9 @@ Case                                                   Outcome
 commit swap and an admission in the same cycle         the admission captures the epoch active before
                                                        the swap and counts as a live job of it
 shadow write during the commit copy                    refused with PSLVERR, the shadow is unchanged
+shadow write in the cycle in which copying clears      refused while copying reads 1 in its access
+                                                       cycle, and from the next cycle accepted and
+                                                       taken by the next commit
 second commit while one is busy                        refused with PSLVERR
 commit refused by the code checks while jobs run       EPOCH, DRAIN, the slots and every live job are
                                                        untouched, and the shadows are free again
@@ -495,23 +676,34 @@ abort and a decode verdict in the same cycle           a job whose decode has co
 late page of an old read of a reused tag               discarded as stale (generation mismatch), and
                                                        after reset or a flush discarded before the
                                                        flush marker
-last live job of the draining epoch completing while   the commit swaps once that completion is
-a commit waits                                         queued, never earlier
+last live job of the draining epoch completing while   the commit swaps in the second cycle after
+a commit waits                                         that completion is queued, never earlier, and
+                                                       before the completion is presented
 abort and enable of one channel in quick succession    jobs in flight at the abort still complete
                                                        ABORTED, new requests are accepted from the
-                                                       cycle after the enable and run normally, and
-                                                       no CHAN_IDLE is raised
-COMMIT write in the cycle in which busy clears         accepted or refused, the order is free
+                                                       second cycle after the enable's access cycle
+                                                       and run normally, and CHAN_IDLE is raised
+                                                       only if the last completion handshake comes
+                                                       in or before that access cycle
+enable and the last completion handshake of a          CHAN_IDLE raised when the handshake comes in
+quiescing channel                                      or before the enable's access cycle, and not
+                                                       when it comes later
+COMMIT write in the cycle of the swap                  refused with PSLVERR, because busy still
+                                                       reads 1, and accepted from the next cycle
 flush and a READ presented on ``rd`` but not yet       the READ is transferred ahead of the FLUSH
 taken                                                  request and fails with the channel's other
                                                        reads
-read of a statistics counter and a completion of its   the read returns the counter without that
-die counted in the same cycle                          completion, which shows from the next read on
+read of a statistics counter and a completion of its   the read includes the completion when its
+die                                                    access phase begins after the completion is
+                                                       presented, and may or may not include it
+                                                       when it begins earlier
 clear of a die's statistics and a completion of that   the clear takes effect first, so the counters
 die counted in the same cycle                          then hold that completion alone
 stage-H lookup of a history key while another job of   the order of the lookup and the update is
 that key reaches its RETRY or SOFT verdict             free, so the lookup returns the offsets from
                                                        before or after the update
+two jobs of one history key reaching RETRY or SOFT     the updates apply in the order of the jobs'
+verdicts close together                                DRAM writes, and the later one stays
 request reusing a tag in the cycle of that tag's       dropped with DUP_TAG, the completing job
 completion handshake                                   completes once
 request while 64 jobs are in flight                    accepted and dropped with DUP_TAG
@@ -526,7 +718,16 @@ history clear and an update                            the update is kept or dro
                                                        free
 cancel and the last page of its read                   the read ends with the page, no marker is
                                                        owed and the read counts as cancelled
+sense timeout due close to the last page of its read   free, and a timeout that fires fails the read
+                                                       and counts once
 flush of a channel whose flush marker is still owed    ignored apart from clearing cancel_error, no
                                                        FLUSH request is sent, and the channel is
                                                        synced when the owed marker returns
+flush write and the return of the owed marker          a write whose access cycle comes in or after
+                                                       the cycle in which the marker's beat is taken
+                                                       sends a new FLUSH, and an earlier one is
+                                                       ignored
+flush write and a cancel timeout of that channel       a timeout counted in the cycle of the clear
+                                                       or in either of the next two cycles leaves
+                                                       cancel_error set
 =====================================================  =============================================
