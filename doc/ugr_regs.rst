@@ -41,10 +41,10 @@ Access                                       Wait states
 plain register, read or write                0
 RETRY_CFG and LLR_CFG, read or write         0
 RETRY and LLR windows, write                 0
-RETRY window, read                           2, plus one for every cycle of a ``ugr_seq`` table
+RETRY window, read                           3, plus one for every cycle of a ``ugr_seq`` table
                                              read meanwhile, and up to the end of the copy
                                              while a commit copies
-LLR window, read                             2, and up to 32 more while a commit copies
+LLR window, read                             3, and up to 32 more while a commit copies
 CODE window and CODE settings registers      1 for the request, then until ``ugr_code`` takes
                                              it (write) or returns the data (read)
 statistics window, read                      ``STAT_RD_LATENCY`` + 2
