@@ -236,8 +236,12 @@ Known issues
 - No top-level test commits new decoder settings under traffic, and the register header is checked
   against the register map of ``ugr_pkg``, which the RTL does not use for its decode.
 - top_retired_ahead neither runs its DRAIN check nor can see a copy of the epoch 4 tables into the
-  draining slot. The interface chapter does not say whether EPOCH.valid stays set when the epoch
-  number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+  draining slot. The interface chapter's rules for EPOCH.valid at the epoch wrap and for the timing
+  of RETIRED and DRAIN were read from the RTL and have no test.
+- Some behaviour at the ports may surprise a user and is left for a later change: a min-sum
+  iteration limit of 0 runs as 64 iterations, a second quiesce or abort of an idle channel raises no
+  CHAN_IDLE, an abort does not stop a READ already in the issue pipeline, ``axi_bid`` is not
+  checked, and a marker with ``tlast`` low discards the beats up to the next ``tlast``.
 - A single bench target (``make test-bench-<name>``) exits 0 when its bench fails or does not
   build, so only ``make test`` fails on a failing bench. Two code files written by the model's code
   generator do not say so, and the check that they match it is in no make target.

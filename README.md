@@ -251,8 +251,18 @@ top-level test has been run on a netlist. The items below give each of these.
   disagree with the RTL without a failure. In top_retired_ahead, epoch 3 has
   retired before its first RETIRED poll, so the check of DRAIN while it drains does not run there,
   and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
-  would go unseen. The interface chapter does not say whether EPOCH.valid stays set when the epoch
-  number wraps to 0, nor how soon RETIRED and DRAIN follow the completion of an epoch's last job.
+  would go unseen. The interface chapter's rules for EPOCH.valid at the epoch wrap and for the
+  cycles from an epoch's last completion to RETIRED and DRAIN were read from the RTL, and no test
+  checks them (top_epoch_wrap has not run to the end).
+- Behaviour at the ports that the interface chapter now states but a user may not expect, each read
+  from the RTL and left for a later change: a min-sum iteration limit of 0 is accepted by a commit
+  and runs as 64 iterations, and a decode that runs all 64 reports 0 iterations (the Algorithms
+  chapter gives 1 to 63); a quiesce or abort of a channel that is already quiescing and idle raises
+  no CHAN_IDLE; an abort does not stop a READ already in the issue pipeline, which is presented a few
+  cycles later and then cancelled; write responses are matched to writes in address order with
+  `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
+  that write; a cancel or flush marker with `tlast` low discards the beats that follow it up to the
+  next `tlast`.
 - Build scripts: a single bench target (`make test-bench-<name>`) writes FAIL into its result files
   but exits 0 on a build error, a failing seed or an unknown bench name, so only `make test`, whose
   summary step reads those files, fails on them. The figures of the table above were read from the
