@@ -37,18 +37,19 @@ Results
 -------
 
 The runs below were made on an eight-core machine shared with other jobs (a load average of 30 to
-45 for the earlier runs and 9 to 12 for ugr_out), so the run times are long. The run time and peak memory are those of the whole ``make pnr``,
-synthesis included.
+45 for the earlier runs, 9 to 12 for ugr_out and 8 to 14 for the ugr_llr and ugr_intake runs of
+commit f914837), so the run times are long. The run time and peak memory are those of the whole
+``make pnr``, synthesis included. The ugr_llr and ugr_intake rows are those of commit f914837.
 
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
 Unit    Cells  Macros Die (um)    Util.  Routed  Unrouted Router Setup WC Hold WC Run     Peak
                                          nets    nets     DRC    / BC     / BC    time    memory
                                                           errors (ps)     (ps)
 ======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
-ugr_llr 29,539 none   91.8 x 91.8 43.1 % 29,926  0        0      +951 /   +58 /   114 min 9.8 GiB
-                                                                 +1,076   +29
-ugr\_   27,586 none   98.1 x 98.1 42 %   26,602  0        0      +557 /   +61 /   201 min 10.2 GiB
-intake                                                           +852     +35
+ugr_llr 29,539 none   91.8 x 91.8 43 %   29,919  0        0      +770 /   +72 /   110 min 8.6 GiB
+                                                                 +979     +30
+ugr\_   26,912 none   98.1 x 98.1 42 %   26,449  0        0      +356 /   +81 /   119 min 9.0 GiB
+intake                                                           +733     +35
 ugr\_   20,784 6      185.7 x     42 %   19,807  0        0      +824 /   +61 /   133 min 11.7 GiB
 track                 185.7                                      +975     -0.4
 ugr_out 34,094 28     183.4 x     32.0 % 27,227  0        0      +391 /   +84 /   152 min 14.4 GiB
@@ -63,7 +64,9 @@ under either rule.
 Unit       Target                                     Commit       RAM tiling      State
 ========== ========================================== ============ =============== ===============
 ugr_llr    ``make pnr UNIT=ugr_llr``                  not recorded no macros       pass
+ugr_llr    ``make pnr UNIT=ugr_llr NUM_CORES=3``      f914837      no macros       pass
 ugr_intake ``make pnr UNIT=ugr_intake``               ffe68d3      no macros       pass
+ugr_intake ``make pnr UNIT=ugr_intake NUM_CORES=3``   f914837      no macros       pass
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=5``    8dacb1e      present rule    fails hold at BC
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=4``    3b00cdb      present rule    cut off in
                                                                                    detailed routing
@@ -80,20 +83,23 @@ ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     f914837      present rule 
                                                                                    detailed routing
 ========== ========================================== ============ =============== ===============
 
-ugr_llr passes with ``make pnr UNIT=ugr_llr`` and no other variable. Detailed routing took 80 of
-the 114 minutes and converged from 9,345 violations after its first pass to none after its fifth.
-Global placement and global routing took 11 and 12 minutes, and the detailed router alone reached
-the peak memory. The worst setup path is ``sbuf_llr_soft_rsp_valid`` into the soft column register
-``llr_ms_col`` at the slow corner, and the worst hold path runs between two stages of the count
-metadata (``meta``) at the fast corner. The unit had 27,018 cells after synthesis.
+ugr_llr and ugr_intake were laid out again on commit f914837 with the present constraints
+(section Input delays), side by side with no other layout running. The table gives these runs.
+ugr_llr passes ``make pnr UNIT=ugr_llr NUM_CORES=3``. Its synthesis gave 27,018 cells with +1,090 ps
+of setup and +72 ps of hold slack at the slow corner. Global placement and global routing took 4 and
+10 minutes, and detailed routing 81 of the 110 minutes. The detailed router converged from 9,628
+violations after its first pass to 1,298, 956, 12 and none after its fifth, and it alone reached the
+peak memory.
 
-ugr_intake passes with ``make pnr UNIT=ugr_intake`` and no other variable. Its synthesis gave 26,593
-cells with +648 ps of setup and +78 ps of hold slack at the slow corner, and global routing used
-14.7 % of the routing resources with no overflow on any layer. The detailed router reported 8,009
-violations after its first pass, 1,119 after its second, 705 after its third, 5 after its fourth
-and none after its fifth, and it alone reached the peak memory. Its net count is that of the
-detailed router. Most of the 201 minutes went to detailed routing. The cell count after the finish
-step, fill cells included, is 68,132.
+ugr_intake passes ``make pnr UNIT=ugr_intake NUM_CORES=3``. Its synthesis gave 26,593 cells with
++648 ps of setup and +78 ps of hold slack at the slow corner. Global placement and global routing
+took 5 and 11 minutes, and detailed routing 85 of the 119 minutes. The detailed router converged
+from 7,990 violations after its first pass to 1,189, 769, 23, 1 and none after its sixth, and it
+alone reached the peak memory. Its net count is that of the detailed router.
+
+The first layouts of both units, with the former constraints, also passed. ugr_llr (commit not
+recorded) had +951 ps of setup and +29 ps of hold slack, and ugr_intake (commit ffe68d3) +557 ps and
++35 ps, each the worse of the two corners.
 
 ugr_track routes every net with no DRC violation and meets setup at both corners, but misses hold
 at the fast corner by 0.4 ps, so ``make pnr UNIT=ugr_track`` fails. The violating path runs from the
@@ -260,9 +266,9 @@ minimum input delay of the unit that receives them.
 The second ``make pnr UNIT=ugr_out NUM_CORES=3`` (commit 0471570, with the changed constraints)
 found no hold and no setup violation after clock tree synthesis. It was stopped in the first pass
 of detailed routing, when three detailed routers on the machine had used up its memory, and it does
-not count as an attempt. The ugr_out and ugr_code runs of commit f914837 use the present constraints.
-The ugr_llr and ugr_intake layouts, both ugr_track layouts and both ugr_regs layouts were made with
-the former constraints, in which hold repair padded the input paths instead (2,345 hold buffers in
+not count as an attempt. The ugr_out, ugr_code, ugr_llr and ugr_intake runs of commit f914837 use
+the present constraints. The first ugr_llr and ugr_intake layouts, both ugr_track layouts and both
+ugr_regs layouts were made with the former constraints, in which hold repair padded the input paths instead (2,345 hold buffers in
 the first ugr_track layout).
 
 Large units
@@ -281,7 +287,7 @@ ugr_ms     452,389  303      119,053    f914837
 ugr_bf     882,967  72       128,072    e1f0ec0
 ========== ======== ======== ========== =======
 
-ugr_llr, with 29,539 cells, reached 9.8 GiB in detailed routing and took almost two hours. The
+ugr_llr, with 29,539 cells, reached 8.6 GiB in detailed routing and took almost two hours. The
 smallest of these units has nearly four times as many cells, so none of them can be routed in the
 24 GiB and the time available on the machine of these runs. A layout at reduced size or submodule by
 submodule has not been set up. ugr_top, which holds all twelve units, has no layout either.
@@ -296,7 +302,7 @@ The following were not run:
   and utilization (16,149 cells, 92.4 x 92.4 um, 41.5 %), was stopped in detailed routing (section
   Macro placement). After global routing it had +454 ps of setup slack and +0.14 ps of hold slack
   at the slow corner, its best figures.
-- Layouts of ugr_llr, ugr_intake, ugr_track and ugr_regs with the present constraints.
+- Layouts of ugr_track and ugr_regs with the present constraints.
 - The large units above, at reduced size or submodule by submodule.
 
 Reset from unknown values

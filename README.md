@@ -138,8 +138,8 @@ details.
 | RAM macros of the whole design | none set | 537 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared; the whole testbench run for four units, 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
-| the same for ugr_llr (commit not recorded) | 0, 0, 0 or more | 0, 0, +951 ps setup and +29 ps hold | `pnr UNIT=ugr_llr` |
-| the same for ugr_intake (commit ffe68d3) | 0, 0, 0 or more | 0, 0, +557 ps setup and +35 ps hold | `pnr UNIT=ugr_intake` |
+| the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
+| the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track (commit 8dacb1e) | 0, 0, 0 or more | 0, 0, +824 ps setup, hold +61 ps at WC and **-0.4 ps at BC** (miss) | `pnr UNIT=ugr_track NUM_CORES=5` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_track netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, 100,000 cycles and a reset window, 9 of 9 outputs | `gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000` |
@@ -200,8 +200,8 @@ top-level test has been run on a netlist. The items below give each of these.
   router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, more than this
   machine has, and was stopped there; after global routing it had +263 ps of setup and +29.6 ps of
   hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
-  synthesis) are beyond what the 24 GiB machine of these runs can route, and ugr_top has no layout. ugr_llr,
-  ugr_intake, ugr_track and ugr_regs were laid out with the former input delays, counted from the
+  synthesis) are beyond what the 24 GiB machine of these runs can route, and ugr_top has no layout.
+  ugr_track and ugr_regs were laid out with the former input delays, counted from the
   ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out (f914837), ugr_track (8dacb1e) and ugr_intake (ffe68d3, 3,000 cycles) have been replayed, and that of ugr_llr has not. No top-level test has been run on a
