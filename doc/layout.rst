@@ -433,14 +433,22 @@ ugr_out     ``make pnr``  0 (whole run)   0 to 40,762          23 of 23 pass   5
             24,940 cells,
             28 macros
 ugr_out     the same      10,000          0 to 9,999           23 of 23 pass   57
+ugr_llr     ``make pnr``  0 (whole run)   0 to 81,940          8 of 8   pass   100
+            at f914837,
+            28,673 cells,
+            no macro
+ugr_intake  ``make pnr``  0 (whole run)   0 to 30,001          11 of 11 pass   60
+            at f914837,
+            26,179 cells,
+            no macro
 =========== ============= =============== ==================== ======== ====== =========
 
 The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which finished
 routing with no unrouted net and no router DRC violation but failed on a hold slack of -0.4 ps at
 the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
-cells come from the layout and which holds no fill or tap cell. The routed ugr_intake netlist is
-that of the layout under Results, made before 8dacb1e, and it has not been replayed since. The
-routed ugr_out netlist is that of ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit f914837, which
-passes, and its cell count is counted in the same way. Its whole run and a run of 10,000 cycles were
-replayed side by side on the same machine as a run of ``.ci/run``. ugr_regs and ugr_code have no
-routed netlist, and the routed ugr_llr netlist has not been replayed.
+cells come from the layout and which holds no fill or tap cell. The first routed ugr_intake
+netlist is that of its layout on commit ffe68d3, made with the former constraints. The routed
+ugr_out, ugr_llr and ugr_intake netlists of commit f914837 are those of the passing layouts under
+Results, and their cell counts are counted in the same way. The ugr_out runs were replayed side by
+side on the same machine as a run of ``.ci/run``, and the ugr_llr and ugr_intake runs side by side
+with each other. ugr_regs and ugr_code have no routed netlist.

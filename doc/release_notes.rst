@@ -89,9 +89,10 @@ Results
 
 The section Measured results of the README holds every figure of the release with the make target
 that measured it, and the chapters Top-level testbench, Reference model, Timing and Layout describe
-how each was taken. The table below repeats the figures that have a target in the specification. They
-were taken on commit f914837 unless a row names another commit, and the simulation figures come from
-one run of ``.ci/run`` on a clean clone of that commit (top-level tests on seed 1).
+how each was taken. The table below repeats the figures that have a target in the specification.
+They were taken on commit f914837, and the simulation figures come from one run of ``.ci/run`` on a
+clean clone of that commit (top-level tests on seed 1). The best figures of the targets missed on
+earlier commits are under Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -129,25 +130,21 @@ one run of ``.ci/run`` on a clean clone of that commit (top-level tests on seed 
      - ``test-bench-top_commit_rate``
    * - worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone
      - 0 or more
-     - +592 ps (ugr_ms), ugr_bf +967 ps on commit e1f0ec0
+     - +592 ps (ugr_ms), ugr_bf not run on commit f914837
      - ``synth UNIT=<unit>`` (ugr_ms with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``)
    * - ugr_out placed and routed (unrouted nets, router DRC violations, worst setup and hold slack
        at both corners)
      - 0, 0, 0 or more
      - 0, 0, +391 ps setup, +35 ps hold
      - ``pnr UNIT=ugr_out NUM_CORES=3``
-   * - the same for ugr_llr (commit not recorded)
+   * - the same for ugr_llr
      - 0, 0, 0 or more
-     - 0, 0, +951 ps setup, +29 ps hold
-     - ``pnr UNIT=ugr_llr``
-   * - the same for ugr_intake (commit ffe68d3)
+     - 0, 0, +770 ps setup, +30 ps hold
+     - ``pnr UNIT=ugr_llr NUM_CORES=3``
+   * - the same for ugr_intake
      - 0, 0, 0 or more
-     - 0, 0, +557 ps setup, +35 ps hold
-     - ``pnr UNIT=ugr_intake``
-   * - the same for ugr_track (commit 8dacb1e)
-     - 0, 0, 0 or more
-     - 0, 0, +824 ps setup, -0.4 ps hold at BC (miss)
-     - ``pnr UNIT=ugr_track NUM_CORES=5``
+     - 0, 0, +356 ps setup, +35 ps hold
+     - ``pnr UNIT=ugr_intake NUM_CORES=3``
    * - line and branch coverage of the RTL and the cover points of the test plan
      - 90 % each, every cover point hit
      - 99.7 % lines, 99.1 % branches, 22 of 22 cover points
@@ -189,22 +186,22 @@ Known issues
 - Timed by hand without buffering, the port paths and the paths between units of the whole design
   meet 450 MHz, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in the
   unit run). No make target measures these figures, which the chapter Timing gives.
-- ugr_bf keeps the synthesis figure of commit e1f0ec0, since two later runs were stopped in ABC and
-  it was not run on commit f914837. Its named widths in ugr_bf_dec since then are proved equivalent
-  by eqy, but the drain FIFO and line helpers now shared with ugr_ms have no equivalence proof in
-  any chapter or make target.
+- ugr_bf keeps the synthesis figure of commit e1f0ec0 (+967 ps), since two later runs were stopped
+  in ABC and it was not run on commit f914837. Its named widths in ugr_bf_dec since then are proved
+  equivalent by eqy, but the drain FIFO and line helpers now shared with ugr_ms have no equivalence
+  proof in any chapter or make target.
 - ugr_track misses hold at the fast corner by 0.4 ps on the chip enable of a history RAM macro in
-  its first layout (commit 8dacb1e). Its second layout and the second ugr_regs layout were cut off
-  in detailed routing, so ugr_regs has only the figures of global routing (+454 ps setup, +0.14 ps
-  hold at the slow corner).
+  its first layout (commit 8dacb1e, +824 ps setup). Its second layout and the second ugr_regs layout
+  were cut off in detailed routing, so ugr_regs has only the figures of global routing (+454 ps
+  setup, +0.14 ps hold at the slow corner).
 - The detailed router of ugr_code held 24 GiB at 10 % of its first pass and was stopped, with +263
   ps of setup and +29.6 ps of hold slack after global routing. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms
   and ugr_bf are too large to route in 24 GiB, and ugr_top has no layout.
-- ugr_llr, ugr_intake, ugr_track and ugr_regs were laid out with the former input delays (chapter
-  Layout, section Input delays).
+- ugr_track and ugr_regs were laid out with the former input delays (chapter Layout, section Input
+  delays).
 - The gate-level replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of their
-  testbench runs. The routed netlists of ugr_out, ugr_track and ugr_intake (3,000 cycles) have been
-  replayed but not that of ugr_llr, and no top-level test has been run on a netlist.
+  testbench runs. The routed netlists of ugr_out, ugr_llr and ugr_intake have been replayed in whole
+  and that of ugr_track in part, and no top-level test has been run on a netlist.
 - ugr_code_layers gates the write enables of its two list RAMs with ``rst_n``, so the reset net
   reaches a data path. The gate keeps the random state of simulation from writing the RAMs before
   the first clock edge, and it was kept because the equivalence setup cannot prove its removal.

@@ -104,8 +104,9 @@ contains, what is known not to work in it and what it leaves out.
 
 ## Measured results
 
-Every figure below was taken on commit f914837, by the make target in the last column, unless its row
-names another commit. The simulation figures, coverage and mutants come from one run of `.ci/run` on
+Every figure below was taken on commit f914837, by the make target in the last column. The best
+figures of the targets missed on earlier commits (the ugr_bf synthesis and the ugr_track and ugr_regs
+layouts) are given, with their commits, under Known issues. The simulation figures, coverage and mutants come from one run of `.ci/run` on
 a clean clone of that commit (top-level tests on seed 1). Commits after f914837 change only the
 documents and the help text of the Makefile. The RTL of f914837 is that of commit 3b00cdb, and only
 the constraints of `syn/constraint.sdc` and the macro halo and utilization of ugr_code in
@@ -133,16 +134,15 @@ details.
 | the same over 800 codewords, 19 commits | within 2 % | 0.13 % higher (177,232 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps; every other unit +762 ps or more; ugr_bf +967 ps on commit e1f0ec0 | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps; every other unit +762 ps or more; ugr_bf not run on f914837 (known issue) | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 537 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared; the whole testbench run for four units, 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
-| the same for ugr_track (commit 8dacb1e) | 0, 0, 0 or more | 0, 0, +824 ps setup, hold +61 ps at WC and **-0.4 ps at BC** (miss) | `pnr UNIT=ugr_track NUM_CORES=5` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| the routed ugr_track netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, 100,000 cycles and a reset window, 9 of 9 outputs | `gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000` |
+| the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,055 of 5,070), 99.1 % branches (2,792 of 2,818), 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores) | none set | 6 to 122 s on a unit bench, 120 to 200 s on the top-level bench, and 562 s for a fault that changes the model header (M025) | `mutants` |
@@ -185,15 +185,18 @@ top-level test has been run on a netlist. The items below give each of these.
   +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in
   the unit run). Two attempts have been made, and the timing chapter has the figures, which no make
   target measures.
-- ugr_bf keeps the synthesis figure of commit e1f0ec0 (882,967 cells, +967 ps). A flat run on commit
+- ugr_bf keeps the synthesis figure of commit e1f0ec0 (`make synth UNIT=ugr_bf`, 882,967 cells,
+  +967 ps). A flat run on commit
   8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run with `ABC_AREA=1` on commit
   3b00cdb was stopped in ABC to keep memory free for a layout. After those two attempts it was not
   run on commit f914837. ugr_bf has changed since e1f0ec0: named widths in ugr_bf_dec, which eqy
   proves equivalent (chapter Formal verification), and the drain FIFO and line helpers now shared
   with ugr_ms, whose equivalence proof is in no chapter or make target.
 - Layout misses: ugr_track routes every net with no DRC violation and meets setup at both corners in
-  its first layout (commit 8dacb1e), but misses hold at the fast corner by 0.4 ps on the chip enable
-  of a history RAM macro. Its second layout, with a hold margin of 20 ps, and the second ugr_regs
+  its first layout (commit 8dacb1e, `make pnr UNIT=ugr_track NUM_CORES=5`: +824 ps setup, hold +61
+  ps at WC), but misses hold at the fast corner by 0.4 ps on the chip enable of a history RAM macro.
+  Its routed netlist passes `make gate UNIT=ugr_track NETLIST=<routed 6_final.v>
+  GATE_CYCLES=100000` (100,000 cycles and a reset window, 9 of 9 outputs). Its second layout, with a hold margin of 20 ps, and the second ugr_regs
   layout, with a wider macro halo, were cut off in detailed routing when the machine they ran on was
   shut down (1,555 and 291 violations left to repair). The best ugr_regs figures are those of global
   routing in its first attempt (+454 ps setup, +0.14 ps hold at the slow corner). The detailed
@@ -204,8 +207,9 @@ top-level test has been run on a netlist. The items below give each of these.
   ugr_track and ugr_regs were laid out with the former input delays, counted from the
   ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
-  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out (f914837), ugr_track (8dacb1e) and ugr_intake (ffe68d3, 3,000 cycles) have been replayed, and that of ugr_llr has not. No top-level test has been run on a
-  netlist.
+  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
+  (f914837) have been replayed in whole and that of ugr_track (8dacb1e) in part. No top-level test
+  has been run on a netlist.
 - ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net reaches
   a data path. The flops that drive those enables are already held low by the asynchronous reset, and
   the gate keeps the random state of simulation before the first clock edge from writing the RAMs. It
