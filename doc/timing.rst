@@ -516,9 +516,9 @@ finish within 30 minutes), has +280 ps (+618 ps after synthesis), on a path from
 Not run
 -------
 
-Placement and routing (``make pnr``) are described in the chapter Layout, in which ugr_llr,
-ugr_intake and ugr_track have been laid out. The fast corner and hold
-after clock tree synthesis were not run for the figures of this chapter. Every figure in this
+Placement and routing (``make pnr``) are described in the chapter Layout, in which ugr_out, ugr_llr
+and ugr_intake pass and ugr_track, ugr_regs and ugr_code are misses. The fast corner and hold after
+clock tree synthesis were not run for the figures of this chapter. Every figure in this
 chapter is taken without wire parasitics and with an ideal clock. No timing exception is set other
 than the two reset false paths before placement.
 
