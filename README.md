@@ -1,5 +1,7 @@
 # Ugra-LDPC
 
+Version 1.0
+
 Ugra-LDPC is a NAND read-recovery and LDPC decoding subsystem for an enterprise SSD controller,
 written in SystemVerilog. One instance serves four NAND channels and keeps up to 64 codewords in
 flight. Each codeword of the quasi-cyclic code (Z = 256, 16 to 20 block rows, 4 KiB of user data and
