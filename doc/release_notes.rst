@@ -219,9 +219,9 @@ Known issues
   15), the unbounded tag-table proof assumes that a full acceptance queue takes no push, and the
   segment count of the sense buffer has no proof. Under load two proofs need more than the default
   480 s, and CI runs them with a longer limit.
-- top_epoch_wrap needs about 176 million cycles, a day of simulation, and has not been run to the
-  end. Its length is set by the code compile of about 2,700 cycles that every commit runs, even with
-  the code unchanged.
+- top_epoch_wrap needs about 176 million cycles, more than a day of simulation, and has not been run
+  to the end. Its length is set by the code compile of about 2,700 cycles that every commit runs,
+  even with the code unchanged.
 - Some tests are limited. The soft-load cycle count is measured only in the ugr_sbuf testbench, only
   top_history_order of the history tests has meetings whose outcome does not depend on the order of
   the stimulus, tb_sbuf and tb_ms read internal signals for some checks, top_bf_pending_flip relies

@@ -235,10 +235,10 @@ top-level test has been run on a netlist. The items below give each of these.
   15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. The
   segment count of the sense buffer has no proof. Under load, two proofs need more than the default
   480 s per proof; CI runs them with a longer limit.
-- top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are live)
-  needs about 176 million cycles, a day of simulation, and has not been run to the end. Every commit
-  compiles the code (about 2,700 cycles) even when the code is unchanged, which the interface allows
-  and which sets the length of that test.
+- top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are
+  live) needs about 176 million cycles, more than a day of simulation, and has not been run to the
+  end. Every commit compiles the code (about 2,700 cycles) even when the code is unchanged, which
+  the interface allows and which sets the length of that test.
 - Test limitations: the soft-load cycle count is measured only in the ugr_sbuf testbench;
   top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
   stimulus, and only top_history_order has meetings whose outcome does not depend on order; the
