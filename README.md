@@ -276,13 +276,16 @@ top-level test has been run on a netlist. The items below give each of these.
   written by the model's code generator but do not say so, and the check that they match it
   (`python3 -m ugr_model.codegen --check`) is in no make target. Six scripts set `TMPDIR` to the
   system temporary folder, a workaround for ABC inside Yosys that the scripts do not explain.
-  `.ci/run` installs the Debian and Python packages, but only checks that the other tools are on
-  PATH and does not check the solvers or the Python version, whose absence fails later in a target.
+  `dv/tests/build.sh` records a build as passed without checking that the simulator binary exists,
+  so a build interrupted after Verilator (as under `make -n`) is kept as passed, and every test run
+  on it then fails with a missing executable. `.ci/run` installs the Debian and Python packages, but
+  only checks that the other tools are on PATH and does not check the solvers or the Python version,
+  whose absence fails later in a target.
 - `.ci/run` is over its aims: the specification aims the full CI at half an hour, and on a two-core
-  machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone with an
-  empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation ran on the
-  other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results above (114
-  passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same commit, in
-  which other jobs could also run on those two cores and the machine was swapping, took 96 minutes
-  (5,771 s) with the same results. The mutants take about 32 minutes of it, and a top-level row that
-  changes the model's header rebuilds the whole top-level bench.
+  machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone
+  with an empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation
+  ran on the other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results
+  above (114 passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same
+  commit, in which other jobs could also run on those two cores and the machine was swapping, took
+  96 minutes (5,771 s) with the same results. The mutants take about 32 minutes of it, and a
+  top-level row that changes the model's header rebuilds the whole top-level bench.
