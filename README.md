@@ -40,13 +40,14 @@ under traffic through a shadow copy and an epoch commit.
   a cancel channel, a flush handshake after reset and on request, a sense timeout and a cancel
   timeout.
 - A sense buffer of 24 general banks (6,144 lines of 256 bits) with a segment free list, line
-  assembly from four 64-bit AXI4-Stream ports, discard of stale, malformed and aborted pages, and four
-  soft slots in eight banks of their own into which strobe pages are merged as 2-bit counts.
-- Erased-page detection, and a bit-flipping decoder with one load engine and two decode engines, each
-  two block columns per cycle, with a fixed flip-to-syndrome delay and early stop in mid-pass.
+  assembly from four 64-bit AXI4-Stream ports, discard of stale, malformed and aborted pages, and
+  four soft slots in eight banks of their own into which strobe pages are merged as 2-bit counts.
+- Erased-page detection, and a bit-flipping decoder with one load engine and two decode engines,
+  each two block columns per cycle, with a fixed flip-to-syndrome delay and early stop in mid-pass.
 - Escalation through stage H (at the offsets of the read-level history), every retry row of the page
   type, stage T (a valley estimate from the ones counts and load syndrome weights of the earlier
-  reads, repeated once if the read fails) and stage S (2, 4 or 6 strobes around the stage-T offsets).
+  reads, repeated once if the read fails) and stage S (2, 4 or 6 strobes around the stage-T
+  offsets).
 - A read-level history of 4,096 entries (1,024 sets of four ways with LRU) keyed by die, block group
   and page type, written after every RETRY or SOFT success, with a firmware clear.
 - A layered offset min-sum decoder with 256 lanes, two circulants per cycle, 6-bit posteriors,
@@ -68,10 +69,10 @@ under traffic through a shadow copy and an epoch commit.
 
 The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with the yices and
 bitwuzla solvers, eqy and Icarus Verilog on PATH, and Python 3.11 or later with NumPy and pytest.
-`make synth`, `make pnr` and `make gate` also need the OpenROAD flow scripts with the ASAP7 platform,
-found through `FLOW_HOME`. The continuous-integration script `.ci/run` installs the Debian and Python
-packages (ccache among them) and checks that Verilator 5, slang, Verible, Yosys, SymbiYosys and
-Icarus Verilog are on PATH.
+`make synth`, `make pnr` and `make gate` also need the OpenROAD flow scripts with the ASAP7
+platform, found through `FLOW_HOME`. The continuous-integration script `.ci/run` installs the Debian
+and Python packages (ccache among them) and checks that Verilator 5, slang, Verible, Yosys,
+SymbiYosys and Icarus Verilog are on PATH.
 
 | Command | What it does |
 | --- | --- |
@@ -91,11 +92,11 @@ Icarus Verilog are on PATH.
 | `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
-of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take well
-over an hour on a two-core machine, and `make regress` runs them. On commit f914837 `make regress`
-passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3 of
-top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has not
-been run to the end.
+of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take
+well over an hour on a two-core machine, and `make regress` runs them. On commit f914837 `make
+regress` passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3
+of top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has
+not been run to the end.
 
 ## Documents
 
@@ -107,13 +108,13 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 Every figure below was taken on commit f914837, by the make target in the last column. The best
-figures of the targets missed on earlier commits (the ugr_bf synthesis and the ugr_track and ugr_regs
-layouts) are given, with their commits, under Known issues. The simulation figures, coverage and mutants come from one run of `.ci/run` on
-a clean clone of that commit (top-level tests on seed 1). Commits after f914837 change only the
-documents and the help text of the Makefile. The RTL of f914837 is that of commit 3b00cdb, and only
-the constraints of `syn/constraint.sdc` and the macro halo and utilization of ugr_code in
-`syn/config.mk` differ. The chapters Top-level testbench, Reference model, Timing and Layout give the
-details.
+figures of the targets missed on earlier commits (the ugr_bf synthesis and the ugr_track and
+ugr_regs layouts) are given, with their commits, under Known issues. The simulation figures,
+coverage and mutants come from one run of `.ci/run` on a clean clone of that commit (top-level tests
+on seed 1). Commits after f914837 change only the documents and the help text of the Makefile. The
+RTL of f914837 is that of commit 3b00cdb, and only the constraints of `syn/constraint.sdc` and the
+macro halo and utilization of ugr_code in `syn/config.mk` differ. The chapters Top-level testbench,
+Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -155,24 +156,24 @@ The synthesis figures are without placement or wire parasitics.
 ## Known issues
 
 Each line is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-does not meet the release criteria of the specification in full: only ugr_out, ugr_llr and ugr_intake
-pass `make pnr`, the design has no layout and no timing figure after buffering as a whole, and no
-top-level test has been run on a netlist. The items below give each of these.
+does not meet the release criteria of the specification in full: only ugr_out, ugr_llr and
+ugr_intake pass `make pnr`, the design has no layout and no timing figure after buffering as a
+whole, and no top-level test has been run on a netlist. The items below give each of these.
 
 - top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
-  cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held by
-  a failing decode, and the decodes of that case average 4.15 iterations, outside the specification's
-  condition of at most three. Meeting 1,500 cycles there would need a lower iteration limit,
-  preemption or a third decode engine.
+  cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held
+  by a failing decode, and the decodes of that case average 4.15 iterations, outside the
+  specification's condition of at most three. Meeting 1,500 cycles there would need a lower
+  iteration limit, preemption or a third decode engine.
 - The case of top_throughput averages 3.04 iterations in the model, just above the specification's
   condition of at most three. top_throughput_rated runs the same traffic with a case drawn to 2.944
   iterations and checks that average, so it is the run that stands for the rated condition.
 - Three drawn mutants are equivalent to the design (M012, M027 and M028), against a limit of two
-  waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to a
-  narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the same
-  value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The three
-  proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
+  waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to
+  a narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the
+  same value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The
+  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
 - The mutant table breaks its own rules in two places. Row M013 (a cast of a one-bit operand in
   ugr_intake to a narrower width, the form of M027) left the table when its line moved by two lines,
   although the line is still there, so it was never run and is likely a fourth equivalent mutant.
@@ -181,12 +182,12 @@ top-level test has been run on a netlist. The items below give each of these.
   equivalent; the four added rows are killed.
 - The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` synthesizes every
   unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros with the
-  former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24 GiB.
-  Timing the joined netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand without
-  that step, the port paths meet 450 MHz with +755 ps or more and every path between two units has
-  +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps (buffered in
-  the unit run). Two attempts have been made, and the timing chapter has the figures, which no make
-  target measures.
+  former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24
+  GiB. Timing the joined netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand
+  without that step, the port paths meet 450 MHz with +755 ps or more and every path between two
+  units has +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps
+  (buffered in the unit run). Two attempts have been made, and the timing chapter has the figures,
+  which no make target measures.
 - ugr_bf keeps the synthesis figure of commit e1f0ec0 (`make synth UNIT=ugr_bf`, 882,967 cells,
   +967 ps). A flat run on commit
   8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run with `ABC_AREA=1` on commit
@@ -197,25 +198,25 @@ top-level test has been run on a netlist. The items below give each of these.
 - Layout misses: ugr_track routes every net with no DRC violation and meets setup at both corners in
   its first layout (commit 8dacb1e, `make pnr UNIT=ugr_track NUM_CORES=5`: +824 ps setup, hold +61
   ps at WC), but misses hold at the fast corner by 0.4 ps on the chip enable of a history RAM macro.
-  Its routed netlist passes `make gate UNIT=ugr_track NETLIST=<routed 6_final.v>
-  GATE_CYCLES=100000` (100,000 cycles and a reset window, 9 of 9 outputs). Its second layout, with a hold margin of 20 ps, and the second ugr_regs
-  layout, with a wider macro halo, were cut off in detailed routing when the machine they ran on was
-  shut down (1,555 and 291 violations left to repair). The best ugr_regs figures are those of global
-  routing in its first attempt (+454 ps setup, +0.14 ps hold at the slow corner). The detailed
-  router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, more than this
-  machine has, and was stopped there; after global routing it had +263 ps of setup and +29.6 ps of
-  hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
-  synthesis) are beyond what the 24 GiB machine of these runs can route, and ugr_top has no layout.
-  ugr_track and ugr_regs were laid out with the former input delays, counted from the
-  ideal clock edge (chapter Layout, section Input delays).
+  Its routed netlist passes `make gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000`
+  (100,000 cycles and a reset window, 9 of 9 outputs). Its second layout, with a hold margin of 20
+  ps, and the second ugr_regs layout, with a wider macro halo, were cut off in detailed routing when
+  the machine they ran on was shut down (1,555 and 291 violations left to repair). The best ugr_regs
+  figures are those of global routing in its first attempt (+454 ps setup, +0.14 ps hold at the slow
+  corner). The detailed router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its
+  first pass, more than this machine has, and was stopped there; after global routing it had +263 ps
+  of setup and +29.6 ps of hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to
+  883,000 cells after synthesis) are beyond what the 24 GiB machine of these runs can route, and
+  ugr_top has no layout. ugr_track and ugr_regs were laid out with the former input delays, counted
+  from the ideal clock edge (chapter Layout, section Input delays).
 - Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
   (f914837) have been replayed in whole and that of ugr_track (8dacb1e) in part. No top-level test
   has been run on a netlist.
-- ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net reaches
-  a data path. The flops that drive those enables are already held low by the asynchronous reset, and
-  the gate keeps the random state of simulation before the first clock edge from writing the RAMs. It
-  was kept because the equivalence setup cannot prove its removal.
+- ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net
+  reaches a data path. The flops that drive those enables are already held low by the asynchronous
+  reset, and the gate keeps the random state of simulation before the first clock edge from writing
+  the RAMs. It was kept because the equivalence setup cannot prove its removal.
 - Findings of code reads that are not applied, because they came after the figures above were taken
   (the design review chapter, section Findings of the code read, lists them): a dead output of
   ugr_regs_tables, constants of the error counters declared in three places, two comments that
@@ -224,10 +225,10 @@ top-level test has been run on a netlist. The items below give each of these.
   ugr_regs that the unit chapters do not state, two drain units that are three quarters the same
   code, hand-written flop FIFOs beside the FIFO modules, a lint waiver on `rst_n` that covers every
   file, and unit testbench verdicts that do not fail on an ERROR line alone. From an earlier read:
-  the frame table of ugr_ms_post is a flop array rather than a RAM wrapper, the checkers of ugr_bf and
-  ugr_ms and of the drain FIFO name 58 assertions `a_*` rather than with the `ugr_` prefix, and the
-  top-level testbench checker 19 more, and about half of the RTL
-  comments are short labels against roughly three quarters in the house style.
+  the frame table of ugr_ms_post is a flop array rather than a RAM wrapper, the checkers of ugr_bf
+  and ugr_ms and of the drain FIFO name 58 assertions `a_*` rather than with the `ugr_` prefix, and
+  the top-level testbench checker 19 more, and about half of the RTL comments are short labels
+  against roughly three quarters in the house style.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
@@ -264,8 +265,8 @@ top-level test has been run on a netlist. The items below give each of these.
   from the RTL and left for a later change: a min-sum iteration limit of 0 is accepted by a commit
   and runs as 64 iterations, and a decode that runs all 64 reports 0 iterations (the Algorithms
   chapter gives 1 to 63); a quiesce or abort of a channel that is already quiescing and idle raises
-  no CHAN_IDLE; an abort does not stop a READ already in the issue pipeline, which is presented a few
-  cycles later and then cancelled; write responses are matched to writes in address order with
+  no CHAN_IDLE; an abort does not stop a READ already in the issue pipeline, which is presented a
+  few cycles later and then cancelled; write responses are matched to writes in address order with
   `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
   that write; a cancel or flush marker with `tlast` low discards the beats that follow it up to the
   next `tlast`.
