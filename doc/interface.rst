@@ -100,8 +100,9 @@ Requests
 --------
 
 ``req_t`` holds, from the most significant field: tag (6 bits), die (3), plane (2), block (12), page
-(12), ptype (2) and bucket (3). Tags form one namespace shared by the four channels. A tag is in flight
-from the acceptance of its request until the handshake of its completion.
+(12), ptype (2) and bucket (3). Bucket (0 to 7) selects the LLR entry of the job's page type that the
+soft decode uses, and it has no other effect. Tags form one namespace shared by the four channels. A tag
+is in flight from the acceptance of its request until the handshake of its completion.
 
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
 round-robin over the ports that have one. The port taken is the first such port after the one
@@ -230,7 +231,8 @@ cancel or flush marker with ``tlast`` low              the marker acts on its fi
 After every page, including a page of wrong length, the next expected index is that page's index plus
 one, so one skipped strobe costs one malformed page. A page longer than C x 4 beats is discarded up to
 its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel marker for a read that is
-not outstanding counts as a stale page. A flush marker with no flush pending is dropped without a count.
+not outstanding counts in ERR_STALE and raises STALE_PAGE, as a stale page does. A flush marker with no
+flush pending is dropped with no count, no interrupt and no FLUSH_DONE.
 
 The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether or
 not its index was expected. The read then fails unless every page of it was well formed and had the
@@ -290,14 +292,16 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only
-register, a shadow table write (the CODE registers included) while a commit is copying, a commit request
-while one is pending and a write of an out-of-range value listed below end with ``apb_pslverr`` and have
-no effect. A write of 0 to COMMIT has no effect and no error. Reads of write-only registers return zero.
-Bits that no field names read as zero and ignore writes. The ERR registers (type WC) are counters that a
-read leaves unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and
-ERR_MALFORMED add the events of all four channels that fall in one cycle, and the other counters see at
-most one event per cycle. An interrupt cause raised in the same cycle as a write that clears it stays
-set, and a counter cleared in the cycle of an event keeps that event.
+register, a shadow write (RETRY_CFG, LLR_CFG and the CODE registers included) while a commit is copying,
+a commit request while one is pending and a write of an out-of-range value listed below end with
+``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no error. Reads of
+write-only registers return zero. Bits that no field names read as zero and ignore writes. RETIRED [16]
+and HIST_CFG [9] also ignore writes, and a write that sets them is accepted without error. The ERR
+registers (type WC) are counters that a read leaves unchanged and a write of any value clears, and they
+saturate at 0xFFFF. ERR_STALE and ERR_MALFORMED add the events of all four channels that fall in one
+cycle, and the other counters see at most one event per cycle. An interrupt cause raised in the same
+cycle as a write that clears it stays set, and a counter cleared in the cycle of an event keeps that
+event.
 
 Every access is decided in the first cycle of its access phase, which for an access without wait states
 is the cycle in which ``apb_pready`` is high. A plain register read returns the state of that cycle,
@@ -308,14 +312,15 @@ that change together change at the same edge, so two reads never show them out o
 are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit of IRQ_STATUS. The statistics window is sampled
 later, as its section states.
 
-Plain registers, RETRY_CFG, LLR_CFG, writes to the RETRY, LLR and statistics windows and refused
-accesses complete without wait states. The other accesses insert wait states (access cycles with
-``apb_pready`` low) as follows. A read of the RETRY or LLR window takes 3, and a RETRY read one more
-for every cycle in which the block reads the RETRY table of a slot meanwhile, for which no bound is
-given. A write to a CODE register (0x1600 to 0x160C) or to the CODE window takes 2, a read of a CODE
-register 3 and a read of the CODE window 4. A read of the statistics window takes 4. During a commit
-copy, a read of a RETRY, LLR or CODE shadow is also held until the copy of its table has ended, which
-is no later than the cycle in which COMMIT_STATUS.copying clears.
+The plain registers (those of the table below other than the CODE registers), RETRY_CFG, LLR_CFG, writes
+to the RETRY, LLR and statistics windows and refused accesses complete without wait states. The other
+accesses insert wait states (access cycles with ``apb_pready`` low) as follows. A read of the RETRY or
+LLR window takes 3, and a RETRY read one more for every cycle in which the block reads the RETRY table
+of a slot meanwhile, for which no bound is given. A write to a CODE register (0x1600 to 0x160C) or to
+the CODE window takes 2, a read of a CODE register 3 and a read of the CODE window 4. A read of the
+statistics window takes 4. During a commit copy, a read of the RETRY, LLR or CODE window or of a CODE
+register is also held until the copy of its table has ended, which is no later than the cycle in which
+COMMIT_STATUS.copying clears. Reads of RETRY_CFG and LLR_CFG are not held.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
@@ -328,8 +333,8 @@ Offset      Name                 Type  Reset       Fields
                                                    draining epoch to retire, [3] error of the last
                                                    commit, [6:4] cause
 0x0018      EPOCH                RO    0           [15:0] active epoch, [17:16] active slot,
-                                                   [18] valid, set by the first commit and never
-                                                   cleared
+                                                   [18] valid, set by the first commit and
+                                                   cleared only by reset
 0x001C      DRAIN                RO    0           [15:0] draining epoch, [16] valid, set while
                                                    the live count is not zero, [30:24] live jobs
                                                    of the draining epoch
@@ -369,6 +374,10 @@ Offset      Name                 Type  Reset       Fields
                                                    [16] fixed-iteration mode
 ==========  ===================  ====  ==========  ================================================
 
+The Reset column gives the value while ``rst_n`` is low. Because no access completes before
+initialization ends, the first read of STATUS returns 0x1, and the synced bits of CHAN_STATUS and the
+FLUSH_DONE bit of IRQ_STATUS are set as the initial flush markers return.
+
 The CODE registers are part of the CODE shadow. Their reset values are the package defaults, which
 are a limit of 10 with W = 1 and thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and
 a limit of 10 with offset 1 for the min-sum decoder.
@@ -403,13 +412,15 @@ Address                                     Contents
 0x1200 + ptype x 4                          RETRY_CFG, [5:0] rows (0 to 32, larger values refused),
                                             [11:8] estimator ones gain, [15:12] estimator syndrome
                                             gain, [23:16] estimator limit
-0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR, regions 4h to 4h + 3 in bytes 0 to 3, bits [4:0] of
-                                            each byte as a signed LLR, bits [7:5] read as zero
+0x1400 + ptype x 0x40 + bucket x 8 + h x 4  LLR entry of bucket 0 to 7, regions 4h to 4h + 3 in bytes
+                                            0 to 3 (h = 0 or 1), bits [4:0] of each byte as a signed
+                                            LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG, [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step in unsigned DAC steps
-0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below, read and
-                                            clear, a write of any value completes without error
-                                            and clears all 16 counters of the die
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below. A read
+                                            leaves the counters unchanged, and a write of any
+                                            value completes without error and clears all 16
+                                            counters of the die
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
@@ -643,8 +654,10 @@ Read-level history
 A job looks up the history entry of its key (die, block group and page type) before its stage-H read,
 and a job that reaches its RETRY or SOFT verdict updates the entry as the Algorithms chapter states. A
 write of 1 to HIST_CFG.clear invalidates every entry, with HIST_CFG.clear_busy set until the clear has
-ended. A lookup made after the write of the clear never returns an entry written before it, whether or
-not the clear has ended, so such a job reads stage H at offsets of zero. Whether an update that meets
+ended. A lookup taken from the second cycle after the access cycle of the clear write never returns an
+entry written before it, whether or not the clear has ended, so such a job reads stage H at offsets of
+zero. A lookup taken in the access cycle or in the cycle after it comes before the clear and can still
+return an old entry. Whether an update that meets
 the clear is kept or dropped is free. A write of 1 to clear while a clear is in progress has no further
 effect on the entries, but the group shift of that write applies as for any HIST_CFG write. A change of
 the group shift applies to lookups and updates after the write and does not clear the entries, so
@@ -713,7 +726,8 @@ quiesce or abort write and a request accepted on that  the request is one of the
 channel in the same cycle                              flight at the quiesce or abort
 shadow write while a commit waits for the draining     accepted, read back at once, taken by the
 epoch                                                  next commit and not by the waiting one
-history clear and a later stage-H lookup               the lookup misses, even before the clear ends
+history clear and a stage-H lookup taken from the      the lookup misses, even before the clear ends
+second cycle after the write's access cycle
 history clear and an update                            the update is kept or dropped, the order is
                                                        free
 cancel and the last page of its read                   the read ends with the page, no marker is
