@@ -25,8 +25,8 @@ The floorplan is sized from a core utilization of 40 % at an aspect ratio of 1, 
 placement density of 0.60. Units whose macros fill most of the core are given a lower utilization
 in ``syn/config.mk``: 30 % for ugr_regs and ugr_out and 20 % for ugr_code. Macros are placed by the
 flow's macro placer with a halo of 6 um at their sides and 2 um above and below, and of 6 um on
-every side in ugr_code (see Macro placement). Flow variables given on the make command line override these values, and the results
-below list every one that was set.
+every side in ugr_code (see Macro placement). Flow variables given on the make command line
+override these values, and the results below list every one that was set.
 
 Cells are counted after detailed placement and include the tap, tie and buffer cells that the flow
 adds. The die area includes a 1 um margin around the core. Utilization is the cell and macro area
@@ -36,25 +36,26 @@ more pins and a wire.
 Results
 -------
 
-The runs below were made on an eight-core machine shared with other jobs (a load average of 30 to
-45 for the earlier runs, 9 to 12 for ugr_out and 8 to 14 for the ugr_llr and ugr_intake runs of
-commit f914837), so the run times are long. The run time and peak memory are those of the whole
-``make pnr``, synthesis included. The ugr_llr and ugr_intake rows are those of commit f914837.
+The runs below were made on an eight-core machine shared with other jobs, so the run times are
+long. The load average was 30 to 45 for the first ugr_llr and ugr_intake runs, 7 to 25 for the
+first ugr_track run, 9 to 12 for the ugr_out run of commit f914837 and 8 to 14 for the ugr_llr and
+ugr_intake runs of that commit. The run time and peak memory are those of the whole ``make pnr``,
+synthesis included. The ugr_llr and ugr_intake rows are those of commit f914837.
 
-======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
-Unit    Cells  Macros Die (um)    Util.  Routed  Unrouted Router Setup WC Hold WC Run     Peak
-                                         nets    nets     DRC    / BC     / BC    time    memory
-                                                          errors (ps)     (ps)
-======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
-ugr_llr 29,539 none   91.8 x 91.8 43 %   29,919  0        0      +770 /   +72 /   110 min 8.6 GiB
-                                                                 +979     +30
-ugr\_   26,912 none   98.1 x 98.1 42 %   26,449  0        0      +356 /   +81 /   119 min 9.0 GiB
-intake                                                           +733     +35
-ugr\_   20,784 6      185.7 x     42 %   19,807  0        0      +824 /   +61 /   133 min 11.7 GiB
-track                 185.7                                      +975     -0.4
-ugr_out 34,094 28     183.4 x     32.0 % 27,227  0        0      +391 /   +84 /   152 min 14.4 GiB
-                      183.4                                      +732     +35
-======= ====== ====== =========== ====== ======= ======== ====== ======== ======= ======= =======
+========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
+Unit       Cells  Macros Die (um)    Util.  Routed Unrouted Router Setup WC Hold WC Run     Peak
+                                            nets   nets     DRC    / BC     / BC    time    memory
+                                                            errors (ps)     (ps)
+========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
+ugr_llr    29,539 none   91.8 x 91.8 43 %   29,919 0        0      +770 /   +72 /   110 min 8.6 GiB
+                                                                   +979     +30
+ugr_intake 26,912 none   98.1 x 98.1 42 %   26,449 0        0      +356 /   +81 /   119 min 9.0 GiB
+                                                                   +733     +35
+ugr_track  20,784 6      185.7 x     42 %   19,807 0        0      +824 /   +61 /   133 min 11.7 GiB
+                         185.7                                     +975     -0.4
+ugr_out    34,094 28     183.4 x     32.0 % 27,227 0        0      +391 /   +84 /   152 min 14.4 GiB
+                         183.4                                     +732     +35
+========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
 
 Each run is listed below with its make target, the sources it was made from and the RAM tiling
 rule of those sources (RAM wrappers in the timing chapter). A unit without macros is the same
@@ -70,6 +71,8 @@ ugr_intake ``make pnr UNIT=ugr_intake NUM_CORES=3``   f914837      no macros    
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=5``    8dacb1e      present rule    fails hold at BC
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=4``    3b00cdb      present rule    cut off in
                                                                                    detailed routing
+ugr_regs   ``make pnr UNIT=ugr_regs``                 not recorded same under both stopped in
+                                                                   rules           detailed routing
 ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=5``     8dacb1e      same under both stopped in
                                                                    rules           floorplan
 ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=3``     3b00cdb      same under both cut off in
@@ -78,7 +81,7 @@ ugr_out    ``make pnr UNIT=ugr_out``                  3b00cdb      present rule 
                                                                                    tree synthesis
 ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      0471570      present rule    stopped in
                                                                                    detailed routing
-ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      f914837      present rule    pass           
+ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      f914837      present rule    pass
 ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     f914837      present rule    stopped in
                                                                                    detailed routing
 ========== ========================================== ============ =============== ===============
@@ -106,49 +109,49 @@ at the fast corner by 0.4 ps, so ``make pnr UNIT=ugr_track`` fails. The violatin
 history walk register ``u_hist.walk_set[9]`` through three gates to the chip enable of one
 fakeram7_256x256 of the history RAM. The macro's clock arrives 77 ps after that of the register and
 the macro has a hold time of 50 ps. The flow repairs hold after clock tree synthesis with a margin
-of 0 ps (2,345 hold buffers in this run), and the parasitics of the detailed route then took the
-last 0.4 ps. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps for the next run, which
-has not been made. Synthesis gave 14,601 cells with +919 ps of setup and +75 ps of hold slack at the
-slow corner. Detailed routing took 80 of the 133 minutes and converged from 3,979 violations after
-its first pass to 595, 336, 3 and none after its fifth. The run shared the machine with the synthesis, simulation and
-model jobs of other work (a load average of 7 to 25 on eight cores). ugr_regs was started after it
-and stopped in its floorplan step, because the run would not have ended in the time available.
+of 0 ps (2,345 hold buffers in this run), and the parasitics of the detailed route then took what
+was left. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps. The one ugr_track run
+with that margin was cut off in detailed routing (see below). Synthesis gave 14,601 cells with
++919 ps of setup and +75 ps of hold slack at the slow corner. Detailed routing took 80 of the 133
+minutes and converged from 3,979 violations after its first pass to 595, 336, 3 and none after its
+fifth. The run shared the machine with other synthesis, simulation and model jobs. ugr_regs was
+started after it on the same commit and stopped in its floorplan step, and that run is not counted
+as an attempt.
 
-ugr_out passes with ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit f914837, the first layout made
-with the present constraints (section Input delays). Clock tree synthesis found no hold violation
-below the margin of 20 ps and added no hold buffer. Global placement and global routing took 3 and 9
-minutes, and detailed routing 125 of the 152 minutes. The detailed router converged from 8,025
-violations after its first pass to 1,179, 838, 119, 7 and none after its sixth, and it alone
-reached the peak memory. The run shared the machine with ugr_code, a run of ``.ci/run`` and
-synthesis and simulation jobs (a load average of 9 to 12 on eight cores, with memory swapped out
-while ugr_code was routing). The unit had 20,718 cells after synthesis and 118,028 after the
-finish step, fill cells included.
+ugr_out passes with ``make pnr UNIT=ugr_out NUM_CORES=3`` on commit f914837, the first finished
+layout made with the present constraints (section Input delays). Clock tree synthesis found no
+hold violation below the margin of 20 ps and added no hold buffer. Global placement and global
+routing took 3 and 9 minutes, and detailed routing 125 of the 152 minutes. The detailed router
+converged from 8,025 violations after its first pass to 1,179, 838, 119, 7 and none after its
+sixth, and it alone reached the peak memory. The run shared the machine with ugr_code, a run of
+``.ci/run`` and synthesis and simulation jobs, with memory swapped out while ugr_code was routing.
+The unit had 20,718 cells after synthesis and 118,028 after the finish step, fill cells included.
 
-The second ``make pnr UNIT=ugr_track NUM_CORES=4`` (commit 3b00cdb, the hold margin of 20 ps and the
-former constraints) and the second ``make pnr UNIT=ugr_regs NUM_CORES=3`` with the 6 um halo and 30 %
-(commit 3b00cdb, former constraints) ran side by side with the first ugr_out run and other jobs. Both
-were cut off in detailed routing when the machine they ran on was shut down, and their build folders
-were lost with it. ugr_track had run for about three hours and was in the second pass of the
-detailed router, with 1,555 violations to repair. ugr_regs had run for about 1 hour 45 minutes and
-was in the third pass, with 291 violations to repair. Neither reached the finish step, so neither has
-setup, hold or DRC figures after routing. Each of the two units has had two attempts, and each is a
-listed miss with its best figures: for ugr_track the first layout above, which misses hold at the
-fast corner by 0.4 ps, and for ugr_regs the global routing of its first attempt (Not run).
+The second ``make pnr UNIT=ugr_track NUM_CORES=4`` (commit 3b00cdb, the hold margin of 20 ps and
+the former constraints) and the second ``make pnr UNIT=ugr_regs NUM_CORES=3`` with the 6 um halo and
+30 % (commit 3b00cdb, former constraints) ran side by side with the first ugr_out run and other
+jobs. Both were stopped in detailed routing before they finished, and their build folders were not
+kept. ugr_track had run for about three hours and was in the second pass of the detailed router,
+with 1,555 violations to repair. ugr_regs had run for about 1 hour 45 minutes and was in the third
+pass, with 291 violations to repair. Neither reached the finish step, so neither has setup, hold or
+DRC figures after routing. Each of the two units has had two attempts, and each is a listed miss
+with its best figures: for ugr_track the first layout above, which misses hold at the fast corner,
+and for ugr_regs the global routing of its first attempt (Not run).
 
-ugr_code was run once, on commit f914837 with the present constraints, the halo of 6 um on every side
-and 20 % (section Macro placement). The die is 326.7 x 326.7 um, with 53,630 cells after detailed
-placement besides the 81 macros, 21.8 % utilization after clock tree synthesis, and 2,418 hold
-buffers from the repair after clock tree synthesis, which had found 708 endpoints below its 20 ps
-margin. After global routing (14 minutes, 975,980 um of wire, no overflow left) the flow reports
-+263 ps of setup slack and +29.6 ps of hold slack, the worst over both corners. The detailed router
-started its first pass at 2.4 GiB, and within 30 minutes, at 10 % of that pass, it held 24 GiB (13 GiB
-in memory and 11 GiB swapped out) while a second layout and other jobs ran beside it. The run was
-stopped there to keep the machine's memory for the other layout. ugr_out, with a die of 183 um,
-peaked at 13 GiB in detailed routing, and the ugr_code die has 3.2 times its area, so the detailed
-route of ugr_code needs more memory than the 24 GiB of the machine of these runs even when it runs alone. A second
-attempt would need a smaller die, which the congestion at 25 % (Macro placement) rules out, or a
-machine with more memory, so ugr_code is a listed miss after one attempt, with the figures of global
-routing above as its best.
+ugr_code was run once, on commit f914837 with the present constraints, the halo of 6 um on every
+side and 20 %, which give the die of the second placement in section Macro placement. The layout has
+53,630 cells after detailed placement besides the 81 macros, 21.8 % utilization after clock tree
+synthesis, and 2,418 hold buffers from the repair after clock tree synthesis, which had found 708
+endpoints below its 20 ps margin. After global routing (14 minutes, 975,980 um of wire, no overflow
+left) the flow reports +263 ps of setup slack and +29.6 ps of hold slack, the worst over both
+corners. The detailed router started its first pass at 2.4 GiB, and within 30 minutes, at 10 % of
+that pass, it held 24 GiB (13 GiB in memory and 11 GiB swapped out) while a second layout and other
+jobs ran beside it. The run was stopped there to free memory for the other layout. ugr_out, with a
+die of 183 um, peaked at 14.4 GiB in detailed routing, and the ugr_code die has 3.2 times its area,
+so the detailed route of ugr_code needs more memory than the 24 GiB of the machine of these runs
+even when it runs alone. A second attempt would need a smaller die, which the congestion at 25 %
+(Macro placement) rules out, or a machine with more memory, so ugr_code is a listed miss after one
+attempt, with the figures of global routing above as its best.
 
 Macro placement
 ---------------
@@ -268,8 +271,8 @@ found no hold and no setup violation after clock tree synthesis. It was stopped 
 of detailed routing, when three detailed routers on the machine had used up its memory, and it does
 not count as an attempt. The ugr_out, ugr_code, ugr_llr and ugr_intake runs of commit f914837 use
 the present constraints. The first ugr_llr and ugr_intake layouts, both ugr_track layouts and both
-ugr_regs layouts were made with the former constraints, in which hold repair padded the input paths instead (2,345 hold buffers in
-the first ugr_track layout).
+ugr_regs layouts were made with the former constraints, in which hold repair padded the input
+paths instead, as in the first ugr_track layout.
 
 Large units
 -----------
@@ -289,8 +292,8 @@ ugr_bf     882,967  72       128,072    e1f0ec0
 
 ugr_llr, with 29,539 cells, reached 8.6 GiB in detailed routing and took almost two hours. The
 smallest of these units has nearly four times as many cells, so none of them can be routed in the
-24 GiB and the time available on the machine of these runs. A layout at reduced size or submodule by
-submodule has not been set up. ugr_top, which holds all twelve units, has no layout either.
+24 GiB of the machine of these runs. A layout at reduced size or submodule by submodule has not
+been set up. ugr_top, which holds all twelve units, has no layout either.
 
 Not run
 -------
@@ -444,8 +447,8 @@ ugr_intake  ``make pnr``  0 (whole run)   0 to 30,001          11 of 11 pass   6
 =========== ============= =============== ==================== ======== ====== =========
 
 The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which finished
-routing with no unrouted net and no router DRC violation but failed on a hold slack of -0.4 ps at
-the fast corner. Its cell count is that of the netlist, macros included, whose buffers and resized
+routing with no unrouted net and no router DRC violation but failed hold at the fast corner
+(Results). Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The first routed ugr_intake
 netlist is that of its layout on commit ffe68d3, made with the former constraints. The routed
 ugr_out, ugr_llr and ugr_intake netlists of commit f914837 are those of the passing layouts under
