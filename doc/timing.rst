@@ -3,12 +3,12 @@ Timing
 
 The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
 MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
-RTL it was taken on. Every unit in Results was synthesized on commit f914837 except ugr_bf, whose
-row is from commit e1f0ec0 (see Not run). Every unit meets 450 MHz after synthesis. The smallest
-margin is +592 ps, on a register path of ugr_ms from the issue window into phase 1, followed by
-ugr_intake (+648 ps) and ugr_seq (+666 ps). The whole design has been joined from the unit
-netlists of commit e1f0ec0 and timed without buffering, but its timing after buffering did not
-finish (see Not run).
+RTL it was taken on, or says that it was taken on earlier RTL. Every unit in Results was
+synthesized on commit f914837 except ugr_bf, whose row is from commit e1f0ec0 (see Not run). Every
+unit synthesized on commit f914837 meets 450 MHz, and ugr_bf met it on commit e1f0ec0. The smallest
+margin is that of ugr_ms, on a register path from the issue window into phase 1, followed by those
+of ugr_intake and ugr_seq. The whole design has been joined from the unit netlists of commit
+e1f0ec0 and timed without buffering, but its timing after buffering did not finish (see Not run).
 
 Method
 ------
@@ -39,17 +39,18 @@ output delay, every output        555.5 ps maximum, 0 minimum
 Each unit may therefore take three quarters of the period from a register to an output or from an
 input to a register, and half the period from an input to an output. The inputs are driven by flops
 on the same clock tree, so their delays count from the clock arrival at a register of the unit
-(``-reference_pin``). Before placement the clock is ideal and that arrival is the clock edge, so
-the synthesis figures are the same as with delays from the edge (``make synth UNIT=ugr_out`` gives
-+801 ps and +76 ps either way). After clock tree synthesis the arrival carries the insertion delay,
-which a minimum delay from the ideal edge would leave out (chapter Layout, section Input delays).
-In ugr_top the paths between units are timed as they are, and only the ports of ugr_top carry these
-delays.
+(``-reference_pin``). Before placement the clock is ideal and that arrival is the clock edge, so the
+synthesis figures are the same as with delays from the edge (``make synth UNIT=ugr_out`` gives
++801 ps and +76 ps on commit 3b00cdb, with delays from the edge, and on commit f914837). After clock
+tree synthesis the arrival carries the insertion delay, which a minimum delay from the ideal edge
+would leave out (chapter Layout, section Input delays). In ugr_top the paths between units are
+timed as they are, and only the ports of ugr_top carry these delays.
 
 Before the figure is taken, ``syn/sta.tcl`` runs ``repair_design -pre_placement``, which buffers
 nets with high fanout and resizes their drivers. This is needed because Yosys leaves nets into macro
-pins unbuffered. Without it, one adder output drives 108 write address pins of fakeregfile macros in
-ugr_out and another drives 128 in ugr_code, nets that placement would buffer in any case. The figures include pin loads but no wire parasitics, and the clock is ideal. Paths are
+pins unbuffered. Without it, on earlier RTL, one adder output drove 108 write address pins of
+fakeregfile macros in ugr_out and another drove 128 in ugr_code, nets that placement would buffer in
+any case. The figures include pin loads but no wire parasitics, and the clock is ideal. Paths are
 reported in four groups: input to register, register to register, register to output and input to
 output.
 
@@ -75,9 +76,9 @@ depth, width and liberty area of every macro, the area in thousandths of a squar
 
 Fewer and larger macros are preferred because every macro adds a halo and a pin edge that the placer
 and router must work around, while the platform's macros differ little in area per bit. Under the
-former rule (least area, then fewest macros) a 256 x 256 array took eight fakeram7_128x64 in place of
-one fakeram7_256x256, for 3 thousandths of a square micron less. Three arrays are tiled differently
-under the present rule, and no fakeregfile tiling has changed:
+former rule (least area, then fewest macros) a 256 x 256 array took eight fakeram7_128x64 in place
+of one fakeram7_256x256, for 3 thousandths of a square micron less. Three arrays are tiled
+differently under the present rule, and no fakeregfile tiling has changed:
 
 ========= ============ ===== ===== ========================= ========================= =========
 Unit      RAM          Width Depth Least area                Present rule              Area
@@ -90,8 +91,8 @@ ugr_code  shadow       180   149   27 fakeram7_64x21         21 fakeram7_64x28  
 The macro counts of each unit are below. Those of the former rule are the ``make synth`` counts on
 commit e1f0ec0. Those of the present rule were counted with ``make elab``, which elaborates ugr_top
 with Yosys and its slang frontend, keeps every macro as a black box and reports each macro cell with
-``stat``. On the former rule that count agreed with ``make synth`` for every unit and gave 807 for
-ugr_top. Units without a macro are left out.
+``stat``. On the former rule that count agreed with ``make synth`` for every unit and for ugr_top
+(Whole design, results). Units without a macro are left out.
 
 =========== ======================================= =======================================
 Unit        Least area                              Present rule
@@ -129,11 +130,11 @@ in Results (ugr_ms holds 303), and ugr_bf holds the 72 macros of its row of comm
 Whole design
 ~~~~~~~~~~~~
 
-``make synth UNIT=ugr_top`` (``syn/top.sh``) builds the design from the bottom up, because one
-Yosys run over the whole design does not fit in 24 GiB. A hierarchical run with the area script
-(``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``) was stopped by the out-of-memory
-killer after 75 minutes, while ABC mapped the first decode engine of ugr_bf. The script works in
-three steps:
+``make synth UNIT=ugr_top`` (``syn/top.sh``) builds the design from the bottom up, because one Yosys
+run over the whole design does not fit in 24 GiB. On earlier RTL, a hierarchical run with the area
+script (``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``) was stopped by the
+out-of-memory killer after 75 minutes, while ABC mapped the first decode engine of ugr_bf. The
+script works in three steps:
 
 1. Every unit that ugr_top instantiates is synthesized and timed by ``syn/flow.sh``, one after the
    other, in the folder that ``make synth UNIT=<unit>`` uses. A unit that is up to date is not run
@@ -150,15 +151,16 @@ values, so the script removes them from the glue netlist. No instance in ugr_top
 parameter, and the unit netlists have none.
 
 Logic is not optimized across a unit boundary. As a check of the method, ugr_track of commit
-9428f6c was joined in the same way from its two submodules and gave 16,792 cells and +886 ps, against 16,789 cells and
-+924 ps for the flat synthesis of the unit.
+9428f6c was joined by hand in the same way from its two submodules and gave 16,792 cells and
++886 ps, against 16,789 cells and +924 ps for the flat synthesis of the unit.
 
 Results
 -------
 
 Cells are counted after mapping and before buffering. Area is the cell and macro area that Yosys
 reports from the liberty files, also before buffering. The LEF footprint that ``syn/sta.tcl`` prints
-is the same for standard cells and larger for macros (107,096 against 105,732 um2 in ugr_sbuf).
+is the same for standard cells and larger for macros (107,096 against 105,732 um2 in ugr_sbuf on
+commit 8dacb1e).
 Setup and hold slack are the worst at the slow corner, after the buffering step of ``syn/sta.tcl``.
 The run time is that of the whole make target and peak memory is the largest resident size of one
 process (Yosys, ABC or OpenROAD), both as GNU time reports them.
@@ -207,14 +209,14 @@ each group (Worst paths). The run times are about 15 to 50 % shorter than on com
 memory is the same to within 0.1 GiB.
 
 On commit 3b00cdb, ugr_reset_sync, ugr_regs, ugr_intake, ugr_seq, ugr_track, ugr_ms, ugr_sbuf,
-ugr_llr and ugr_out gave exactly the cells, macros and setup slack of their rows on commits 8dacb1e
-and e1f0ec0. The explicit enables of the flops changed two units. ugr_code has 18,629 cells and
-+977 ps, against 18,730 cells and +996 ps on commit 6592627, and ugr_verify has 159,329 cells,
-21,374 um2 and +693 ps, against 164,524 cells, 21,986 um2 and +656 ps on commit 8dacb1e. An older
-row of ugr_out gave the LEF footprint (9,869 um2) as its area, which ``syn/sta.tcl`` also prints
-for this netlist. ugr_ms has 12 fewer fakeregfile_32x46 than on commit e1f0ec0, because the
-magnitude cap narrowed its check memory, and its worst path is still the one from the issue window
-into phase 1.
+ugr_llr and ugr_out gave exactly the cells, macros and setup slack of their former rows, each taken
+on commit 8dacb1e or e1f0ec0. The explicit enables of the flops changed two units. ugr_code has
+18,629 cells and +977 ps, against 18,730 cells and +996 ps on commit 6592627, and ugr_verify has
+159,329 cells, 21,374 um2 and +693 ps, against 164,524 cells, 21,986 um2 and +656 ps on commit
+8dacb1e. An older row of ugr_out gave the LEF footprint (9,869 um2) as its area, which
+``syn/sta.tcl`` also prints for this netlist. ugr_ms has 12 fewer fakeregfile_32x46 than on commit
+e1f0ec0, because the magnitude cap narrowed its check memory, and its worst path is still the one
+from the issue window into phase 1.
 
 The runs below synthesize a unit in another way or one module of it alone, under the same
 constraints, which give every port of the module a quarter of the period. Only ugr_ms_phase2 has
@@ -252,12 +254,12 @@ Whole design, results
 the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
 fakeram7_64x21, 290 fakeregfile_128x64, 76 fakeregfile_64x64 and 94 fakeregfile_32x46), with a
 footprint of 468,137 um2 before buffering. These counts are the sums of the unit runs, so no cell
-was lost in the join. That netlist predates the present tiling rule, under which the design holds
-549 macros (RAM wrappers above), and it has not been built again.
+was lost in the join. That netlist predates the present tiling rule and the magnitude cap, which
+lower the macro count of commit f914837 (RAM wrappers above), and it has not been built again.
 
-The joined netlist was timed by hand with ``syn/sta.tcl`` with its ``repair_design`` step left
-out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its figures are not the
-specification's figure, which needs the buffering step:
+The joined netlist of commit e1f0ec0 was timed by hand with ``syn/sta.tcl`` with its
+``repair_design`` step left out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its
+figures are not the specification's figure, which needs the buffering step:
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -269,12 +271,12 @@ reg to reg      -2,022     ``valid_q`` of the ugr_ms phase 1 through an unbuffer
                            90 to the write enables of its row RAMs (a slew of 4.7 ns)
 ==============  =========  ===================================================================
 
-The negative register path is the unbuffered macro-pin net that the Method section describes. In
-the ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz with +592 ps. Hold
-slack is +48 ps. In the same hand run, the worst register-to-register path from each unit to each
-other unit was reported separately. Every such path has +880 ps or more, and the smallest is from
-the fetch index of the ugr_ms issue window to the read address of the layer-list RAMs in ugr_code,
-which is again a macro-pin net without buffers.
+The negative register path is the unbuffered macro-pin net that the Method section describes. In the
+ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz (Results). The hand run of
+the joined netlist gives +48 ps of hold slack. In the same hand run, the worst register-to-register
+path from each unit to each other unit was reported separately. Every such path has +880 ps or more,
+and the smallest is from the fetch index of the ugr_ms issue window to the read address of the
+layer-list RAMs in ugr_code, which is again a macro-pin net without buffers.
 
 Worst paths
 -----------
@@ -303,8 +305,8 @@ ugr_regs
 ~~~~~~~~
 
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
-fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2
-of area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
+fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2 of
+area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
 on commit f914837.
 
 ==============  =========  ===================================================================
@@ -442,22 +444,19 @@ reg to reg      +1,253     ``forward_s5_s3`` through the forwarding select and t
 reg to out      +1,286     ``op_s1`` to ``track_seq_lookup_ready``
 ==============  =========  ===================================================================
 
-The magnitude cap of 7 changes phase 1 and phase 2 only. With it, ``make synth
-UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` gives +528 ps and ``make synth UNIT=ugr_ms_phase2
-SYN_F=rtl/ugr_ms.f`` gives +501 ps of setup slack. The chapter ugr_ms gives their cells and paths.
+The magnitude cap of 7 changes phase 1 and phase 2 only. The second table in Results gives the
+setup slack of both modules alone with the cap, and the chapter ugr_ms gives their cells and paths.
 
 ugr_bf
 ~~~~~~
 
 ``make synth UNIT=ugr_bf`` on commit e1f0ec0. That flat synthesis spent 69 minutes in Yosys (35
 minutes of processor time, most of it in ABC, and 3.0 GiB at most), and its timing analysis took
-another 12 minutes. On commit 8dacb1e the same target was stopped after 41 minutes, while ABC was
-still mapping the flat netlist after 33 minutes of processor time. On commit 3b00cdb, hierarchical
-synthesis with the area script was stopped in ABC after 15 minutes to keep memory free (see Not
-run). On earlier RTL and a less loaded machine, hierarchical synthesis with the speed script mapped
-the two decode engines one after the other and had not finished the second engine after 30
-minutes, while hierarchical synthesis with the area script (``ABC_AREA=1``) finished in 24 minutes
-with +941 ps.
+another 12 minutes. The later runs of ugr_bf were stopped before they finished (see Not run). On
+earlier RTL and a less loaded machine, hierarchical synthesis with the speed script mapped the two
+decode engines one after the other and had not finished the second engine after 30 minutes, while
+hierarchical synthesis with the area script (``ABC_AREA=1``) finished, with the figures of the
+ugr_bf row in the second table of Results.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -506,12 +505,12 @@ Placement
 ---------
 
 Two units were placed on earlier RTL with the flow's own place step, run by hand rather than by a
-make target, and the same configuration,
-which repairs setup by resizing and buffering, to see what wires take. ugr_intake, after detailed
-placement, has +435 ps (+745 ps after synthesis), and its register to register slack falls from
-+1,184 to +726 ps. ugr_seq, after global placement and resizing (its detailed placement did not
-finish within 30 minutes), has +280 ps (+618 ps after synthesis), on a path from
-``intake_abort_vec`` into the read issue stage. Both still meet 450 MHz without a clock tree.
+make target, and the same configuration, which repairs setup by resizing and buffering, to see what
+wires take. ugr_intake, after detailed placement, has +435 ps (+745 ps after synthesis), and its
+register to register slack falls from +1,184 to +726 ps. ugr_seq, after global placement and
+resizing (its detailed placement did not finish within 30 minutes), has +280 ps (+618 ps after
+synthesis), on a path from ``intake_abort_vec`` into the read issue stage. Both still meet 450 MHz
+without a clock tree.
 
 Not run
 -------
@@ -524,20 +523,17 @@ than the two reset false paths before placement.
 
 The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
 in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
-e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recorded. A first
-attempt, one hierarchical Yosys run over the whole design, ran out of memory. The figures of the
-whole design are therefore without buffering (see Whole design, results).
+e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recorded. The figures
+of the whole design are therefore without buffering (see Whole design, results).
 
 On commit f914837 every unit has been synthesized for this chapter except ugr_bf, whose row in
-Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not started on commit f914837,
-because the synthesis and gate-level runs of the other units, made one at a time before it, left too
-little time for a flat run of about 80 minutes. On commit 3b00cdb, ``make synth UNIT=ugr_bf
-SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was stopped after 15 minutes to keep memory free for a layout that
-was routing on the same machine. By then ABC had mapped the logic of ugr_bf outside the decode
-engines and had spent 5 minutes on the first engine (``ugr_bf_dec``), and its process had grown to
-4.5 GiB at more than 1 GiB a minute, with 4.1 GiB of the machine left available. The flat synthesis
-of ugr_bf was stopped in ABC after 41 minutes on commit 8dacb1e, because it could not have finished
-within the time set for it, and it has not been tried on commit 3b00cdb or f914837. ``make synth
-UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not run on commit f914837, and neither were the other
-module runs of the second table in Results apart from ugr_ms_phase2. ugr_top has not been joined
-again since commit e1f0ec0.
+Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not run on commit f914837. On
+commit 8dacb1e the same target was stopped after 41 minutes, while ABC was still mapping the flat
+netlist after 33 minutes of processor time, and the flat synthesis has not been tried on commit
+3b00cdb. On commit 3b00cdb, ``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was stopped
+after 15 minutes to keep memory free for a layout that was routing on the same machine. By then ABC
+had mapped the logic of ugr_bf outside the decode engines and had spent 5 minutes on the first
+engine (``ugr_bf_dec``), and its process had grown to 4.5 GiB at more than 1 GiB a minute, with
+4.1 GiB of the machine left available. ``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not
+run on commit f914837, and neither were the other module runs of the second table in Results apart
+from ugr_ms_phase2. ugr_top has not been joined again since commit e1f0ec0.
