@@ -203,17 +203,21 @@ running minima form the one loop of the pipeline and fit in c3. The issue stage 
 the scoreboard look-up of the window entries, the pick, the frame look-up and the subtraction that
 gives the rotation, into the c1 register.
 
-``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on the RTL of commit e1f0ec0 (4-bit
-compared magnitudes) gave 502,887 cells and 315 macros (160 fakeregfile_128x64 for the posteriors
-and the sign memory, 65 fakeregfile_64x64 for the Q memory and 90 fakeregfile_32x46 for the check
-memory), with +592 ps of setup slack at the slow corner. Its worst path is the issue stage described
-above, and the chapter Timing gives the other groups. An earlier run of the same target gave
-465,628 cells, +607 ps of setup slack and +76 ps of hold slack, before two changes to the RTL (the
-summary FIFO grew from two entries to three, and the iteration now ends at the layer of the last list
-entry). A run of the whole unit on the RTL with those changes was first stopped by the machine (ABC
-exited with status 9), and the two changed modules were then synthesized alone
-(``UNIT=ugr_ms_phase2`` and ``UNIT=ugr_ms_issue``, both with ``SYN_F=rtl/ugr_ms.f``) under the same
-constraints, which give each port a quarter of the period.
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit f914837 gives 452,389 cells
+and 303 macros (160 fakeregfile_128x64 for the posteriors and the sign memory, 65 fakeregfile_64x64
+for the Q memory and 78 fakeregfile_32x46 for the check memory), with +592 ps of setup and +76 ps of
+hold slack at the slow corner. Its worst path is the issue stage described above, and the chapter
+Timing gives the other groups. Commits 8dacb1e and 3b00cdb gave the same figures.
+
+Before the magnitude cap, on the RTL of commit e1f0ec0 (4-bit compared magnitudes), the same target
+gave 502,887 cells and 315 macros, with 90 fakeregfile_32x46 for the check memory, and the same
+setup slack on the same path. An earlier run of the same target gave 465,628 cells, +607 ps of setup
+slack and +76 ps of hold slack, before two changes to the RTL (the summary FIFO grew from two
+entries to three, and the iteration now ends at the layer of the last list entry). A run of the
+whole unit on the RTL with those changes was first stopped by the machine (ABC exited with
+status 9), and the two changed modules were then synthesized alone (``UNIT=ugr_ms_phase2`` and
+``UNIT=ugr_ms_issue``, both with ``SYN_F=rtl/ugr_ms.f``) under the same constraints, which give each
+port a quarter of the period.
 
 ==============  ========  ===========  ====================================================
 Module          Cells     Setup slack  Worst path
@@ -228,12 +232,9 @@ The magnitude cap of 7 narrows the minima, the messages and the check memory and
 the cap, the same target gave 236,210 cells, 78 fakeregfile_32x46 for the check memory (90 before)
 and +528 ps of setup slack (+75 ps hold), on the same c3 path from the rotated posterior.
 ``make synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f`` with the cap gave 118,891 cells and +501 ps of
-setup slack (+84 ps hold). On commit 8dacb1e, which has the cap, ``make synth UNIT=ugr_ms
-SYNTH_HIERARCHICAL=1 ABC_AREA=1`` gave 452,389 cells and 303 macros (78 fakeregfile_32x46 for the
-check memory) with +592 ps of setup and +76 ps of hold slack, on the same issue-stage path as
-before, and commit 3b00cdb gave the same figures. ``UNIT=ugr_ms_phase2`` on both commits gave the
-same cells and slack as above, its worst path now ending
-at the posterior write data (``q_head`` to ``phase2_q_pop`` follows at +575 ps).
+setup slack (+84 ps hold). On commits 8dacb1e, 3b00cdb and f914837 it gave the same cells and slack,
+its worst path now ending at the posterior write data (``q_head`` to ``phase2_q_pop`` follows at
++575 ps).
 
 The flat synthesis was not run, and nothing has been placed.
 
