@@ -1,11 +1,11 @@
 Design review
 =============
 
-Each row below is a fault that was shown on a concrete case, either worked through the design
-before its RTL was written or found later in the same way. The first eleven rows were found before
-any RTL was written, and the eleventh holds two minor corrections made at that time. A row gives the
-failing case, its severity, the fix taken into the design (or the reason for none), the test or run
-that checks it, and its result. Where no test shows the fault, the row says so. Tests are named as
+Each row below is a fault shown on a concrete case. The first eleven rows are faults of the
+architecture, each shown by working a case through it, and the eleventh holds two minor
+corrections. The later rows are faults found in the RTL. A row gives the failing case, its
+severity, the fix taken into the design (or the reason for none), the test or run that checks it,
+and its result. Where no test shows the fault, the row says so. Tests are named as
 ``make test-bench-<name>`` runs them, and a run by its make target, so a figure in a row was
 measured by the test named with it. The results are those of the last run of ``.ci/run`` that the
 README gives (the top-level tests on seed 1 and the unit testbenches on three seeds), except where a
@@ -30,8 +30,9 @@ row names another run.
        model, just above the condition of the target), top_throughput_rated (the same at 2.94, with
        the average checked), top_latency
      - pass, 0 stall cycles on every port and at most 1,065 cycles in top_throughput, 0 stall
-       cycles and at most 1,057 cycles in top_throughput_rated (seeds 1 to 3, on the RTL of commit
-       3b00cdb), at most 958 cycles behind the decode at the limit in top_latency
+       cycles and at most 1,057 cycles in top_throughput_rated (seed 1 in ``.ci/run`` and seeds 2
+       and 3 in ``make regress``, both on commit f914837), at most 958 cycles behind the decode at
+       the limit in top_latency
    * - Compiling a commit only after the old epoch retired, with the shadow locked meanwhile, refuses
        every second commit at one commit per 20 us and locks table writes for a whole job lifetime.
      - critical
@@ -86,10 +87,13 @@ row names another run.
        function of the limit (a known issue in the README).
      - top_latency (no soft job), top_latency_soft (rated hard traffic while ugr_ms loads and
        drains), top_latency_soft_four (four pages behind a decode at the limit while ugr_ms drains a
-       soft decode, whose writes come among theirs)
-     - pass, at most 958 and 841 cycles, and 518, 776, 905 and 1,034 cycles for the four in
-       top_latency_soft_four (seeds 1 to 3, on the RTL of commit 3b00cdb), where the soft job's
-       writes push the fourth back by 129 cycles. top_latency_soft_cluster fails with 2,094
+       soft decode, whose writes come among theirs), top_latency_soft_cluster (eight decodes at
+       the limit landing together)
+     - pass, at most 958 cycles in top_latency, at most 841 cycles in top_latency_soft (1,056 and
+       1,073 on seeds 2 and 3), and 518, 776, 905 and 1,034 cycles for the four in
+       top_latency_soft_four on each of seeds 1 to 3, where the soft job's writes push the fourth
+       back by 129 cycles. Seed 1 ran in ``.ci/run`` and seeds 2 and 3 in ``make regress``, both
+       on commit f914837. top_latency_soft_cluster fails with 2,094
        cycles on seed 1 and up to 2,428 on seeds 2 and 3 (known issue). In it eight decodes at the
        limit land together, which lies outside the condition of the target.
    * - The ugr_bf load engine and decode engines share one copy of the column list, so they alternate
@@ -108,7 +112,9 @@ row names another run.
        to 3,000 four slots held through the decode would also keep ugr_ms busy, so only
        top_soft_long_tr runs where the fault appears. No RTL copy with the fault has been run.
      - pass, 4,378 cycles per codeword (3.37 Gb/s) in top_soft_throughput, and 4,376 to 4,377
-       (3.37 Gb/s) in top_soft_long_tr (seeds 1 to 3, on the RTL of commit 3b00cdb)
+       (3.37 Gb/s) in top_soft_long_tr on seeds 1 to 3 (seed 1 in ``make regress`` on commit
+       f914837, seeds 2 and 3 in separate runs on the RTL of commit 3b00cdb, which commit f914837
+       does not change)
    * - Live counts that end at the completion handshake let one stalled completion port hold up every
        commit.
      - major
@@ -121,10 +127,10 @@ row names another run.
        transfer added to tR.
      - minor
      - A codeword is written in 129 beats (eight data bursts of 16 beats and one metadata beat), and
-       the full-rate limit is a bound on tR alone.
+       the full-rate limit is an upper bound on tR alone.
      - the scoreboard in every top-level test (each job writes each of its 129 words exactly once),
-       tb_out. No chapter states the tR bound, and no test runs at it, because the throughput tests
-       take tR up to 3,000 cycles.
+       tb_out. No chapter states the longest tR at which the hard path keeps full rate, and no test
+       runs at it, because the throughput tests take tR up to 3,000 cycles.
      - pass for the beat count. The tR bound is neither stated nor tested.
    * - After a reset of the block alone, the sequencer still owes pages of reads issued before it.
        A new job with the same tag gets the same read id, and an old page passes its CRC, so the job
@@ -161,7 +167,7 @@ row names another run.
      - major
      - A read ends only at the end of its last strobe page or at a cancel marker. A bad page marks the
        read failed.
-     - sbuf, top_malformed
+     - sbuf, top_malformed, top_soft_fail (a malformed strobe read)
      - pass
    * - An abort whose waiting jobs queue behind another channel's oldest job, which is waiting for a
        plane, would not complete them at once.
@@ -178,7 +184,7 @@ row names another run.
        the live-count pulse to ugr_regs, so no swap falls between capture and count.
      - top_commit_rate_long (``make test-long``), intake, and the ugr_regs_admit_to_active assertion
        in every test that contains ugr_regs
-     - pass, top_commit_rate_long in ``make regress`` on commit 3b00cdb
+     - pass, top_commit_rate_long in ``make regress`` on commit f914837
    * - Layered min-sum with 6-bit posteriors saturates a posterior at 31, which then no longer holds
        the check messages that are later subtracted from it. With compared magnitudes up to 15, a
        posterior stuck at -31 fell to -13 when four of its messages shrank, the next row saw Q of the
@@ -216,15 +222,17 @@ row names another run.
        check that no flush reaches the sense buffer while one is owed.
      - top_flush, and the ugr_seq_chk_flush_single and ugr_sbuf_port_flush_single assertions in every
        test that contains ugr_seq or ugr_sbuf
-     - pass on seeds 1 to 3, in a run of top_flush alone
+     - pass on seeds 1 to 3 (seed 1 in ``.ci/run`` and seeds 2 and 3 in ``make regress``, both on
+       commit f914837)
 
 Findings of the code read
 -------------------------
 
 A read of ugr_out, ugr_code, ugr_track, the ugr_regs modules and ugr_pkg, with a repeated-code scan
-of rtl/ and dv/, found the items below. None of them is applied, because they came after the
-release figures were taken on the commit named in the README. None changes the behaviour at the
-ports, except where a row says so.
+of rtl/ and dv/, found the items below. The last four rows come from an earlier read of the RTL
+and the checkers. None of them is applied in release 1.0, because a change to the RTL or the
+verification code would invalidate the measured results. None changes the behaviour at the ports,
+except where a row says so.
 
 ======================================= ================================================================
 Where                                   Finding
@@ -251,9 +259,11 @@ ugr_pkg                                 field widths and reset values of the reg
 several                                 widths and limits written as numbers (the estimator's clamp and
                                         shifts, the history word width, the compile limit of 8,000 in
                                         a checker and two testbenches)
-ugr_out, ugr_track, ugr_track_est,      flops named without ``_q``, stage suffixes other than ``_sN``,
-ugr_regs_epoch, ugr_code_layers,        and names that say less than they hold (``dec_s1``,
-ugr_regs_tables                         ``next_count``, ``byte_index``, ``cfifo``, ``wfifo``, ``rec``)
+ugr_out, ugr_track and others           flops named without ``_q``, stage suffixes other than ``_sN``,
+                                        and names that say less than they hold (``dec_s1``,
+                                        ``next_count``, ``byte_index``, ``cfifo``, ``wfifo``, ``rec``),
+                                        in ugr_out, ugr_track, ugr_track_est, ugr_regs_epoch,
+                                        ugr_code_layers and ugr_regs_tables
 ugr_out, ugr_regs                       combinational paths from inputs to outputs that the unit
                                         chapters do not state (AXI write response to the error and
                                         live-count outputs, the command valid to its ready and to
@@ -274,4 +284,11 @@ dv/scripts/sim.sh, dv/tests/run.sh      the pass rule is written twice; ``run.sh
                                         fails only through its own FAIL line
 dv/tb                                   hexadecimal row readers of the scoreboard and self-test written
                                         out per file
+ugr_ms_post                             the frame table is a flop array rather than a RAM wrapper
+ugr_bf, ugr_ms, ugr_drain_fifo          their checkers name 58 assertions ``a_*`` rather than with the
+                                        ``ugr_`` prefix (23 for ugr_bf, 32 for ugr_ms and its units, 3
+                                        for ugr_drain_fifo)
+ugr_tb_chk                              19 more assertions are named ``a_*``
+rtl/                                    about half of the comments are short labels, against roughly
+                                        three quarters in the house style
 ======================================= ================================================================
