@@ -7,7 +7,9 @@ size with 64 tags, four channels, three slots and a 16-bit epoch. Where an induc
 proof is unbounded. The properties that need the acceptance-order list or several admissions in a
 row are checked from reset to a stated depth. ``make formal`` runs every task of every ``.sby`` file
 in ``dv/formal``, two at a time unless ``FORMAL_JOBS`` sets another number, and prints one line per
-task with its result and its method or depth. An undecided or timed-out task fails the target.
+task with its result and its method or depth. Each task has a time limit of 480 s, which
+``FORMAL_TIMEOUT`` overrides. ``.ci/run`` sets 1,800 s, because it runs the proofs beside the tests
+and a proof can then take longer than 480 s. An undecided or timed-out task fails the target.
 
 Each harness ties the unit's ports to a model built from the same ports and checks the unit against
 it with immediate assertions, the form that the Yosys front end takes. Every property is also written
@@ -36,7 +38,8 @@ The harness ``ugr_intake_epoch_fv`` is built with a different group of propertie
 run, because the bounded check of all groups together takes several times longer than the three
 apart. The inductions use the smtbmc engine (bitwuzla for ``ugr_intake``, yices for the queue), the
 bounded runs use abc bmc3, and the covers smtbmc. ``make formal`` on commit 3880b1e passed all nine
-runs in 277 s on three jobs (670 s of processor time in all).
+runs in 277 s on three jobs (670 s of processor time in all). ``.ci/run`` on commit f914837 passed
+the same nine runs, and the RTL and the proofs have not changed since commit 3880b1e.
 
 Epoch handover
 --------------
