@@ -5,8 +5,9 @@ The top-level testbench drives ``ugr_top`` through all of its ports with bus-fun
 checks every completion against the reference model. It is module based SystemVerilog, built once
 with Verilator, and each test is one run of that build with a scenario named by ``+test`` and a case
 folder named by ``+case``. The case folder is written by the reference model from a case description
-in ``dv/tests/cases`` (chapter Reference model, section Case folder), so every expected value comes
-from the model and none from the design.
+in ``dv/tests/cases`` (chapter Reference model, section Case folder). Every expected value comes
+from the model or, for the few checks that sections Scoreboard and Tests name, from a rule of the
+specification, and none comes from the design.
 
 Structure
 ---------
@@ -279,7 +280,15 @@ of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the 
 ``dv/mutants/equiv.sh`` (chapter Formal verification, section Mutant equivalence).
 ``dv/mutants/known_survivors.tsv`` lists survivors that still need a test, and the report names them
 without failing. A new row from ``dv/mutants/draw.sh`` starts with seed 1, and another seed of its
-test is entered when seed 1 does not kill it.
+test is entered when seed 1 does not kill it. Every row was written by ``dv/mutants/draw.sh``
+except M032 to M035, which were added by hand on lines of the min-sum arithmetic.
+
+On commit f914837, ``make mutants`` killed 31 of the 34 rows. M012 and M027 are waived and M028 is
+listed as a known survivor, and all three are proved equivalent by eqy. Of the 30 drawn rows, 27
+are killed, and the four rows added by hand are killed. Row M013 is absent. It left the table when
+its line moved by two lines, although the line is still there, so it was never run. A row took 6 to
+122 s on a unit bench and 120 to 200 s on the top-level bench (build and run, wall time on two
+cores), and 562 s for M025, a fault that changes the model header.
 
 Tests
 -----
@@ -661,9 +670,7 @@ The rows of ``make test-long`` and the figures of seeds 2 and 3 come from the ru
 regress`` on commit f914837, which runs the long tests on seed 1 only. The figures of
 top_soft_long_tr on seeds 2 and 3 were taken by separate runs on the RTL of commit 3b00cdb, which
 commit f914837 does not change. The other figures on seed 1 come from the run of ``.ci/run`` that
-the README gives. Runs made before the soft path was added gave top_throughput an average latency
-of 815 and a maximum of 1,104 cycles, top_latency a maximum of 957, and top_commit_rate 38,122
-cycles with commits against 38,149 without (commit to swap at most 425 cycles).
+the README gives.
 
 Not covered
 -----------
