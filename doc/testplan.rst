@@ -5,7 +5,8 @@ Ugra-LDPC is tested in simulation against the transaction-level reference model,
 The hardest units (ugr_intake, ugr_regs, ugr_code, ugr_sbuf, ugr_track, ugr_bf, ugr_ms, ugr_verify,
 ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr_llr are tested
 inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
-testbench chapter and check every completion, every DRAM word and every read against the model.
+testbench chapter and check every completion, every DRAM word and every read against the model,
+apart from a few checks that the testbench derives from a rule of the specification.
 SymbiYosys proves properties of the tag table and the epoch handover, some of them only to a
 bounded depth (chapter Formal verification). The bound checkers of a unit run in every test that
 contains it.
@@ -58,7 +59,7 @@ Features
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
        top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
-       top_epoch_wrap (make test-wrap)
+       top_epoch_wrap (make test-wrap, not run to the end)
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
