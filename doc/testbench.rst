@@ -177,7 +177,7 @@ Running
 in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
 runs the long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test
 alone runs with ``make test-bench-top_<name>``. A test passes when the simulation exits cleanly,
-prints ``PASS <name>`` and no line with ERROR, FAIL or ``%Error``. A test prints PASS only when
+prints a PASS line and no line that starts with ERROR or contains FAIL or ``%Error``. A test prints PASS only when
 every check passed and at least one job completed. A case generation error or a build error fails
 every affected test.
 
@@ -195,8 +195,10 @@ must be reported.
 ``dv/tests/test_top_cases.py`` (pytest) checks that the cases still contain what their tests are named
 after: a zero syndrome with a flip in flight in the pending-flip case, a decode at the iteration
 limit ahead of hard pages in the latency case, the retry depth of the escalation cases, the hits and
-misses that the replacement order gives in the history cases, and the difference between the two
-epochs of the soft job in the soft commit case. ``dv/tests/test_top_soft_history_cases.py`` checks
+misses that the replacement order gives in the history cases, the difference between the two
+epochs of the soft job in the soft commit case, the decode at the limit of the abort case, the
+failed stage-H read of the flush case, the lost stage-S and stage-T reads of the soft-fail case and
+the pages of the latency_soft_four case. ``dv/tests/test_top_soft_history_cases.py`` checks
 that page-type-0 jobs succeed and fail at six strobes and decode less often at two, the failures and
 soft jobs of the refill case, and that every outcome and the history contents of the history order
 case stay the same when the jobs of a phase are shuffled.
@@ -407,7 +409,7 @@ top_commit_error           five commits refused by one code limit each under tra
 top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads.
                            RETIRED is read for epochs ahead of epoch 3 and round both ends of its
                            window, then for epoch 4 while its commit waits (see below)
-tb_selftest                the models without the design
+tb_selftest                the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
 top_soft_long_tr           (long list) 32 soft jobs at six strobes and a fixed 10 iterations, tR
@@ -646,8 +648,8 @@ waiting.
      - test-bench-top_soft_throughput
    * - soft decode, 32 soft jobs at six strobes and a fixed 10 iterations, tR 10,300
      - at most 4,915 cycles per codeword (3.0 Gb/s)
-     - 4,376 to 4,377 cycles per codeword (3.37 Gb/s) on seeds 1 to 3, over every SOFT completion
-       and from the fourth on
+     - 4,376 to 4,377 cycles per codeword (3.37 Gb/s) on seed 1, and on seeds 2 and 3 by separate
+       runs, over every SOFT completion and from the fourth on
      - test-long
    * - sense stall cycles, soft reads of four channels merged at once at 2/3 beat per cycle
      - 0

@@ -3,8 +3,9 @@ Test plan
 
 Ugra-LDPC is tested in simulation against the transaction-level reference model, at two levels.
 The hardest units (ugr_intake, ugr_regs, ugr_code, ugr_sbuf, ugr_track, ugr_bf, ugr_ms, ugr_verify,
-ugr_out and the RAM wrappers) have testbenches of their own, and ugr_seq and ugr_llr are tested
-inside ugr_top. The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
+ugr_out, the RAM wrappers and the reset synchronizer) have testbenches of their own. ugr_llr is
+tested with ugr_sbuf in the sbuf testbench, and ugr_seq inside ugr_top. tb_selftest checks the
+testbench models without the design (chapter Top-level testbench, section Running). The top-level tests drive every port of ``ugr_top`` with the models of the Top-level
 testbench chapter and check every completion, every DRAM word and every read against the model,
 apart from a few checks that the testbench derives from a rule of the specification.
 SymbiYosys proves properties of the tag table and the epoch handover, some of them only to a
@@ -78,7 +79,8 @@ Features
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
-top_soft_long_tr (``make test-long``) and top_commit_rate (chapter Top-level testbench, section
+top_soft_long_tr, top_throughput_long and top_commit_rate_long (``make test-long``) and
+top_commit_rate (chapter Top-level testbench, section
 Measured targets). top_throughput_rated also checks that the model's decodes of its case average at
 most three iterations, the condition of the hard-path targets. The scoreboard checks the
 invariants in every top-level test. Each admitted tag completes once, each read carries the offsets
@@ -153,8 +155,8 @@ Results
 ^^^^^^^
 
 The run of ``.ci/run`` on commit f914837 that the README gives measured the figures below over the 98
-runs of ``make test`` that leave coverage data (the unit testbenches on seeds 1 to 3 and the
-top-level tests on seed 1), the known failing top_latency_soft_cluster included. Verilator records
+runs of ``make test`` that leave coverage data (the unit testbenches and tb_selftest on seeds 1 to 3
+and the top-level tests on seed 1), the known failing top_latency_soft_cluster included. Verilator records
 one point per block of statements, so every line of a reached block counts as reached. The
 generated default code table (``ugr_code_rom.sv``) is one such block of 728 lines. The macro choice
 of the RAM wrappers is made in the package ``ugr_ram_pkg``, which coverage does not count. A hit
