@@ -78,7 +78,7 @@ SymbiYosys and Icarus Verilog are on PATH.
 | --- | --- |
 | `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
-| `make test` | unit testbenches on three seeds, top-level tests on seed 1 and the model's pytest suite, every bench built with line and user coverage |
+| `make test` | unit testbenches and the testbench self-test on three seeds, top-level tests on seed 1 and the pytest files of the model, the cases and the register header, every bench built with line and user coverage |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
@@ -93,7 +93,7 @@ SymbiYosys and Icarus Verilog are on PATH.
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take
-well over an hour on a two-core machine, and `make regress` runs them. On commit f914837 `make
+well over 90 minutes on a two-core machine, and `make regress` runs them. On commit f914837 `make
 regress` passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3
 of top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has
 not been run to the end.
@@ -108,13 +108,15 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 Every figure below was taken on commit f914837, by the make target in the last column. The best
-figures of the targets missed on earlier commits (the ugr_bf synthesis and the ugr_track and
-ugr_regs layouts) are given, with their commits, under Known issues. The simulation figures,
-coverage and mutants come from one run of `.ci/run` on a clean clone of that commit (top-level tests
-on seed 1). Commits after f914837 change only the documents and the help text of the Makefile. The
-RTL of f914837 is that of commit 3b00cdb, and only the constraints of `syn/constraint.sdc` and the
-macro halo and utilization of ugr_code in `syn/config.mk` differ. The chapters Top-level testbench,
-Reference model, Timing and Layout give the details.
+figures of the targets missed on earlier commits (the ugr_bf synthesis, the whole-design timing and
+the ugr_track and ugr_regs layouts) are given, with their commits, under Known issues. The
+simulation figures of seed 1, coverage, the mutants and the proofs come from one run of `.ci/run` on
+a clean clone of that commit. The rows marked `regress` and the figures of seeds 2 and 3 come from
+`make regress` on the same commit. Commits after f914837 change only the documents and the help text
+of the Makefile. The RTL of f914837 is that of commit 3b00cdb. Between the two, the top-level
+testbench gained tests, and among the inputs of synthesis and layout only the constraints of
+`syn/constraint.sdc` and the macro halo and utilization of ugr_code in `syn/config.mk` differ. The
+chapters Top-level testbench, Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -126,13 +128,13 @@ Reference model, Timing and Layout give the details.
 | latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
 | the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 841 over 253 hard codewords | `test-bench-top_latency_soft` |
 | the fourth of four hard pages landing while ugr_ms drains a soft decode of 10 iterations | at most 1,500 | 1,034 | `test-bench-top_latency_soft_four` |
-| soft decode, fixed 10 iterations, default code, four soft jobs queued, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
+| soft decode, fixed 10 iterations, default code, 16 soft jobs submitted at once to keep the four soft slots full, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
 | the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,376 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
-| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685) | none set (aim none) | 0, 0 and 0 | `floor` |
+| min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685, the min-sum limit with the earlier magnitude cap of 15) | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.55 % higher (38,091 cycles against 38,300) | `test-bench-top_commit_rate` |
 | the same over 800 codewords, 19 commits | within 2 % | 0.13 % higher (177,232 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
@@ -155,12 +157,12 @@ The synthesis figures are without placement or wire parasitics.
 
 ## Known issues
 
-Each line is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-does not meet the release criteria of the specification in full: only ugr_out, ugr_llr and
+Each item is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
+does not meet the release criteria of the specification in full. Only ugr_out, ugr_llr and
 ugr_intake pass `make pnr`, the design has no layout and no timing figure after buffering as a
 whole, and no top-level test has been run on a netlist. The items below give each of these.
 
-- top_latency_soft_cluster fails: when eight soft-bound jobs' own decodes at the ugr_bf iteration
+- top_latency_soft_cluster fails. When the decodes of eight soft-bound jobs at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
   cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held
   by a failing decode, and the decodes of that case average 4.15 iterations, outside the
@@ -173,43 +175,45 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to
   a narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the
   same value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The
-  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
+  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI. The header of
+  `known_survivors.tsv` calls its rows survivors that still need a killing test, although its one
+  row is proved equivalent.
 - The mutant table breaks its own rules in two places. Row M013 (a cast of a one-bit operand in
   ugr_intake to a narrower width, the form of M027) left the table when its line moved by two lines,
   although the line is still there, so it was never run and is likely a fourth equivalent mutant.
   Rows M032 to M035 were added by hand on lines of the min-sum arithmetic, not drawn by
   `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and the three above are
-  equivalent; the four added rows are killed.
-- The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` synthesizes every
-  unit, the glue with the units as black boxes, and joins them (1,977,873 cells, 807 macros with the
-  former RAM tiling, 468,137 um2), because one Yosys run over the design ran out of memory on 24
-  GiB. Timing the joined netlist was still in `repair_design` after 80 minutes at 9.3 GiB. By hand
-  without that step, the port paths meet 450 MHz with +755 ps or more and every path between two
-  units has +880 ps or more, but one unbuffered macro write-enable net in ugr_ms shows -2,022 ps
-  (buffered in the unit run). Two attempts have been made, and the timing chapter has the figures,
-  which no make target measures.
+  equivalent. The four added rows are killed.
+- The whole design has no timing figure after buffering. On commit e1f0ec0, `make synth
+  UNIT=ugr_top` synthesized every unit, the glue with the units as black boxes, and joined them
+  (1,977,873 cells, 807 macros with the former RAM tiling, 468,137 um2), because one Yosys run over
+  the design ran out of memory on 24 GiB. Timing the joined netlist was still in `repair_design`
+  after 80 minutes at 9.3 GiB. Timed by hand without that step, the port paths meet 450 MHz with
+  +755 ps or more and every path between two units has +880 ps or more, but one unbuffered macro
+  write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run). Two attempts have been
+  made, and the timing chapter has the figures, which no make target measures.
 - ugr_bf keeps the synthesis figure of commit e1f0ec0 (`make synth UNIT=ugr_bf`, 882,967 cells,
-  +967 ps). A flat run on commit
-  8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run with `ABC_AREA=1` on commit
-  3b00cdb was stopped in ABC to keep memory free for a layout. After those two attempts it was not
-  run on commit f914837. ugr_bf has changed since e1f0ec0: named widths in ugr_bf_dec, which eqy
-  proves equivalent (chapter Formal verification), and the drain FIFO and line helpers now shared
-  with ugr_ms, whose equivalence proof is in no chapter or make target.
-- Layout misses: ugr_track routes every net with no DRC violation and meets setup at both corners in
-  its first layout (commit 8dacb1e, `make pnr UNIT=ugr_track NUM_CORES=5`: +824 ps setup, hold +61
+  +967 ps). A flat run on commit 8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run
+  with `ABC_AREA=1` on commit 3b00cdb was stopped in ABC to keep memory free for a layout. After
+  those two attempts it was not run on commit f914837. ugr_bf has changed since e1f0ec0. Its named
+  widths in ugr_bf_dec are proved equivalent to commit 8dacb1e by eqy (chapter Formal verification),
+  but the drain FIFO and line helpers now shared with ugr_ms have no equivalence proof in any
+  chapter or make target.
+- Layout misses. ugr_track routes every net with no DRC violation and meets setup at both corners in
+  its first layout (commit 8dacb1e, `make pnr UNIT=ugr_track NUM_CORES=5`, +824 ps setup, hold +61
   ps at WC), but misses hold at the fast corner by 0.4 ps on the chip enable of a history RAM macro.
   Its routed netlist passes `make gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000`
   (100,000 cycles and a reset window, 9 of 9 outputs). Its second layout, with a hold margin of 20
-  ps, and the second ugr_regs layout, with a wider macro halo, were cut off in detailed routing when
-  the machine they ran on was shut down (1,555 and 291 violations left to repair). The best ugr_regs
-  figures are those of global routing in its first attempt (+454 ps setup, +0.14 ps hold at the slow
-  corner). The detailed router of ugr_code (326.7 um die, 81 macros) held 24 GiB at 10 % of its
-  first pass, more than this machine has, and was stopped there; after global routing it had +263 ps
-  of setup and +29.6 ps of hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to
-  883,000 cells after synthesis) are beyond what the 24 GiB machine of these runs can route, and
-  ugr_top has no layout. ugr_track and ugr_regs were laid out with the former input delays, counted
-  from the ideal clock edge (chapter Layout, section Input delays).
-- Gate level: the replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
+  ps, and the second ugr_regs layout, with a wider macro halo, were stopped in detailed routing
+  before they finished (1,555 and 291 violations left to repair). The best ugr_regs figures are
+  those of global routing in its first attempt, whose commit was not recorded (+454 ps setup, +0.14
+  ps hold at the slow corner). The detailed router of ugr_code (326.7 um die, 81 macros) held 24 GiB
+  at 10 % of its first pass, all the memory of the machine of these runs, and was stopped there.
+  After global routing it had +263 ps of setup and +29.6 ps of hold slack. ugr_seq, ugr_sbuf,
+  ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what a 24 GiB
+  machine can route, and ugr_top has no layout. ugr_track and ugr_regs were laid out with the former
+  input delays, counted from the ideal clock edge (chapter Layout, section Input delays).
+- Gate level. The replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
   (f914837) have been replayed in whole and that of ugr_track (8dacb1e) in part. No top-level test
   has been run on a netlist.
@@ -217,60 +221,61 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   reaches a data path. The flops that drive those enables are already held low by the asynchronous
   reset, and the gate keeps the random state of simulation before the first clock edge from writing
   the RAMs. It was kept because the equivalence setup cannot prove its removal.
-- Findings of code reads that are not applied, because they came after the figures above were taken
-  (the design review chapter, section Findings of the code read, lists them): a dead output of
-  ugr_regs_tables, constants of the error counters declared in three places, two comments that
-  contradict their code, register-map constants of ugr_pkg that the RTL does not use, widths written
-  as numbers, flop and stage names outside the house style, input-to-output paths of ugr_out and
-  ugr_regs that the unit chapters do not state, two drain units that are three quarters the same
-  code, hand-written flop FIFOs beside the FIFO modules, a lint waiver on `rst_n` that covers every
-  file, and unit testbench verdicts that do not fail on an ERROR line alone. From an earlier read:
-  the frame table of ugr_ms_post is a flop array rather than a RAM wrapper, the checkers of ugr_bf
-  and ugr_ms and of the drain FIFO name 58 assertions `a_*` rather than with the `ugr_` prefix, and
-  the top-level testbench checker 19 more, and about half of the RTL comments are short labels
-  against roughly three quarters in the house style.
+- The findings of the code reads are not applied in release 1.0, because a change to the RTL would
+  invalidate the measured results. The chapter Design review, section Findings of the code read,
+  lists them. They include a dead output of ugr_regs_tables, constants of the error counters
+  declared in three places, two comments that contradict their code, register-map constants of
+  ugr_pkg that the RTL does not use, widths written as numbers, and flop and stage names outside the
+  house style. The input-to-output paths of ugr_out and ugr_regs are not stated in the unit
+  chapters, two drain units are three quarters the same code, hand-written flop FIFOs stand beside
+  the FIFO modules, and a lint waiver on `rst_n` covers every file. Unit testbench verdicts do not
+  fail on an ERROR line alone. The frame table of ugr_ms_post is a flop array rather than a RAM
+  wrapper. The checkers of ugr_bf and ugr_ms and of the drain FIFO name 58 assertions `a_*` rather
+  than with the `ugr_` prefix, and the top-level testbench checker names 19 more. About half of the
+  RTL comments are short labels, against roughly three quarters in the house style.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
 - The formal proofs of admission order, progress and the admission epoch are bounded (depths 9 to
-  15), and the unbounded tag-table proof assumes that a full acceptance queue takes no push. The
+  15), and the unbounded tag-table proof assumes that a full channel queue takes no push. The
   segment count of the sense buffer has no proof. Under load, two proofs need more than the default
-  480 s per proof; CI runs them with a longer limit.
+  limit of 480 s per proof, and CI runs them with a longer limit.
 - top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are
   live) needs about 176 million cycles, more than a day of simulation, and has not been run to the
   end. Every commit compiles the code (about 2,700 cycles) even when the code is unchanged, which
-  the interface allows and which sets the length of that test.
-- Test limitations: the soft-load cycle count is measured only in the ugr_sbuf testbench;
+  the interface allows and which sets the length of that test. The interface chapter's rules for
+  EPOCH.valid at the epoch wrap and for the cycles from an epoch's last completion to RETIRED and
+  DRAIN were read from the RTL, and no test checks them.
+- Test limitations. The soft-load cycle count is measured only in the ugr_sbuf testbench.
   top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
-  stimulus, and only top_history_order has meetings whose outcome does not depend on order; the
-  tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals;
-  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation (a
-  pytest check fails if a model change loses it); several of the FIFO underflow assertions added to
-  the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check; the hard-latency
-  figure that every top-level test prints is checked against 1,500 cycles only in the latency and
-  throughput tests, and reaches about 16,000 cycles in tests with commits, held reads or soft work,
-  where it is no target; no chapter states and no test measures the shortest tR at which the hard
-  path keeps full rate (top_throughput_short_tr runs tR 500 to 3,000); no chapter states the
-  worst-case hard latency as a function of the iteration limit (the ugr_bf chapter gives only the
-  decode time at the limit); no top-level test commits new decoder settings (CODE_BF,
-  CODE_BF_THRESH or CODE_MS) under traffic; `sw/test_ugr_regs.py` checks the register header against
-  the register map of ugr_pkg, which the RTL does not use for its decode, so the header could
-  disagree with the RTL without a failure. In top_retired_ahead, epoch 3 has
-  retired before its first RETIRED poll, so the check of DRAIN while it drains does not run there,
-  and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the draining slot
-  would go unseen. The interface chapter's rules for EPOCH.valid at the epoch wrap and for the
-  cycles from an epoch's last completion to RETIRED and DRAIN were read from the RTL, and no test
-  checks them (top_epoch_wrap has not run to the end).
-- Behaviour at the ports that the interface chapter now states but a user may not expect, each read
-  from the RTL and left for a later change: a min-sum iteration limit of 0 is accepted by a commit
+  stimulus, and only top_history_order has meetings whose outcome does not depend on order. The
+  tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals.
+  top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation, and a
+  pytest check fails if a model change loses it. Several of the FIFO underflow assertions added to
+  the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check. In top_retired_ahead,
+  epoch 3 has retired before its first RETIRED poll, so the check of DRAIN while it drains does not
+  run there, and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the
+  draining slot would go unseen.
+- Unmeasured figures. The hard-latency figure that every top-level test prints is checked against
+  1,500 cycles only in the latency and throughput tests, and it is no target in tests with commits,
+  held reads or soft work, where it reaches 16,257 cycles in top_commit_shadow (seed 1 in `.ci/run`
+  on commit e895dce, whose RTL and tests are those of f914837). No chapter states and no test
+  measures the longest tR at which the hard path keeps full rate (the throughput tests run tR of at
+  most 3,000). No chapter states the worst-case hard latency as a function of the iteration limit
+  (the ugr_bf chapter gives only the decode time at the limit). No top-level test commits new
+  decoder settings (CODE_BF, CODE_BF_THRESH or CODE_MS) under traffic. `sw/test_ugr_regs.py` checks
+  the register header against the register map of ugr_pkg, which the RTL does not use for its
+  decode, so the header could disagree with the RTL without a failure.
+- Behaviour at the ports that the interface chapter states but a user may not expect, each read
+  from the RTL and left for a later change. A min-sum iteration limit of 0 is accepted by a commit
   and runs as 64 iterations, and a decode that runs all 64 reports 0 iterations (the Algorithms
-  chapter gives 1 to 63); a quiesce or abort of a channel that is already quiescing and idle raises
-  no CHAN_IDLE; an abort does not stop a READ already in the issue pipeline, which is presented a
-  few cycles later and then cancelled; write responses are matched to writes in address order with
+  chapter gives 1 to 63). A quiesce or abort of a channel that is already quiescing and idle raises
+  no CHAN_IDLE. An abort does not stop a READ already in the issue pipeline, which is presented a
+  few cycles later and then cancelled. Write responses are matched to writes in address order with
   `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
-  that write; a cancel or flush marker with `tlast` low discards the beats that follow it up to the
+  that write. A cancel or flush marker with `tlast` low discards the beats that follow it up to the
   next `tlast`.
-- Build scripts: a single bench target (`make test-bench-<name>`) writes FAIL into its result files
+- Build scripts. A single bench target (`make test-bench-<name>`) writes FAIL into its result files
   but exits 0 on a build error, a failing seed or an unknown bench name, so only `make test`, whose
   summary step reads those files, fails on them. The figures of the table above were read from the
   result files of those targets. The code files `dv/tests/cases/code_r16.txt` and `code_r20.txt` are
@@ -280,13 +285,13 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   `dv/tests/build.sh` records a build as passed without checking that the simulator binary exists,
   so a build interrupted after Verilator (as under `make -n`) is kept as passed, and every test run
   on it then fails with a missing executable. `.ci/run` installs the Debian and Python packages, but
-  only checks that the other tools are on PATH and does not check the solvers or the Python version,
-  whose absence fails later in a target.
-- `.ci/run` is over its aims: the specification aims the full CI at half an hour, and on a two-core
-  machine it is meant to take 60 minutes and must stay under 90. On commit f914837, on a clean clone
-  with an empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and simulation
-  ran on the other six, it took 88.5 minutes (5,308 s), just under the limit of 90, with the results
-  above (114 passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the same
-  commit, in which other jobs could also run on those two cores and the machine was swapping, took
-  96 minutes (5,771 s) with the same results. The mutants take about 32 minutes of it, and a
+  it only checks that the other tools are on PATH and does not check the solvers or the Python
+  version, whose absence fails later in a target.
+- `.ci/run` is over its aims. The specification aims the full CI at half an hour, and the project
+  aims it at 60 minutes on a two-core machine, with 90 minutes as its limit. On commit f914837, on a
+  clean clone with an empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and
+  simulation ran on the other six, it took 88.5 minutes (5,308 s), just under that limit, with the
+  results above (114 passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the
+  same commit, in which other jobs could also run on those two cores and the machine was swapping,
+  took 96 minutes (5,771 s) with the same results. The mutants take about 32 minutes of it, and a
   top-level row that changes the model's header rebuilds the whole top-level bench.
