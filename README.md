@@ -76,7 +76,7 @@ SymbiYosys and Icarus Verilog are on PATH.
 
 | Command | What it does |
 | --- | --- |
-| `make -k -j3 --output-sync=target lint test elab` | the test command: lint, every test and Yosys elaboration side by side; `.ci/run` runs it beside `make formal` and then runs `make coverage` and `make mutants` |
+| `make -k -j3 --output-sync=target lint test elab` | the test command, which runs lint, every test and Yosys elaboration side by side. `.ci/run` runs it beside `make formal` and then runs `make coverage` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
 | `make test` | unit testbenches and the testbench self-test on three seeds, top-level tests on seed 1 and the pytest files of the model, the cases and the register header, every bench built with line and user coverage |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
@@ -87,7 +87,7 @@ SymbiYosys and Icarus Verilog are on PATH.
 | `make test-wrap` | top_epoch_wrap, about 176 million cycles (outside CI and `make regress`) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
-| `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7; `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
+| `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7. `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
 | `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
@@ -139,17 +139,17 @@ chapters Top-level testbench, Reference model, Timing and Layout give the detail
 | the same over 800 codewords, 19 commits | within 2 % | 0.13 % higher (177,232 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps; every other unit +762 ps or more; ugr_bf not run on f914837 (known issue) | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps, and every other unit +762 ps or more. ugr_bf was not run on f914837 (known issue) | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 537 | `elab` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared; the whole testbench run for four units, 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared, over the whole testbench run for four units and over 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,055 of 5,070), 99.1 % branches (2,792 of 2,818), 22 of 22 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed; M012 and M027 waived and M028 listed, all three proved equivalent by eqy | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores) | none set | 6 to 122 s on a unit bench, 120 to 200 s on the top-level bench, and 562 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 9 of 9 (three unbounded proofs, three bounded at depths 9 to 15, three covers) | `formal` |
 
