@@ -602,7 +602,7 @@ waiting.
      - test-bench-top_throughput
    * - hard latency, same run
      - at most 1,500 cycles
-     - maximum 1,065
+     - average 800, maximum 1,065
      - test-bench-top_throughput
    * - sense stall cycles and hard latency, 800 codewords
      - 0, at most 1,500 cycles
@@ -610,12 +610,13 @@ waiting.
      - test-long
    * - sense stall cycles, tR 500 to 3,000, 160 codewords
      - 0
-     - 0 on every port, latency maximum 771 and 940 on seeds 2 and 3 (average 672 and 782)
+     - 0 on every port, latency maximum 795 on seed 1 (average 664), and 771 and 940 on seeds 2
+       and 3 (average 672 and 782)
      - test-bench-top_throughput_short_tr
    * - sense stall cycles and hard latency, tR 2,000 to 3,000, 160 codewords at 2.94 iterations on
        average in the model
      - 0, at most 1,500 cycles
-     - 0 on every port, average 794, maximum 1,057 on seed 1 (maximum 938 to 1,057 on seeds 1 to 3)
+     - 0 on every port, average 794, maximum 1,057 on seed 1 (maximum 991 and 938 on seeds 2 and 3)
      - test-bench-top_throughput_rated
    * - hard latency behind a decode at the iteration limit
      - at most 1,500 cycles
