@@ -115,9 +115,10 @@ decoded codeword on the engine's ``bf_verify_dec_*`` stream, pair 0 to the last 
 the last pair. ugr_seq then waits for the verifier's verdict for that tag.
 
 ugr_bf drops a job whose abort bit is set at its next pass boundary and reports it aborted, with zero
-iterations and corrected bits. An erased result has converged clear and still carries the load
-syndrome weight and the ones count. A drain starts only after its result has been taken, and a clean
-codeword, which needs no decode engine, drains on whichever stream is idle.
+iterations. The corrected bits of an aborted result count the bits changed so far, and ugr_seq ignores
+them. An erased result has converged clear and still carries the load syndrome weight and the ones
+count. A drain starts only after its result has been taken, and a clean codeword, which needs no
+decode engine, drains on whichever stream is idle.
 
 Column lists
 ------------
@@ -148,12 +149,12 @@ before the first pair is taken, the verdict six cycles after the last pair, and 
 are owed at a time.
 
 ``seq_out_cmd_*`` hands a finished job to ugr_out. With ``write_data`` set, ugr_out writes the slot to
-DRAM, frees the slot after its last W beat, and queues the completion on the job's channel after the
-job's last write response. With ``slot_valid`` set and ``write_data`` clear, the slot is freed at once.
-Without data the completion is queued at once. When a completion is queued for an admitted job,
-``out_regs_live_dec_*`` (valid-only) names the job's slot. At the completion handshake,
-``out_intake_tag_free`` (valid-only, one bit per tag) frees the tag in the same cycle, so a new request
-with that tag is accepted in the next cycle.
+DRAM, frees the slot once the read of its last column has been issued, and queues the completion on
+the job's channel after the job's last write response. With ``slot_valid`` set and ``write_data``
+clear, the slot is freed at once. Without data the completion is queued at once. When a completion is
+queued for an admitted job, ``out_regs_live_dec_*`` (valid-only) names the job's epoch slot. At the
+completion handshake, ``out_intake_tag_free`` (valid-only, one bit per tag) frees the tag in the same
+cycle, so a request with that tag accepted from the next cycle on starts a new job.
 
 Tables and events
 -----------------
@@ -162,7 +163,7 @@ Tables and events
 ``regs_seq_retry_offsets`` holds the offsets ``RETRY_RD_LATENCY`` cycles later. The row counts, soft
 settings and timeouts are static outputs of ugr_regs. The error and status inputs of ugr_regs are
 one-cycle pulses per event, one bit per channel where they are vectors, except
-``seq_regs_chan_synced``, which is a level per channel.
+``seq_regs_chan_synced``, ``intake_regs_chan_state`` and ``track_regs_clear_busy``, which are levels.
 
 Level tracking
 --------------
@@ -208,8 +209,8 @@ plane reads of ugr_bf, and ugr_sbuf serves at most one request of each kind per 
 
 Before the first soft read of a load, ugr_ms sends ``ms_llr_table_*`` (valid-only, an
 ``llr_rd_req_t`` with the job's slot, page type and bucket), at least ``LLR_RD_LATENCY + 1`` cycles
-ahead. ugr_llr forwards it on ``llr_regs_table_*`` and holds the row that returns until the next
-request. It maps every lane's region {h, d} through that row and passes the column to
+ahead. ugr_llr forwards it on ``llr_regs_table_*`` (valid-only) and holds the row that returns until
+the next request. It maps every lane's region {h, d} through that row and passes the column to
 ``llr_ms_col_*`` (valid-only, a ``soft_col_t``) after a fixed delay.
 
 Min-sum decoder
