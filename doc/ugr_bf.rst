@@ -79,8 +79,9 @@ Decode engine
 
 An engine first reads the ten syndrome row pairs of its buffer into its syndrome register (10
 cycles). It then issues one slot per cycle with no gaps, pair 0 to ceil(C / 2) - 1 in each pass. A slot
-reads the decision RAM and requests its column lists in the same cycle, and both arrive two cycles
-later. The slot pipeline is given below, with stage n holding the slot issued n cycles earlier.
+requests its column lists at issue and reads the decision RAM one cycle later, so both arrive two
+cycles after issue. The slot pipeline is given below, with stage n holding the slot issued n cycles
+earlier.
 
 =====  ===========================================================================================
 Stage  Work
@@ -93,9 +94,9 @@ Stage  Work
 5      add W where x differs from y, compare with the threshold, flip, rotate the flips back by
        shift bits 7 to 5
 6      rotate back by shift bits 4 to 0, add (XOR) each circulant's flips into its row of the
-       syndrome register, check the stop rule
-7      count the ones of each new x XOR y in groups of 16
-8      sum the groups, write the decisions and counts back, update the corrected-bit total
+       syndrome register, check the stop rule, count the ones of each new x XOR y in groups of 16
+7      sum the groups
+8      write the decisions and counts back, update the corrected-bit total
 =====  ===========================================================================================
 
 Stage 3 reads the syndrome register and stage 6 writes it. A flip decided in slot t therefore reaches
@@ -115,7 +116,8 @@ iteration limit L, or otherwise when the abort bit of the tag is set. It then se
 down the pipeline in place of the slot. The token first gets the same stop-rule check as a slot, so a
 decode that converges before the limit or the abort still reports converged. A limit token that fails
 the check waits for the pipeline to empty and reports converged when the final syndrome is zero, with
-L iterations. An abort token that fails it reports aborted, with zero iterations and corrected bits.
+L iterations. An abort token that fails it reports aborted, with zero iterations and the corrected bits
+counted so far, which ugr_seq does not pass on.
 The abort bit is sampled one cycle before the pass boundary.
 
 The corrected-bit count is the sum over the columns of the ones of x XOR y. Each column's count is
@@ -139,14 +141,14 @@ Timing
 
 The stage plan keeps each stage near 20 gate levels at 450 MHz. The row select (20 to 1 under a
 registered one-hot select) and the rotators (three and five levels of 2 to 1 multiplexers) are split
-between stages 3 and 4. The five-input count, the weight add and the threshold compare share stage 5
-with three rotator levels, and stage 6 holds the other five levels, the row scatter (at most ten
-sources) and the syndrome XOR. The zero flag of the 5,120-bit syndrome register is registered before
-use. The popcounts for the corrected bits and the load syndrome weight are split over two stages
-and summed by balanced adder trees. After synthesis the unit meets 450 MHz at the slow corner with
-+967 ps of setup slack (``make synth UNIT=ugr_bf``, flat, on the RTL of commit e1f0ec0), and a
-hierarchical run on older RTL (``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``) gave
-+941 ps.
+between stages 3 and 4, and stage 4 ends with the five-input count. The weight add and the threshold
+compare share stage 5 with three rotator levels, and stage 6 holds the other five levels, the row
+scatter (at most ten sources) and the syndrome XOR. The zero flag of the 5,120-bit syndrome register
+is registered before use. The popcounts for the corrected bits and the load syndrome weight are
+split over two stages and summed by balanced adder trees. After synthesis the unit meets 450 MHz at
+the slow corner with +967 ps of setup slack (``make synth UNIT=ugr_bf``, flat, on the RTL of commit
+e1f0ec0), and a hierarchical run on older RTL
+(``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1``) gave +941 ps.
 The Timing chapter gives the figures and the worst paths.
 
 ==================================  ============================================================
@@ -157,7 +159,7 @@ dispatch and syndrome fetch         11
 decode stopping before slot t       t + 16
 result                              2 once ugr_seq is ready
 drain                               ceil(C / 2) + 2 at full ready
-decode at the iteration limit L     L x ceil(C / 2) + 16
+decode at the iteration limit L     L x ceil(C / 2) + 10
 ==================================  ============================================================
 
 ``make test-bench-tb_bf`` measures 45 to 52 cycles from the page count of ugr_llr to the result,

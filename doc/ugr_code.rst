@@ -106,9 +106,9 @@ Order  Cause                    Rule
 
 On success the slot's ``code_slot_cfg`` entry is written in the cycle that ``code_regs_compile_done``
 rises, with R, C = R + 129, the circulant count, the number of layer-list entries and the settings
-registers. On failure the entry is unchanged, but the slot's column lists may have been partly
-rewritten, so the slot must not be used. This is safe because only the staging slot, which has no
-live job, is ever compiled.
+registers. On failure the entry is unchanged, but the slot's column lists may have been rewritten,
+so the slot must not be used. This is safe because only the staging slot, which has no live job, is
+ever compiled.
 
 Layer list
 ----------
