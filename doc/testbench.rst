@@ -522,7 +522,7 @@ stages H, R and T, because its stage-S read goes to ugr_ms. A RETRY job adds its
 and one decode at its reported iterations. A CLEAN page runs no decode and is not counted. The average
 must be at most 3 (2.84 in this case). The single-strobe reads of the soft jobs share one sense port,
 so they end at least one page (870 cycles) apart, which is longer than a decode at the limit (about
-746 cycles). The test takes these read ends from the ports and fails when two of them are less than
+740 cycles). The test takes these read ends from the ports and fails when two of them are less than
 750 cycles apart.
 
 A soft window runs from the last beat of a SOFT job's strobe read to its completion handshake, which
