@@ -29,9 +29,10 @@ Soft columns
 
 ``ms_llr_table_*`` is passed to ``llr_regs_table_*`` unchanged in the same cycle. The row that ugr_regs
 returns ``LLR_RD_LATENCY`` cycles later is loaded into a held register, which the mapping uses from the
-next cycle until the next request. A load must therefore send its table request at least
-``LLR_RD_LATENCY + 1`` cycles before its first soft column arrives, and a request while columns of an
-earlier load are still arriving changes their LLRs.
+next cycle until the row of the next request replaces it. A load must therefore send its table request
+at least ``LLR_RD_LATENCY + 1`` cycles before its first soft column arrives, and a request while
+columns of an earlier load are still arriving changes the LLRs of those that arrive
+``LLR_RD_LATENCY + 1`` or more cycles after it.
 
 Each ``sbuf_llr_soft_rsp`` column leaves on ``llr_ms_col`` exactly one cycle later. Lane l of the
 column takes the LLR of entry {h, d} of the held row, where h is bit l of ``hard`` and d is bits

@@ -63,18 +63,21 @@ used for hard planes.
 After reset the free list is written with words of six ids (rows 2w and 2w + 1, groups 0 to 2) in 128
 cycles, and ``sbuf_init_done`` rises one cycle later with ``sbuf_intake_free_segs`` at 768. The list
 pops from a six-id output stage refilled from the word RAM, and pushes into a six-id input stage that
-is written to the RAM when full. When the RAM is empty, ids are popped from the input stage.
+is written to the RAM when a push finds it full. While the output stage is empty, ids are popped from
+the input stage. The output stage is refilled in the second cycle after its last id is popped, and a
+pop in the cycle between waits unless the input stage holds an id.
 
 Reservation, fill and release
 -----------------------------
 
 A reservation subtracts its segments from the free count at once and queues {tag, segs}. The fill
-engine pops one id per cycle into the map row of the head tag and rewrites the whole row in both map
-copies at every step, because the register files have no write mask. A tag's map is ready when its
+engine pops one id per cycle into the map row of the head tag and rewrites the whole row in all three
+map copies at every step, because the register files have no write mask. A tag's map is ready when its
 fill has finished and no release of the tag is waiting. ``sbuf_seq_plane_ready`` is a register copy of
-this state, so its bit rises one cycle after the last id of the fill is written. A release clears the
-bit in the next cycle. A plane of 19 segments is therefore ready 22 cycles after its reservation when
-no other fill is queued, and queued fills finish one plane every segment count plus one cycles.
+this state, so its bit rises two cycles after the cycle that writes the last id of the fill. A release
+clears the bit in the next cycle. When no pop waits, a plane of 19 segments is therefore ready 22
+cycles after its reservation if no other fill is queued, and queued fills finish one plane every
+segment count plus one cycles.
 
 A release is queued only when the tag has a reservation that is not yet released (a job aborted
 before admission has none). The walk of the head release starts when the tag's map is filled and no
@@ -106,11 +109,11 @@ page with another strobe index                page discarded, read marked failed
 ============================================  ===============================================
 
 A page must have exactly C x 4 beats. A tlast before beat C x 4 - 1, or no tlast on it, makes the page
-malformed. Beats after the last expected one are discarded. ``sbuf_regs_malformed`` pulses at the tlast
-of every malformed page. After every page the next expected strobe index is the page's index plus one,
-so one skipped strobe costs one malformed page. The page whose index is the read's last (N - 1) ends
-the read: READ_OK when every page of the read was well formed and had the expected index, otherwise
-READ_MALFORMED. A page with an index above N - 1 never ends the read.
+malformed. Beats after the last expected one are discarded. ``sbuf_regs_malformed`` pulses in the cycle
+after the tlast of every malformed page. After every page the next expected strobe index is the page's
+index plus one, so one skipped strobe costs one malformed page. The page whose index is the read's last
+(N - 1) ends the read: READ_OK when every page of the read was well formed and had the expected index,
+otherwise READ_MALFORMED. A page with an index above N - 1 never ends the read.
 
 A line is written when its page has the expected index, the page is still well formed and the tag's
 abort bit is clear at the beat that completes the line. A line of a read with ``to_soft`` set is

@@ -102,7 +102,7 @@ A request accepted in the cycle of the pulse is therefore applied before the cle
 once the flag has fallen sees the empty history.
 
 Changing the group shift does not clear the history. Entries written under the old shift keep their
-keys, so firmware should clear the history after it changes the shift.
+keys, so firmware clears the history with the same HIST_CFG write that changes the shift.
 
 Observations
 ------------
