@@ -2,7 +2,7 @@ ugr_ms
 ======
 
 ugr_ms is the layered offset min-sum decoder of the soft path. It keeps the posteriors of a codeword
-in one of two posterior sets, so that the next codeword loads and the last one drains while the
+in one of two posterior sets, so that the next codeword loads, or the last one drains, while the
 layer pipeline decodes the current one. The layer pipeline takes one entry of the layer list per
 cycle, which is two circulants (an even and an odd column) across 256 lanes. The arithmetic is the
 one in the chapter Algorithms, section Min-sum decode, and the interface rules are those of the
@@ -85,8 +85,9 @@ front and whose columns have no write in flight. It marks those columns pending 
 one bit per column, and the write of phase 2 clears them. Entries of a layer may therefore issue out of
 list order. This does not change the result, because a layer reads every posterior as the earlier
 layers left it, and the index that marks the position of min1 is the entry's place in the list, not
-its place in the issue order. A layer starts only while fewer than three layers are open between the
-issue stage and the end of phase 2. The issue stage also waits when the Q memory could overflow.
+its place in the issue order. A layer starts only while fewer than three layers are open, a layer
+being open from its first issue until phase 2 takes its last entry. The issue stage also waits when
+the Q memory could overflow.
 
 =====  ==========================================================================================
 Stage  Work
@@ -104,16 +105,17 @@ c4     write Q, the old decision and h to the Q memory, the signs of Q to the si
 p1     for the head of the Q memory and the summary of its layer: new message and
        P = sat(Q + Rnew, 31)
 p2     write P and h back in the frame of this circulant and set the frame to its shift, clear the
-       scoreboard, add the decisions into the parity of the layer
-p3     layer parity check, decision changes, iteration verdict; ones of the decisions XOR h in
-       groups of 16
-p4     sum the groups into the corrected-bit count
+       scoreboard, add the decisions into the parity of the layer, compare them with the old
+       decisions, and count the ones of the decisions XOR h in groups of 16
+p3     layer parity check and iteration verdict, the groups summed per circulant
+p4     add the sums into the corrected-bit count
 =====  ==========================================================================================
 
-Phase 2 (p1 onwards) takes one Q entry per cycle once the summary of its layer is complete, so a
-layer's writes start four cycles after its last issue. Entry q of a layer is written 5 + q cycles
-after the last entry of the layer issued, and a following layer can read that column from the next
-cycle. An earlier read is the hazard that the scoreboard holds off.
+Phase 2 (p1 onwards) takes one Q entry per cycle once the summary of its layer is complete and the
+entry has been read from the Q memory, which is two cycles after its write in c4. In a layer of
+three or more entries, phase 2 can therefore take the first entry four cycles after the layer's last
+issue, and entry q is written 5 + q cycles after that issue at the earliest. A following layer can
+read that column from the next cycle. An earlier read is the hazard that the scoreboard holds off.
 
 The posteriors are not rotated back. A column is stored in the frame of the circulant that last
 wrote it, and the next read rotates it by the difference of the two shifts. The frame is updated by
@@ -136,7 +138,8 @@ Memory          Wrapper       Width          Depth  Contents
 posterior       ugr_ram_1r1w  1,792          75     h and P of one column per lane, two per
                                                     set
 Q               ugr_ram_1r1w  4,145          64     Q, old decision and h of both circulants,
-                                                    and the entry's columns, shifts and flags
+                                                    and the entry's columns, shifts, place in
+                                                    its layer, iteration and flags
 sign            ugr_ram_1r1w  512            768    signs of Q of both circulants of an entry
 check           ugr_ram_1r1w  3,584          20     layer summary of each row
 ==============  ============  =============  =====  ==========================================
@@ -245,8 +248,8 @@ Design choices
   the list. With in-order issue the default code loses about 91 cycles per iteration, mostly at columns
   that three consecutive layers share, and the rate is only 1 % inside the specification's figure.
 * Posteriors are kept in the frame of their last circulant. Phase 2 then needs no rotator, and a
-  column can be read again 5 cycles after its layer's last issue rather than 7. The drain rotates the
-  decisions back instead.
+  column can be written back 5 cycles after its layer's last issue rather than 7. The drain rotates
+  the decisions back instead.
 * Early stop runs ahead into the next iteration and holds back only phase 2. The stop check therefore
   costs a few cycles per iteration rather than a pipeline drain.
 * An iteration ends at the layer that holds the last list entry, so a block row without circulants
