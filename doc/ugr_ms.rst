@@ -191,9 +191,8 @@ The issue stage waited on writes in flight for 323 cycles per codeword. On a cop
 hand with the window cut to its first entry (issue in list order) the same target took 4,868 cycles
 per codeword, with 913 stall cycles per codeword, and gave the same results.
 
-With one list entry per two circulants and no stall, a decode would take about 4,070 cycles. The
-default code has 725 circulants, but the even and odd columns of a layer are not balanced, so its
-list has 392 entries rather than 363. The testbench builds its own lists with columns shared with
+The default code has 725 circulants, but the even and odd columns of a layer are not balanced, so
+its list has 392 entries rather than the 363 of one entry per two circulants. The testbench builds its own lists with columns shared with
 the next layer first, then the others, then those shared only with the previous layer, each parity
 filled from the front and the last group aligned to the end of the layer.
 
