@@ -60,8 +60,8 @@ Admission
 
 A job is admitted normally when the active epoch is valid and the general pool holds ceil(C / 8)
 segments for the C of the active slot. Normal admissions follow the acceptance order over all four
-channels exactly. The free count from ``ugr_sbuf`` is compared one cycle ahead for each slot, and it
-shows a reservation only three cycles after its decision, so a normal decision blocks the next two
+channels exactly. The free count from ``ugr_sbuf`` shows a reservation in the second cycle after its
+decision and is compared a cycle ahead for each slot, so a normal decision blocks the next two
 decisions. Normal admissions therefore come at most once every three cycles. A normal admission
 reserves the plane and counts a live job of the captured slot.
 

@@ -117,9 +117,10 @@ Cycle  Commit step (request accepted at the edge ending cycle 0)
        first 32 cycles. A cycle with a ``ugr_seq`` table read holds the copy for one cycle.
 3      first slot write
 130    last slot write, later by one cycle for every held cycle
-end    copying clears one cycle after both the last slot write and ``code_regs_compile_done`` have
-       been seen. With a compile error the commit ends there with COMMIT_STATUS.error and cause,
-       and COMMIT_ERROR is raised. Otherwise COMMIT_STATUS.waiting is set.
+end    copying clears in the second cycle after the later of the last slot write and the
+       ``code_regs_compile_done`` pulse. With a compile error the commit ends there with
+       COMMIT_STATUS.error and cause, and COMMIT_ERROR is raised. Otherwise COMMIT_STATUS.waiting
+       is set.
 swap   in the first cycle in which waiting is set and the draining slot counts no live job, the
        staging slot becomes active, the active slot draining and the draining slot staging, the
        epoch increments, busy and waiting clear and COMMIT_DONE is raised
@@ -186,8 +187,8 @@ commands and status, the history clear pulse and busy bit against a behavioural 
 counter of the statistics window and a die clear against a behavioural ``ugr_verify`` that drives
 random data outside the latency cycle, and a reset in the middle of a commit followed by an access in
 the first cycle. One directed sequence admits a job in the swap cycle and reads RETIRED in the swap
-cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, seven
-commits in all.
+cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in seven
+rounds of two commits each.
 
 ===================  =====  ==========================================
 make target          Seeds  Result

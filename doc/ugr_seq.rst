@@ -14,7 +14,7 @@ Structure
 Module              Content
 ==================  =====================================================================
 ugr_seq             admission, initial flush, read-end, result and verdict event stages,
-                    decode dispatch, instance wiring
+                    timeout pulses to ugr_regs, instance wiring
 ugr_seq_ctx         per-tag control state and its update from the events of each cycle
 ugr_seq_read        read arbitration, issue pipeline, offsets of every stage, read ends,
                     cancels
@@ -36,7 +36,7 @@ Job state
 
 Each tag has a phase, held in flops so that the arbiters see all 64 jobs at once. Every event names
 one tag and moves that tag's phase. Events of one cycle always name different tags, since a job
-waits in exactly one phase and each phase has one way out.
+waits in exactly one phase and the ways out of a phase exclude each other.
 
 ==========  ==============================================================  ===================
 Phase       Meaning                                                         Left by
@@ -166,8 +166,8 @@ marker per channel and no read has gone out since the flush that owes it.
   returned, and ``seq_regs_flush_done`` pulses one cycle after the marker.
 
 A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
-per channel and cycle. A cancel accepted after its read ended names an old generation and changes
-nothing.
+per channel and cycle. A cancel accepted after its read ended changes nothing, because the tag is
+then no longer RD_OUT or has a read of a newer generation.
 
 Timeouts
 --------
@@ -178,8 +178,8 @@ visit where the count reaches T x 16. The sense timeout therefore fires between 
 T x 1,024 + 64 cycles after the ``rd`` handshake, and the cancel timeout the same after the
 ``rd_cancel`` handshake. A sense timeout pulses ``seq_regs_sense_timeout`` and queues the cancel. The
 read then fails when it ends, even if its last page arrives first. A cancel timeout pulses
-``seq_regs_cancel_timeout`` for the channel once, and the job waits for a flush. Zero disables
-either timeout.
+``seq_regs_cancel_timeout`` for the channel once, and the job waits until its read ends or the
+channel is flushed. Zero disables either timeout.
 
 Escalation and completion
 -------------------------
@@ -226,7 +226,7 @@ Bound checker
   announced on ``seq_sbuf_read`` before the sequencer took it, and its generation is one more than the
   tag's previous read.
 * A FLUSH request carries zero in every other field.
-* Every admitted job gets exactly one completion command, never while a read, decode or verdict of it
+* Every admitted job gets at most one completion command, never while a read, decode or verdict of it
   is pending, and the command carries the slot captured at admission.
 * Decode requests carry the captured slot. Results and verdicts arrive only for jobs that expect them.
 * ``seq_sbuf_release`` pulses exactly once per completed admitted job, one cycle after its command,
