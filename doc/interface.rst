@@ -140,7 +140,9 @@ The fields are defined in the Escalation section of the Algorithms chapter. An E
 offsets of its stage-H read and zero steps, iterations and corrected bits. An ABORTED job reports zero
 iterations and corrected bits, the steps of the reads issued so far and the offsets of its last read
 issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
-is set by any failed read of the job, and it stays set when the job is then aborted. A job with status
+is set by a sense timeout of the job and by any other failed read whose end is taken before the job's
+abort, and it stays set when the job is then aborted. A read that ends failed after the abort does not
+set it. A job with status
 CLEAN, HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other
 statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
 free with respect to submission order and tags, and a stalled completion port holds back only its own
@@ -318,9 +320,11 @@ accesses insert wait states (access cycles with ``apb_pready`` low) as follows. 
 LLR window takes 3, and a RETRY read one more for every cycle in which the block reads the RETRY table
 of a slot meanwhile, for which no bound is given. A write to a CODE register (0x1600 to 0x160C) or to
 the CODE window takes 2, a read of a CODE register 3 and a read of the CODE window 4. A read of the
-statistics window takes 4. During a commit copy, a read of the RETRY, LLR or CODE window or of a CODE
+statistics window takes 4. During a commit copy, a read of the RETRY or CODE window or of a CODE
 register is also held until the copy of its table has ended, which is no later than the cycle in which
-COMMIT_STATUS.copying clears. Reads of RETRY_CFG and LLR_CFG are not held.
+COMMIT_STATUS.copying clears. A read of the LLR window is held only in the cycles in which the copy
+reads the LLR shadow, so it can complete before the LLR copy has ended, and it returns the shadow either
+way. Reads of RETRY_CFG and LLR_CFG are not held.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
