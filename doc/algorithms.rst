@@ -61,7 +61,8 @@ decode has converged when the resulting syndrome is zero. The iteration count is
 
 Abort. A decode also stops, before a slot t that starts a pass (t mod P = 0), when the abort bit of its
 tag is set. Convergence and the iteration limit take precedence over an abort at the same boundary.
-The result of an aborted decode reports zero iterations and zero corrected bits.
+The result of an aborted decode reports zero iterations. Its corrected bits are the ones in x XOR y
+when it stopped, and they are not reported, because an aborted job completes with zero corrected bits.
 
 Result. The result carries converged, clean, erased, aborted, the iteration count, the corrected bits
 (the number of ones in x XOR y), the load syndrome weight and the ones count. Only a converged decode
@@ -96,10 +97,10 @@ load syndrome is zero and HARD when the decode converged after at least one iter
 any stage still needs the verifier's approval. A miscorrection completes UNCORRECTABLE at once, with no
 further stage.
 
-A read that fails (a malformed page, a sense timeout, a cancel, or a flush of the channel) sets the
-sense_error flag and counts as a failed decode of its stage, so escalation continues. When the read of
-stage T fails, it is repeated at the same offsets up to T_READ_TRIES times in all (package parameter,
-2), because stage S needs a complete stage-T page as its reference. When every try has failed the job
+A read that fails (a malformed page, a sense timeout or a flush of the channel) sets the sense_error
+flag and counts as a failed decode of its stage, so escalation continues. When the read of stage T
+fails, it is repeated at the same offsets up to T_READ_TRIES times in all (package parameter, 2),
+because stage S needs a complete stage-T page as its reference. When every try has failed the job
 completes UNCORRECTABLE.
 
 The completion reports the offsets and the iterations and corrected bits of the read and decode that
@@ -136,8 +137,9 @@ Min-sum decode
 
 The soft decoder is a layered offset min-sum decoder. It takes the channel LLR of every bit (5-bit two's
 complement, -16 to 15, from the region table), the code of the job's epoch, the offset O (0 to 7), the
-iteration limit L (1 to 63) and the fixed-iteration flag of that epoch. All arithmetic below is on
-integers, and ``sat(v, m)`` clamps v to the range -m to m.
+iteration limit L (1 to 63, with the rule for 0 in the section Commit and epochs of the chapter
+Interface) and the fixed-iteration flag of that epoch. All arithmetic below is on integers, and
+``sat(v, m)`` clamps v to the range -m to m.
 
 State. Each bit n has a posterior P[n], 6-bit with the range -31 to 31, loaded as the channel LLR
 clamped to -15 to 15. Each block row r and check lane i keeps the check message of every circulant of

@@ -20,6 +20,7 @@ Module             Content
 ``llr``            region-to-LLR mapping and table quantization
 ``spa``            floating-point sum-product decoder, channel LLRs of the cell model
 ``accuracy``       correction limits of both soft decoders (``make accuracy``)
+``floor``          min-sum failures below the correction limit (``make floor``)
 ``verify``         syndrome recheck and CRC check
 ``escalation``     epochs, stages H, R, T and S, completion record
 ``track``          read-level history and valley estimator
@@ -128,8 +129,7 @@ posterior       6-bit posteriors [C, 256] at that point, for checks of the arith
 
 The model keeps every check message whole rather than compressed. The two forms hold the same values,
 because a message is rebuilt from min1, min2, the position of min1 and a sign. A block row without a
-circulant is refused, because the chapter Algorithms gives it no rule although the commit limits
-allow it.
+circulant is a layer that changes nothing, as the chapter Algorithms states.
 
 ``test_ms.py`` works each rule through by hand on codes of one to four block rows with every shift
 zero, so that all 256 lanes repeat the same check: the sign of a zero Q, a repeated min1, the offset
@@ -495,7 +495,7 @@ the testbench checks steps and offsets against the reads it saw.
 =====================  ==========================================================================
 Case                   Content
 =====================  ==========================================================================
-``smoke``              every job kind on channel 0, with two retry rows per page type
+``smoke``              every job kind but placed on channel 0, with two retry rows per page type
 ``hard_traffic``       32 noise jobs per channel at sigma 12.5, averaging three iterations
 ``retry_rows``         pages clean only at retry rows 0, 3, 4 and 31, and hopeless pages with and
                        without retry rows
