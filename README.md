@@ -274,7 +274,11 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   few cycles later and then cancelled. Write responses are matched to writes in address order with
   `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
   that write. A cancel or flush marker with `tlast` low discards the beats that follow it up to the
-  next `tlast`.
+  next `tlast`. A failed read whose end is taken after the job's abort does not set sense_error.
+- The reference model refuses an iteration limit of 0 in the decoder settings of a commit, which the
+  RTL accepts as the interface chapter states. No case uses a limit of 0, so no test compares the
+  two. The comment at the top of `dv/tests/cases/smoke.toml` says that the case holds every job
+  kind, but it has no placed job.
 - Build scripts. A single bench target (`make test-bench-<name>`) writes FAIL into its result files
   but exits 0 on a build error, a failing seed or an unknown bench name, so only `make test`, whose
   summary step reads those files, fails on them. The figures of the table above were read from the
