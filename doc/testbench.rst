@@ -212,8 +212,8 @@ coverage`` reads the data that the test runs left, so no test runs twice. Every 
 through ccache, whose cache is kept in ``build/ccache`` because CI runs with an empty HOME. Job counts
 follow ``nproc``.
 
-The rest would take a two-core machine past the CI time limit, so it runs in ``make regress``: seeds
-2 and 3 of the top-level tests and the long tests. On commit f914837, ``make regress JOBS=2`` took
+The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
+top-level tests and the long tests. On commit f914837, ``make regress JOBS=2`` took
 2,278 s on 2 processes at a one-minute load average (``uptime``) between about 7 and 15, its own
 processes included. The testbench build and the case generation took 698 s of it, the seeds 1,198 s
 and the long tests 382 s. Every run passed except the known top_latency_soft_cluster, whose slowest
@@ -286,11 +286,12 @@ test is entered when seed 1 does not kill it. Every row was written by ``dv/muta
 except M032 to M035, which were added by hand on lines of the min-sum arithmetic.
 
 On commit f914837, ``make mutants`` killed 31 of the 34 rows. M012 and M027 are waived and M028 is
-listed as a known survivor, and all three are proved equivalent by eqy. Of the 30 drawn rows, 27
-are killed, and the four rows added by hand are killed. Row M013 is absent. It left the table when
-its line moved by two lines, although the line is still there, so it was never run. A row took 6 to
-122 s on a unit bench and 120 to 200 s on the top-level bench (build and run, wall time on two
-cores), and 562 s for M025, a fault that changes the model header.
+listed as a known survivor, and all three are proved equivalent by eqy. Of the 30 drawn rows, 27 are
+killed, and the four rows added by hand are killed. Row M013 is absent. It left the table when its
+line moved by two lines, although the line is still there, so it was never run. In the run of
+``.ci/run`` on two cores with no other build or simulation on the machine, a row took 4 to 52 s on a
+unit bench and 53 to 89 s on the top-level bench (build and run, wall time), and 197 s for M025, a
+fault that changes the model header.
 
 Tests
 -----

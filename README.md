@@ -92,8 +92,8 @@ SymbiYosys and Icarus Verilog are on PATH.
 | `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
-of the top-level tests and the long tests are outside CI, because with them `.ci/run` would take
-well over 90 minutes on a two-core machine, and `make regress` runs them. On commit f914837 `make
+of the top-level tests and the long tests are left to `make regress`, to keep `.ci/run` within its
+time aims. On commit f914837 `make
 regress` passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3
 of top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has
 not been run to the end.
@@ -110,8 +110,8 @@ contains, what is known not to work in it and what it leaves out.
 Every figure below was taken on commit f914837, by the make target in the last column. The best
 figures of the targets missed on earlier commits (the ugr_bf synthesis, the whole-design timing and
 the ugr_track and ugr_regs layouts) are given, with their commits, under Known issues. The
-simulation figures of seed 1, coverage, the mutants and the proofs come from one run of `.ci/run` on
-a clean clone of that commit. The rows marked `regress` and the figures of seeds 2 and 3 come from
+simulation figures of seed 1, coverage, the mutants and the proofs come from the runs of `.ci/run`
+on clean clones of that commit, which gave the same results (Known issues, last item). The rows marked `regress` and the figures of seeds 2 and 3 come from
 `make regress` on the same commit. Commits after f914837 change only the documents and the help text
 of the Makefile. The RTL of f914837 is that of commit 3b00cdb. Between the two, the top-level
 testbench gained tests, and among the inputs of synthesis and layout only the constraints of
@@ -150,7 +150,7 @@ chapters Top-level testbench, Reference model, Timing and Layout give the detail
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,055 of 5,070), 99.1 % branches (2,792 of 2,818), 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
-| cost of one mutant (build and run, wall time on two cores) | none set | 6 to 122 s on a unit bench, 120 to 200 s on the top-level bench, and 562 s for a fault that changes the model header (M025) | `mutants` |
+| cost of one mutant (build and run, wall time on two cores, no other build or simulation on the machine) | none set | 4 to 52 s on a unit bench, 53 to 89 s on the top-level bench, and 197 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 9 of 9 (three unbounded proofs, three bounded at depths 9 to 15, three covers) | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
@@ -291,11 +291,11 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   on it then fails with a missing executable. `.ci/run` installs the Debian and Python packages, but
   it only checks that the other tools are on PATH and does not check the solvers or the Python
   version, whose absence fails later in a target.
-- `.ci/run` is over its aims. The specification aims the full CI at half an hour, and the project
-  aims it at 60 minutes on a two-core machine, with 90 minutes as its limit. On commit f914837, on a
-  clean clone with an empty HOME held to two cores (`taskset -c 0,1`) while layouts, synthesis and
-  simulation ran on the other six, it took 88.5 minutes (5,308 s), just under that limit, with the
-  results above (114 passed and 1 failed, the known top_latency_soft_cluster). An earlier run of the
-  same commit, in which other jobs could also run on those two cores and the machine was swapping,
-  took 96 minutes (5,771 s) with the same results. The mutants take about 32 minutes of it, and a
-  top-level row that changes the model's header rebuilds the whole top-level bench.
+- `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
+  60 minutes on a two-core machine, with 90 minutes as its limit. On commit f914837, on a clean
+  clone with an empty HOME held to two cores (`taskset -c 0,1`) and no other build or simulation on
+  the machine, it took 36 minutes (2,164 s), with the results above (114 passed and 1 failed, the
+  known top_latency_soft_cluster). The mutants took about 13 minutes of it, and a top-level row that
+  changes the model's header rebuilds the whole top-level bench. Two earlier runs of the same commit
+  on two cores, while layouts, synthesis and simulation ran on the rest of the machine, took 88.5
+  and 96 minutes with the same results.
