@@ -111,12 +111,13 @@ Every figure below was taken on commit f914837, by the make target in the last c
 figures of the targets missed on earlier commits (the ugr_bf synthesis, the whole-design timing and
 the ugr_track and ugr_regs layouts) are given, with their commits, under Known issues. The
 simulation figures of seed 1, coverage, the mutants and the proofs come from the runs of `.ci/run`
-on clean clones of that commit, which gave the same results (Known issues, last item). The rows marked `regress` and the figures of seeds 2 and 3 come from
-`make regress` on the same commit. Commits after f914837 change only the documents and the help text
-of the Makefile. The RTL of f914837 is that of commit 3b00cdb. Between the two, the top-level
-testbench gained tests, and among the inputs of synthesis and layout only the constraints of
-`syn/constraint.sdc` and the macro halo and utilization of ugr_code in `syn/config.mk` differ. The
-chapters Top-level testbench, Reference model, Timing and Layout give the details.
+on clean clones of that commit, which gave the same results (Known issues, last item). The rows
+marked `regress` and the figures of seeds 2 and 3 come from `make regress` on the same commit.
+Commits after f914837 change only the documents and the help text of the Makefile. The RTL of
+f914837 is that of commit 3b00cdb. Between the two, the top-level testbench gained tests, and among
+the inputs of synthesis and layout only the constraints of `syn/constraint.sdc` and the macro halo
+and utilization of ugr_code in `syn/config.mk` differ. The chapters Top-level testbench, Reference
+model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
