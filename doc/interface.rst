@@ -378,9 +378,9 @@ Offset      Name                 Type  Reset       Fields
                                                    [16] fixed-iteration mode
 ==========  ===================  ====  ==========  ================================================
 
-The Reset column gives the value while ``rst_n`` is low. Because no access completes before
-initialization ends, the first read of STATUS returns 0x1, and the synced bits of CHAN_STATUS and the
-FLUSH_DONE bit of IRQ_STATUS are set as the initial flush markers return.
+The Reset column gives the value while ``rst_n`` is low. Every access waits for the end of
+initialization, and the synced bits and FLUSH_DONE change as the initial flush markers return (section
+Clock and reset).
 
 The CODE registers are part of the CODE shadow. Their reset values are the package defaults, which
 are a limit of 10 with W = 1 and thresholds 5, 4, 3, 3, 3, 3, 3, 3 for the bit-flipping decoder, and

@@ -224,16 +224,10 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   the RAMs. It was kept because the equivalence setup cannot prove its removal.
 - The findings of the code reads are not applied in release 1.0, because a change to the RTL would
   invalidate the measured results. The chapter Design review, section Findings of the code read,
-  lists them. They include a dead output of ugr_regs_tables, constants of the error counters
-  declared in three places, two comments that contradict their code, register-map constants of
-  ugr_pkg that the RTL does not use, widths written as numbers, and flop and stage names outside the
-  house style. The input-to-output paths of ugr_out and ugr_regs are not stated in the unit
-  chapters, two drain units are three quarters the same code, hand-written flop FIFOs stand beside
-  the FIFO modules, and a lint waiver on `rst_n` covers every file. Unit testbench verdicts do not
-  fail on an ERROR line alone. The frame table of ugr_ms_post is a flop array rather than a RAM
-  wrapper. The checkers of ugr_bf and ugr_ms and of the drain FIFO name 58 assertions `a_*` rather
-  than with the `ugr_` prefix, and the top-level testbench checker names 19 more. About half of the
-  RTL comments are short labels, against roughly three quarters in the house style.
+  lists them. They concern repeated code and constants, unused constants and outputs, names, widths
+  and comments outside the house style, input-to-output paths that the unit chapters do not state,
+  the names of checker assertions, a lint waiver that covers every file, a flop array in place of a
+  RAM wrapper and the verdict rule of the unit testbenches.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
