@@ -500,15 +500,23 @@ Cause  Name                   Rule broken
 3      CODE_ERR_LAYER_WEIGHT  a block row with more than 48 circulants
 4      CODE_ERR_CIRCS         more than 768 circulants
 5      CODE_ERR_THRESH        a threshold T[k] not greater than W
+6      CODE_ERR_MS_LIMIT      a min-sum iteration limit of 0 in CODE_MS
 =====  =====================  ============================================================
 
-When several rules are broken, the cause reported is the first in the order 1, 4, 2, 3, 5 (a code over
-768 circulants is reported as such even though it also has a column over weight 5). The compile reads
-only the shadow entries inside the R x C of CODE_DIM and ignores the rest. An iteration limit of 0 is
-accepted for both decoders. The bit-flipping decoder then runs no pass, so only a codeword with a zero
-load syndrome succeeds. The min-sum decoder counts iterations in 6 bits and takes a limit of 0 as 64.
-It runs up to 64 iterations, stops early on a clean iteration unless fixed-iteration mode is set, and
-a decode that runs all 64 reports 0 iterations.
+When several rules are broken, the cause reported is the first in the order 1, 4, 2, 3, 5, 6 (a code
+over 768 circulants is reported as such even though it also has a column over weight 5). The compile
+reads only the shadow entries inside the R x C of CODE_DIM and ignores the rest. A bit-flipping
+iteration limit of 0 is accepted, and the decoder then runs no pass, so only a codeword with a zero
+load syndrome succeeds. A min-sum limit of 0 is refused with cause 6, so the min-sum decoder runs 1 to
+63 iterations, and a decode that runs the whole limit reports the limit as its iteration count.
+
+A commit skips the compile when no write to the CODE shadow (CODE_DIM, CODE_BF, CODE_BF_THRESH, CODE_MS
+and the CODE window) has been accepted since the last compile that ended without error, and its
+staging slot already holds the result of that compile. It then copies only the RETRY and LLR shadows,
+so COMMIT_STATUS.copying clears sooner, and it ends as a compiled commit would. Every slot holds that
+result once three commits in a row have compiled the same shadow or skipped the compile. A write to a
+CODE shadow register counts as a change even when it writes the value already held. After reset no
+slot holds a compile, so the first three commits always compile.
 
 After reset the epoch is 0, EPOCH.valid is 0 and no job is admitted until the first commit has
 completed, which makes epoch 1 active. Epoch numbers count modulo 65,536, and EPOCH.valid stays 1 from
@@ -557,13 +565,11 @@ Channels
 Each channel is disabled after reset. CHAN_ENABLE enables a channel, clears quiescing and aborting, and
 returns it to service. CHAN_QUIESCE stops acceptance on the channel and lets its jobs finish. The
 channel reports idle when none of its jobs is in flight. CHAN_IDLE is raised when a quiescing channel
-becomes idle, and also when a quiesce or abort makes an idle channel quiescing, so firmware can wait for
-the interrupt after the quiesce or abort of a channel that was not quiescing. A quiesce or abort of a
-channel that is already quiescing and idle raises no new CHAN_IDLE, so firmware that aborts a channel it
-has quiesced reads CHAN_STATUS.idle rather than wait for the interrupt. CHAN_ABORT quiesces the channel
-and makes every job of the channel in flight at that time complete ABORTED unless it is already past its
-final decode verdict, which is a converged decode or an erased page. Where the abort finds a job decides
-how it ends.
+becomes idle, and also by every quiesce or abort that acts on an idle channel, whether or not the
+channel was already quiescing, so firmware can wait for the interrupt after any quiesce or abort.
+CHAN_ABORT quiesces the channel and makes every job of the channel in flight at that time complete
+ABORTED unless it is already past its final decode verdict, which is a converged decode or an erased
+page. Where the abort finds a job decides how it ends.
 
 =====================================================  =============================================
 Job at the abort                                       Outcome
@@ -571,8 +577,10 @@ Job at the abort                                       Outcome
 accepted and not yet admitted                          ABORTED at once, no read issued
 between reads, waiting for the read port, a soft       ABORTED without a further read
 slot or a decoder
-read granted inside the block and not yet presented    the request is still presented a few cycles
-                                                       after the abort, transferred, then cancelled
+read granted inside the block and not yet presented    the request is dropped and never presented,
+                                                       ABORTED, unless it is first presented in the
+                                                       cycle after the access cycle, in which case
+                                                       it is handled as in the next row
 read request presented on ``rd`` and not yet taken     the request is still transferred, as the
                                                        handshake rule requires, then cancelled
 read outstanding                                       cancel sent, ABORTED once the read has ended
@@ -587,10 +595,12 @@ under way or completion queued
 last stage failed, waiting to complete                 UNCORRECTABLE
 =====================================================  =============================================
 
-At the ports these cases come down to three rules, taken at the access cycle of the abort write. A job
+At the ports these cases come down to four rules, taken at the access cycle of the abort write. A job
 of the channel that has had no READ taken on ``rd`` by then completes ABORTED. A job whose completion or
 first write address has been presented by then keeps its real status. Every other job in flight at the
-abort may complete either ABORTED or with its real status, so a scoreboard accepts both.
+abort may complete either ABORTED or with its real status, so a scoreboard accepts both. No READ of a
+job in flight at the abort is first presented on ``rd`` later than the cycle after the access cycle,
+and a READ presented by then is transferred and then cancelled.
 
 The byte of a channel in CHAN_STATUS changes as follows.
 
@@ -622,9 +632,9 @@ the second cycle after its access cycle. A quiesce of an aborting channel leaves
 aborting, and an abort of a quiescing channel aborts its jobs in flight. An enable of an enabled
 channel has no effect. An enable can come before an aborted channel is idle. The jobs in flight at the
 abort then still complete ABORTED, while the jobs accepted after the enable run normally beside them.
-CHAN_IDLE is raised only for a channel that is still quiescing when it becomes idle. It is therefore
-raised when the last completion handshake of the channel comes in or before the access cycle of the
-enable, and not when it comes later. A write naming several channels acts on each of them as if
+A channel becoming idle raises CHAN_IDLE only while it is still quiescing, so it is raised when the
+last completion handshake of the channel comes in or before the access cycle of the enable, and not
+when it comes later. A write naming several channels acts on each of them as if
 written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the

@@ -592,7 +592,8 @@ package ugr_pkg;
     CODE_ERR_COL_WEIGHT   = 3'd2,
     CODE_ERR_LAYER_WEIGHT = 3'd3,
     CODE_ERR_CIRCS        = 3'd4,
-    CODE_ERR_THRESH       = 3'd5
+    CODE_ERR_THRESH       = 3'd5,
+    CODE_ERR_MS_LIMIT     = 3'd6
   } code_err_e;
 
   typedef enum logic [1:0] {

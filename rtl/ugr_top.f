@@ -9,6 +9,7 @@ rtl/ugr_ram_sp_macro.sv
 rtl/ugr_ram_1r1w.sv
 rtl/ugr_ram_1r1w_macro.sv
 rtl/ugr_reset_sync.sv
+rtl/ugr_fifo.sv
 rtl/ugr_regs_epoch.sv
 rtl/ugr_regs_tables.sv
 rtl/ugr_regs_events.sv

@@ -1,3 +1,5 @@
+rtl/ugr_chk_arm.sv
+rtl/ugr_fifo_chk.sv
 rtl/ugr_regs_chk.sv
 rtl/ugr_intake_chk.sv
 rtl/ugr_seq_chk.sv

@@ -345,5 +345,6 @@
 #define UGR_CODE_ERR_LAYER_WEIGHT 3u
 #define UGR_CODE_ERR_CIRCS 4u
 #define UGR_CODE_ERR_THRESH 5u
+#define UGR_CODE_ERR_MS_LIMIT 6u
 
 #endif
