@@ -700,6 +700,12 @@ request with a tag in flight on any channel            dropped with DUP_TAG, the
 requests on several ports in one cycle                 one accepted, round-robin, and the others wait
 abort and a decode verdict in the same cycle           a job whose decode has converged is past its
                                                        verdict and completes with its real status
+abort and a READ granted inside the block              the READ is never presented unless it is
+                                                       first presented in the cycle after the
+                                                       abort's access cycle, and is then
+                                                       transferred and cancelled
+quiesce or abort of a channel that is already          CHAN_IDLE raised again
+quiescing and idle
 late page of an old read of a reused tag               discarded as stale (generation mismatch), and
                                                        after reset or a flush discarded before the
                                                        flush marker
