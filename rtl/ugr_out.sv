@@ -58,14 +58,16 @@ module ugr_out
   localparam int unsigned SLOT_ADDR_W = $clog2(SLOT_DEPTH);
   localparam int unsigned JOBS = 8;
   localparam int unsigned JOB_W = $clog2(JOBS);
-  localparam int unsigned BURSTS = DATA_STRIDE / (AXI_BURST_BEATS * AXI_STRB_W) + 1;
+  localparam int unsigned DATA_BYTES = USER_COLS * AXI_STRB_W;
+  localparam int unsigned BURST_BYTES = AXI_BURST_BEATS * AXI_STRB_W;
+  localparam int unsigned DATA_BURSTS = DATA_BYTES / BURST_BYTES;
+  localparam int unsigned BURSTS = DATA_BURSTS + 1;
   localparam int unsigned BURST_W = $clog2(BURSTS);
   localparam int unsigned BEAT_W = $clog2(AXI_BURST_BEATS);
   localparam int unsigned OUTSTANDING_W = $clog2(AXI_OUTSTANDING + 1);
-  localparam int unsigned WFIFO_DEPTH = 4;
-  localparam int unsigned WFIFO_W = $clog2(WFIFO_DEPTH);
-  localparam int unsigned WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1);
-  localparam int unsigned CFIFO_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int unsigned W_FIFO_DEPTH = 4;
+  localparam int unsigned W_FIFO_COUNT_W = $clog2(W_FIFO_DEPTH + 1);
+  localparam int unsigned CPL_FIFO_COUNT_W = $clog2(NUM_TAGS + 1);
   localparam logic [2:0] AXI_SIZE_LINE = 3'($clog2(AXI_STRB_W));
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
@@ -74,6 +76,28 @@ module ugr_out
   localparam int unsigned META_COL = INFO_COLS - 1;
   localparam int unsigned META_ALIGN_W = $clog2(META_STRIDE);
   localparam int unsigned DATA_ALIGN_W = $clog2(DATA_STRIDE);
+
+  // A data column is {burst, beat} and a job address is its tag shifted by the stride, so the
+  // burst counts and the strides must be powers of two.
+  if (DATA_BURSTS != 2 ** (BURST_W - 1) || AXI_BURST_BEATS != 2 ** BEAT_W) begin : g_bad_bursts
+    $error(
+        "ugr_out takes %0d bursts of %0d beats, both must be powers of two",
+        DATA_BURSTS,
+        AXI_BURST_BEATS
+    );
+  end
+
+  if (DATA_BYTES != DATA_BURSTS * BURST_BYTES || DATA_BYTES > DATA_STRIDE) begin : g_bad_payload
+    $error(
+        "ugr_out cannot write a %0d-byte payload in whole bursts within a %0d-byte stride",
+        DATA_BYTES,
+        DATA_STRIDE
+    );
+  end
+
+  if (DATA_STRIDE != 2 ** DATA_ALIGN_W || META_STRIDE != 2 ** META_ALIGN_W) begin : g_bad_stride
+    $error("ugr_out needs power-of-two strides, got %0d and %0d", DATA_STRIDE, META_STRIDE);
+  end
 
   typedef struct packed {
     tag_t      tag;
@@ -86,40 +110,40 @@ module ugr_out
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic                  last;
-  } wbeat_t;
+  } w_beat_t;
 
   // command acceptance
   logic           cmd_with_data;
   logic           cmd_no_data_take;
   logic           cmd_data_take;
-  logic [JOB_W:0] job_count;
+  logic [JOB_W:0] job_count_q;
   logic           job_full;
 
   assign cmd_with_data     = seq_out_cmd.write_data;
-  assign job_full          = job_count == (JOB_W + 1)'(JOBS);
+  assign job_full          = job_count_q == (JOB_W + 1)'(JOBS);
   assign out_seq_cmd_ready = top_init_done & (cmd_with_data ? !job_full : 1'b1);
   assign cmd_no_data_take  = seq_out_cmd_valid & out_seq_cmd_ready & !cmd_with_data;
   assign cmd_data_take     = seq_out_cmd_valid & out_seq_cmd_ready & cmd_with_data;
 
-  // write job queue: one entry per job, with aw, w and b pointers walking it in order
+  // write job queue
   job_entry_t [ JOBS-1:0] job_q;
-  logic       [JOB_W-1:0] tail_q;
+  logic       [JOB_W-1:0] job_tail_q;
   logic       [JOB_W-1:0] aw_ptr_q;
   logic       [JOB_W-1:0] w_ptr_q;
   logic       [JOB_W-1:0] b_ptr_q;
   logic       [  JOB_W:0] aw_jobs_q;
 
-  logic                   tail_en;
-  assign tail_en = cmd_data_take;
+  logic                   job_tail_en;
+  assign job_tail_en = cmd_data_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tail_q <= '0;
-    else if (tail_en) tail_q <= tail_q + 1'b1;
+    if (!rst_n) job_tail_q <= '0;
+    else if (job_tail_en) job_tail_q <= job_tail_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin
-    if (tail_en) begin
-      job_q[tail_q] <= '{
+    if (job_tail_en) begin
+      job_q[job_tail_q] <= '{
           tag: seq_out_cmd.cpl.tag,
           chan: seq_out_cmd.chan,
           epoch_slot: seq_out_cmd.epoch_slot,
@@ -157,7 +181,8 @@ module ugr_out
     end
   end
 
-  // one address ahead of the outstanding limit, counted when loaded
+  // An address is counted as outstanding when it is loaded into the AW register, not at its
+  // handshake, so the limit also covers the one waiting for awready.
   assign aw_load = aw_pending & (!axi_awvalid | axi_awready)
       & (outstanding_q < OUTSTANDING_W'(AXI_OUTSTANDING));
 
@@ -197,11 +222,11 @@ module ugr_out
   assign axi_awprot  = '0;
   assign axi_awqos   = '0;
 
-  // jobs waiting for their first address, and bursts addressed but not yet read for w
+  // jobs until their metadata address, bursts until read
   logic                   b_fire;
   logic                   b_expected;
   logic                   b_job_done;
-  logic [    BURST_W-1:0] b_count_q;
+  logic [    BURST_W-1:0] b_burst_q;
   logic [OUTSTANDING_W:0] w_bursts_q;
   logic                   w_burst_start;
   logic                   w_read;
@@ -209,12 +234,12 @@ module ugr_out
   logic                   w_read_job_last;
 
   logic                   aw_jobs_en;
-  assign aw_jobs_en = tail_en | (aw_burst_en & aw_job_last);
+  assign aw_jobs_en = job_tail_en | (aw_burst_en & aw_job_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) aw_jobs_q <= '0;
     else if (aw_jobs_en)
-      aw_jobs_q <= aw_jobs_q + (JOB_W + 1)'(tail_en) - (JOB_W + 1)'(aw_burst_en & aw_job_last);
+      aw_jobs_q <= aw_jobs_q + (JOB_W + 1)'(job_tail_en) - (JOB_W + 1)'(aw_burst_en & aw_job_last);
   end
 
   logic outstanding_en;
@@ -236,31 +261,33 @@ module ugr_out
           - (OUTSTANDING_W + 1)'(w_read & w_read_last_beat);
   end
 
-  // write data: slot reads into a small fifo in front of the w channel
-  logic      [      BURST_W-1:0] w_burst_q;
-  logic      [       BEAT_W-1:0] w_beat_q;
-  logic      [        COL_W-1:0] w_col;
-  out_slot_t                     w_slot;
-  wbeat_t    [  WFIFO_DEPTH-1:0] wfifo_q;
-  logic      [      WFIFO_W-1:0] wfifo_rd_q;
-  logic      [      WFIFO_W-1:0] wfifo_wr_q;
-  logic      [WFIFO_COUNT_W-1:0] wfifo_count_q;
-  logic                          w_read_q;
-  logic                          w_read_last_q;
-  logic                          w_read_bank_q;
-  logic                          w_fire;
-  logic                          wfifo_push;
-  logic      [WFIFO_COUNT_W-1:0] wfifo_used;
+  // slot reads for the w channel
+  logic      [       BURST_W-1:0] w_burst_q;
+  logic      [        BEAT_W-1:0] w_beat_q;
+  logic      [         COL_W-1:0] w_col;
+  out_slot_t                      w_slot;
+  logic                           w_read_q;
+  logic                           w_read_last_q;
+  logic                           w_read_bank_q;
+  logic                           w_fire;
+  logic                           w_fifo_push;
+  w_beat_t                        w_fifo_push_beat;
+  logic                           w_fifo_head_valid;
+  w_beat_t                        w_fifo_head;
+  logic      [W_FIFO_COUNT_W-1:0] w_fifo_count;
+  logic      [W_FIFO_COUNT_W-1:0] w_fifo_used;
 
   assign w_slot = job_q[w_ptr_q].out_slot;
   assign w_read_job_last = w_burst_q == BURST_W'(META_BURST);
   assign w_read_last_beat = w_read_job_last | (w_beat_q == BEAT_W'(AXI_BURST_BEATS - 1));
   assign w_col = w_read_job_last ? COL_W'(META_COL) : COL_W'({w_burst_q[BURST_W-2:0], w_beat_q});
-  assign wfifo_used = wfifo_count_q + WFIFO_COUNT_W'(w_read_q);
   assign w_burst_start = w_bursts_q != '0;
-  assign w_read = w_burst_start & (wfifo_used < WFIFO_COUNT_W'(WFIFO_DEPTH - 1));
+
+  // A read lands in the fifo one cycle later, so the read in flight counts as used.
+  assign w_fifo_used = w_fifo_count + W_FIFO_COUNT_W'(w_read_q);
+  assign w_read = w_burst_start & (w_fifo_used < W_FIFO_COUNT_W'(W_FIFO_DEPTH - 1));
   assign w_fire = axi_wvalid & axi_wready;
-  assign wfifo_push = w_read_q;
+  assign w_fifo_push = w_read_q;
 
   logic w_pos_en;
   assign w_pos_en = w_read;
@@ -292,7 +319,7 @@ module ugr_out
     end
   end
 
-  // slot storage, even and odd columns in separate rams so a pair is written in one cycle
+  // Even and odd columns sit in separate rams so that ugr_verify writes a pair in one cycle.
   logic  [SLOT_ADDR_W-1:0] slot_wr_addr;
   logic  [SLOT_ADDR_W-1:0] slot_rd_addr;
   line_t                   slot_rd_even;
@@ -331,36 +358,33 @@ module ugr_out
       .wr_data(verify_out_wr.data[1])
   );
 
-  always_ff @(posedge clk) begin
-    if (wfifo_push) begin
-      wfifo_q[wfifo_wr_q] <= '{
+  // w fifo
+  assign w_fifo_push_beat = '{
           data: w_read_bank_q ? slot_rd_odd : slot_rd_even,
           last: w_read_last_q
       };
-    end
-  end
 
-  logic wfifo_ptr_en;
-  assign wfifo_ptr_en = wfifo_push | w_fire;
+  ugr_fifo #(
+      .WIDTH($bits(w_beat_t)),
+      .DEPTH(W_FIFO_DEPTH)
+  ) u_w_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (w_fifo_push),
+      .push_data (w_fifo_push_beat),
+      .head_valid(w_fifo_head_valid),
+      .head_data (w_fifo_head),
+      .pop       (w_fire),
+      .count     (w_fifo_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wfifo_wr_q    <= '0;
-      wfifo_rd_q    <= '0;
-      wfifo_count_q <= '0;
-    end else if (wfifo_ptr_en) begin
-      wfifo_wr_q    <= wfifo_wr_q + WFIFO_W'(wfifo_push);
-      wfifo_rd_q    <= wfifo_rd_q + WFIFO_W'(w_fire);
-      wfifo_count_q <= wfifo_count_q + WFIFO_COUNT_W'(wfifo_push) - WFIFO_COUNT_W'(w_fire);
-    end
-  end
-
-  assign axi_wvalid = wfifo_count_q != '0;
-  assign axi_wdata  = wfifo_q[wfifo_rd_q].data;
-  assign axi_wlast  = wfifo_q[wfifo_rd_q].last;
+  assign axi_wvalid = w_fifo_head_valid;
+  assign axi_wdata  = w_fifo_head.data;
+  assign axi_wlast  = w_fifo_head.last;
   assign axi_wstrb  = '1;
 
-  // slot ownership: claimed by ugr_verify, released after the last column is read or by a command
+  // slot claim and release
   logic [OUT_SLOTS-1:0] slot_free_q;
   logic [OUT_SLOTS-1:0] slot_claim;
   logic [OUT_SLOTS-1:0] slot_release;
@@ -383,68 +407,71 @@ module ugr_out
 
   assign out_verify_slot_free = slot_free_q;
 
-  // responses arrive in address order on the single id
+  // write responses, in address order on the one id
   tag_t  b_tag;
   chan_t b_chan;
   logic  b_admitted;
   slot_t b_epoch_slot;
-  logic  b_err;
+  logic  b_error;
 
   assign b_tag        = job_q[b_ptr_q].tag;
   assign b_chan       = job_q[b_ptr_q].chan;
   assign b_admitted   = job_q[b_ptr_q].admitted;
   assign b_epoch_slot = job_q[b_ptr_q].epoch_slot;
   assign b_expected   = outstanding_q != '0;
+  // The response channel waits in the cycle of a command without data, so that at most one
+  // completion is queued per cycle.
   assign axi_bready   = top_init_done & !(seq_out_cmd_valid & !cmd_with_data);
   assign b_fire       = axi_bvalid & axi_bready;
-  assign b_err        = axi_bresp != AXI_RESP_OKAY;
-  assign b_job_done   = b_fire & b_expected & (b_count_q == BURST_W'(META_BURST));
+  assign b_error      = axi_bresp != AXI_RESP_OKAY;
+  assign b_job_done   = b_fire & b_expected & (b_burst_q == BURST_W'(META_BURST));
 
-  logic b_count_en;
-  assign b_count_en = b_fire & b_expected;
+  // A response with nothing outstanding is taken and dropped.
+  logic b_burst_en;
+  assign b_burst_en = b_fire & b_expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_count_q <= '0;
+      b_burst_q <= '0;
       b_ptr_q   <= '0;
-    end else if (b_count_en) begin
-      b_count_q <= b_job_done ? '0 : b_count_q + 1'b1;
+    end else if (b_burst_en) begin
+      b_burst_q <= b_job_done ? '0 : b_burst_q + 1'b1;
       b_ptr_q   <= b_job_done ? b_ptr_q + 1'b1 : b_ptr_q;
     end
   end
 
   logic job_count_en;
-  assign job_count_en = tail_en | b_job_done;
+  assign job_count_en = job_tail_en | b_job_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) job_count <= '0;
+    if (!rst_n) job_count_q <= '0;
     else if (job_count_en)
-      job_count <= job_count + (JOB_W + 1)'(tail_en) - (JOB_W + 1)'(b_job_done);
+      job_count_q <= job_count_q + (JOB_W + 1)'(job_tail_en) - (JOB_W + 1)'(b_job_done);
   end
 
-  assign out_regs_xfer_error = b_count_en & b_err;
+  assign out_regs_xfer_error = b_burst_en & b_error;
 
-  // transfer errors per tag, merged into the record when it is presented
-  tag_vec_t xfer_err_q;
-  tag_vec_t xfer_err_set;
-  tag_vec_t xfer_err_clear;
+  // transfer errors per tag
+  tag_vec_t xfer_error_q;
+  tag_vec_t xfer_error_set;
+  tag_vec_t xfer_error_clear;
 
   always_comb begin
-    xfer_err_set   = '0;
-    xfer_err_clear = '0;
-    if (b_count_en & b_err) xfer_err_set[b_tag] = 1'b1;
-    if (seq_out_cmd_valid & out_seq_cmd_ready) xfer_err_clear[seq_out_cmd.cpl.tag] = 1'b1;
+    xfer_error_set   = '0;
+    xfer_error_clear = '0;
+    if (b_burst_en & b_error) xfer_error_set[b_tag] = 1'b1;
+    if (seq_out_cmd_valid & out_seq_cmd_ready) xfer_error_clear[seq_out_cmd.cpl.tag] = 1'b1;
   end
 
-  logic xfer_err_en;
-  assign xfer_err_en = |{xfer_err_set, xfer_err_clear};
+  logic xfer_error_en;
+  assign xfer_error_en = |{xfer_error_set, xfer_error_clear};
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) xfer_err_q <= '0;
-    else if (xfer_err_en) xfer_err_q <= (xfer_err_q & ~xfer_err_clear) | xfer_err_set;
+    if (!rst_n) xfer_error_q <= '0;
+    else if (xfer_error_en) xfer_error_q <= (xfer_error_q & ~xfer_error_clear) | xfer_error_set;
   end
 
-  // completion queueing: a finished write job or a command without data, never both in one cycle
+  // completion queueing, never a job and a command in one cycle
   logic  queue_valid;
   tag_t  queue_tag;
   chan_t queue_chan;
@@ -468,82 +495,70 @@ module ugr_out
   assign out_regs_live_dec_valid = queue_valid & queue_admitted;
   assign out_regs_live_dec_slot  = queue_slot;
 
-  // completion records by tag, written when the command is taken
-  tag_t rec_rd_tag;
-  logic rec_rd_en;
-  cpl_t rec_rd_data;
-  tag_t rec_rd_tag_q;
+  // completion records by tag
+  tag_t record_rd_tag;
+  logic record_rd_en;
+  cpl_t record_rd_data;
+  tag_t record_rd_tag_q;
 
   ugr_ram_1r1w #(
       .WIDTH($bits(cpl_t)),
       .DEPTH(NUM_TAGS)
   ) u_records (
       .clk    (clk),
-      .rd_en  (rec_rd_en),
-      .rd_addr(rec_rd_tag),
-      .rd_data(rec_rd_data),
+      .rd_en  (record_rd_en),
+      .rd_addr(record_rd_tag),
+      .rd_data(record_rd_data),
       .wr_en  (seq_out_cmd_valid & out_seq_cmd_ready),
       .wr_addr(seq_out_cmd.cpl.tag),
       .wr_data(seq_out_cmd.cpl)
   );
 
-  logic [NUM_CHANS-1:0] cfifo_push;
-  logic [NUM_CHANS-1:0] cfifo_pop;
-  tag_t [NUM_CHANS-1:0] cfifo_head;
-  logic [NUM_CHANS-1:0] cpl_load_q;
-  logic [NUM_CHANS-1:0] cpl_want;
-  logic [NUM_CHANS-1:0] cpl_grant;
-  logic [   CHAN_W-1:0] cpl_rr_q;
-  logic [NUM_CHANS-1:0] cpl_fire;
-  cpl_t                 cpl_next;
+  logic [NUM_CHANS-1:0]                       cpl_fifo_push;
+  logic [NUM_CHANS-1:0]                       cpl_fifo_pop;
+  logic [NUM_CHANS-1:0]                       cpl_fifo_head_valid;
+  tag_t [NUM_CHANS-1:0]                       cpl_fifo_head;
+  logic [NUM_CHANS-1:0][CPL_FIFO_COUNT_W-1:0] cpl_fifo_count;
+  logic [NUM_CHANS-1:0]                       cpl_load_q;
+  logic [NUM_CHANS-1:0]                       cpl_want;
+  logic [NUM_CHANS-1:0]                       cpl_grant;
+  logic [   CHAN_W-1:0]                       cpl_rr_q;
+  logic [NUM_CHANS-1:0]                       cpl_fire;
+  cpl_t                                       cpl_next;
 
   assign cpl_fire = cpl_valid & cpl_ready;
 
   always_comb begin
-    cfifo_push = '0;
-    if (queue_valid) cfifo_push[queue_chan] = 1'b1;
+    cpl_fifo_push = '0;
+    if (queue_valid) cpl_fifo_push[queue_chan] = 1'b1;
   end
 
   always_comb begin
-    cpl_next = rec_rd_data;
-    cpl_next.flags.xfer_error = rec_rd_data.flags.xfer_error | xfer_err_q[rec_rd_tag_q];
+    cpl_next = record_rd_data;
+    cpl_next.flags.xfer_error = record_rd_data.flags.xfer_error | xfer_error_q[record_rd_tag_q];
   end
 
-  // every tag can sit in one channel's queue, so each queue holds all 64
+  // Every tag can wait in one channel's queue, so each queue holds all of them.
   for (genvar ch = 0; ch < NUM_CHANS; ch++) begin : g_chan
-    tag_t [     NUM_TAGS-1:0] cfifo_q;
-    logic [        TAG_W-1:0] cfifo_wr_q;
-    logic [        TAG_W-1:0] cfifo_rd_q;
-    logic [CFIFO_COUNT_W-1:0] cfifo_count_q;
-    logic                     cfifo_mem_en;
-    logic                     cfifo_ptr_en;
-    logic                     cpl_out_en;
+    logic cpl_out_en;
 
-    assign cfifo_mem_en = cfifo_push[ch];
+    ugr_fifo #(
+        .WIDTH(TAG_W),
+        .DEPTH(NUM_TAGS)
+    ) u_cpl_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (1'b0),
+        .push      (cpl_fifo_push[ch]),
+        .push_data (queue_tag),
+        .head_valid(cpl_fifo_head_valid[ch]),
+        .head_data (cpl_fifo_head[ch]),
+        .pop       (cpl_fifo_pop[ch]),
+        .count     (cpl_fifo_count[ch])
+    );
 
-    always_ff @(posedge clk) begin
-      if (cfifo_mem_en) cfifo_q[cfifo_wr_q] <= queue_tag;
-    end
-
-    assign cfifo_ptr_en   = cfifo_push[ch] | cfifo_pop[ch];
-    assign cfifo_head[ch] = cfifo_q[cfifo_rd_q];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cfifo_wr_q    <= '0;
-        cfifo_rd_q    <= '0;
-        cfifo_count_q <= '0;
-      end else if (cfifo_ptr_en) begin
-        cfifo_wr_q <= cfifo_wr_q + TAG_W'(cfifo_push[ch]);
-        cfifo_rd_q <= cfifo_rd_q + TAG_W'(cfifo_pop[ch]);
-        cfifo_count_q <= cfifo_count_q + CFIFO_COUNT_W'(cfifo_push[ch])
-            - CFIFO_COUNT_W'(cfifo_pop[ch]);
-      end
-    end
-
-    // a channel asks for its next record once its output register will be free
-    assign cpl_want[ch] = (cfifo_count_q != '0) & !cpl_load_q[ch]
-        & (!cpl_valid[ch] | cpl_ready[ch]);
+    // next record once the output register frees
+    assign cpl_want[ch] = cpl_fifo_head_valid[ch] & !cpl_load_q[ch] & (!cpl_valid[ch] | cpl_ready[ch]);
 
     assign cpl_out_en = cpl_load_q[ch] | cpl_fire[ch];
 
@@ -558,7 +573,11 @@ module ugr_out
     end
   end
 
-  // one record read per cycle, round-robin over the channels
+  // the queues are read by their head flag alone
+  logic unused_cpl_fifo_count;
+  assign unused_cpl_fifo_count = ^cpl_fifo_count;
+
+  // record read, round-robin over the channels
   always_comb begin
     cpl_grant = '0;
     for (int unsigned step = 0; step < NUM_CHANS; step++) begin
@@ -568,32 +587,32 @@ module ugr_out
     end
   end
 
-  assign cfifo_pop = cpl_grant;
-  assign rec_rd_en = |cpl_grant;
+  assign cpl_fifo_pop = cpl_grant;
+  assign record_rd_en = |cpl_grant;
 
   always_comb begin
-    rec_rd_tag = '0;
+    record_rd_tag = '0;
     for (int unsigned ch = 0; ch < NUM_CHANS; ch++) begin
-      if (cpl_grant[ch]) rec_rd_tag = cfifo_head[ch];
+      if (cpl_grant[ch]) record_rd_tag = cpl_fifo_head[ch];
     end
   end
 
   logic cpl_rr_en;
-  assign cpl_rr_en = rec_rd_en;
+  assign cpl_rr_en = record_rd_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_rr_q     <= '0;
-      cpl_load_q   <= '0;
-      rec_rd_tag_q <= '0;
+      cpl_rr_q        <= '0;
+      cpl_load_q      <= '0;
+      record_rd_tag_q <= '0;
     end else if (cpl_rr_en | (cpl_load_q != '0)) begin
-      cpl_rr_q     <= cpl_rr_en ? cpl_rr_q + 1'b1 : cpl_rr_q;
-      cpl_load_q   <= cpl_grant;
-      rec_rd_tag_q <= rec_rd_tag;
+      cpl_rr_q        <= cpl_rr_en ? cpl_rr_q + 1'b1 : cpl_rr_q;
+      cpl_load_q      <= cpl_grant;
+      record_rd_tag_q <= record_rd_tag;
     end
   end
 
-  // the tag is free in the cycle of its completion handshake
+  // tag release at the handshake
   always_comb begin
     out_intake_tag_free = '0;
     for (int unsigned ch = 0; ch < NUM_CHANS; ch++) begin

@@ -1,44 +1,111 @@
 module ugr_out_chk
   import ugr_pkg::*;
 #(
-    parameter int unsigned JOBS        = 8,
-    parameter int unsigned WFIFO_DEPTH = 4
+    parameter int unsigned JOBS   = 8,
+    parameter int unsigned BURSTS = 9
 ) (
-    input logic                                                              clk,
-    input logic                                                              rst_n,
-    input logic      [                OUT_SLOTS-1:0]                         out_verify_slot_free,
-    input logic                                                              verify_out_alloc_valid,
-    input out_slot_t                                                         verify_out_alloc_slot,
-    input logic                                                              seq_out_cmd_valid,
-    input out_cmd_t                                                          seq_out_cmd,
-    input logic                                                              out_seq_cmd_ready,
-    input logic                                                              axi_awvalid,
-    input logic                                                              axi_awready,
-    input logic      [               AXI_ADDR_W-1:0]                         axi_awaddr,
-    input logic      [                AXI_LEN_W-1:0]                         axi_awlen,
-    input logic                                                              axi_wvalid,
-    input logic                                                              axi_wready,
-    input logic      [               AXI_DATA_W-1:0]                         axi_wdata,
-    input logic                                                              axi_wlast,
-    input logic      [                NUM_CHANS-1:0]                         cpl_valid,
-    input logic      [                NUM_CHANS-1:0]                         cpl_ready,
-    input cpl_t      [                NUM_CHANS-1:0]                         cpl_data,
-    input logic      [$clog2(AXI_OUTSTANDING+1)-1:0]                         outstanding_q,
-    input logic                                                              b_job_done,
-    input logic                                                              cmd_no_data_take,
-    input logic                                                              tail_en,
-    input logic      [           $clog2(JOBS+1)-1:0]                         job_count,
-    input logic                                                              wfifo_push,
-    input logic                                                              w_fire,
-    input logic      [    $clog2(WFIFO_DEPTH+1)-1:0]                         wfifo_count_q,
-    input logic      [                NUM_CHANS-1:0]                         cfifo_push,
-    input logic      [                NUM_CHANS-1:0]                         cfifo_pop,
-    input logic      [                NUM_CHANS-1:0][$clog2(NUM_TAGS+1)-1:0] cfifo_count
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic      [                OUT_SLOTS-1:0] out_verify_slot_free,
+    input logic                                      verify_out_alloc_valid,
+    input out_slot_t                                 verify_out_alloc_slot,
+    input logic                                      seq_out_cmd_valid,
+    input out_cmd_t                                  seq_out_cmd,
+    input logic                                      out_seq_cmd_ready,
+    input logic                                      axi_awvalid,
+    input logic                                      axi_awready,
+    input logic      [               AXI_ADDR_W-1:0] axi_awaddr,
+    input logic      [                AXI_LEN_W-1:0] axi_awlen,
+    input logic                                      axi_wvalid,
+    input logic                                      axi_wready,
+    input logic      [               AXI_DATA_W-1:0] axi_wdata,
+    input logic                                      axi_wlast,
+    input logic                                      axi_bvalid,
+    input logic                                      axi_bready,
+    input logic      [                NUM_CHANS-1:0] cpl_valid,
+    input logic      [                NUM_CHANS-1:0] cpl_ready,
+    input cpl_t      [                NUM_CHANS-1:0] cpl_data,
+    input logic      [$clog2(AXI_OUTSTANDING+1)-1:0] outstanding_q,
+    input logic                                      b_job_done,
+    input logic                                      cmd_no_data_take,
+    input logic                                      job_tail_en,
+    input logic      [           $clog2(JOBS+1)-1:0] job_count_q
 );
+
+  localparam int unsigned JOB_W = $clog2(JOBS);
+
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!armed);
+
+  logic aw_handshake;
+  logic w_handshake;
+  logic b_handshake;
+  logic cmd_handshake;
+
+  assign aw_handshake  = axi_awvalid && axi_awready;
+  assign w_handshake   = axi_wvalid && axi_wready;
+  assign b_handshake   = axi_bvalid && axi_bready;
+  assign cmd_handshake = seq_out_cmd_valid && out_seq_cmd_ready;
+
+  // handshake shadows
+  int unsigned             bursts_open_q;
+  int unsigned             w_beats_owed_q;
+  int unsigned             b_responses_q;
+  int unsigned             jobs_open_q;
+  int unsigned             cpl_owed_q        [NUM_CHANS];
+  chan_t                   job_chan_q        [     JOBS];
+  logic        [JOB_W-1:0] job_head_q;
+  logic        [JOB_W-1:0] job_tail_q;
+  logic                    b_answers_burst;
+  logic                    shadow_job_done;
+  int unsigned             w_beats_addressed;
+
+  // A response with no burst open is dropped by the unit, and the shadow drops it too.
+  assign b_answers_burst   = b_handshake && bursts_open_q != 0;
+  assign shadow_job_done   = b_answers_burst && b_responses_q == BURSTS - 1;
+  assign w_beats_addressed = aw_handshake ? 32'(axi_awlen) + 1 : 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open_q  <= 0;
+      w_beats_owed_q <= 0;
+      b_responses_q  <= 0;
+      jobs_open_q    <= 0;
+      job_head_q     <= '0;
+      job_tail_q     <= '0;
+      for (int ch = 0; ch < NUM_CHANS; ch++) cpl_owed_q[ch] <= 0;
+    end else begin
+      bursts_open_q  <= bursts_open_q + 32'(aw_handshake) - 32'(b_answers_burst);
+      w_beats_owed_q <= w_beats_owed_q + w_beats_addressed - 32'(w_handshake);
+      if (b_answers_burst) begin
+        b_responses_q <= shadow_job_done ? 0 : b_responses_q + 1;
+      end
+      jobs_open_q <= jobs_open_q + 32'(cmd_handshake && seq_out_cmd.write_data)
+          - 32'(shadow_job_done);
+      if (cmd_handshake && seq_out_cmd.write_data) begin
+        job_chan_q[job_tail_q] <= seq_out_cmd.chan;
+        job_tail_q <= job_tail_q + 1'b1;
+      end
+      if (shadow_job_done) begin
+        job_head_q <= job_head_q + 1'b1;
+      end
+      for (int ch = 0; ch < NUM_CHANS; ch++) begin
+        cpl_owed_q[ch] <= cpl_owed_q[ch]
+            + 32'(cmd_handshake && !seq_out_cmd.write_data && seq_out_cmd.chan == chan_t'(ch))
+            + 32'(shadow_job_done && job_chan_q[job_head_q] == chan_t'(ch))
+            - 32'(cpl_valid[ch] && cpl_ready[ch]);
+      end
+    end
+  end
 
   // axi manager rules
   ugr_out_aw_hold :
@@ -49,6 +116,12 @@ module ugr_out_chk
 
   ugr_out_outstanding_limit :
   assert property (32'(outstanding_q) <= AXI_OUTSTANDING);
+
+  ugr_out_open_bursts_limit :
+  assert property (bursts_open_q <= AXI_OUTSTANDING);
+
+  ugr_out_w_beat_addressed :
+  assert property (axi_wvalid |-> w_beats_owed_q != 0);
 
   // slots and commands
   ugr_out_alloc_free_slot :
@@ -65,35 +138,23 @@ module ugr_out_chk
   ugr_out_one_queue_write :
   assert property (!(b_job_done && cmd_no_data_take));
 
-  // write job queue and w fifo
+  // write job queue
   ugr_out_job_queue_bound :
-  assert property (32'(job_count) <= JOBS);
+  assert property (32'(job_count_q) <= JOBS);
 
   ugr_out_job_queue_room :
-  assert property (tail_en |-> 32'(job_count) < JOBS);
+  assert property (job_tail_en |-> 32'(job_count_q) < JOBS);
 
-  ugr_out_job_queue_underflow :
-  assert property (b_job_done |-> job_count != '0);
+  ugr_out_job_done_on_last_response :
+  assert property (b_job_done == shadow_job_done);
 
-  ugr_out_wfifo_bound :
-  assert property (32'(wfifo_count_q) <= WFIFO_DEPTH);
+  ugr_out_job_done_has_job :
+  assert property (b_job_done |-> jobs_open_q != 0);
 
-  ugr_out_wfifo_room :
-  assert property (wfifo_push && !w_fire |-> 32'(wfifo_count_q) < WFIFO_DEPTH);
-
-  ugr_out_wfifo_underflow :
-  assert property (w_fire |-> wfifo_count_q != '0);
-
-  // completion ports and queues
+  // completion ports
   for (genvar ch = 0; ch < NUM_CHANS; ch++) begin : g_chan
-    ugr_out_cpl_queue_bound :
-    assert property (32'(cfifo_count[ch]) <= NUM_TAGS);
-
-    ugr_out_cpl_queue_room :
-    assert property (cfifo_push[ch] && !cfifo_pop[ch] |-> 32'(cfifo_count[ch]) < NUM_TAGS);
-
-    ugr_out_cpl_queue_underflow :
-    assert property (cfifo_pop[ch] |-> cfifo_count[ch] != '0);
+    ugr_out_cpl_queued :
+    assert property (cpl_valid[ch] |-> cpl_owed_q[ch] != 0);
 
     ugr_out_cpl_hold :
     assert property (cpl_valid[ch] && !cpl_ready[ch] |=> cpl_valid[ch] && $stable(cpl_data[ch]));
@@ -102,8 +163,8 @@ module ugr_out_chk
 endmodule
 
 bind ugr_out ugr_out_chk #(
-    .JOBS       (JOBS),
-    .WFIFO_DEPTH(WFIFO_DEPTH)
+    .JOBS  (JOBS),
+    .BURSTS(BURSTS)
 ) u_ugr_out_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -121,23 +182,14 @@ bind ugr_out ugr_out_chk #(
     .axi_wready(axi_wready),
     .axi_wdata(axi_wdata),
     .axi_wlast(axi_wlast),
+    .axi_bvalid(axi_bvalid),
+    .axi_bready(axi_bready),
     .cpl_valid(cpl_valid),
     .cpl_ready(cpl_ready),
     .cpl_data(cpl_data),
     .outstanding_q(outstanding_q),
     .b_job_done(b_job_done),
     .cmd_no_data_take(cmd_no_data_take),
-    .tail_en(tail_en),
-    .job_count(job_count),
-    .wfifo_push(wfifo_push),
-    .w_fire(w_fire),
-    .wfifo_count_q(wfifo_count_q),
-    .cfifo_push(cfifo_push),
-    .cfifo_pop(cfifo_pop),
-    .cfifo_count({
-      g_chan[3].cfifo_count_q,
-      g_chan[2].cfifo_count_q,
-      g_chan[1].cfifo_count_q,
-      g_chan[0].cfifo_count_q
-    })
+    .job_tail_en(job_tail_en),
+    .job_count_q(job_count_q)
 );

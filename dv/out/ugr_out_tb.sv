@@ -394,10 +394,10 @@ module ugr_out_tb;
     $display("slots free %b, commands queued %0d, cpl_valid %b, tags busy %0d, b pending %0d",
              out_verify_slot_free, cmd_queue.size(), cpl_valid, $countones(tag_busy), b_due.size());
     $display("commands taken %0d", cmds_taken);
-    $display("jobs %0d aw_jobs %0d w_bursts %0d outstanding %0d wfifo %0d cfifo %0d %0d %0d %0d",
-             dut.job_count, dut.aw_jobs_q, dut.w_bursts_q, dut.outstanding_q, dut.wfifo_count_q,
-             dut.g_chan[0].cfifo_count_q, dut.g_chan[1].cfifo_count_q, dut.g_chan[2].cfifo_count_q,
-             dut.g_chan[3].cfifo_count_q);
+    $display(
+        "jobs %0d aw_jobs %0d w_bursts %0d outstanding %0d w fifo %0d cpl fifos %0d %0d %0d %0d",
+        dut.job_count_q, dut.aw_jobs_q, dut.w_bursts_q, dut.outstanding_q, dut.w_fifo_count,
+        dut.cpl_fifo_count[0], dut.cpl_fifo_count[1], dut.cpl_fifo_count[2], dut.cpl_fifo_count[3]);
     $finish;
   end
 
