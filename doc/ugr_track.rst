@@ -51,7 +51,7 @@ records         ugr_ram_1r1w  107    64     per tag: best offsets, ones and synd
 
 The key is {die, ptype, group} with the group 12 bits wide, so an entry can be matched without the
 set index. The ones count of the second-best observation is never used and is not kept. One flop per
-tag (``live``) tells whether the record of the tag belongs to its current job.
+tag (``live_q``) tells whether the record of the tag belongs to its current job.
 
 History pipeline
 ----------------
@@ -153,7 +153,8 @@ fails for any same-set hazard that forwarding misses. It also asserts one RAM ac
 the ranks of every set are a permutation and no key is held twice, and that the walk runs alone and
 steps through sets 0 to 1,023 without a gap. ``ugr_track_est_chk`` keeps a copy of every record and
 asserts that each merge and each estimate of a live tag reads the current record, and that an
-observation and an estimate never read in the same cycle.
+observation and an estimate never read in the same cycle. The three checkers are armed through
+``ugr_chk_arm``, so no assertion is evaluated in reset or before the first clock edge.
 
 Verification
 ------------

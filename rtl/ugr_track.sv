@@ -35,15 +35,15 @@ module ugr_track
     output est_rsp_t track_seq_est_rsp
 );
 
-  logic ports_open;
+  logic ports_open_q;
   logic lookup_accept;
 
-  // requests are refused while in reset and opened in the first cycle after it
+  // requests are refused in reset and until the first clock edge after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ports_open <= 1'b0;
-    end else if (!ports_open) begin
-      ports_open <= 1'b1;
+      ports_open_q <= 1'b0;
+    end else if (!ports_open_q) begin
+      ports_open_q <= 1'b1;
     end
   end
 
@@ -52,7 +52,7 @@ module ugr_track
   ugr_track_hist u_hist (
       .clk         (clk),
       .rst_n       (rst_n),
-      .ports_open  (ports_open),
+      .ports_open  (ports_open_q),
       .init_done   (track_init_done),
       .group_shift (regs_track_group_shift),
       .clear_req   (regs_track_clear),
@@ -70,7 +70,7 @@ module ugr_track
   ugr_track_est u_est (
       .clk          (clk),
       .rst_n        (rst_n),
-      .ports_open   (ports_open),
+      .ports_open   (ports_open_q),
       .est_cfg      (regs_track_est_cfg),
       .slot_cfg     (code_slot_cfg),
       .lookup_accept(lookup_accept),

@@ -29,6 +29,18 @@ module ugr_track_chk
   localparam int unsigned QUEUE_W = $clog2(LOOKUPS_MAX);
   localparam int unsigned COUNT_W = QUEUE_W + 1;
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   logic lookup_accept;
   logic update_accept;
   logic est_accept;
@@ -39,32 +51,27 @@ module ugr_track_chk
 
   // requests held until taken
   ugr_track_lookup_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_track_lookup_valid && !track_seq_lookup_ready |=>
+  assert property (seq_track_lookup_valid && !track_seq_lookup_ready |=>
     seq_track_lookup_valid && $stable(
       seq_track_lookup
   ));
 
   ugr_track_update_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_track_update_valid && !track_seq_update_ready |=>
+  assert property (seq_track_update_valid && !track_seq_update_ready |=>
     seq_track_update_valid && $stable(
       seq_track_update
   ));
 
   ugr_track_est_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_track_est_valid && !track_seq_est_ready |=>
-    seq_track_est_valid && $stable(
+  assert property (seq_track_est_valid && !track_seq_est_ready |=> seq_track_est_valid && $stable(
       seq_track_est
   ));
 
   ugr_track_one_history_op :
-  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_accept && update_accept));
+  assert property (!(lookup_accept && update_accept));
 
-  ugr_track_update_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_track_update_valid |-> !track_seq_lookup_ready);
+  ugr_track_update_before_lookup :
+  assert property (seq_track_update_valid |-> !track_seq_lookup_ready);
 
   // one lookup response per lookup, in lookup order
   tag_t               lookup_tags  [LOOKUPS_MAX];
@@ -90,41 +97,37 @@ module ugr_track_chk
     end
   end
 
-  ugr_track_lookup_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    track_seq_lookup_rsp_valid |-> lookups_open != '0 &&
+  ugr_track_lookup_rsp_in_order :
+  assert property (track_seq_lookup_rsp_valid |-> lookups_open != '0 &&
     track_seq_lookup_rsp.tag == lookup_tags[lookup_head]);
 
-  ugr_track_lookups_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) lookups_open <= COUNT_W'(LOOKUPS_MAX));
+  ugr_track_lookups_open_limit :
+  assert property (lookups_open <= COUNT_W'(LOOKUPS_MAX));
 
-  ugr_track_miss_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    track_seq_lookup_rsp_valid && !track_seq_lookup_rsp.hit |->
+  ugr_track_miss_zero_offsets :
+  assert property (track_seq_lookup_rsp_valid && !track_seq_lookup_rsp.hit |->
     track_seq_lookup_rsp.offsets == '0);
 
   // estimates after a fixed delay
-  ugr_track_est_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    est_accept |-> ##EST_LATENCY track_seq_est_rsp_valid &&
+  ugr_track_est_rsp_latency :
+  assert property (est_accept |-> ##EST_LATENCY track_seq_est_rsp_valid &&
     track_seq_est_rsp.tag == $past(
       seq_track_est.tag, EST_LATENCY
   ));
 
   ugr_track_est_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) track_seq_est_rsp_valid |-> $past(
-      est_accept, EST_LATENCY
-  ));
+  assert property (track_seq_est_rsp_valid |-> $past(est_accept, EST_LATENCY));
 
   // initialization
-  ugr_track_init_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) track_init_done |=> track_init_done);
+  ugr_track_init_done_stays :
+  assert property (track_init_done |=> track_init_done);
 
   ugr_track_busy_until_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !track_init_done |-> track_regs_clear_busy);
+  assert property (!track_init_done |-> track_regs_clear_busy);
 
-  logic unused;
-  assign unused = ^track_seq_est_rsp.offsets;
+  // estimate offsets are compared by the testbench reference
+  logic unused_est_offsets;
+  assign unused_est_offsets = ^track_seq_est_rsp.offsets;
 
 endmodule
 

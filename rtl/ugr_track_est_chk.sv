@@ -1,7 +1,7 @@
 module ugr_track_est_chk
   import ugr_pkg::*;
 #(
-    parameter int unsigned RECORD_W = 107
+    parameter int unsigned RECORD_W = 2 * NUM_LEVELS * OFFSET_W + BIT_COUNT_W + 2 * SYN_WEIGHT_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,60 +9,69 @@ module ugr_track_est_chk
     input logic est_ready,
     input logic est_accept,
 
-    input logic valid_o1,
-    input logic valid_o2,
-    input tag_t tag_o2,
-    input logic fresh_o2,
-    input logic [RECORD_W-1:0] merged,
+    input logic obs_valid_s1,
+    input logic obs_valid_s2,
+    input tag_t obs_tag_s2,
+    input logic obs_fresh_s2,
+    input logic [RECORD_W-1:0] obs_merged,
 
-    input logic valid_e2,
-    input tag_t tag_e2,
-    input logic live_e2,
+    input logic est_valid_s2,
+    input tag_t est_tag_s2,
+    input logic est_live_s2,
 
     input logic [RECORD_W-1:0] base
 );
+
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
 
   // every tag's record as the observations so far have left it
   logic [RECORD_W-1:0] shadow[NUM_TAGS];
 
   always_ff @(posedge clk) begin
-    if (valid_o2) begin
-      shadow[tag_o2] <= merged;
+    if (obs_valid_s2) begin
+      shadow[obs_tag_s2] <= obs_merged;
     end
   end
 
   // a record whose write is still in flight is read through the forwarding paths
-  ugr_track_est_observe_coherent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_o2 && !fresh_o2 |-> base == shadow[tag_o2]);
+  ugr_track_est_merge_reads_current :
+  assert property (obs_valid_s2 && !obs_fresh_s2 |-> base == shadow[obs_tag_s2]);
 
-  ugr_track_est_estimate_coherent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_e2 && live_e2 |-> base == shadow[tag_e2]);
+  ugr_track_est_estimate_reads_current :
+  assert property (est_valid_s2 && est_live_s2 |-> base == shadow[est_tag_s2]);
 
-  ugr_track_est_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(valid_o1 && est_accept) && !(valid_o1 && est_ready));
+  ugr_track_est_observation_read_first :
+  assert property (!(obs_valid_s1 && est_accept) && !(obs_valid_s1 && est_ready));
 
-  ugr_track_est_read_stage_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(valid_o2 && valid_e2));
+  ugr_track_est_one_read_per_cycle :
+  assert property (!(obs_valid_s2 && est_valid_s2));
 
 endmodule
 
 bind ugr_track_est ugr_track_est_chk #(
     .RECORD_W(RECORD_W)
 ) u_ugr_track_est_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .est_ready (est_ready),
-    .est_accept(est_accept),
-    .valid_o1  (valid_o1),
-    .valid_o2  (valid_o2),
-    .tag_o2    (obs_o2.tag),
-    .fresh_o2  (obs_o2.fresh),
-    .merged    (merged),
-    .valid_e2  (valid_e2),
-    .tag_e2    (tag_e2),
-    .live_e2   (live_e2),
-    .base      (base)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .est_ready   (est_ready),
+    .est_accept  (est_accept),
+    .obs_valid_s1(obs_valid_s1),
+    .obs_valid_s2(obs_valid_s2),
+    .obs_tag_s2  (obs_s2.tag),
+    .obs_fresh_s2(obs_s2.fresh),
+    .obs_merged  (obs_merged),
+    .est_valid_s2(est_valid_s2),
+    .est_tag_s2  (est_tag_s2),
+    .est_live_s2 (est_live_s2),
+    .base        (base)
 );

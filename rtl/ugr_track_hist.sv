@@ -26,7 +26,7 @@ module ugr_track_hist
   localparam int unsigned KEY_W = DIE_W + PTYPE_W + BLOCK_W;
   localparam int unsigned RANK_W = $clog2(HIST_WAYS);
   localparam int unsigned WAY_W = $clog2(HIST_WAYS);
-  localparam int unsigned WORD_W = 256;
+  localparam int unsigned WORD_W = LINE_W;
   localparam int unsigned SET_HIGH_W = DIE_W + PTYPE_W;
   localparam int unsigned SET_LOW_W = HIST_SET_W - SET_HIGH_W;
 
@@ -41,6 +41,7 @@ module ugr_track_hist
     offsets_t offsets;
   } entry_t;
 
+  // a set padded to one line
   localparam int unsigned SPARE_W = WORD_W - HIST_WAYS * ($bits(entry_t) + RANK_W);
 
   typedef struct packed {

@@ -1,10 +1,10 @@
 module ugr_track_hist_chk
   import ugr_pkg::*;
 #(
-    parameter int unsigned WORD_W = 256,
+    parameter int unsigned WORD_W = LINE_W,
     parameter int unsigned WAYS = HIST_WAYS,
-    parameter int unsigned RANK_W = 2,
-    parameter int unsigned ENTRY_W = 50
+    parameter int unsigned RANK_W = $clog2(HIST_WAYS),
+    parameter int unsigned ENTRY_W = 1 + DIE_W + PTYPE_W + BLOCK_W + NUM_LEVELS * OFFSET_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +31,18 @@ module ugr_track_hist_chk
     input logic [WORD_W-1:0] base,
     input logic [WORD_W-1:0] next_word
 );
+
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
 
   localparam int unsigned RANKS_LSB = WAYS * ENTRY_W;
   localparam int unsigned KEY_W = DIE_W + PTYPE_W + BLOCK_W;
@@ -90,39 +102,29 @@ module ugr_track_hist_chk
   end
 
   // a set whose write is still in flight is read through the forwarding paths
-  ugr_track_hist_coherent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_s3 && normal_s3 |-> shadow_known[set_s3] && base == shadow[set_s3]);
+  ugr_track_hist_compare_reads_current :
+  assert property (valid_s3 && normal_s3 |-> shadow_known[set_s3] && base == shadow[set_s3]);
 
-  ugr_track_hist_ranks :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 && normal_s3 |-> ranks_ordered(
-      base
-  ) && ranks_ordered(
-      next_word
-  ));
+  ugr_track_hist_ranks_permutation :
+  assert property (valid_s3 && normal_s3 |-> ranks_ordered(base) && ranks_ordered(next_word));
 
   ugr_track_hist_keys_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 && normal_s3 |-> keys_unique(
-      base
-  ) && keys_unique(
-      next_word
-  ));
+  assert property (valid_s3 && normal_s3 |-> keys_unique(base) && keys_unique(next_word));
 
   // one ram access per cycle
-  ugr_track_hist_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({walking, write_s4, read_s1}));
+  ugr_track_hist_one_ram_access :
+  assert property ($onehot0({walking, write_s4, read_s1}));
 
   // the walk runs alone, over every set in order
   ugr_track_hist_walk_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    walking |-> !(valid_s1 && normal_s1) && !(valid_s2 && normal_s2) &&
+  assert property (walking |-> !(valid_s1 && normal_s1) && !(valid_s2 && normal_s2) &&
     !(valid_s3 && normal_s3) && !(valid_s4 && normal_s4));
 
   ugr_track_hist_walk_starts_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(walking) |-> walk_set == '0);
+  assert property ($rose(walking) |-> walk_set == '0);
 
   ugr_track_hist_walk_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) walking && $past(
+  assert property (walking && $past(
       walking
   ) && $past(
       rst_n
@@ -131,23 +133,19 @@ module ugr_track_hist_chk
   ) + 1'b1);
 
   ugr_track_hist_walk_ends_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      walking
-  ) |-> $past(
-      walk_set
-  ) == HIST_SET_W'(HIST_SETS - 1));
+  assert property ($fell(walking) |-> $past(walk_set) == HIST_SET_W'(HIST_SETS - 1));
 
-  ugr_track_hist_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_busy == (walk_pending || walking));
+  ugr_track_hist_busy_while_clearing :
+  assert property (clear_busy == (walk_pending || walking));
 
-  ugr_track_hist_not_both :
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_pending && walking));
+  ugr_track_hist_pending_not_walking :
+  assert property (!(walk_pending && walking));
 
   ugr_track_hist_init_after_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(init_done) |-> $fell(walking));
+  assert property ($rose(init_done) |-> $fell(walking));
 
-  ugr_track_hist_read_normal :
-  assert property (@(posedge clk) disable iff (!rst_n) read_s1 |-> valid_s1 && normal_s1);
+  ugr_track_hist_read_outside_clear :
+  assert property (read_s1 |-> valid_s1 && normal_s1);
 
 endmodule
 
