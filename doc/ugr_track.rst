@@ -70,7 +70,8 @@ Stage  Work
 4      write back when the word changed, lookup response on ``track_seq_lookup_rsp``
 =====  ===========================================================================================
 
-A lookup that misses, or that hits the way already at rank 0, writes nothing. An update always writes.
+The response fields are reset to zero and keep the last response between lookups. A lookup that
+misses, or that hits the way already at rank 0, writes nothing. An update always writes.
 The RAM is single-port and a write back has priority, so a read in stage 1 waits while stage 4
 writes. This is the only stall. Lookups alone are accepted every cycle, and updates alone at one per
 two cycles (three reads, then three writes). A lookup response follows its acceptance by four to

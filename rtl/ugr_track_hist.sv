@@ -292,8 +292,10 @@ module ugr_track_hist
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_s3 && op_s3.kind == OP_LOOKUP) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp <= '0;
+    end else if (valid_s3 && op_s3.kind == OP_LOOKUP) begin
       rsp.tag <= op_s3.tag;
       rsp.hit <= hit && !op_s3.during_clear;
       rsp.offsets <= hit && !op_s3.during_clear ? base.way[hit_way].offsets : '0;
