@@ -1,8 +1,9 @@
 # base: 3e0a2b2
+# ugr_track_hist is a black box, because its lookup response fields are now reset.
 [gold]
 read_slang --keep-hierarchy --top ugr_track build/equiv/3e0a2b2/rtl/ugr_pkg.sv -f rtl/ugr_ram.f build/equiv/3e0a2b2/rtl/ugr_track_hist.sv build/equiv/3e0a2b2/rtl/ugr_track_est.sv build/equiv/3e0a2b2/rtl/ugr_track.sv -f dv/macros/macros.f
 hierarchy -top ugr_track
-blackbox ugr_ram_1r1w$* ugr_ram_sp$*
+blackbox ugr_ram_1r1w$* ugr_ram_sp$* ugr_track_hist$*
 hierarchy -top ugr_track
 proc
 flatten
@@ -15,7 +16,7 @@ async2sync
 [gate]
 read_slang --keep-hierarchy --top ugr_track rtl/ugr_pkg.sv -f rtl/ugr_ram.f rtl/ugr_track_hist.sv rtl/ugr_track_est.sv rtl/ugr_track.sv -f dv/macros/macros.f
 hierarchy -top ugr_track
-blackbox ugr_ram_1r1w$* ugr_ram_sp$*
+blackbox ugr_ram_1r1w$* ugr_ram_sp$* ugr_track_hist$*
 hierarchy -top ugr_track
 proc
 flatten
