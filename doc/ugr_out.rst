@@ -82,6 +82,7 @@ fails unless the live-count releases equal the admitted jobs, the transfer-error
 injected errors, the other channels complete while channel 3 is stalled and every slot is free at
 the end. Run it with ``make test-bench-tb_out`` (seeds 1 to 3) or within ``make test``.
 
-No property of this unit has a formal proof. The netlist of commit 3b00cdb replays the whole
+No property of this unit has a formal proof. ``dv/formal/equiv.sh out`` proves with eqy that the unit is
+equivalent to its RTL at commit 3e0a2b2. The netlist of commit 3b00cdb replays the whole
 testbench run with every output equal to the RTL run (``make gate UNIT=ugr_out``, chapter Layout,
 section Reset from unknown values).

@@ -191,8 +191,10 @@ without a second observation, syndrome weight ties, each sign of the ones excess
 spreads, moves at the limit and levels clamped at either end.
 
 Which invalid way an update fills cannot be seen at the ports, because the ranks of the valid ways
-follow only the order of the requests, so no test detects a wrong choice of invalid way. No formal
-proof has been made of this unit. Its netlist synthesized on commit 3b00cdb passes ``make gate
+follow only the order of the requests, so no test detects a wrong choice of invalid way. No property
+of this unit has a formal proof. ``dv/formal/equiv.sh track track_hist`` proves with eqy that it is
+equivalent to its RTL at commit 3e0a2b2, except for the lookup response fields of ugr_track_hist,
+which are now reset. The netlist synthesized on commit 3b00cdb passes ``make gate
 UNIT=ugr_track`` over its first 20,000 cycles and one reset window, as did that of commit 8dacb1e.
 The routed netlist of ``make pnr UNIT=ugr_track`` on commit 8dacb1e passes over 100,000 cycles and
 the same window (chapter Layout, section Reset from unknown values).
