@@ -51,7 +51,7 @@ records         ugr_ram_1r1w  107    64     per tag: best offsets, ones and synd
 
 The key is {die, ptype, group} with the group 12 bits wide, so an entry can be matched without the
 set index. The ones count of the second-best observation is never used and is not kept. One flop per
-tag (``live``) tells whether the record of the tag belongs to its current job.
+tag (``live_q``) tells whether the record of the tag belongs to its current job.
 
 History pipeline
 ----------------
@@ -70,7 +70,8 @@ Stage  Work
 4      write back when the word changed, lookup response on ``track_seq_lookup_rsp``
 =====  ===========================================================================================
 
-A lookup that misses, or that hits the way already at rank 0, writes nothing. An update always writes.
+The response fields are reset to zero and keep the last response between lookups. A lookup that
+misses, or that hits the way already at rank 0, writes nothing. An update always writes.
 The RAM is single-port and a write back has priority, so a read in stage 1 waits while stage 4
 writes. This is the only stall. Lookups alone are accepted every cycle, and updates alone at one per
 two cycles (three reads, then three writes). A lookup response follows its acceptance by four to
@@ -153,7 +154,8 @@ fails for any same-set hazard that forwarding misses. It also asserts one RAM ac
 the ranks of every set are a permutation and no key is held twice, and that the walk runs alone and
 steps through sets 0 to 1,023 without a gap. ``ugr_track_est_chk`` keeps a copy of every record and
 asserts that each merge and each estimate of a live tag reads the current record, and that an
-observation and an estimate never read in the same cycle.
+observation and an estimate never read in the same cycle. The three checkers are armed through
+``ugr_chk_arm``, so no assertion is evaluated in reset or before the first clock edge.
 
 Verification
 ------------
@@ -189,8 +191,10 @@ without a second observation, syndrome weight ties, each sign of the ones excess
 spreads, moves at the limit and levels clamped at either end.
 
 Which invalid way an update fills cannot be seen at the ports, because the ranks of the valid ways
-follow only the order of the requests, so no test detects a wrong choice of invalid way. No formal
-proof has been made of this unit. Its netlist synthesized on commit 3b00cdb passes ``make gate
+follow only the order of the requests, so no test detects a wrong choice of invalid way. No property
+of this unit has a formal proof. ``dv/formal/equiv.sh track track_hist`` proves with eqy that it is
+equivalent to its RTL at commit 3e0a2b2, except for the lookup response fields of ugr_track_hist,
+which are now reset. The netlist synthesized on commit 3b00cdb passes ``make gate
 UNIT=ugr_track`` over its first 20,000 cycles and one reset window, as did that of commit 8dacb1e.
 The routed netlist of ``make pnr UNIT=ugr_track`` on commit 8dacb1e passes over 100,000 cycles and
 the same window (chapter Layout, section Reset from unknown values).
