@@ -41,7 +41,8 @@ SYN_PARAMS ?=
 #   <bench>_WAIVE := Verilator warnings turned off, each with its reason
 #   <bench>_TIMEOUT := seconds per run (default 600)
 #   TEST_FIRST += <bench> starts it ahead of the others, for a long build or long seeds
-# A run passes when it exits 0, prints a line with PASS and no error or FAIL line.
+# dv/scripts/verdict.sh decides a run: it passes when it exits 0 and prints a PASS line and no
+# %Error, FAIL or ERROR line. A bench target exits 1 when a seed fails.
 TESTS :=
 TEST_SELECT ?= %
 include $(sort $(wildcard dv/*/tests.mk))

@@ -176,10 +176,12 @@ Running
 ``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test
 in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
 runs the long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test
-alone runs with ``make test-bench-top_<name>``. A test passes when the simulation exits cleanly,
-prints a PASS line and no line that starts with ERROR or contains FAIL or ``%Error``. A test prints PASS only when
-every check passed and at least one job completed. A case generation error or a build error fails
-every affected test.
+alone runs with ``make test-bench-top_<name>``, which exits non-zero when a seed fails, and so does
+the target of an unknown name. A test passes when the simulation exits cleanly, prints a PASS line
+and no line that starts with ERROR or contains FAIL or ``%Error``. The unit testbenches are judged
+by the same rule (``dv/scripts/verdict.sh``). A test prints PASS only when every check passed and at
+least one job completed. A case generation error, a build error or a build that left no simulator
+binary fails every affected test.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
 ``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)

@@ -121,6 +121,7 @@ mutant_make() {
 
 # Verdict of each listed seed of a test in a tree: pass, fail, build, timeout or error. The wall
 # clock limit only backs up the cycle watchdog of the testbench, and its time-out is no kill.
+# The bench target exits 1 on every failing seed, so its status decides only a seed that passed.
 outcome() {
   local tree=$1 test=$2 seeds=$3 timeout=$4
   shift 4
@@ -129,7 +130,7 @@ outcome() {
     "${test}_TIMEOUT=$timeout" >"$tree/mutant.$test.log" 2>&1 || status=1
   for seed in $seeds; do
     result=$(head -n 1 "$tree/build/test/$test/$seed/result" 2>/dev/null || true)
-    if ((status)) || [[ -z $result ]]; then
+    if [[ -z $result ]] || { [[ $result == PASS ]] && ((status)); }; then
       echo "$seed error"
     elif [[ $result == PASS ]]; then
       echo "$seed pass"

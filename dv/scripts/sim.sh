@@ -22,14 +22,17 @@ result() {
 
 if ((${#seeds[@]} == 0)); then
   result none "FAIL no seed listed"
-  exit 0
+  echo "sim: no seed listed for $out"
+  exit 1
 fi
 
+# an unknown bench name arrives here with no top module and no file list
 if [[ -z $top || ! -f $list ]]; then
   for seed in "${seeds[@]}"; do
     result "$seed" "FAIL missing top module or file list $list"
   done
-  exit 0
+  echo "sim: no bench for $out, missing top module or file list $list"
+  exit 1
 fi
 
 waive_flags=()
@@ -44,7 +47,16 @@ if ! dv/scripts/verilate.sh "$out/obj" "$top" --assert --x-assign unique --x-ini
   for seed in "${seeds[@]}"; do
     result "$seed" "FAIL build error, see $out/build.log"
   done
-  exit 0
+  echo "sim: build error, see $out/build.log"
+  exit 1
+fi
+
+if [[ ! -x $out/obj/sim ]]; then
+  for seed in "${seeds[@]}"; do
+    result "$seed" "FAIL no simulator binary in $out/obj"
+  done
+  echo "sim: no simulator binary in $out/obj"
+  exit 1
 fi
 
 # seeds run side by side, each in its own folder
@@ -61,17 +73,19 @@ run_seed() {
     }
     status=$?
   } 2>"$out/$seed/time"
-  if ((status == 124)); then
-    result "$seed" "FAIL time-out after ${timeout_s} s"
-  elif ((status != 0)); then
-    result "$seed" "FAIL exit status $status"
-  elif grep -qE '%Error|\bFAIL(ED|URE)?\b' "$log"; then
-    result "$seed" "FAIL error line in log"
-  elif ! grep -qE '\bPASS(ED)?\b' "$log"; then
-    result "$seed" "FAIL no PASS line"
-  else
-    result "$seed" "PASS"
-  fi
+  result "$seed" "$(dv/scripts/verdict.sh "$status" "$log" "$timeout_s")"
+}
+
+# exits 1 unless every seed passed
+verdicts() {
+  local seed failed=0
+  for seed in "${seeds[@]}"; do
+    if [[ $(head -n 1 "$out/$seed/result" 2>/dev/null) != PASS ]]; then
+      echo "sim: seed $seed of $out: $(head -n 1 "$out/$seed/result" 2>/dev/null || echo 'FAIL no result')"
+      failed=1
+    fi
+  done
+  return "$failed"
 }
 
 # With STOP_AT_FAILURE set the seeds run one at a time, and a seed that fails other than by a
@@ -87,7 +101,8 @@ if [[ -n ${STOP_AT_FAILURE:-} ]]; then
       break
     fi
   done
-  exit 0
+  verdicts
+  exit
 fi
 
 cores=$(nproc)
@@ -102,3 +117,4 @@ for seed in "${seeds[@]}"; do
   running=$((running + 1))
 done
 wait
+verdicts

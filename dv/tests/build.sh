@@ -11,7 +11,8 @@ mkdir -p "$out"
 
 # a passing build with the same settings and no newer source is kept
 settings="$list $top ${COVERAGE_FLAGS:-} ${SIM_OPT:-}"
-if [[ $(head -n 1 "$out/status" 2>/dev/null) == PASS && $(cat "$out/settings" 2>/dev/null) == "$settings" &&
+if [[ $(head -n 1 "$out/status" 2>/dev/null) == PASS && -x $out/obj/sim &&
+  $(cat "$out/settings" 2>/dev/null) == "$settings" &&
   -z $(find rtl dv -type f -newer "$out/status" -not -path '*/__pycache__/*' -print -quit) ]]; then
   exit 0
 fi
@@ -22,7 +23,11 @@ echo "$settings" >"$out/settings"
 if dv/scripts/verilate.sh "$out/obj" "$top" --assert --x-assign unique --x-initial unique \
   --timescale 1ns/1ps ${COVERAGE_FLAGS:-} rtl/lint/verilator.vlt -f "$list" \
   >"$out/build.log" 2>&1; then
-  echo PASS >"$out/status"
+  if [[ -x $out/obj/sim ]]; then
+    echo PASS >"$out/status"
+  else
+    echo "FAIL no simulator binary in $out/obj, see $out/build.log" >"$out/status"
+  fi
 else
   echo "FAIL build error, see $out/build.log" >"$out/status"
 fi

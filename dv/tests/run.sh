@@ -3,7 +3,7 @@
 #        run.sh seed out_dir build_dir timeout plusargs seed...
 # The case step empties out_dir and generates out_dir/case with case_command (run with the folder
 # as its last argument). The seed step runs the binary of build_dir on that case once per seed,
-# one after the other, and writes out_dir/<seed>/result.
+# one after the other, writes out_dir/<seed>/result and exits 1 unless every seed passed.
 set -uo pipefail
 
 step=${1:-}
@@ -46,16 +46,21 @@ seeds=("$@")
 mkdir -p "$out"
 if ((${#seeds[@]} == 0)); then
   result none "FAIL no seed listed"
-  exit 0
+  echo "run.sh: no seed listed for $out"
+  exit 1
 fi
 
 status=$(head -n 1 "$build/status" 2>/dev/null || echo "FAIL no build status in $build")
 if [[ $status == PASS ]]; then
   status=$(head -n 1 "$out/case.status" 2>/dev/null || echo "FAIL no case generated in $out")
 fi
+if [[ $status == PASS && ! -x $build/obj/sim ]]; then
+  status="FAIL no simulator binary in $build/obj"
+fi
 if [[ $status != PASS ]]; then
   for seed in "${seeds[@]}"; do result "$seed" "$status"; done
-  exit 0
+  echo "run.sh: $out: $status"
+  exit 1
 fi
 
 case_dir=$(cd "$out/case" && pwd)
@@ -73,17 +78,7 @@ for seed in "${seeds[@]}"; do
     }
     code=$?
   } 2>"$out/$seed/time"
-  if ((code == 124)); then
-    result "$seed" "FAIL time-out after ${timeout_s} s"
-  elif ((code != 0)); then
-    result "$seed" "FAIL exit status $code"
-  elif grep -qE '%Error|\bFAIL(ED|URE)?\b|^ERROR' "$log"; then
-    result "$seed" "FAIL error line in log"
-  elif ! grep -qE '\bPASS(ED)?\b' "$log"; then
-    result "$seed" "FAIL no PASS line"
-  else
-    result "$seed" "PASS"
-  fi
+  result "$seed" "$(dv/scripts/verdict.sh "$code" "$log" "$timeout_s")"
 
   # a mutant needs only one failing seed
   verdict=$(head -n 1 "$out/$seed/result")
@@ -94,3 +89,13 @@ for seed in "${seeds[@]}"; do
     break
   fi
 done
+
+failed=0
+for seed in "${seeds[@]}"; do
+  verdict=$(head -n 1 "$out/$seed/result" 2>/dev/null || echo "FAIL no result")
+  if [[ $verdict != PASS ]]; then
+    echo "run.sh: seed $seed of $out: $verdict"
+    failed=1
+  fi
+done
+exit "$failed"
