@@ -56,7 +56,7 @@ test_seeds = $(or $($(1)_SEEDS),1)
 SEED_NAMES := $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed)))
 TEST_PYTEST ?= yes
 TEST_NAMES := $(SEED_NAMES) $(if $(TEST_PYTEST), \
-  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none))
+  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none) codegen)
 
 # Every simulation build carries line and user coverage, so make coverage reads the runs of make
 # test instead of running them again. An empty COVERAGE_FLAGS gives plain builds.
@@ -68,7 +68,7 @@ export COVERAGE_FLAGS
 help:
 	@echo "make lint      Verilator -Wall, slang and Verible format check"
 	@echo "make format    apply verible-verilog-format to rtl/ and dv/"
-	@echo "make test      simulation tests and pytest, summary in build/test"
+	@echo "make test      simulation tests, pytest and the code generator check, summary in build/test"
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
@@ -98,7 +98,7 @@ test:
 test_order = $(filter $(1),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(1))
 
 test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) $(if $(TEST_PYTEST), \
-  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none))
+  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none) test-codegen)
 
 test-bench-%:
 	+dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
@@ -109,6 +109,20 @@ test-pytest/none:
 
 test-pytest/%:
 	dv/scripts/pytest.sh $(BUILD)/test/pytest/$* $*
+
+# the committed code files and constant table against the code generator
+.PHONY: test-codegen
+test-codegen:
+	rm -rf $(BUILD)/test/codegen
+	mkdir -p $(BUILD)/test/codegen
+	if (cd dv/model && python3 -m ugr_model.codegen --check) </dev/null \
+	  >$(BUILD)/test/codegen/run.log 2>&1; then \
+	  echo PASS >$(BUILD)/test/codegen/result; \
+	else \
+	  echo "FAIL generated files differ, see $(BUILD)/test/codegen/run.log" \
+	    >$(BUILD)/test/codegen/result; \
+	  exit 1; \
+	fi
 
 elab:
 	dv/scripts/elab.sh $(BUILD)/elab $(ELAB_F) $(ELAB_TOPS)

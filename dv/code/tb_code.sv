@@ -565,6 +565,20 @@ module tb_code;
   endtask
 
   // matrices written by the reference model
+  // dimensions line of a code file, after its generator comment lines
+  function automatic int read_matrix_size(int fd, output int rows, output int cols);
+    string text;
+    rows = 0;
+    cols = 0;
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      if (text.len() > 0 && text[0] == "#") continue;
+      return $sscanf(text, "%h %h", rows, cols);
+    end
+    return 0;
+  endfunction
+
   task automatic load_matrix_file(string name, output int rows);
     int fd;
     int cols;
@@ -575,7 +589,7 @@ module tb_code;
       fail($sformatf("cannot open %s/%s", cases_dir, name));
       return;
     end
-    if ($fscanf(fd, "%h %h", rows, cols) != 2 || cols != rows + INFO_COLS) begin
+    if (read_matrix_size(fd, rows, cols) != 2 || cols != rows + INFO_COLS) begin
       fail($sformatf("bad header in %s", name));
       rows = 0;
       return;
@@ -684,8 +698,8 @@ module tb_code;
       fd = $fopen({cases_dir, "/code_r16.txt"}, "r");
       if (fd == 0) fail($sformatf("cannot open %s/code_r16.txt", cases_dir));
       else begin
-        void'($fscanf(fd, "%h %h", rows, cols));
-        if (rows != 16 || cols != 145) fail("default matrix file has a bad header");
+        if (read_matrix_size(fd, rows, cols) != 2 || rows != 16 || cols != 145)
+          fail("default matrix file has a bad size line");
         for (int row = 0; row < ROWS_MAX; row++) begin
           for (int col = 0; col < COLS_MAX; col++) begin
             automatic int shift = EMPTY;

@@ -111,7 +111,8 @@ class BaseMatrix:
 
     @classmethod
     def from_text(cls, text):
-        lines = [line.split() for line in text.splitlines() if line.strip()]
+        lines = [line.split() for line in text.splitlines()
+                 if line.strip() and not line.lstrip().startswith("#")]
         rows, cols = (int(item, 16) for item in lines[0])
         shifts = np.full((rows, cols), EMPTY, dtype=np.int64)
         for r in range(rows):
