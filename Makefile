@@ -76,9 +76,9 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make coverage  line, branch and cover-point coverage of the make test runs"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
-	@echo "make regress   the seeds and long tests that CI leaves out"
+	@echo "make regress   the seeds, long tests and epoch-wrap test that CI leaves out"
 	@echo "make test-long the long tests alone, which make regress also runs"
-	@echo "make test-wrap top_epoch_wrap, a day of simulation, which no other target runs"
+	@echo "make test-wrap top_epoch_wrap alone, which make regress runs with a one-hour limit"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
@@ -164,15 +164,18 @@ mutants:
 	MUTANT_SET=$(MUTANT_SET) dv/mutants/run.sh $(BUILD)/mutants $(BUILD)/test
 
 # What CI leaves out because it would take a two-core machine past the CI time limit: seeds 2 and
-# 3 of the top-level tests and the long tests. Both parts run and report, and any failure fails
-# the target.
+# 3 of the top-level tests, the long tests and top_epoch_wrap. Every part runs and reports, and
+# any failure fails the target.
 REGRESS := $(BUILD)/regress
+REGRESS_WRAP_TIMEOUT := 3600
 
 regress:
 	status=0; \
 	$(MAKE) --no-print-directory test BUILD=$(REGRESS) TOP_SEEDS="2 3" TEST_SELECT="top_%" \
 	  TEST_PYTEST= COVERAGE_FLAGS= || status=1; \
 	$(MAKE) --no-print-directory test-long BUILD=$(REGRESS) COVERAGE_FLAGS= || status=1; \
+	$(MAKE) --no-print-directory test-wrap BUILD=$(REGRESS) COVERAGE_FLAGS= \
+	  top_epoch_wrap_TIMEOUT=$(REGRESS_WRAP_TIMEOUT) || status=1; \
 	exit $$status
 
 clean:

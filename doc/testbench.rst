@@ -175,13 +175,14 @@ Running
 
 ``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test
 in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
-runs the long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test
-alone runs with ``make test-bench-top_<name>``, which exits non-zero when a seed fails, and so does
-the target of an unknown name. A test passes when the simulation exits cleanly, prints a PASS line
-and no line that starts with ERROR or contains FAIL or ``%Error``. The unit testbenches are judged
-by the same rule (``dv/scripts/verdict.sh``). A test prints PASS only when every check passed and at
-least one job completed. A case generation error, a build error or a build that left no simulator
-binary fails every affected test.
+runs the long list, and ``make test-wrap`` runs top_epoch_wrap alone. ``make regress`` runs it as
+well, after the long tests, with a time limit of one hour. One test alone runs with ``make
+test-bench-top_<name>``, which exits non-zero when a seed fails, and so does the target of an
+unknown name. A test passes when the simulation exits cleanly, prints a PASS line and no line that
+starts with ERROR or contains FAIL or ``%Error``. The unit testbenches are judged by the same rule
+(``dv/scripts/verdict.sh``). A test prints PASS only when every check passed and at least one job
+completed. A case generation error, a build error or a build that left no simulator binary fails
+every affected test.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
 ``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)
@@ -215,13 +216,14 @@ through ccache, whose cache is kept in ``build/ccache`` because CI runs with an 
 follow ``nproc``.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
-top-level tests and the long tests. On commit f914837, ``make regress JOBS=2`` took
-2,278 s on 2 processes at a one-minute load average (``uptime``) between about 7 and 15, its own
-processes included. The testbench build and the case generation took 698 s of it, the seeds 1,198 s
-and the long tests 382 s. Every run passed except the known top_latency_soft_cluster, whose slowest
-hard codeword took 2,428 and 2,331 cycles against 1,500. The earlier run on commit 3b00cdb had no
-runs of top_retired_ahead, top_latency_soft_four, top_throughput_rated and top_soft_long_tr, and
-every figure that this chapter quoted from it is the same in the run on commit f914837.
+top-level tests, the long tests and top_epoch_wrap. On commit f914837, before top_epoch_wrap joined
+it, ``make regress JOBS=2`` took 2,278 s on 2 processes at a one-minute load average (``uptime``)
+between about 7 and 15, its own processes included. The testbench build and the case generation took
+698 s of it, the seeds 1,198 s and the long tests 382 s. Every run passed except the known
+top_latency_soft_cluster, whose slowest hard codeword took 2,428 and 2,331 cycles against 1,500. The
+earlier run on commit 3b00cdb had no runs of top_retired_ahead, top_latency_soft_four,
+top_throughput_rated and top_soft_long_tr, and every figure that this chapter quoted from it is the
+same in the run on commit f914837.
 
 ==================================  ====  ======  ======================================
 Part                                Runs  Passed  Failed

@@ -60,7 +60,7 @@ Features
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
        top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
-       top_epoch_wrap (make test-wrap, not run to the end)
+       top_epoch_wrap (make test-wrap and make regress, not run to the end)
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
@@ -116,7 +116,7 @@ Corner cases
      - top_retired_ahead
      -
    * - the epoch number wraps from 65,535 to 0 while jobs of 65,535 are live
-     - top_epoch_wrap (make test-wrap), which has not yet run to the end
+     - top_epoch_wrap (make test-wrap and make regress), which has not yet run to the end
      -
 
 Coverage

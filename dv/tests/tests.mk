@@ -11,7 +11,7 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
 TOP_LONG_TESTS := throughput_long commit_rate_long
 TOP_TESTS += latency_soft_four throughput_rated
 TOP_LONG_TESTS += soft_long_tr
-# top_epoch_wrap runs about 176 million cycles, a day of simulation, so only make test-wrap runs it
+# top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 
 # case, scenario and time limit where they differ from the test name and 300 s
@@ -83,19 +83,16 @@ test-bench-tb_selftest: tb-selftest-build
 	dv/tests/run.sh seed $(BUILD)/test/tb_selftest $(BUILD)/tb_selftest 120 "" \
 	  $(tb_selftest_SEEDS)
 
-test-long:
-	rm -rf $(BUILD)/test-long
-	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD) \
-	  $(addprefix test-long-top_,$(TOP_LONG_TESTS)) || true
-	dv/scripts/summary.sh $(BUILD)/test-long dv/known_failing.txt \
-	  $(addsuffix /1,$(addprefix top_,$(TOP_LONG_TESTS)))
+# seed 1 of each long test, results in $(BUILD)/test-long
+long_set_test-long := $(TOP_LONG_TESTS)
+long_set_test-wrap := $(TOP_WRAP_TESTS)
 
-test-wrap:
-	rm -rf $(addprefix $(BUILD)/test-long/top_,$(TOP_WRAP_TESTS))
+test-long test-wrap:
+	rm -rf $(addprefix $(BUILD)/test-long/top_,$(long_set_$@))
 	$(MAKE) --no-print-directory -j$(JOBS) -k BUILD=$(BUILD) \
-	  $(addprefix test-long-top_,$(TOP_WRAP_TESTS)) || true
+	  $(addprefix test-long-top_,$(long_set_$@)) || true
 	dv/scripts/summary.sh $(BUILD)/test-long dv/known_failing.txt \
-	  $(addsuffix /1,$(addprefix top_,$(TOP_WRAP_TESTS)))
+	  $(addsuffix /1,$(addprefix top_,$(long_set_$@)))
 
 test-long-top_%: top-build
 	dv/tests/run.sh case $(BUILD)/test-long/top_$* "$(call top_case,$*)"
