@@ -48,6 +48,7 @@ config=$(realpath syn/config.mk)
 export UGR_UNIT=$unit
 export UGR_VERILOG_FILES=$files
 export UGR_TOP_PARAMS=$params
+# abc inside the Yosys step of the flow hangs when TMPDIR is a long path
 export TMPDIR=/tmp
 
 orfs=(make --no-print-directory -f "$FLOW_HOME/Makefile" "DESIGN_CONFIG=$config" "WORK_HOME=$out")

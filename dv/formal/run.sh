@@ -11,6 +11,7 @@ fi
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-480}
 
+# abc inside Yosys hangs when TMPDIR is a long path
 export TMPDIR=/tmp
 
 if ! command -v sby >/dev/null || ! command -v yosys >/dev/null; then

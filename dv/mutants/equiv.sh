@@ -8,6 +8,7 @@ set -uo pipefail
 out=${1:?usage: equiv.sh out_dir id...}
 shift
 table=dv/mutants/mutants.tsv
+# abc inside Yosys hangs when TMPDIR is a long path
 export TMPDIR=/tmp
 
 if ! command -v eqy >/dev/null; then

@@ -16,6 +16,7 @@ if (($# == 0)); then
 fi
 
 mkdir -p "$out"
+# abc inside Yosys hangs when TMPDIR is a long path
 export TMPDIR=/tmp
 
 # the platform macros stay black boxes
