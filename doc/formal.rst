@@ -284,10 +284,12 @@ holds while the stage is idle. Its column, its valid bit and the nets built from
 unmatched, and the partitions that read them are proved by the sat strategy with an induction depth
 of 4. The sat strategy also goes first for ``ugr_verify``, whose partitions are many and small, and
 abc pdr goes first for the other units, because it merges the equal logic of both sides before it
-searches. A partition left open by the first strategy is passed to the second.
-``dv/formal/style_equiv.sh`` copies the old files from git into ``build/style_equiv``, runs the six
-proofs one after another, prints the partitions proved per module and fails unless every partition
-is proved. It is run by hand from the repository root and is not part of ``make formal`` or CI.
+searches. A partition left open by the first strategy is passed to the second. Each config gives its
+gold commit in its first line (``# base: 8dacb1e``). ``dv/formal/equiv.sh`` takes ``rtl/`` of that
+commit from git into ``build/equiv/8dacb1e``, runs the proofs it is given one after another
+(``dv/formal/equiv.sh style_code style_verify style_out``), prints the partitions proved per module
+and fails unless every partition is proved. It is run by hand from the repository root and is not
+part of ``make formal`` or CI.
 
 ==================  ==========================================================================
 Unit                Result

@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# usage: equiv.sh name ...   runs dv/formal/equiv_<name>.eqy
-# Each config names the commit of its gold side in a line "# base: <commit>", and reads the old
-# files from build/equiv/<commit>/rtl/.
+# usage: equiv.sh name ...
+# Runs dv/formal/<name>.eqy, or dv/formal/equiv_<name>.eqy when there is no such file
+# (style_out runs dv/formal/style_out.eqy). Each config names the commit of its gold side in a
+# line "# base: <commit>", and reads the old files from build/equiv/<commit>/rtl/.
 set -uo pipefail
 
 out=build/equiv
-# abc inside Yosys hangs when TMPDIR is long
+# abc inside Yosys hangs when TMPDIR is a long path
 export TMPDIR=/tmp
 
 if ! command -v eqy >/dev/null; then
@@ -19,9 +20,10 @@ fi
 
 failed=0
 for name in "$@"; do
-  config=dv/formal/equiv_$name.eqy
+  config=dv/formal/$name.eqy
+  [[ -f $config ]] || config=dv/formal/equiv_$name.eqy
   if [[ ! -f $config ]]; then
-    echo "$name: FAIL, no $config"
+    echo "$name: FAIL, no dv/formal/$name.eqy or $config"
     failed=1
     continue
   fi

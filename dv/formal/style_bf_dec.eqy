@@ -1,5 +1,6 @@
+# base: 8dacb1e
 [gold]
-read_slang --keep-hierarchy --top ugr_bf_dec rtl/ugr_pkg.sv rtl/ugr_line_pkg.sv rtl/ugr_bf_pkg.sv -f rtl/ugr_ram.f build/style_equiv/old/ugr_bf_dec.sv -f dv/macros/macros.f
+read_slang --keep-hierarchy --top ugr_bf_dec rtl/ugr_pkg.sv rtl/ugr_line_pkg.sv rtl/ugr_bf_pkg.sv -f rtl/ugr_ram.f build/equiv/8dacb1e/rtl/ugr_bf_dec.sv -f dv/macros/macros.f
 hierarchy -top ugr_bf_dec
 blackbox ugr_ram_1r1w$* ugr_ram_sp$*
 hierarchy -top ugr_bf_dec

@@ -1,5 +1,6 @@
+# base: 8dacb1e
 [gold]
-read_slang --keep-hierarchy --top ugr_code rtl/ugr_pkg.sv -f rtl/ugr_ram.f rtl/ugr_code_rom.sv build/style_equiv/old/ugr_code_compile.sv build/style_equiv/old/ugr_code_lists.sv build/style_equiv/old/ugr_code_layers.sv build/style_equiv/old/ugr_code.sv -f dv/macros/macros.f
+read_slang --keep-hierarchy --top ugr_code rtl/ugr_pkg.sv -f rtl/ugr_ram.f rtl/ugr_code_rom.sv build/equiv/8dacb1e/rtl/ugr_code_compile.sv build/equiv/8dacb1e/rtl/ugr_code_lists.sv build/equiv/8dacb1e/rtl/ugr_code_layers.sv build/equiv/8dacb1e/rtl/ugr_code.sv -f dv/macros/macros.f
 hierarchy -top ugr_code
 blackbox ugr_ram_1r1w$* ugr_ram_sp$* ugr_code_rom$*
 hierarchy -top ugr_code

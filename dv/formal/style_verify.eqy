@@ -1,5 +1,6 @@
+# base: 8dacb1e
 [gold]
-read_slang --keep-hierarchy --top ugr_verify rtl/ugr_pkg.sv -f rtl/ugr_ram.f build/style_equiv/old/ugr_verify_crc.sv build/style_equiv/old/ugr_verify_syndrome.sv build/style_equiv/old/ugr_verify_stats.sv build/style_equiv/old/ugr_verify.sv -f dv/macros/macros.f
+read_slang --keep-hierarchy --top ugr_verify rtl/ugr_pkg.sv -f rtl/ugr_ram.f build/equiv/8dacb1e/rtl/ugr_verify_crc.sv build/equiv/8dacb1e/rtl/ugr_verify_syndrome.sv build/equiv/8dacb1e/rtl/ugr_verify_stats.sv build/equiv/8dacb1e/rtl/ugr_verify.sv -f dv/macros/macros.f
 hierarchy -top ugr_verify
 blackbox ugr_ram_1r1w$* ugr_ram_sp$*
 hierarchy -top ugr_verify
