@@ -284,18 +284,21 @@ of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the 
 
 ``dv/mutants/waivers.tsv`` holds at most two waived rows, each proved equivalent by
 ``dv/mutants/equiv.sh`` (chapter Formal verification, section Mutant equivalence).
-``dv/mutants/known_survivors.tsv`` lists survivors that still need a test, and the report names them
-without failing. A new row from ``dv/mutants/draw.sh`` starts with seed 1, and another seed of its
-test is entered when seed 1 does not kill it. Every row was written by ``dv/mutants/draw.sh``
-except M032 to M035, which were added by hand on lines of the min-sum arithmetic.
+``dv/mutants/known_survivors.tsv`` lists the mutants proved equivalent by eqy that the two waivers
+leave over, and the report names them without failing. A new row from ``dv/mutants/draw.sh`` starts
+with seed 1, and another seed of its test is entered when seed 1 does not kill it. Every row was
+written by ``dv/mutants/draw.sh`` except M032 to M035, which were added by hand on lines of the
+min-sum arithmetic.
 
 On commit f914837, ``make mutants`` killed 31 of the 34 rows. M012 and M027 are waived and M028 is
 listed as a known survivor, and all three are proved equivalent by eqy. Of the 30 drawn rows, 27 are
 killed, and the four rows added by hand are killed. Row M013 is absent. It left the table when its
-line moved by two lines, although the line is still there, so it was never run. In the run of
-``.ci/run`` on two cores with no other build or simulation on the machine, a row took 4 to 52 s on a
-unit bench and 53 to 89 s on the top-level bench (build and run, wall time), and 197 s for M025, a
-fault that changes the model header.
+line moved by two lines, although the line is still there. Applied to that line (now line 394 of
+``ugr_intake.sv``), it does not build, because Verilator rejects the narrower cast in the sum as a
+WIDTHEXPAND warning, so by the rule of the table it stays out. In the run of ``.ci/run`` on two
+cores with no other build or simulation on the machine, a row took 4 to 52 s on a unit bench and 53
+to 89 s on the top-level bench (build and run, wall time), and 197 s for M025, a fault that changes
+the model header.
 
 Tests
 -----

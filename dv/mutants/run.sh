@@ -58,7 +58,7 @@ if [[ -f $waivers ]]; then
     waived[$id]=$reason
   done <"$waivers"
 fi
-# survivors that still need a test, reported as known issues without failing the run
+# equivalent mutants past the two waivers, reported without failing the run
 declare -A open_survivor=()
 if [[ -f $known ]]; then
   while IFS=$'\t' read -r id reason; do
