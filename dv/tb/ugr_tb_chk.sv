@@ -94,18 +94,29 @@ module ugr_tb_chk
       };
   assign w_payload = '{data: axi_wdata, strb: axi_wstrb, last: axi_wlast};
 
-  // A synchronized reset that starts low never falls, so the state sampled at the first clock edge
-  // is still the random initial state. The initial value that arms the check exists in simulation
-  // only.
-  /* verilator lint_off PROCASSINIT */
-  logic armed = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic armed;
+  logic started;
 
-  always @(posedge clk) armed <= 1'b1;
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  // The reset check below runs while rst_n is low, so it is armed by the first clock edge alone.
+  ugr_chk_arm u_arm_reset (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .armed(started)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
 
   // no port takes a transfer in reset or before the post-reset initialization has ended
   always @(posedge clk) begin
-    if (armed && (!rst_n || !top_init_done)) begin
+    if (started && (!rst_n || !top_init_done)) begin
       assert (req_ready == '0 && sense_tready == '0)
       else
         $error(
@@ -129,8 +140,8 @@ module ugr_tb_chk
   end
 
   // control outputs are known
-  a_known_controls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  ugr_control_outputs_known :
+  assert property (!$isunknown(
       {
         req_ready,
         sense_tready,
@@ -145,87 +156,55 @@ module ugr_tb_chk
   ));
 
   // axi4 write channels
-  a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
-      aw_payload
-  ));
-  a_aw_known :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> !$isunknown(aw_payload));
-  a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
-      w_payload
-  ));
-  a_w_known :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> !$isunknown(w_payload));
-  a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_bvalid && !axi_bready |=> axi_bvalid && $stable(
-      {axi_bid, axi_bresp}
-  ));
+  ugr_axi_aw_held_until_ready :
+  assert property (axi_awvalid && !axi_awready |=> axi_awvalid && $stable(aw_payload));
+  ugr_axi_aw_payload_known :
+  assert property (axi_awvalid |-> !$isunknown(aw_payload));
+  ugr_axi_w_held_until_ready :
+  assert property (axi_wvalid && !axi_wready |=> axi_wvalid && $stable(w_payload));
+  ugr_axi_w_payload_known :
+  assert property (axi_wvalid |-> !$isunknown(w_payload));
+  ugr_axi_b_held_until_ready :
+  assert property (axi_bvalid && !axi_bready |=> axi_bvalid && $stable({axi_bid, axi_bresp}));
 
   // apb4
-  a_apb_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_psel && !apb_penable |=> apb_psel && apb_penable);
-  a_apb_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
-  a_apb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_psel && apb_penable && !apb_pready |=>
-                   apb_psel && apb_penable && $stable(
+  ugr_apb_setup_then_access :
+  assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable);
+  ugr_apb_enable_within_select :
+  assert property (apb_penable |-> apb_psel);
+  ugr_apb_access_held_until_ready :
+  assert property (apb_psel && apb_penable && !apb_pready |=> apb_psel && apb_penable && $stable(
       {apb_paddr, apb_pwrite, apb_pwdata}
   ));
-  a_apb_response_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_psel && apb_penable && apb_pready |->
-                   !$isunknown(
+  ugr_apb_response_known :
+  assert property (apb_psel && apb_penable && apb_pready |-> !$isunknown(
       apb_pslverr
   ) && (apb_pwrite || !$isunknown(
       apb_prdata
   )));
-  a_apb_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> !$isunknown(
-      apb_pready
-  ));
+  ugr_apb_ready_known :
+  assert property (apb_psel && apb_penable |-> !$isunknown(apb_pready));
 
   // per channel ports
   for (genvar c = 0; c < NUM_CHANS; c++) begin : g_chan
-    a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(
-        req_data[c]
-    ));
-    a_cpl_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     cpl_valid[c] && !cpl_ready[c] |=> cpl_valid[c] && $stable(
-        cpl_data[c]
-    ));
-    a_cpl_known :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_valid[c] |-> !$isunknown(cpl_data[c]));
-    a_rd_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rd_valid[c] && !rd_ready[c] |=> rd_valid[c] && $stable(
-        rd_data[c]
-    ));
-    a_rd_known :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[c] |-> !$isunknown(rd_data[c]));
-    a_cancel_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rd_cancel_valid[c] && !rd_cancel_ready[c] |=>
-                     rd_cancel_valid[c] && $stable(
+    ugr_req_held_until_ready :
+    assert property (req_valid[c] && !req_ready[c] |=> req_valid[c] && $stable(req_data[c]));
+    ugr_cpl_held_until_ready :
+    assert property (cpl_valid[c] && !cpl_ready[c] |=> cpl_valid[c] && $stable(cpl_data[c]));
+    ugr_cpl_data_known :
+    assert property (cpl_valid[c] |-> !$isunknown(cpl_data[c]));
+    ugr_rd_held_until_ready :
+    assert property (rd_valid[c] && !rd_ready[c] |=> rd_valid[c] && $stable(rd_data[c]));
+    ugr_rd_data_known :
+    assert property (rd_valid[c] |-> !$isunknown(rd_data[c]));
+    ugr_cancel_held_until_ready :
+    assert property (rd_cancel_valid[c] && !rd_cancel_ready[c] |=> rd_cancel_valid[c] && $stable(
         rd_cancel_id[c]
     ));
-    a_cancel_known :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_cancel_valid[c] |-> !$isunknown(
-        rd_cancel_id[c]
-    ));
-    a_sense_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     sense_tvalid[c] && !sense_tready[c] |=>
-                     sense_tvalid[c] &&
-                     $stable(
+    ugr_cancel_id_known :
+    assert property (rd_cancel_valid[c] |-> !$isunknown(rd_cancel_id[c]));
+    ugr_sense_held_until_ready :
+    assert property (sense_tvalid[c] && !sense_tready[c] |=> sense_tvalid[c] && $stable(
         {sense_tdata[c], sense_tid[c], sense_tuser[c], sense_tlast[c]}
     ));
   end

@@ -55,6 +55,7 @@ package ugr_tb_pkg;
   localparam int unsigned REQ_FLAG_DUPLICATE = 0;
   localparam int unsigned REQ_FLAG_AFTER_PREVIOUS = 1;
 
+  typedef logic [63:0] hex_field_t;
   typedef logic signed [15:0] voltage_t;
   typedef logic [WL_KEY_W-1:0] wl_key_t;
 
@@ -370,6 +371,35 @@ package ugr_tb_pkg;
 
   function automatic void tb_note(string message);
     $display("note cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Reads the next line of whitespace-separated hexadecimal fields into fields. Blank lines are
+  // skipped. Returns the field count, -1 at the end of the file and -2 for a word that is not
+  // hexadecimal, so a caller that checks the count also rejects an unparsed line.
+  function automatic int read_hex_row(int fd, output hex_field_t fields[$]);
+    string text;
+    string word;
+    hex_field_t value;
+    int start;
+    fields.delete();
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      start = -1;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i < text.len() && !(text[i] inside {" ", "\t", "\n", "\r"})) begin
+          if (start < 0) start = i;
+          continue;
+        end
+        if (start < 0) continue;
+        word = text.substr(start, i - 1);
+        if ($sscanf(word, "%h", value) != 1 || $isunknown(value)) return -2;
+        fields.push_back(value);
+        start = -1;
+      end
+      if (fields.size() > 0) return fields.size();
+    end
+    return -1;
   endfunction
 
   // a block reset forgets every read; pages still owed belong to the old era

@@ -61,7 +61,7 @@ module ugr_tb_scoreboard
     int fd;
     int code;
     int line;
-    logic [31:0] f[15];
+    hex_field_t f[$];
     cpl_expect_t item;
 
     path = $sformatf("%s/cpl.txt", dir);
@@ -71,29 +71,9 @@ module ugr_tb_scoreboard
       return;
     end
     line = 0;
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10],
-          f[11],
-          f[12],
-          f[13],
-          f[14]
-      );
-      if (code <= 0) break;
+    forever begin
+      code = read_hex_row(fd, f);
+      if (code == -1) break;
       line++;
       if (code != 15) begin
         tb_error($sformatf("%s line %0d: %0d fields", path, line, code));
@@ -109,7 +89,7 @@ module ugr_tb_scoreboard
       item.offsets = {f[10][7:0], f[9][7:0], f[8][7:0], f[7][7:0]};
       item.epoch = int'(f[11]);
       item.flags = f[12][1:0];
-      item.image = f[13];
+      item.image = 32'(f[13]);
       item.care = f[14][7:0];
       expects[item.chan][item.index].push_back(item);
     end
@@ -140,7 +120,7 @@ module ugr_tb_scoreboard
     int fd;
     int code;
     int line;
-    logic [31:0] f[8];
+    hex_field_t f[$];
     offsets_t offsets;
 
     path = $sformatf("%s/reads.txt", dir);
@@ -150,12 +130,9 @@ module ugr_tb_scoreboard
       return;
     end
     line = 0;
-    while (!$feof(
-        fd
-    )) begin
-      code =
-          $fscanf(fd, "%h %h %h %h %h %h %h %h\n", f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]);
-      if (code <= 0) break;
+    forever begin
+      code = read_hex_row(fd, f);
+      if (code == -1) break;
       line++;
       if (code != 8) begin
         tb_error($sformatf("%s line %0d: %0d fields", path, line, code));
@@ -174,7 +151,7 @@ module ugr_tb_scoreboard
     string path;
     int fd;
     int code;
-    logic [31:0] f[3];
+    hex_field_t f[$];
     fail_plan_t item;
 
     fail_plan.delete();
@@ -184,11 +161,9 @@ module ugr_tb_scoreboard
       tb_error($sformatf("cannot open %s", path));
       return;
     end
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h %h %h\n", f[0], f[1], f[2]);
-      if (code <= 0) break;
+    forever begin
+      code = read_hex_row(fd, f);
+      if (code == -1) break;
       if (code != 3) begin
         tb_error($sformatf("%s line %0d: %0d fields", path, fail_plan.size() + 1, code));
         break;
@@ -209,7 +184,7 @@ module ugr_tb_scoreboard
     string path;
     int fd;
     int code;
-    logic [31:0] f[STAT_COUNTERS+1];
+    hex_field_t f[$];
     int dies;
 
     stats_known = 0;
@@ -220,36 +195,14 @@ module ugr_tb_scoreboard
       return;
     end
     dies = 0;
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10],
-          f[11],
-          f[12],
-          f[13],
-          f[14],
-          f[15],
-          f[16]
-      );
-      if (code <= 0) break;
-      if (code != STAT_COUNTERS + 1 || f[0] >= NUM_DIES) begin
+    forever begin
+      code = read_hex_row(fd, f);
+      if (code == -1) break;
+      if (code != STAT_COUNTERS + 1 || f[0] >= 64'(NUM_DIES)) begin
         tb_error($sformatf("%s line %0d: %0d fields", path, dies + 1, code));
         break;
       end
-      for (int k = 0; k < STAT_COUNTERS; k++) stats_expected[f[0]][k] = f[k+1];
+      for (int k = 0; k < STAT_COUNTERS; k++) stats_expected[int'(f[0])][k] = STAT_W'(f[k+1]);
       dies++;
     end
     $fclose(fd);

@@ -227,8 +227,8 @@ module ugr_tb_selftest;
     int fd;
     int code;
     int count;
-    int f[11];
-    logic [SENSE_DATA_W-1:0] beat;
+    hex_field_t f[$];
+    hex_field_t word[$];
     sense_read_t reads[$];
     sense_read_t item;
     int beats = page_cols * BEATS_PER_COL;
@@ -240,24 +240,18 @@ module ugr_tb_selftest;
       tb_error("cannot open sense.txt");
       return;
     end
-    code = $fscanf(fd, "%h\n", count);
+    if (read_hex_row(fd, f) != 1) begin
+      tb_error("sense.txt: no read count");
+      $fclose(fd);
+      return;
+    end
+    count = int'(f[0]);
     for (int r = 0; r < count; r++) begin
-      code = $fscanf(
-          fd,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
-          f[0],
-          f[1],
-          f[2],
-          f[3],
-          f[4],
-          f[5],
-          f[6],
-          f[7],
-          f[8],
-          f[9],
-          f[10]
-      );
-      if (code != 11) tb_error($sformatf("sense.txt read %0d: %0d fields", r, code));
+      code = read_hex_row(fd, f);
+      if (code != 11) begin
+        tb_error($sformatf("sense.txt read %0d: %0d fields", r, code));
+        break;
+      end
       item.req = '0;
       item.req.cmd = RD_READ;
       item.req.id = '{gen: GEN_W'(r), tag: tag_t'(r)};
@@ -271,12 +265,15 @@ module ugr_tb_selftest;
       item.req.strobes = STROBE_W'(f[9]);
       item.req.step = STROBE_STEP_W'(f[10]);
       item.beats.delete();
-      for (int k = 0; k < f[9] * beats; k++) begin
-        code = $fscanf(fd, "%h\n", beat);
-        item.beats.push_back(beat);
+      for (int k = 0; k < int'(f[9]) * beats; k++) begin
+        if (read_hex_row(fd, word) != 1) begin
+          tb_error($sformatf("sense.txt read %0d beat %0d: not one field", r, k));
+          break;
+        end
+        item.beats.push_back(SENSE_DATA_W'(word[0]));
       end
       reads.push_back(item);
-      expected_pages += f[9];
+      expected_pages += int'(f[9]);
     end
     $fclose(fd);
 
