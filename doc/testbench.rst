@@ -176,13 +176,16 @@ Running
 ``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test
 in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
 runs the long list, and ``make test-wrap`` runs top_epoch_wrap alone. ``make regress`` runs it as
-well, after the long tests, with a time limit of one hour. One test alone runs with ``make
-test-bench-top_<name>``, which exits non-zero when a seed fails, and so does the target of an
+well, after the long tests, with a time limit of one hour. One test alone runs with
+``make test-bench-top_<name>``, which exits non-zero when a seed fails, and so does the target of an
 unknown name. A test passes when the simulation exits cleanly, prints a PASS line and no line that
 starts with ERROR or contains FAIL or ``%Error``. The unit testbenches are judged by the same rule
 (``dv/scripts/verdict.sh``). A test prints PASS only when every check passed and at least one job
 completed. A case generation error, a build error or a build that left no simulator binary fails
-every affected test.
+every affected test. ``make test`` also runs the check of the code generator
+(``python3 -m ugr_model.codegen --check``), which fails when ``code_r16.txt``, ``code_r20.txt`` or
+``ugr_code_rom.sv`` differ from what the generator writes. The two code files begin with a comment
+line that names the generator, and every reader skips it.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
 ``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)
