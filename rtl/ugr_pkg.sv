@@ -2,7 +2,6 @@ package ugr_pkg;
 
   // code geometry
   localparam int unsigned LIFT = 256;
-  localparam int unsigned LANE_W = 8;
   localparam int unsigned SHIFT_W = 8;
   localparam int unsigned ROWS_MIN = 16;
   localparam int unsigned ROWS_MAX = 20;
@@ -18,11 +17,10 @@ package ugr_pkg;
   localparam int unsigned LAYER_WEIGHT_MAX = 48;
   localparam int unsigned CIRCS_MAX = 768;
   localparam int unsigned CIRC_W = 10;
-  localparam int unsigned CW_BITS_MAX = COLS_MAX * LIFT;
   localparam int unsigned BIT_COUNT_W = 16;
-  localparam int unsigned SYN_BITS_MAX = ROWS_MAX * LIFT;
   localparam int unsigned SYN_WEIGHT_W = 13;
   localparam int unsigned CRC_W = 32;
+  localparam int unsigned CODE_COMPILE_CYCLES_MAX = 8000;
 
   // jobs and requests
   localparam int unsigned NUM_CHANS = 4;
@@ -90,7 +88,6 @@ package ugr_pkg;
   // min-sum decoder and llr
   localparam int unsigned LLR_W = 5;
   localparam int unsigned NUM_REGIONS = 8;
-  localparam int unsigned REGION_W = 3;
   localparam int unsigned MS_POST_W = 6;
   localparam int unsigned MS_MAG_W = 3;
   localparam int unsigned MS_OFFSET_W = 3;
@@ -123,6 +120,7 @@ package ugr_pkg;
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
 
   // fixed latencies between units
   localparam int unsigned CODE_LIST_LATENCY = 2;
@@ -303,41 +301,20 @@ package ugr_pkg;
   localparam int unsigned UGR_STAT_ERASED = 14;
   localparam int unsigned UGR_STAT_ABORTED = 15;
 
-  // register reset values
-  localparam int unsigned UGR_ID_RESET = 32'h5547_5231;
-  localparam int unsigned UGR_STATUS_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_COMMIT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_COMMIT_STATUS_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_EPOCH_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_DRAIN_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_RETIRED_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CHAN_ENABLE_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CHAN_QUIESCE_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CHAN_ABORT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CHAN_FLUSH_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CHAN_STATUS_RESET = 32'h0808_0808;
-  localparam int unsigned UGR_IRQ_STATUS_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_IRQ_ENABLE_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_DATA_BASE_LO_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_DATA_BASE_HI_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_META_BASE_LO_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_META_BASE_HI_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_SENSE_TIMEOUT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CANCEL_TIMEOUT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERASED_THRESH_RESET = 32'h0000_0100;
-  localparam int unsigned UGR_HIST_CFG_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_DUP_TAG_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_STALE_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_MALFORMED_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_SENSE_TIMEOUT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_CANCEL_TIMEOUT_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_ERR_XFER_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_CODE_DIM_RESET = 32'h0000_0010;
-  localparam int unsigned UGR_CODE_BF_RESET = 32'h0000_010A;
-  localparam int unsigned UGR_CODE_BF_THRESH_RESET = 32'h006D_B6E5;
-  localparam int unsigned UGR_CODE_MS_RESET = 32'h0000_010A;
-  localparam int unsigned UGR_RETRY_CFG_RESET = 32'h0000_0000;
-  localparam int unsigned UGR_LLR_CFG_RESET = 32'h0000_0001;
+  // reset value of ERASED_THRESH
+  localparam int unsigned ERASED_THRESH_DEFAULT = 256;
+
+  // error counters in the order of their registers
+  typedef enum int unsigned {
+    ERR_DUP_TAG,
+    ERR_STALE,
+    ERR_MALFORMED,
+    ERR_SENSE_TIMEOUT,
+    ERR_CANCEL_TIMEOUT,
+    ERR_XFER
+  } err_counter_e;
+
+  localparam int unsigned NUM_ERR_COUNTERS = ERR_XFER + 1;
 
   // basic types
   typedef logic [TAG_W-1:0] tag_t;

@@ -13,7 +13,7 @@ module ugr_regs
     input  logic                  apb_pwrite,
     input  logic [APB_DATA_W-1:0] apb_pwdata,
     input  logic [APB_STRB_W-1:0] apb_pstrb,
-    input  logic [           2:0] apb_pprot,
+    input  logic [APB_PROT_W-1:0] apb_pprot,
     output logic                  apb_pready,
     output logic [APB_DATA_W-1:0] apb_prdata,
     output logic                  apb_pslverr,
@@ -85,93 +85,91 @@ module ugr_regs
   localparam int unsigned DATA_BASE_ZERO_W = $clog2(DATA_STRIDE);
   localparam int unsigned META_BASE_ZERO_W = $clog2(META_STRIDE);
   localparam int unsigned HIST_CFG_W = HIST_GROUP_SHIFT_W;
-  localparam int unsigned NUM_ERRS = 6;
-  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(UGR_ERASED_THRESH_RESET);
+  localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(ERASED_THRESH_DEFAULT);
 
   // register write strobes
-  logic                                             wr_commit;
-  logic                                             wr_retired;
-  logic                                             wr_irq_status;
-  logic                                             wr_irq_enable;
-  logic                                             wr_data_base_lo;
-  logic                                             wr_data_base_hi;
-  logic                                             wr_meta_base_lo;
-  logic                                             wr_meta_base_hi;
-  logic                                             wr_sense_timeout;
-  logic                                             wr_cancel_timeout;
-  logic                                             wr_erased_thresh;
-  logic                                             wr_hist_cfg;
-  logic      [   NUM_ERRS-1:0]                      wr_err;
-  chan_cmd_t                                        chan_cmd_d;
-  logic                                             chan_cmd_en;
-  logic                                             track_clear_en;
+  logic                                                  wr_commit;
+  logic                                                  wr_retired;
+  logic                                                  wr_irq_status;
+  logic                                                  wr_irq_enable;
+  logic                                                  wr_data_base_lo;
+  logic                                                  wr_data_base_hi;
+  logic                                                  wr_meta_base_lo;
+  logic                                                  wr_meta_base_hi;
+  logic                                                  wr_sense_timeout;
+  logic                                                  wr_cancel_timeout;
+  logic                                                  wr_erased_thresh;
+  logic                                                  wr_hist_cfg;
+  logic      [NUM_ERR_COUNTERS-1:0]                      wr_err;
+  chan_cmd_t                                             chan_cmd_d;
+  logic                                                  chan_cmd_en;
+  logic                                                  track_clear_en;
 
   // registers
-  logic      [    EPOCH_W-1:0]                      retired_epoch_q;
-  logic      [ APB_DATA_W-1:0]                      data_base_lo_q;
-  logic      [  BASE_HI_W-1:0]                      data_base_hi_q;
-  logic      [ APB_DATA_W-1:0]                      meta_base_lo_q;
-  logic      [  BASE_HI_W-1:0]                      meta_base_hi_q;
-  timeout_t                                         sense_timeout_q;
-  timeout_t                                         cancel_timeout_q;
-  logic      [BIT_COUNT_W-1:0]                      erased_thresh_q;
-  logic      [ HIST_CFG_W-1:0]                      hist_cfg_q;
-  logic      [   NUM_ERRS-1:0][UGR_ERR_COUNT_W-1:0] err_count_q;
-  logic      [  NUM_CHANS-1:0]                      cancel_error_q;
-  logic      [  UGR_IRQ_W-1:0]                      irq_status_q;
-  logic      [  UGR_IRQ_W-1:0]                      irq_enable_q;
+  logic      [         EPOCH_W-1:0]                      retired_epoch_q;
+  logic      [      APB_DATA_W-1:0]                      data_base_lo_q;
+  logic      [       BASE_HI_W-1:0]                      data_base_hi_q;
+  logic      [      APB_DATA_W-1:0]                      meta_base_lo_q;
+  logic      [       BASE_HI_W-1:0]                      meta_base_hi_q;
+  timeout_t                                              sense_timeout_q;
+  timeout_t                                              cancel_timeout_q;
+  logic      [     BIT_COUNT_W-1:0]                      erased_thresh_q;
+  logic      [      HIST_CFG_W-1:0]                      hist_cfg_q;
+  logic      [NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] err_count_q;
+  logic      [       NUM_CHANS-1:0]                      cancel_error_q;
+  logic      [       UGR_IRQ_W-1:0]                      irq_status_q;
+  logic      [       UGR_IRQ_W-1:0]                      irq_enable_q;
 
   // epochs and commit
-  logic                                             epoch_busy;
-  logic                                             epoch_copying;
-  logic                                             epoch_waiting;
-  logic                                             epoch_error;
-  code_err_e                                        epoch_cause;
-  logic                                             epoch_done_pulse;
-  logic                                             epoch_error_pulse;
-  logic                                             epoch_tables_copy_start;
-  slot_t                                            epoch_tables_copy_slot;
-  epoch_t                                           epoch_active;
-  logic                                             epoch_valid;
-  slot_t                                            epoch_slot_draining;
-  slot_t                                            epoch_slot_staging;
-  logic      [    EPOCH_W-1:0]                      epoch_drain_number;
-  logic      [     LIVE_W-1:0]                      epoch_drain_live;
-  logic      [  NUM_SLOTS-1:0][         LIVE_W-1:0] epoch_live;
-  logic                                             epoch_swap;
-  logic                                             retired_flag;
+  logic                                                  epoch_busy;
+  logic                                                  epoch_copying;
+  logic                                                  epoch_waiting;
+  logic                                                  epoch_error;
+  code_err_e                                             epoch_cause;
+  logic                                                  epoch_done_pulse;
+  logic                                                  epoch_error_pulse;
+  logic                                                  epoch_tables_copy_start;
+  slot_t                                                 epoch_tables_copy_slot;
+  epoch_t                                                epoch_active;
+  logic                                                  epoch_valid;
+  slot_t                                                 epoch_slot_draining;
+  slot_t                                                 epoch_slot_staging;
+  logic      [         EPOCH_W-1:0]                      epoch_drain_number;
+  logic      [          LIVE_W-1:0]                      epoch_drain_live;
+  logic      [       NUM_SLOTS-1:0][         LIVE_W-1:0] epoch_live;
+  logic                                                  epoch_swap;
+  logic                                                  retired_flag;
 
   // tables
-  logic                                             tables_init_done;
-  logic                                             tables_epoch_copy_done;
-  logic                                             tables_copy_active;
-  logic                                             tables_apb_read_grant;
-  logic      [ APB_DATA_W-1:0]                      tables_apb_rdata;
-  logic      [ NUM_PTYPES-1:0][  RETRY_COUNT_W-1:0] tables_apb_retry_rows;
-  est_cfg_t  [ NUM_PTYPES-1:0]                      tables_apb_est_cfg;
-  soft_cfg_t [ NUM_PTYPES-1:0]                      tables_apb_soft_cfg;
-  logic                                             apb_tables_retry_write;
-  logic                                             apb_tables_retry_read;
-  logic                                             apb_tables_llr_write;
-  logic                                             apb_tables_llr_read;
-  logic                                             apb_tables_retry_cfg_write;
-  logic                                             apb_tables_llr_cfg_write;
-  logic      [    PTYPE_W-1:0]                      apb_tables_ptype;
-  logic      [RETRY_ROW_W-1:0]                      apb_tables_row;
-  logic      [   BUCKET_W-1:0]                      apb_tables_bucket;
-  logic                                             apb_tables_half;
+  logic                                                  tables_init_done;
+  logic                                                  tables_epoch_copy_done;
+  logic                                                  tables_apb_read_grant;
+  logic      [      APB_DATA_W-1:0]                      tables_apb_rdata;
+  logic      [      NUM_PTYPES-1:0][  RETRY_COUNT_W-1:0] tables_apb_retry_rows;
+  est_cfg_t  [      NUM_PTYPES-1:0]                      tables_apb_est_cfg;
+  soft_cfg_t [      NUM_PTYPES-1:0]                      tables_apb_soft_cfg;
+  logic                                                  apb_tables_retry_write;
+  logic                                                  apb_tables_retry_read;
+  logic                                                  apb_tables_llr_write;
+  logic                                                  apb_tables_llr_read;
+  logic                                                  apb_tables_retry_cfg_write;
+  logic                                                  apb_tables_llr_cfg_write;
+  logic      [         PTYPE_W-1:0]                      apb_tables_ptype;
+  logic      [     RETRY_ROW_W-1:0]                      apb_tables_row;
+  logic      [        BUCKET_W-1:0]                      apb_tables_bucket;
+  logic                                                  apb_tables_half;
 
-  logic                                             unused;
+  logic                                                  unused;
 
-  // the slot roles, live counts and swap are watched by the bound checker
+  // Strobes and protection are ignored by the register map. The slot roles, live counts and swap
+  // of u_epoch drive only the bound checker.
   assign unused = ^{
     apb_pstrb,
     apb_pprot,
     epoch_slot_draining,
     epoch_slot_staging,
     epoch_live,
-    epoch_swap,
-    tables_copy_active
+    epoch_swap
   };
 
   // plain registers
@@ -179,7 +177,7 @@ module ugr_regs
     if (!rst_n) begin
       retired_epoch_q <= '0;
     end else if (wr_retired) begin
-      retired_epoch_q <= apb_pwdata[UGR_RETIRED_NUMBER_LSB+:EPOCH_W];
+      retired_epoch_q <= apb_pwdata[UGR_RETIRED_NUMBER_LSB+:UGR_RETIRED_NUMBER_W];
     end
   end
 
@@ -195,7 +193,7 @@ module ugr_regs
     if (!rst_n) begin
       data_base_hi_q <= '0;
     end else if (wr_data_base_hi) begin
-      data_base_hi_q <= apb_pwdata[UGR_DATA_BASE_HI_ADDR_LSB+:BASE_HI_W];
+      data_base_hi_q <= apb_pwdata[UGR_DATA_BASE_HI_ADDR_LSB+:UGR_DATA_BASE_HI_ADDR_W];
     end
   end
 
@@ -211,7 +209,7 @@ module ugr_regs
     if (!rst_n) begin
       meta_base_hi_q <= '0;
     end else if (wr_meta_base_hi) begin
-      meta_base_hi_q <= apb_pwdata[UGR_META_BASE_HI_ADDR_LSB+:BASE_HI_W];
+      meta_base_hi_q <= apb_pwdata[UGR_META_BASE_HI_ADDR_LSB+:UGR_META_BASE_HI_ADDR_W];
     end
   end
 
@@ -219,7 +217,7 @@ module ugr_regs
     if (!rst_n) begin
       sense_timeout_q <= '0;
     end else if (wr_sense_timeout) begin
-      sense_timeout_q <= apb_pwdata[UGR_SENSE_TIMEOUT_UNITS_LSB+:TIMEOUT_W];
+      sense_timeout_q <= apb_pwdata[UGR_SENSE_TIMEOUT_UNITS_LSB+:UGR_SENSE_TIMEOUT_UNITS_W];
     end
   end
 
@@ -227,7 +225,7 @@ module ugr_regs
     if (!rst_n) begin
       cancel_timeout_q <= '0;
     end else if (wr_cancel_timeout) begin
-      cancel_timeout_q <= apb_pwdata[UGR_CANCEL_TIMEOUT_UNITS_LSB+:TIMEOUT_W];
+      cancel_timeout_q <= apb_pwdata[UGR_CANCEL_TIMEOUT_UNITS_LSB+:UGR_CANCEL_TIMEOUT_UNITS_W];
     end
   end
 
@@ -235,7 +233,7 @@ module ugr_regs
     if (!rst_n) begin
       erased_thresh_q <= ERASED_THRESH_RESET;
     end else if (wr_erased_thresh) begin
-      erased_thresh_q <= apb_pwdata[UGR_ERASED_THRESH_COUNT_LSB+:BIT_COUNT_W];
+      erased_thresh_q <= apb_pwdata[UGR_ERASED_THRESH_COUNT_LSB+:UGR_ERASED_THRESH_COUNT_W];
     end
   end
 
@@ -243,7 +241,7 @@ module ugr_regs
     if (!rst_n) begin
       hist_cfg_q <= '0;
     end else if (wr_hist_cfg) begin
-      hist_cfg_q <= apb_pwdata[UGR_HIST_CFG_GROUP_SHIFT_LSB+:HIST_CFG_W];
+      hist_cfg_q <= apb_pwdata[UGR_HIST_CFG_GROUP_SHIFT_LSB+:UGR_HIST_CFG_GROUP_SHIFT_W];
     end
   end
 
@@ -285,7 +283,6 @@ module ugr_regs
   assign regs_init_done = tables_init_done;
 
   ugr_regs_apb #(
-      .NUM_ERRS (NUM_ERRS),
       .BASE_HI_W(BASE_HI_W)
   ) u_apb (
       .clk                          (clk),
@@ -422,7 +419,6 @@ module ugr_regs
       .epoch_tables_copy_start   (epoch_tables_copy_start),
       .epoch_tables_copy_slot    (epoch_tables_copy_slot),
       .tables_epoch_copy_done    (tables_epoch_copy_done),
-      .tables_copy_active        (tables_copy_active),
       .seq_regs_retry_valid      (seq_regs_retry_valid),
       .seq_regs_retry_req        (seq_regs_retry_req),
       .regs_seq_retry_offsets    (regs_seq_retry_offsets),
@@ -434,9 +430,7 @@ module ugr_regs
       .regs_track_est_cfg        (regs_track_est_cfg)
   );
 
-  ugr_regs_events #(
-      .NUM_ERRS(NUM_ERRS)
-  ) u_events (
+  ugr_regs_events u_events (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .apb_events_wdata           (apb_pwdata[UGR_IRQ_W-1:0]),

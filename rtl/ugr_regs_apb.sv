@@ -1,7 +1,6 @@
 module ugr_regs_apb
   import ugr_pkg::*;
 #(
-    parameter int unsigned NUM_ERRS  = 6,
     parameter int unsigned BASE_HI_W = AXI_ADDR_W - APB_DATA_W
 ) (
     input logic clk,
@@ -19,20 +18,20 @@ module ugr_regs_apb
     output logic                  apb_pslverr,
 
     // plain register writes
-    output logic                     apb_regs_retired_write,
-    output logic                     apb_regs_data_base_lo_write,
-    output logic                     apb_regs_data_base_hi_write,
-    output logic                     apb_regs_meta_base_lo_write,
-    output logic                     apb_regs_meta_base_hi_write,
-    output logic                     apb_regs_sense_timeout_write,
-    output logic                     apb_regs_cancel_timeout_write,
-    output logic                     apb_regs_erased_thresh_write,
-    output logic                     apb_regs_hist_cfg_write,
-    output chan_cmd_t                apb_regs_chan_cmd,
-    output logic                     apb_epoch_commit,
-    output logic                     apb_events_irq_status_write,
-    output logic                     apb_events_irq_enable_write,
-    output logic      [NUM_ERRS-1:0] apb_events_err_write,
+    output logic                             apb_regs_retired_write,
+    output logic                             apb_regs_data_base_lo_write,
+    output logic                             apb_regs_data_base_hi_write,
+    output logic                             apb_regs_meta_base_lo_write,
+    output logic                             apb_regs_meta_base_hi_write,
+    output logic                             apb_regs_sense_timeout_write,
+    output logic                             apb_regs_cancel_timeout_write,
+    output logic                             apb_regs_erased_thresh_write,
+    output logic                             apb_regs_hist_cfg_write,
+    output chan_cmd_t                        apb_regs_chan_cmd,
+    output logic                             apb_epoch_commit,
+    output logic                             apb_events_irq_status_write,
+    output logic                             apb_events_irq_enable_write,
+    output logic      [NUM_ERR_COUNTERS-1:0] apb_events_err_write,
 
     // register contents
     input logic            [           EPOCH_W-1:0]                      regs_apb_retired_number,
@@ -46,7 +45,7 @@ module ugr_regs_apb
     input logic            [HIST_GROUP_SHIFT_W-1:0]                      regs_apb_hist_cfg,
     input logic            [         UGR_IRQ_W-1:0]                      events_irq_status,
     input logic            [         UGR_IRQ_W-1:0]                      events_irq_enable,
-    input logic            [          NUM_ERRS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
+    input logic            [  NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
     input logic            [         NUM_CHANS-1:0]                      events_cancel_error,
     input chan_state_vec_t                                               intake_regs_chan_state,
     input logic            [         NUM_CHANS-1:0]                      seq_regs_chan_synced,
@@ -95,7 +94,6 @@ module ugr_regs_apb
 );
 
   localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned HIST_CFG_W = HIST_GROUP_SHIFT_W;
 
   // window geometry
   localparam int unsigned RETRY_PTYPE_LSB = $clog2(UGR_WIN_RETRY_PTYPE_STRIDE);
@@ -147,15 +145,6 @@ module ugr_regs_apb
     APB_STAT_WAIT,
     APB_DONE
   } apb_state_e;
-
-  typedef enum int unsigned {
-    ERR_DUP_TAG,
-    ERR_STALE,
-    ERR_MALFORMED,
-    ERR_SENSE_TIMEOUT,
-    ERR_CANCEL_TIMEOUT,
-    ERR_XFER
-  } err_index_e;
 
   apb_state_e                         apb_state_q;
   apb_state_e                         apb_state_d;
@@ -314,18 +303,24 @@ module ugr_regs_apb
   // Plain registers are read in the access cycle so that a read right after a command sees
   // the state the command has set.
   always_comb begin
-    logic [PTYPE_W-1:0] cfg_ptype;
+    logic [PTYPE_W-1:0] retry_cfg_ptype;
+    logic [PTYPE_W-1:0] llr_cfg_ptype;
 
     read_data = '0;
-    cfg_ptype = addr_q[RETRY_CFG_PTYPE_LSB+:PTYPE_W];
+    retry_cfg_ptype = addr_q[RETRY_CFG_PTYPE_LSB+:PTYPE_W];
+    llr_cfg_ptype = addr_q[LLR_CFG_PTYPE_LSB+:PTYPE_W];
     if (decode_q.retry_cfg) begin
-      read_data[UGR_RETRY_CFG_ROWS_LSB+:RETRY_COUNT_W] = tables_apb_retry_rows[cfg_ptype];
-      read_data[UGR_RETRY_CFG_GAIN_ONES_LSB+:EST_GAIN_W] = tables_apb_est_cfg[cfg_ptype].gain_ones;
-      read_data[UGR_RETRY_CFG_GAIN_SYN_LSB+:EST_GAIN_W] = tables_apb_est_cfg[cfg_ptype].gain_syn;
-      read_data[UGR_RETRY_CFG_LIMIT_LSB+:OFFSET_W] = tables_apb_est_cfg[cfg_ptype].limit;
+      read_data[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W] =
+          tables_apb_retry_rows[retry_cfg_ptype];
+      read_data[UGR_RETRY_CFG_GAIN_ONES_LSB+:UGR_RETRY_CFG_GAIN_ONES_W] =
+          tables_apb_est_cfg[retry_cfg_ptype].gain_ones;
+      read_data[UGR_RETRY_CFG_GAIN_SYN_LSB+:UGR_RETRY_CFG_GAIN_SYN_W] =
+          tables_apb_est_cfg[retry_cfg_ptype].gain_syn;
+      read_data[UGR_RETRY_CFG_LIMIT_LSB+:UGR_RETRY_CFG_LIMIT_W] =
+          tables_apb_est_cfg[retry_cfg_ptype].limit;
     end else if (decode_q.llr_cfg) begin
-      read_data[UGR_LLR_CFG_PAIRS_LSB+:SOFT_PAIRS_W] = tables_apb_soft_cfg[cfg_ptype].pairs;
-      read_data[UGR_LLR_CFG_STEP_LSB+:STROBE_STEP_W] = tables_apb_soft_cfg[cfg_ptype].step;
+      read_data[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W] = tables_apb_soft_cfg[llr_cfg_ptype].pairs;
+      read_data[UGR_LLR_CFG_STEP_LSB+:UGR_LLR_CFG_STEP_W] = tables_apb_soft_cfg[llr_cfg_ptype].step;
     end else if (is_reg(addr_q, UGR_REG_ID)) begin
       read_data = UGR_ID_VALUE;
     end else if (is_reg(addr_q, UGR_REG_STATUS)) begin
@@ -338,15 +333,15 @@ module ugr_regs_apb
       read_data[UGR_COMMIT_STATUS_ERROR_LSB] = epoch_error;
       read_data[UGR_COMMIT_STATUS_CAUSE_LSB+:UGR_COMMIT_STATUS_CAUSE_W] = epoch_cause;
     end else if (is_reg(addr_q, UGR_REG_EPOCH)) begin
-      read_data[UGR_EPOCH_NUMBER_LSB+:EPOCH_W] = epoch_active.number;
-      read_data[UGR_EPOCH_SLOT_LSB+:SLOT_W] = epoch_active.slot;
+      read_data[UGR_EPOCH_NUMBER_LSB+:UGR_EPOCH_NUMBER_W] = epoch_active.number;
+      read_data[UGR_EPOCH_SLOT_LSB+:UGR_EPOCH_SLOT_W] = epoch_active.slot;
       read_data[UGR_EPOCH_VALID_LSB] = epoch_valid;
     end else if (is_reg(addr_q, UGR_REG_DRAIN)) begin
-      read_data[UGR_DRAIN_NUMBER_LSB+:EPOCH_W] = epoch_drain_number;
+      read_data[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] = epoch_drain_number;
       read_data[UGR_DRAIN_VALID_LSB] = epoch_drain_live != '0;
-      read_data[UGR_DRAIN_LIVE_LSB+:LIVE_W] = epoch_drain_live;
+      read_data[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] = epoch_drain_live;
     end else if (is_reg(addr_q, UGR_REG_RETIRED)) begin
-      read_data[UGR_RETIRED_NUMBER_LSB+:EPOCH_W] = regs_apb_retired_number;
+      read_data[UGR_RETIRED_NUMBER_LSB+:UGR_RETIRED_NUMBER_W] = regs_apb_retired_number;
       read_data[UGR_RETIRED_FLAG_LSB] = epoch_retired;
     end else if (is_reg(addr_q, UGR_REG_CHAN_STATUS)) begin
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
@@ -370,19 +365,19 @@ module ugr_regs_apb
     end else if (is_reg(addr_q, UGR_REG_DATA_BASE_LO)) begin
       read_data = regs_apb_data_base_lo;
     end else if (is_reg(addr_q, UGR_REG_DATA_BASE_HI)) begin
-      read_data[UGR_DATA_BASE_HI_ADDR_LSB+:BASE_HI_W] = regs_apb_data_base_hi;
+      read_data[UGR_DATA_BASE_HI_ADDR_LSB+:UGR_DATA_BASE_HI_ADDR_W] = regs_apb_data_base_hi;
     end else if (is_reg(addr_q, UGR_REG_META_BASE_LO)) begin
       read_data = regs_apb_meta_base_lo;
     end else if (is_reg(addr_q, UGR_REG_META_BASE_HI)) begin
-      read_data[UGR_META_BASE_HI_ADDR_LSB+:BASE_HI_W] = regs_apb_meta_base_hi;
+      read_data[UGR_META_BASE_HI_ADDR_LSB+:UGR_META_BASE_HI_ADDR_W] = regs_apb_meta_base_hi;
     end else if (is_reg(addr_q, UGR_REG_SENSE_TIMEOUT)) begin
-      read_data[UGR_SENSE_TIMEOUT_UNITS_LSB+:TIMEOUT_W] = regs_apb_sense_timeout;
+      read_data[UGR_SENSE_TIMEOUT_UNITS_LSB+:UGR_SENSE_TIMEOUT_UNITS_W] = regs_apb_sense_timeout;
     end else if (is_reg(addr_q, UGR_REG_CANCEL_TIMEOUT)) begin
-      read_data[UGR_CANCEL_TIMEOUT_UNITS_LSB+:TIMEOUT_W] = regs_apb_cancel_timeout;
+      read_data[UGR_CANCEL_TIMEOUT_UNITS_LSB+:UGR_CANCEL_TIMEOUT_UNITS_W] = regs_apb_cancel_timeout;
     end else if (is_reg(addr_q, UGR_REG_ERASED_THRESH)) begin
-      read_data[UGR_ERASED_THRESH_COUNT_LSB+:BIT_COUNT_W] = regs_apb_erased_thresh;
+      read_data[UGR_ERASED_THRESH_COUNT_LSB+:UGR_ERASED_THRESH_COUNT_W] = regs_apb_erased_thresh;
     end else if (is_reg(addr_q, UGR_REG_HIST_CFG)) begin
-      read_data[UGR_HIST_CFG_GROUP_SHIFT_LSB+:HIST_CFG_W] = regs_apb_hist_cfg;
+      read_data[UGR_HIST_CFG_GROUP_SHIFT_LSB+:UGR_HIST_CFG_GROUP_SHIFT_W] = regs_apb_hist_cfg;
       read_data[UGR_HIST_CFG_CLEAR_BUSY_LSB] = track_regs_clear_busy;
     end else if (is_reg(addr_q, UGR_REG_ERR_DUP_TAG)) begin
       read_data[UGR_ERR_COUNT_W-1:0] = events_err_count[ERR_DUP_TAG];
@@ -409,7 +404,7 @@ module ugr_regs_apb
     if (decode_q.retry_cfg) begin
       range_bad = 32'(apb_pwdata[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W]) > UGR_RETRY_CFG_ROWS_MAX;
     end else if (decode_q.llr_cfg) begin
-      range_bad = apb_pwdata[UGR_LLR_CFG_PAIRS_LSB+:SOFT_PAIRS_W] == '0;
+      range_bad = apb_pwdata[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W] == '0;
     end
   end
 

@@ -52,23 +52,17 @@ module ugr_regs_chk
     input logic                                          regs_verify_stat_valid
 );
 
-  logic checking_q;
+  logic armed;
 
-  // checks start in the first cycle after reset so that $past never looks into reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checking_q <= 1'b0;
-    end else if (!checking_q) begin
-      checking_q <= 1'b1;
-    end
-  end
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
-  // A synchronized reset that starts low never falls, so the unit and checking_q keep their
-  // random initial state until the first clock edge. The reset itself therefore also disables
-  // the checks.
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !checking_q);
+  default disable iff (!armed);
 
   // apb manager rules, checked on the inputs
   ugr_regs_apb_setup_then_access :

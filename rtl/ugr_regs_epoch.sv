@@ -70,10 +70,10 @@ module ugr_regs_epoch
   logic                        fail;
   logic                        error_en;
 
-  logic                        admit_s1;
-  slot_t                       admit_slot_s1;
-  logic                        dec_s1;
-  slot_t                       dec_slot_s1;
+  logic                        admit_s1_q;
+  slot_t                       admit_slot_s1_q;
+  logic                        live_dec_s1_q;
+  slot_t                       live_dec_slot_s1_q;
   logic                        live_s1_en;
 
   epoch_t                      active_q;
@@ -188,19 +188,19 @@ module ugr_regs_epoch
   assign epoch_slot_staging = staging_q;
 
   // live counts: events are registered first to keep the admission path short
-  assign live_s1_en = intake_regs_admit_valid || out_regs_live_dec_valid || admit_s1 || dec_s1;
+  assign live_s1_en = intake_regs_admit_valid || out_regs_live_dec_valid || admit_s1_q || live_dec_s1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admit_s1      <= 1'b0;
-      admit_slot_s1 <= '0;
-      dec_s1        <= 1'b0;
-      dec_slot_s1   <= '0;
+      admit_s1_q         <= 1'b0;
+      admit_slot_s1_q    <= '0;
+      live_dec_s1_q      <= 1'b0;
+      live_dec_slot_s1_q <= '0;
     end else if (live_s1_en) begin
-      admit_s1      <= intake_regs_admit_valid;
-      admit_slot_s1 <= intake_regs_admit_slot;
-      dec_s1        <= out_regs_live_dec_valid;
-      dec_slot_s1   <= out_regs_live_dec_slot;
+      admit_s1_q         <= intake_regs_admit_valid;
+      admit_slot_s1_q    <= intake_regs_admit_slot;
+      live_dec_s1_q      <= out_regs_live_dec_valid;
+      live_dec_slot_s1_q <= out_regs_live_dec_slot;
     end
   end
 
@@ -208,8 +208,8 @@ module ugr_regs_epoch
     logic inc;
     logic dec;
 
-    assign inc = admit_s1 && (admit_slot_s1 == slot_t'(slot));
-    assign dec = dec_s1 && (dec_slot_s1 == slot_t'(slot));
+    assign inc = admit_s1_q && (admit_slot_s1_q == slot_t'(slot));
+    assign dec = live_dec_s1_q && (live_dec_slot_s1_q == slot_t'(slot));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -223,7 +223,7 @@ module ugr_regs_epoch
   // An admission made in the swap cycle belongs to the slot that has just started draining, and
   // its registered event reaches the count a cycle late. It is added here so that DRAIN and
   // RETIRED never show that epoch empty while the job is live.
-  assign drain_admit_pending = admit_s1 && (admit_slot_s1 == draining_q);
+  assign drain_admit_pending = admit_s1_q && (admit_slot_s1_q == draining_q);
   assign epoch_drain_live = epoch_live[draining_q] + LIVE_W'(drain_admit_pending);
 
   // retired query

@@ -1,17 +1,15 @@
 module ugr_regs_events
   import ugr_pkg::*;
-#(
-    parameter int unsigned NUM_ERRS = 6
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // register writes
-    input logic [UGR_IRQ_W-1:0] apb_events_wdata,
-    input logic                 apb_events_irq_status_write,
-    input logic                 apb_events_irq_enable_write,
-    input logic [ NUM_ERRS-1:0] apb_events_err_write,
-    input logic [NUM_CHANS-1:0] apb_events_flush,
+    input logic [       UGR_IRQ_W-1:0] apb_events_wdata,
+    input logic                        apb_events_irq_status_write,
+    input logic                        apb_events_irq_enable_write,
+    input logic [NUM_ERR_COUNTERS-1:0] apb_events_err_write,
+    input logic [       NUM_CHANS-1:0] apb_events_flush,
 
     // event sources
     input logic                            epoch_done_pulse,
@@ -26,33 +24,21 @@ module ugr_regs_events
     input logic            [NUM_CHANS-1:0] sbuf_regs_malformed,
 
     // state
-    output logic [UGR_IRQ_W-1:0]                      events_irq_status,
-    output logic [UGR_IRQ_W-1:0]                      events_irq_enable,
-    output logic [ NUM_ERRS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
-    output logic [NUM_CHANS-1:0]                      events_cancel_error,
-    output logic                                      irq
+    output logic [       UGR_IRQ_W-1:0]                      events_irq_status,
+    output logic [       UGR_IRQ_W-1:0]                      events_irq_enable,
+    output logic [NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
+    output logic [       NUM_CHANS-1:0]                      events_cancel_error,
+    output logic                                             irq
 );
 
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANS + 1);
-  localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
-
-  // counters follow the order of their registers
-  localparam int unsigned ERR_DUP_TAG = 0;
-  localparam int unsigned ERR_STALE = (32'(UGR_REG_ERR_STALE) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_MALFORMED = (32'(UGR_REG_ERR_MALFORMED) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_SENSE_TIMEOUT =
-      (32'(UGR_REG_ERR_SENSE_TIMEOUT) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_CANCEL_TIMEOUT =
-      (32'(UGR_REG_ERR_CANCEL_TIMEOUT) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_XFER = (32'(UGR_REG_ERR_XFER) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-
-  logic [UGR_IRQ_W-1:0]                    irq_event;
-  logic                                    irq_status_en;
-  logic [ NUM_ERRS-1:0][EVENT_COUNT_W-1:0] err_events;
-  logic                                    cancel_error_en;
-  logic [NUM_CHANS-1:0]                    chan_idle_cond;
-  logic [NUM_CHANS-1:0]                    chan_idle_cond_q;
-  logic                                    chan_idle_en;
+  logic [       UGR_IRQ_W-1:0]                    irq_event;
+  logic                                           irq_status_en;
+  logic [NUM_ERR_COUNTERS-1:0][EVENT_COUNT_W-1:0] err_events;
+  logic                                           cancel_error_en;
+  logic [       NUM_CHANS-1:0]                    chan_idle_cond;
+  logic [       NUM_CHANS-1:0]                    chan_idle_cond_q;
+  logic                                           chan_idle_en;
 
   // a cancel timeout sticks until the channel is flushed; a new timeout wins over the flush
   assign cancel_error_en = (seq_regs_cancel_timeout != '0) || (apb_events_flush != '0);
@@ -132,7 +118,7 @@ module ugr_regs_events
   assign err_events[ERR_CANCEL_TIMEOUT] = ones(seq_regs_cancel_timeout);
   assign err_events[ERR_XFER] = EVENT_COUNT_W'(out_regs_xfer_error);
 
-  for (genvar index = 0; index < NUM_ERRS; index++) begin : g_err
+  for (genvar index = 0; index < NUM_ERR_COUNTERS; index++) begin : g_err
     logic                       count_en;
     logic [UGR_ERR_COUNT_W-1:0] base;
     logic [  UGR_ERR_COUNT_W:0] sum;

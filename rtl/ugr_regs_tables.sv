@@ -29,7 +29,6 @@ module ugr_regs_tables
     input  logic  epoch_tables_copy_start,
     input  slot_t epoch_tables_copy_slot,
     output logic  tables_epoch_copy_done,
-    output logic  tables_copy_active,
 
     // slot reads
     input  logic          seq_regs_retry_valid,
@@ -86,9 +85,9 @@ module ugr_regs_tables
   logic                                                  copy_en;
   logic                                                  copy_read;
   logic                                                  copy_llr;
-  logic                                                  copy_wr_s1;
-  logic                                                  copy_llr_s1;
-  logic        [   RETRY_INDEX_W-1:0]                    copy_index_s1;
+  logic                                                  copy_s1_write_q;
+  logic                                                  copy_s1_llr_q;
+  logic        [   RETRY_INDEX_W-1:0]                    copy_s1_index_q;
   logic                                                  copy_s1_en;
 
   // retry ram: one read port shared by ugr_seq, the copy and apb
@@ -115,10 +114,11 @@ module ugr_regs_tables
   logic        [     LLR_INDEX_W-1:0]                    apb_llr_index;
   logic                                                  apb_retry_grant;
   logic                                                  apb_llr_grant;
-  logic                                                  apb_llr_s1;
-  logic                                                  apb_half_s1;
+  logic                                                  apb_s1_llr_q;
+  logic                                                  apb_s1_half_q;
   logic                                                  apb_rd_s1_en;
   logic        [      LLR_HALF_W-1:0]                    apb_llr_half_data;
+  logic        [    RETRY_WORD_W-1:0]                    apb_retry_wdata;
 
   // shadow settings
   logic        [      NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] shadow_rows_q;
@@ -126,8 +126,8 @@ module ugr_regs_tables
   soft_cfg_t   [      NUM_PTYPES-1:0]                    shadow_soft_q;
 
   // slot read outputs
-  logic                                                  retry_rd_s1;
-  logic                                                  llr_rd_s1;
+  logic                                                  retry_s1_valid_q;
+  logic                                                  llr_s1_valid_q;
   logic                                                  rd_s1_en;
 
   // post-reset walk clears both table rams and the llr shadow
@@ -167,22 +167,21 @@ module ugr_regs_tables
     end
   end
 
-  assign copy_s1_en = copy_read || copy_wr_s1;
+  assign copy_s1_en = copy_read || copy_s1_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_wr_s1    <= 1'b0;
-      copy_llr_s1   <= 1'b0;
-      copy_index_s1 <= '0;
+      copy_s1_write_q <= 1'b0;
+      copy_s1_llr_q   <= 1'b0;
+      copy_s1_index_q <= '0;
     end else if (copy_s1_en) begin
-      copy_wr_s1    <= copy_read;
-      copy_llr_s1   <= copy_llr;
-      copy_index_s1 <= copy_index_q;
+      copy_s1_write_q <= copy_read;
+      copy_s1_llr_q   <= copy_llr;
+      copy_s1_index_q <= copy_index_q;
     end
   end
 
-  assign tables_epoch_copy_done = copy_wr_s1 && (copy_index_s1 == RETRY_LAST);
-  assign tables_copy_active = copy_q || copy_wr_s1;
+  assign tables_epoch_copy_done = copy_s1_write_q && (copy_s1_index_q == RETRY_LAST);
 
   // retry read port: ugr_seq, then the copy, then apb
   assign apb_retry_index = {apb_tables_ptype, apb_tables_row};
@@ -201,18 +200,23 @@ module ugr_regs_tables
     end
   end
 
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_retry_wdata
+    assign apb_retry_wdata[level*OFFSET_W+:OFFSET_W] =
+        apb_tables_wdata[level*UGR_RETRY_OFFSET_STRIDE+UGR_RETRY_OFFSET_LSB+:UGR_RETRY_OFFSET_W];
+  end
+
   // retry write port: walk, copy or apb, which never meet
   always_comb begin
     retry_wr_en   = 1'b0;
     retry_wr_addr = {SHADOW_BANK, apb_retry_index};
-    retry_wr_data = apb_tables_wdata;
+    retry_wr_data = apb_retry_wdata;
     if (walk_q) begin
       retry_wr_en   = 1'b1;
       retry_wr_addr = walk_index_q;
       retry_wr_data = '0;
-    end else if (copy_wr_s1) begin
+    end else if (copy_s1_write_q) begin
       retry_wr_en   = 1'b1;
-      retry_wr_addr = {copy_slot_q, copy_index_s1};
+      retry_wr_addr = {copy_slot_q, copy_s1_index_q};
       retry_wr_data = retry_rd_data;
     end else begin
       retry_wr_en = apb_tables_retry_write;
@@ -233,8 +237,9 @@ module ugr_regs_tables
   );
 
   // llr shadow halves
-  for (genvar byte_index = 0; byte_index < LLR_HALF_REGIONS; byte_index++) begin : g_llr_wdata
-    assign llr_wdata[byte_index*LLR_W+:LLR_W] = apb_tables_wdata[byte_index*UGR_LLR_ENTRY_STRIDE+:LLR_W];
+  for (genvar region = 0; region < LLR_HALF_REGIONS; region++) begin : g_llr_wdata
+    assign llr_wdata[region*LLR_W+:LLR_W] =
+        apb_tables_wdata[region*UGR_LLR_ENTRY_STRIDE+UGR_LLR_ENTRY_LSB+:UGR_LLR_ENTRY_W];
   end
 
   always_comb begin
@@ -270,9 +275,9 @@ module ugr_regs_tables
 
   // The llr slots take banks 0 to 2 of their ram and bank 3 stays unused. At 128 entries the ram
   // maps to one macro, where 96 entries would be built from flops.
-  assign llr_slot_wr_en = walk_llr || (copy_wr_s1 && copy_llr_s1);
+  assign llr_slot_wr_en = walk_llr || (copy_s1_write_q && copy_s1_llr_q);
   assign llr_slot_wr_addr = walk_q ? walk_index_q[LLR_RAM_ADDR_W-1:0] :
-      {copy_slot_q, copy_index_s1[LLR_INDEX_W-1:0]};
+      {copy_slot_q, copy_s1_index_q[LLR_INDEX_W-1:0]};
   assign llr_slot_wr_data = walk_q ? '0 : llr_rdata;
 
   ugr_ram_1r1w #(
@@ -293,22 +298,27 @@ module ugr_regs_tables
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_llr_s1  <= 1'b0;
-      apb_half_s1 <= 1'b0;
+      apb_s1_llr_q  <= 1'b0;
+      apb_s1_half_q <= 1'b0;
     end else if (apb_rd_s1_en) begin
-      apb_llr_s1  <= apb_llr_grant;
-      apb_half_s1 <= apb_tables_half;
+      apb_s1_llr_q  <= apb_llr_grant;
+      apb_s1_half_q <= apb_tables_half;
     end
   end
 
-  assign apb_llr_half_data = llr_rdata[apb_half_s1];
+  assign apb_llr_half_data = llr_rdata[apb_s1_half_q];
 
   always_comb begin
-    tables_apb_rdata = retry_rd_data;
-    if (apb_llr_s1) begin
+    tables_apb_rdata = '0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      tables_apb_rdata[level*UGR_RETRY_OFFSET_STRIDE+UGR_RETRY_OFFSET_LSB+:UGR_RETRY_OFFSET_W] =
+          retry_rd_data[level*OFFSET_W+:OFFSET_W];
+    end
+    if (apb_s1_llr_q) begin
       tables_apb_rdata = '0;
       for (int region = 0; region < LLR_HALF_REGIONS; region++) begin
-        tables_apb_rdata[region*UGR_LLR_ENTRY_STRIDE+:LLR_W] = apb_llr_half_data[region*LLR_W+:LLR_W];
+        tables_apb_rdata[region*UGR_LLR_ENTRY_STRIDE+UGR_LLR_ENTRY_LSB+:UGR_LLR_ENTRY_W] =
+            apb_llr_half_data[region*LLR_W+:LLR_W];
       end
     end
   end
@@ -326,11 +336,11 @@ module ugr_regs_tables
         shadow_rows_q[ptype] <= '0;
         shadow_est_q[ptype]  <= '0;
       end else if (retry_cfg_en) begin
-        shadow_rows_q[ptype] <= apb_tables_wdata[UGR_RETRY_CFG_ROWS_LSB+:RETRY_COUNT_W];
+        shadow_rows_q[ptype] <= apb_tables_wdata[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W];
         shadow_est_q[ptype] <= '{
-            gain_ones: apb_tables_wdata[UGR_RETRY_CFG_GAIN_ONES_LSB+:EST_GAIN_W],
-            gain_syn: apb_tables_wdata[UGR_RETRY_CFG_GAIN_SYN_LSB+:EST_GAIN_W],
-            limit: apb_tables_wdata[UGR_RETRY_CFG_LIMIT_LSB+:OFFSET_W]
+            gain_ones: apb_tables_wdata[UGR_RETRY_CFG_GAIN_ONES_LSB+:UGR_RETRY_CFG_GAIN_ONES_W],
+            gain_syn: apb_tables_wdata[UGR_RETRY_CFG_GAIN_SYN_LSB+:UGR_RETRY_CFG_GAIN_SYN_W],
+            limit: apb_tables_wdata[UGR_RETRY_CFG_LIMIT_LSB+:UGR_RETRY_CFG_LIMIT_W]
         };
       end
     end
@@ -340,8 +350,8 @@ module ugr_regs_tables
         shadow_soft_q[ptype] <= SOFT_CFG_RESET;
       end else if (llr_cfg_en) begin
         shadow_soft_q[ptype] <= '{
-            pairs: apb_tables_wdata[UGR_LLR_CFG_PAIRS_LSB+:SOFT_PAIRS_W],
-            step: apb_tables_wdata[UGR_LLR_CFG_STEP_LSB+:STROBE_STEP_W]
+            pairs: apb_tables_wdata[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W],
+            step: apb_tables_wdata[UGR_LLR_CFG_STEP_LSB+:UGR_LLR_CFG_STEP_W]
         };
       end
     end
@@ -371,22 +381,22 @@ module ugr_regs_tables
   end
 
   // slot read data is registered once more after the ram
-  assign rd_s1_en = seq_regs_retry_valid || llr_regs_table_valid || retry_rd_s1 || llr_rd_s1;
+  assign rd_s1_en = seq_regs_retry_valid || llr_regs_table_valid || retry_s1_valid_q || llr_s1_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry_rd_s1 <= 1'b0;
-      llr_rd_s1   <= 1'b0;
+      retry_s1_valid_q <= 1'b0;
+      llr_s1_valid_q   <= 1'b0;
     end else if (rd_s1_en) begin
-      retry_rd_s1 <= seq_regs_retry_valid;
-      llr_rd_s1   <= llr_regs_table_valid;
+      retry_s1_valid_q <= seq_regs_retry_valid;
+      llr_s1_valid_q   <= llr_regs_table_valid;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_seq_retry_offsets <= '0;
-    end else if (retry_rd_s1) begin
+    end else if (retry_s1_valid_q) begin
       regs_seq_retry_offsets <= retry_rd_data;
     end
   end
@@ -394,7 +404,7 @@ module ugr_regs_tables
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_llr_table_row <= '0;
-    end else if (llr_rd_s1) begin
+    end else if (llr_s1_valid_q) begin
       regs_llr_table_row <= llr_slot_rd_data;
     end
   end

@@ -1,5 +1,4 @@
 -f rtl/ugr_regs.f
 -f rtl/ugr_regs_chk.f
--f rtl/ugr_ram_chk.f
 -f dv/macros/macros.f
 dv/regs/ugr_regs_tb.sv
