@@ -184,7 +184,7 @@ module ugr_code
           col: regs_code_shadow_req.col,
           entry: '{
               valid: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_VALID_LSB],
-              shift: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_SHIFT_LSB+:SHIFT_W]
+              shift: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_SHIFT_LSB+:UGR_CODE_ENTRY_SHIFT_W]
           }
       };
     end
@@ -197,12 +197,26 @@ module ugr_code
 
   // settings writes
   logic settings_write;
+  logic [BF_THRESHOLDS-1:0][BF_THRESH_W-1:0] bf_thresh_wdata;
   logic dim_en;
   logic bf_en;
   logic bf_thresh_en;
   logic ms_en;
 
   assign settings_write = access_take && regs_code_shadow_req.write;
+
+  if (UGR_CODE_BF_THRESH_COUNT != BF_THRESHOLDS) begin : g_bad_thresholds
+    $error(
+        "CODE_BF_THRESH holds %0d thresholds, the decoder %0d",
+        UGR_CODE_BF_THRESH_COUNT,
+        BF_THRESHOLDS
+    );
+  end
+
+  for (genvar k = 0; k < UGR_CODE_BF_THRESH_COUNT; k++) begin : g_thresh_wdata
+    assign bf_thresh_wdata[k] = regs_code_shadow_req.wdata[k*UGR_CODE_BF_THRESH_STRIDE+
+        UGR_CODE_BF_THRESH_T_LSB+:UGR_CODE_BF_THRESH_T_W];
+  end
   assign dim_en = settings_write && regs_code_shadow_req.sel == CODE_SHADOW_DIM;
   assign bf_en = settings_write && regs_code_shadow_req.sel == CODE_SHADOW_BF &&
       !regs_code_shadow_req.bf_thresh;
@@ -212,7 +226,8 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dim_rows_q <= ROW_W'(ROWS_DEFAULT);
-    else if (dim_en) dim_rows_q <= regs_code_shadow_req.wdata[UGR_CODE_DIM_ROWS_LSB+:ROW_W];
+    else if (dim_en)
+      dim_rows_q <= regs_code_shadow_req.wdata[UGR_CODE_DIM_ROWS_LSB+:UGR_CODE_DIM_ROWS_W];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,14 +235,14 @@ module ugr_code
       bf_iter_q   <= BF_ITER_W'(BF_ITER_LIMIT_DEFAULT);
       bf_weight_q <= BF_WEIGHT_W'(BF_WEIGHT_DEFAULT);
     end else if (bf_en) begin
-      bf_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_BF_ITER_LSB+:BF_ITER_W];
-      bf_weight_q <= regs_code_shadow_req.wdata[UGR_CODE_BF_WEIGHT_LSB+:BF_WEIGHT_W];
+      bf_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_BF_ITER_LSB+:UGR_CODE_BF_ITER_W];
+      bf_weight_q <= regs_code_shadow_req.wdata[UGR_CODE_BF_WEIGHT_LSB+:UGR_CODE_BF_WEIGHT_W];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bf_thresh_q <= BF_THRESH_DEFAULT;
-    else if (bf_thresh_en) bf_thresh_q <= regs_code_shadow_req.wdata[$bits(bf_thresh_q)-1:0];
+    else if (bf_thresh_en) bf_thresh_q <= bf_thresh_wdata;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,8 +251,8 @@ module ugr_code
       ms_offset_q <= MS_OFFSET_W'(MS_OFFSET_DEFAULT);
       ms_fixed_q  <= 1'b0;
     end else if (ms_en) begin
-      ms_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_MS_ITER_LSB+:MS_ITER_W];
-      ms_offset_q <= regs_code_shadow_req.wdata[UGR_CODE_MS_OFFSET_LSB+:MS_OFFSET_W];
+      ms_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_MS_ITER_LSB+:UGR_CODE_MS_ITER_W];
+      ms_offset_q <= regs_code_shadow_req.wdata[UGR_CODE_MS_OFFSET_LSB+:UGR_CODE_MS_OFFSET_W];
       ms_fixed_q  <= regs_code_shadow_req.wdata[UGR_CODE_MS_FIXED_LSB];
     end
   end
@@ -251,19 +266,22 @@ module ugr_code
   always_comb begin
     settings_rdata = '0;
     case (regs_code_shadow_req.sel)
-      CODE_SHADOW_DIM: settings_rdata[UGR_CODE_DIM_ROWS_LSB+:ROW_W] = dim_rows_q;
+      CODE_SHADOW_DIM: settings_rdata[UGR_CODE_DIM_ROWS_LSB+:UGR_CODE_DIM_ROWS_W] = dim_rows_q;
       CODE_SHADOW_BF: begin
         if (regs_code_shadow_req.bf_thresh) begin
-          settings_rdata[$bits(bf_thresh_q)-1:0] = bf_thresh_q;
+          for (int k = 0; k < UGR_CODE_BF_THRESH_COUNT; k++) begin
+            settings_rdata[k*UGR_CODE_BF_THRESH_STRIDE+UGR_CODE_BF_THRESH_T_LSB+:
+                UGR_CODE_BF_THRESH_T_W] = bf_thresh_q[k];
+          end
         end else begin
-          settings_rdata[UGR_CODE_BF_ITER_LSB+:BF_ITER_W]     = bf_iter_q;
-          settings_rdata[UGR_CODE_BF_WEIGHT_LSB+:BF_WEIGHT_W] = bf_weight_q;
+          settings_rdata[UGR_CODE_BF_ITER_LSB+:UGR_CODE_BF_ITER_W]     = bf_iter_q;
+          settings_rdata[UGR_CODE_BF_WEIGHT_LSB+:UGR_CODE_BF_WEIGHT_W] = bf_weight_q;
         end
       end
       CODE_SHADOW_MS: begin
-        settings_rdata[UGR_CODE_MS_ITER_LSB+:MS_ITER_W]     = ms_iter_q;
-        settings_rdata[UGR_CODE_MS_OFFSET_LSB+:MS_OFFSET_W] = ms_offset_q;
-        settings_rdata[UGR_CODE_MS_FIXED_LSB]               = ms_fixed_q;
+        settings_rdata[UGR_CODE_MS_ITER_LSB+:UGR_CODE_MS_ITER_W]     = ms_iter_q;
+        settings_rdata[UGR_CODE_MS_OFFSET_LSB+:UGR_CODE_MS_OFFSET_W] = ms_offset_q;
+        settings_rdata[UGR_CODE_MS_FIXED_LSB]                        = ms_fixed_q;
       end
       default:         settings_rdata = '0;
     endcase
@@ -276,7 +294,7 @@ module ugr_code
       rvalid_d = 1'b1;
       rdata_d = '0;
       rdata_d[UGR_CODE_ENTRY_VALID_LSB] = shadow_rdata[access_q.row].valid;
-      rdata_d[UGR_CODE_ENTRY_SHIFT_LSB+:SHIFT_W] = shadow_rdata[access_q.row].shift;
+      rdata_d[UGR_CODE_ENTRY_SHIFT_LSB+:UGR_CODE_ENTRY_SHIFT_W] = shadow_rdata[access_q.row].shift;
     end else if (access_take && !access_matrix && !regs_code_shadow_req.write) begin
       rvalid_d = 1'b1;
     end

@@ -27,13 +27,25 @@ module ugr_code_chk
     input layer_slot_t     code_ms_layer
 );
 
-  localparam int unsigned COMPILE_CYCLES_MAX = 8000;
   localparam int unsigned READERS = BF_ENGINES + 2;
+  localparam int unsigned COMPILE_CYCLES_W = $clog2(CODE_COMPILE_CYCLES_MAX + 1);
+
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
 
   // compile outstanding from request to done
-  logic         compile_busy_q;
-  slot_t        compile_slot_q;
-  logic  [15:0] compile_cycles_q;
+  logic                         compile_busy_q;
+  slot_t                        compile_slot_q;
+  logic  [COMPILE_CYCLES_W-1:0] compile_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,18 +66,16 @@ module ugr_code_chk
   end
 
   ugr_code_compile_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_code_compile_valid |-> !compile_busy_q);
+  assert property (regs_code_compile_valid |-> !compile_busy_q);
 
   ugr_code_compile_done_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) code_regs_compile_done |-> compile_busy_q);
+  assert property (code_regs_compile_done |-> compile_busy_q);
 
   ugr_code_compile_in_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      compile_busy_q |-> 32'(compile_cycles_q) < COMPILE_CYCLES_MAX);
+  assert property (compile_busy_q |-> 32'(compile_cycles_q) < CODE_COMPILE_CYCLES_MAX);
 
   ugr_code_compile_error_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      code_regs_compile_done |-> code_regs_compile_error inside {
+  assert property (code_regs_compile_done |-> code_regs_compile_error inside {
         CODE_ERR_NONE,
         CODE_ERR_ROWS,
         CODE_ERR_COL_WEIGHT,
@@ -77,7 +87,7 @@ module ugr_code_chk
   // slot settings change only for the compiled slot, and only on success
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_cfg
     ugr_code_cfg_written_on_success :
-    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+    assert property (!$stable(
         code_slot_cfg[slot]
     ) |-> code_regs_compile_done && code_regs_compile_error == CODE_ERR_NONE &&
         compile_slot_q == SLOT_W'(slot));
@@ -96,31 +106,29 @@ module ugr_code_chk
   end
 
   ugr_code_shadow_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_code_shadow_valid && !code_regs_shadow_ready |=>
+  assert property (regs_code_shadow_valid && !code_regs_shadow_ready |=>
       regs_code_shadow_valid && $stable(
       regs_code_shadow_req
   ));
 
   ugr_code_shadow_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_take |-> !read_pending_q);
+  assert property (shadow_take |-> !read_pending_q);
 
   ugr_code_shadow_rvalid_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) code_regs_shadow_rvalid |-> read_pending_q);
+  assert property (code_regs_shadow_rvalid |-> read_pending_q);
 
   ugr_code_shadow_closed_while_compiling :
-  assert property (@(posedge clk) disable iff (!rst_n) compile_busy_q && !code_regs_compile_done |-> !code_regs_shadow_ready);
+  assert property (compile_busy_q && !code_regs_compile_done |-> !code_regs_shadow_ready);
 
   ugr_code_shadow_closed_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !code_init_done |-> !code_regs_shadow_ready);
+  assert property (!code_init_done |-> !code_regs_shadow_ready);
 
   ugr_code_shadow_entry_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_code_shadow_valid && regs_code_shadow_req.sel == CODE_SHADOW_MATRIX |->
+  assert property (regs_code_shadow_valid && regs_code_shadow_req.sel == CODE_SHADOW_MATRIX |->
       32'(regs_code_shadow_req.row) < ROWS_MAX && 32'(regs_code_shadow_req.col) < COLS_MAX);
 
   ugr_code_init_done_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) code_init_done |=> code_init_done);
+  assert property (code_init_done |=> code_init_done);
 
   // list reads
   logic          [READERS-1:0] list_valid;
@@ -131,15 +139,13 @@ module ugr_code_chk
 
   for (genvar reader = 0; reader < READERS; reader++) begin : g_reader
     ugr_code_list_request_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        list_valid[reader] |->
+    assert property (  list_valid[reader] |->
         32'(list_req[reader].slot) < NUM_SLOTS && 32'(list_req[reader].pair) < PAIRS_MAX);
   end
 
   // layer list reads
   ugr_code_layer_request_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ms_code_layer_valid |->
+  assert property (ms_code_layer_valid |->
       32'(ms_code_layer_req.slot) < NUM_SLOTS && 32'(ms_code_layer_req.index) < CIRCS_MAX);
 
   // an entry of a compiled slot that is not being recompiled pairs an even with an odd column
@@ -177,24 +183,20 @@ module ugr_code_chk
   end
 
   ugr_code_layer_entry_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      layer_live_q[CODE_LIST_LATENCY-1] |->
+  assert property (layer_live_q[CODE_LIST_LATENCY-1] |->
       (code_ms_layer.circ[0].valid || code_ms_layer.circ[1].valid) &&
       (!code_ms_layer.circ[0].valid || !code_ms_layer.circ[0].col[0]) &&
       (!code_ms_layer.circ[1].valid || code_ms_layer.circ[1].col[0]) &&
       code_ms_layer.layer < layer_rows_q[CODE_LIST_LATENCY-1]);
 
   ugr_code_layer_list_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      layer_head_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_first);
+  assert property (layer_head_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_first);
 
   ugr_code_layer_list_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      layer_tail_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_last);
+  assert property (layer_tail_q[CODE_LIST_LATENCY-1] |-> code_ms_layer.layer_last);
 
   ugr_code_ms_slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      code_regs_compile_done && code_regs_compile_error == CODE_ERR_NONE |->
+  assert property (code_regs_compile_done && code_regs_compile_error == CODE_ERR_NONE |->
       2 * 32'(code_slot_cfg[compile_slot_q].ms_slots) >= 32'(code_slot_cfg[compile_slot_q].circs) &&
       code_slot_cfg[compile_slot_q].ms_slots <= code_slot_cfg[compile_slot_q].circs);
 

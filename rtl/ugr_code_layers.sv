@@ -123,11 +123,11 @@ module ugr_code_layers
   logic [ROW_W-1:0] write_row_q;
   logic [ROW_W-1:0] write_prev_q;
   logic [ROW_W-1:0] write_next_q;
-  logic [ROW_W-1:0] next_count;
+  logic [ROW_W-1:0] next_pass;
   logic             rows_en;
 
-  assign next_count = pass_q + 1'b1;
-  assign rows_en    = start || swap;
+  assign next_pass = pass_q + 1'b1;
+  assign rows_en   = start || swap;
 
   // Row 0 follows row R - 1 because iterations wrap.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,14 +148,14 @@ module ugr_code_layers
         count_next_q <= ROW_W'(1);
         write_on_q   <= 1'b0;
       end else begin
-        count_on_q   <= next_count < rows_q;
-        count_row_q  <= next_count;
+        count_on_q   <= next_pass < rows_q;
+        count_row_q  <= next_pass;
         count_prev_q <= pass_q;
-        count_next_q <= next_count + 1'b1 == rows_q ? '0 : next_count + 1'b1;
+        count_next_q <= next_pass + 1'b1 == rows_q ? '0 : next_pass + 1'b1;
         write_on_q   <= 1'b1;
         write_row_q  <= pass_q;
         write_prev_q <= pass_q == '0 ? rows_q - 1'b1 : pass_q - 1'b1;
-        write_next_q <= next_count == rows_q ? '0 : next_count;
+        write_next_q <= next_pass == rows_q ? '0 : next_pass;
       end
     end
   end
@@ -370,7 +370,7 @@ module ugr_code_layers
 
   // read port
   logic        [LIST_ADDR_W-1:0] rd_addr;
-  logic                          rd_valid_s1;
+  logic                          rd_s1_valid_q;
   even_word_t                    even_rd_data;
   layer_circ_t                   odd_rd_data;
 
@@ -404,12 +404,12 @@ module ugr_code_layers
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_valid_s1 <= 1'b0;
-    else if (ms_code_layer_valid || rd_valid_s1) rd_valid_s1 <= ms_code_layer_valid;
+    if (!rst_n) rd_s1_valid_q <= 1'b0;
+    else if (ms_code_layer_valid || rd_s1_valid_q) rd_s1_valid_q <= ms_code_layer_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (rd_valid_s1) begin
+    if (rd_s1_valid_q) begin
       code_ms_layer <= '{
           circ: {odd_rd_data, even_rd_data.circ},
           layer: even_rd_data.layer,

@@ -18,6 +18,18 @@ module ugr_code_layers_chk
     input logic [CIRC_W-1:0] entries
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   logic busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -27,22 +39,22 @@ module ugr_code_layers_chk
   end
 
   ugr_code_layers_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy_q);
+  assert property (start |-> !busy_q);
 
   ugr_code_layers_fill_done :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> !pad_on);
+  assert property (swap |-> !pad_on);
 
   ugr_code_layers_write_in_layer :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> s3_pos_q < length_q);
+  assert property (s3_valid_q |-> s3_pos_q < length_q);
 
   ugr_code_layers_length_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(length_q) <= LAYER_WEIGHT_MAX);
+  assert property (32'(length_q) <= LAYER_WEIGHT_MAX);
 
   ugr_code_layers_write_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) |list_wr_en |-> busy_q);
+  assert property (|list_wr_en |-> busy_q);
 
   ugr_code_layers_entries_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> 32'(entries) <= CIRCS_MAX);
+  assert property (done |-> 32'(entries) <= CIRCS_MAX);
 
 endmodule
 

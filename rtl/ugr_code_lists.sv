@@ -27,7 +27,7 @@ module ugr_code_lists
 
   for (genvar reader = 0; reader < READERS; reader++) begin : g_copy
     logic       [LIST_ADDR_W-1:0] rd_addr;
-    logic                         rd_valid_s1;
+    logic                         rd_s1_valid_q;
     pair_list_t                   ram_rd_data;
 
     assign rd_addr = LIST_ADDR_W'(rd_req[reader].slot) * LIST_ADDR_W'(PAIRS_MAX) +
@@ -47,12 +47,12 @@ module ugr_code_lists
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) rd_valid_s1 <= 1'b0;
-      else if (rd_valid[reader] || rd_valid_s1) rd_valid_s1 <= rd_valid[reader];
+      if (!rst_n) rd_s1_valid_q <= 1'b0;
+      else if (rd_valid[reader] || rd_s1_valid_q) rd_s1_valid_q <= rd_valid[reader];
     end
 
     always_ff @(posedge clk) begin
-      if (rd_valid_s1) rd_data[reader] <= ram_rd_data;
+      if (rd_s1_valid_q) rd_data[reader] <= ram_rd_data;
     end
   end
 

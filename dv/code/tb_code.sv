@@ -3,7 +3,6 @@ module tb_code;
 
   localparam int unsigned READERS = BF_ENGINES + 2;
   localparam int unsigned INIT_CYCLES_MAX = 4096;
-  localparam int unsigned COMPILE_CYCLES_MAX = 8000;
   localparam int unsigned RANDOM_CODES = 30;
   localparam int EMPTY = -1;
 
@@ -460,7 +459,7 @@ module tb_code;
         @(negedge clk);
         compile_valid = 1'b0;
         cycles = 1;
-        while (!compile_done && cycles < 2 * COMPILE_CYCLES_MAX) begin
+        while (!compile_done && cycles < 2 * CODE_COMPILE_CYCLES_MAX) begin
           @(negedge clk);
           cycles++;
         end
@@ -477,7 +476,7 @@ module tb_code;
       fail($sformatf("compile into slot %0d did not finish", slot));
       return;
     end
-    if (cycles > COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
+    if (cycles > CODE_COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
     if (cause_got != cause) begin
       fail($sformatf(
            "compile into slot %0d ended with cause %0d, expected %0d", slot, cause_got, cause));
@@ -859,7 +858,7 @@ module tb_code;
     compile($urandom_range(0, NUM_SLOTS - 1));
     $display("tb_code: largest code, R = 20 with %0d circulants, compiled in %0d cycles",
              circulants(), compile_cycles_last);
-    if (circulants() != 745 || compile_cycles_last > COMPILE_CYCLES_MAX) begin
+    if (circulants() != 745 || compile_cycles_last > CODE_COMPILE_CYCLES_MAX) begin
       fail("largest code not built or over the compile budget");
     end
     check_lists(100);
