@@ -328,22 +328,23 @@ module ugr_code
   logic       [       CIRC_W-1:0] layers_entries;
 
   ugr_code_compile u_compile (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (compile_start),
-      .slot        (compile_slot_q),
-      .rows        (dim_rows_q),
-      .bf_weight   (bf_weight_q),
-      .bf_thresh   (bf_thresh_q),
-      .shadow_en   (compile_ram_en),
-      .shadow_addr (compile_ram_addr),
-      .shadow_rdata(shadow_rdata),
-      .list_wr_en  (list_wr_en),
-      .list_wr_addr(list_wr_addr),
-      .list_wr_data(list_wr_data),
-      .done        (columns_done),
-      .error       (compile_error),
-      .circs       (compile_circs)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (compile_start),
+      .slot         (compile_slot_q),
+      .rows         (dim_rows_q),
+      .bf_weight    (bf_weight_q),
+      .bf_thresh    (bf_thresh_q),
+      .ms_iter_limit(ms_iter_q),
+      .shadow_en    (compile_ram_en),
+      .shadow_addr  (compile_ram_addr),
+      .shadow_rdata (shadow_rdata),
+      .list_wr_en   (list_wr_en),
+      .list_wr_addr (list_wr_addr),
+      .list_wr_data (list_wr_data),
+      .done         (columns_done),
+      .error        (compile_error),
+      .circs        (compile_circs)
   );
 
   assign layers_start = columns_done && compile_error == CODE_ERR_NONE;

@@ -81,7 +81,8 @@ module ugr_code_chk
         CODE_ERR_COL_WEIGHT,
         CODE_ERR_LAYER_WEIGHT,
         CODE_ERR_CIRCS,
-        CODE_ERR_THRESH
+        CODE_ERR_THRESH,
+        CODE_ERR_MS_LIMIT
       });
 
   // slot settings change only for the compiled slot, and only on success

@@ -10,6 +10,7 @@ module ugr_code_compile
     input logic  [        ROW_W-1:0]                  rows,
     input logic  [  BF_WEIGHT_W-1:0]                  bf_weight,
     input logic  [BF_THRESHOLDS-1:0][BF_THRESH_W-1:0] bf_thresh,
+    input logic  [    MS_ITER_W-1:0]                  ms_iter_limit,
 
     // shadow matrix reads
     output logic                               shadow_en,
@@ -283,11 +284,13 @@ module ugr_code_compile
   logic      layer_error;
   logic      circs_error;
   logic      thresh_error;
+  logic      ms_limit_error;
   logic      walk_done;
   code_err_e walk_error;
 
-  assign walk_done   = s5_valid_q && s5_last;
+  assign walk_done = s5_valid_q && s5_last;
   assign circs_error = total_q > TOTAL_W'(CIRCS_MAX);
+  assign ms_limit_error = ms_iter_limit == '0;
 
   always_comb begin
     layer_error = 1'b0;
@@ -307,6 +310,7 @@ module ugr_code_compile
     else if (col_weight_error_q) walk_error = CODE_ERR_COL_WEIGHT;
     else if (layer_error) walk_error = CODE_ERR_LAYER_WEIGHT;
     else if (thresh_error) walk_error = CODE_ERR_THRESH;
+    else if (ms_limit_error) walk_error = CODE_ERR_MS_LIMIT;
     else walk_error = CODE_ERR_NONE;
   end
 

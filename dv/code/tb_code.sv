@@ -229,6 +229,7 @@ module tb_code;
     if (col_over) return CODE_ERR_COL_WEIGHT;
     if (layer_over) return CODE_ERR_LAYER_WEIGHT;
     if (thresh_bad) return CODE_ERR_THRESH;
+    if (ms_iter == 0) return CODE_ERR_MS_LIMIT;
     return CODE_ERR_NONE;
   endfunction
 
@@ -801,6 +802,21 @@ module tb_code;
       write_settings();
       compile($urandom_range(0, NUM_SLOTS - 1));
       check_lists(200);
+
+      // a min-sum limit of 0 alone, then behind the thresholds and behind the rows
+      random_code($urandom_range(ROWS_MIN, ROWS_MAX));
+      random_settings(1'b1);
+      ms_iter = 0;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
+      check_lists(200);
+      random_settings(1'b0);
+      ms_iter = 0;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
+      shadow_rows = ROWS_MAX + 1;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
     end
 
     // limits at their edges: a layer of exactly 48 and 49, and exactly 768 and 769 circulants
@@ -916,7 +932,7 @@ module tb_code;
     compile($urandom_range(0, NUM_SLOTS - 1));
     check_lists(100);
 
-    for (int cause = 0; cause <= CODE_ERR_THRESH; cause++) begin
+    for (int cause = 0; cause <= CODE_ERR_MS_LIMIT; cause++) begin
       if (cause_seen[cause] == 0) fail($sformatf("cause %0d never produced", cause));
     end
     $display("tb_code: %0d compiles, longest %0d cycles, %0d checks", compiles, compile_cycles_max,
