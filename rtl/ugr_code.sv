@@ -140,10 +140,14 @@ module ugr_code
   logic  compile_pending_q;
   slot_t compile_slot_q;
   logic  compile_start;
+  logic  compile_skip;
+  logic  compile_run;
+  logic  compile_finished;
   logic  compile_done;
   logic  compile_pending_en;
 
   assign compile_start      = state_q == CODE_IDLE && compile_pending_q;
+  assign compile_run        = compile_start && !compile_skip;
   assign compile_pending_en = regs_code_compile_valid || compile_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,7 +334,7 @@ module ugr_code
   ugr_code_compile u_compile (
       .clk          (clk),
       .rst_n        (rst_n),
-      .start        (compile_start),
+      .start        (compile_run),
       .slot         (compile_slot_q),
       .rows         (dim_rows_q),
       .bf_weight    (bf_weight_q),
@@ -348,7 +352,8 @@ module ugr_code
   );
 
   assign layers_start = columns_done && compile_error == CODE_ERR_NONE;
-  assign compile_done = (columns_done && compile_error != CODE_ERR_NONE) || layers_done;
+  assign compile_finished = (columns_done && compile_error != CODE_ERR_NONE) || layers_done;
+  assign compile_done = compile_finished || compile_skip;
 
   ugr_code_layers u_layers (
       .clk                (clk),
@@ -400,11 +405,11 @@ module ugr_code
     case (state_q)
       CODE_INIT: if (init_last) state_d = CODE_IDLE;
       CODE_IDLE: begin
-        if (compile_start) state_d = CODE_COMPILE;
+        if (compile_run) state_d = CODE_COMPILE;
         else if (access_en) state_d = CODE_ACCESS;
       end
       CODE_ACCESS: state_d = CODE_IDLE;
-      default: if (compile_done) state_d = CODE_IDLE;
+      default: if (compile_finished) state_d = CODE_IDLE;
     endcase
   end
 
@@ -419,7 +424,7 @@ module ugr_code
   logic      compile_ok;
   code_cfg_t compile_cfg;
 
-  assign compile_ok = compile_done && compile_error == CODE_ERR_NONE;
+  assign compile_ok = compile_finished && compile_error == CODE_ERR_NONE;
   assign compile_cfg = '{
           rows: dim_rows_q,
           cols: COL_W'(dim_rows_q) + COL_W'(INFO_COLS),
@@ -450,7 +455,26 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) code_regs_compile_error <= CODE_ERR_NONE;
-    else if (compile_done) code_regs_compile_error <= compile_error;
+    else if (compile_done) code_regs_compile_error <= compile_skip ? CODE_ERR_NONE : compile_error;
+  end
+
+  // A slot keeps the result of the last compile until the shadow changes. A request for a slot
+  // that still holds it is answered at once with no error, and the slot settings and lists are
+  // left as they are. Any accepted shadow write counts as a change, also one of the same value.
+  logic [NUM_SLOTS-1:0] slot_current_q;
+  logic                 shadow_changed;
+  logic                 slot_current_en;
+
+  assign shadow_changed  = access_take && regs_code_shadow_req.write;
+  assign slot_current_en = shadow_changed || compile_finished;
+  assign compile_skip    = compile_start && slot_current_q[compile_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_current_q <= '0;
+    else if (slot_current_en) begin
+      if (shadow_changed) slot_current_q <= '0;
+      else slot_current_q[compile_slot_q] <= compile_error == CODE_ERR_NONE;
+    end
   end
 
   // column lists

@@ -107,6 +107,31 @@ module tb_code;
     if (errors <= 20) $display("tb_code error: %s", message);
   endfunction
 
+  // Reference of the compile skip. A slot holds the result of the last compile that ended without
+  // error until any shadow write is accepted, and a compile request for a slot that holds it is
+  // skipped. Both are taken at the clock edge, the write first.
+  localparam int unsigned SKIP_CYCLES_MAX = 4;
+
+  bit          slot_holds    [NUM_SLOTS];
+  bit          skip_expected;
+  int          holds_slot;
+  int unsigned skips = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (slot_holds[slot]) slot_holds[slot] = 0;
+    end else begin
+      if (shadow_valid && shadow_ready && shadow_req.write) begin
+        foreach (slot_holds[slot]) slot_holds[slot] = 0;
+      end
+      if (compile_valid) begin
+        skip_expected = slot_holds[compile_slot];
+        holds_slot = int'(compile_slot);
+      end
+      if (compile_done) slot_holds[holds_slot] = compile_error == CODE_ERR_NONE;
+    end
+  end
+
   // shadow port
   task automatic shadow_access(input code_shadow_req_t req, output logic [31:0] rdata);
     @(negedge clk);
@@ -478,6 +503,14 @@ module tb_code;
       return;
     end
     if (cycles > CODE_COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
+    if (skip_expected) begin
+      skips++;
+      if (cycles > SKIP_CYCLES_MAX) begin
+        fail($sformatf("compile into slot %0d took %0d cycles, expected a skip", slot, cycles));
+      end
+    end else if (cause != CODE_ERR_ROWS && cycles <= COLS_MAX) begin
+      fail($sformatf("compile into slot %0d took %0d cycles, too few for a walk", slot, cycles));
+    end
     if (cause_got != cause) begin
       fail($sformatf(
            "compile into slot %0d ended with cause %0d, expected %0d", slot, cause_got, cause));
@@ -744,6 +777,33 @@ module tb_code;
       check_lists(300);
     end
 
+    // compile skip: every slot compiles once, then holds the result until a shadow write
+    begin
+      automatic logic [31:0] unused;
+      random_code($urandom_range(ROWS_MIN, ROWS_MAX));
+      random_settings(1'b1);
+      write_settings();
+      for (int slot = 0; slot < NUM_SLOTS; slot++) compile(slot);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) compile(slot);
+      check_lists(200);
+      setting_access(1'b1, CODE_SHADOW_MS, 1'b0, ms_word(), unused);
+      compile(1);
+      compile(1);
+      compile(2);
+      write_entry(0, 0, shadow_shift[0][0]);
+      compile(2);
+      compile(2);
+      ms_iter = 0;
+      write_settings();
+      compile(0);
+      compile(0);
+      random_settings(1'b1);
+      write_settings();
+      compile(0);
+      compile(0);
+      check_lists(200);
+    end
+
     // one broken limit at a time, then several
     for (int round = 0; round < 2; round++) begin
       // rows out of range
@@ -940,6 +1000,8 @@ module tb_code;
     $display("tb_code: %0d layer lists checked, %0d live-slot reads during compiles", layer_checks,
              live_reads);
     if (layer_checks == 0 || live_reads == 0) fail("layer lists not exercised");
+    $display("tb_code: %0d compiles skipped", skips);
+    if (skips == 0) fail("no compile skipped");
     if (errors != 0) $display("tb_code FAIL, %0d errors", errors);
     else $display("tb_code PASS");
     $finish;
