@@ -438,6 +438,7 @@ module ugr_regs
       .apb_events_irq_enable_write(wr_irq_enable),
       .apb_events_err_write       (wr_err),
       .apb_events_flush           (regs_intake_chan_cmd.flush),
+      .apb_events_stop            (regs_intake_chan_cmd.quiesce | regs_intake_chan_cmd.abort_jobs),
       .epoch_done_pulse           (epoch_done_pulse),
       .epoch_error_pulse          (epoch_error_pulse),
       .intake_regs_dup_tag        (intake_regs_dup_tag),

@@ -10,6 +10,7 @@ module ugr_regs_events
     input logic                        apb_events_irq_enable_write,
     input logic [NUM_ERR_COUNTERS-1:0] apb_events_err_write,
     input logic [       NUM_CHANS-1:0] apb_events_flush,
+    input logic [       NUM_CHANS-1:0] apb_events_stop,
 
     // event sources
     input logic                            epoch_done_pulse,
@@ -39,6 +40,9 @@ module ugr_regs_events
   logic [       NUM_CHANS-1:0]                    chan_idle_cond;
   logic [       NUM_CHANS-1:0]                    chan_idle_cond_q;
   logic                                           chan_idle_en;
+  logic [       NUM_CHANS-1:0]                    chan_stop_s1_q;
+  logic                                           chan_stop_en;
+  logic [       NUM_CHANS-1:0]                    chan_idle_raise;
 
   // a cancel timeout sticks until the channel is flushed; a new timeout wins over the flush
   assign cancel_error_en = (seq_regs_cancel_timeout != '0) || (apb_events_flush != '0);
@@ -51,7 +55,8 @@ module ugr_regs_events
     end
   end
 
-  // channel idle cause: a quiescing channel that has become idle
+  // channel idle cause: a quiescing channel that has become idle, or a quiesce or abort that
+  // finds its channel idle
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_idle_cond
     assign chan_idle_cond[chan] = intake_regs_chan_state[chan].quiescing &&
         intake_regs_chan_state[chan].idle;
@@ -67,6 +72,20 @@ module ugr_regs_events
     end
   end
 
+  // The command reaches the channel state a cycle after its pulse, so the pulse is delayed to
+  // meet the state it has set. A channel already quiescing and idle has no rising edge to show.
+  assign chan_stop_en = (apb_events_stop != '0) || (chan_stop_s1_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_stop_s1_q <= '0;
+    end else if (chan_stop_en) begin
+      chan_stop_s1_q <= apb_events_stop;
+    end
+  end
+
+  assign chan_idle_raise = chan_idle_cond & (~chan_idle_cond_q | chan_stop_s1_q);
+
   // interrupts; an event in the cycle of a clear stays set
   always_comb begin
     irq_event = '0;
@@ -76,7 +95,7 @@ module ugr_regs_events
     irq_event[UGR_IRQ_SENSE_ERROR_LSB] = (sbuf_regs_malformed != '0) || seq_regs_sense_timeout;
     irq_event[UGR_IRQ_CANCEL_TIMEOUT_LSB] = seq_regs_cancel_timeout != '0;
     irq_event[UGR_IRQ_XFER_ERROR_LSB] = out_regs_xfer_error;
-    irq_event[UGR_IRQ_CHAN_IDLE_LSB] = (chan_idle_cond & ~chan_idle_cond_q) != '0;
+    irq_event[UGR_IRQ_CHAN_IDLE_LSB] = chan_idle_raise != '0;
     irq_event[UGR_IRQ_FLUSH_DONE_LSB] = seq_regs_flush_done != '0;
     irq_event[UGR_IRQ_STALE_PAGE_LSB] = sbuf_regs_stale != '0;
   end

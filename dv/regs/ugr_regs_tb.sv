@@ -97,6 +97,27 @@ module ugr_regs_tb
 
   ugr_regs u_dut (.*);
 
+  // Channel state as ugr_intake keeps it, from the cycle after each command pulse: an enable
+  // clears quiescing and aborting, a quiesce sets quiescing, an abort sets both. Off until the
+  // CHAN_IDLE checks, which need it.
+  bit chan_model = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && chan_model) begin
+      for (int chan = 0; chan < NUM_CHANS; chan++) begin
+        if (regs_intake_chan_cmd.enable[chan]) begin
+          chan_enabled[chan]   = 1'b1;
+          chan_quiescing[chan] = 1'b0;
+          chan_aborting[chan]  = 1'b0;
+        end else if (regs_intake_chan_cmd.quiesce[chan] || regs_intake_chan_cmd.abort_jobs[chan]) begin
+          chan_enabled[chan]   = 1'b0;
+          chan_quiescing[chan] = 1'b1;
+          chan_aborting[chan]  = chan_aborting[chan] || regs_intake_chan_cmd.abort_jobs[chan];
+        end
+      end
+    end
+  end
+
   int unsigned errors = 0;
   int unsigned checks = 0;
 
@@ -1083,6 +1104,77 @@ module ugr_regs_tb
     read_expect(UGR_REG_ERR_MALFORMED, 32'd0);
     check_shadow();
     commit_ok(slot);
+
+    // CHAN_IDLE is raised by every quiesce or abort that finds its channel idle, whether or not
+    // it was quiescing, and by a quiescing channel becoming idle
+    begin
+      chan_model = 1'b1;
+      chan_idle  = 4'b1111;
+      write_ok(UGR_REG_CHAN_ENABLE, 32'hF);
+      cycles(2);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h1FF);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      check(chan_enabled == 4'b1111 && chan_quiescing == '0, "channel model after the enable");
+
+      // enabled and idle, then already quiescing and idle, then aborted while quiescing
+      write_ok(UGR_REG_CHAN_QUIESCE, 32'h1);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      write_ok(UGR_REG_CHAN_QUIESCE, 32'h1);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_CHAN_ABORT, 32'h1);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_CHAN_ABORT, 32'h1);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+
+      // busy channel: nothing at the quiesce, the cause when it becomes idle, and again at a
+      // second quiesce once idle, but not at a second quiesce while still busy
+      @(negedge clk);
+      chan_idle = 4'b1101;
+      write_ok(UGR_REG_CHAN_QUIESCE, 32'h2);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      write_ok(UGR_REG_CHAN_QUIESCE, 32'h2);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      write_ok(UGR_REG_CHAN_ABORT, 32'h2);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      @(negedge clk);
+      chan_idle = 4'b1111;
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      write_ok(UGR_REG_CHAN_QUIESCE, 32'h2);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+
+      // an enabled channel is not idle-raised by an enable, and a write naming two idle
+      // channels raises the one cause
+      write_ok(UGR_REG_CHAN_ENABLE, 32'h3);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h0);
+      write_ok(UGR_REG_CHAN_ABORT, 32'hC);
+      cycles(2);
+      read_expect(UGR_REG_IRQ_STATUS, 32'h40);
+      check(chan_aborting == 4'b1100 && chan_quiescing == 4'b1100,
+            "channel model after the aborts");
+      write_ok(UGR_REG_IRQ_STATUS, 32'h40);
+      chan_model = 1'b0;
+    end
 
     if (errors != 0) begin
       $display("ugr_regs_tb: %0d of %0d checks failed", errors, checks);
