@@ -329,35 +329,53 @@ module ugr_code_layers
   end
 
   // even and odd list rams
-  logic        [      1:0]                  list_wr_en;
-  logic        [      1:0][LIST_ADDR_W-1:0] list_wr_addr;
+  logic        [      1:0]                  list_write;
+  logic        [      1:0][LIST_ADDR_W-1:0] list_write_addr;
   logic        [POS_W-1:0]                  even_pos;
-  even_word_t                               even_wr_data;
-  layer_circ_t                              odd_wr_data;
+  even_word_t                               even_write_data;
+  layer_circ_t                              odd_write_data;
   layer_circ_t                              s3_circ;
+  logic        [      1:0]                  list_wr_en_q;
+  logic        [      1:0][LIST_ADDR_W-1:0] list_wr_addr_q;
+  even_word_t                               even_wr_data_q;
+  layer_circ_t                              odd_wr_data_q;
 
   assign s3_circ = '{valid: 1'b1, col: s3_col_q, shift: s3_shift_q};
 
-  // The write enables are gated with the reset, so the state that the flops hold before the
-  // first clock edge of a reset can never write the rams.
   always_comb begin
     for (int parity = 0; parity < 2; parity++) begin
       if (s3_valid_q && s3_parity_q == parity[0]) begin
-        list_wr_en[parity]   = rst_n;
-        list_wr_addr[parity] = row_base_q + LIST_ADDR_W'(s3_pos_q);
+        list_write[parity]      = 1'b1;
+        list_write_addr[parity] = row_base_q + LIST_ADDR_W'(s3_pos_q);
       end else begin
-        list_wr_en[parity]   = rst_n && pad_write && pad_ram_q == parity[0];
-        list_wr_addr[parity] = row_base_q + LIST_ADDR_W'(pad_pos_q);
+        list_write[parity]      = pad_write && pad_ram_q == parity[0];
+        list_write_addr[parity] = row_base_q + LIST_ADDR_W'(pad_pos_q);
       end
     end
     even_pos = s3_valid_q && !s3_parity_q ? s3_pos_q : pad_pos_q;
-    even_wr_data = '{
+    even_write_data = '{
         circ: s3_valid_q && !s3_parity_q ? s3_circ : '0,
         layer: write_row_q,
         first: even_pos == '0,
         last: even_pos == length_q - 1'b1
     };
-    odd_wr_data = s3_valid_q && s3_parity_q ? s3_circ : '0;
+    odd_write_data = s3_valid_q && s3_parity_q ? s3_circ : '0;
+  end
+
+  // The ram writes are registered so that their enables are flops held low by the reset, and
+  // the random state of the pipeline before the first clock edge cannot write a list. The last
+  // write is taken at the edge that ends the cycle in which done is high.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) list_wr_en_q <= '0;
+    else if (list_write != '0 || list_wr_en_q != '0) list_wr_en_q <= list_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_write != '0) begin
+      list_wr_addr_q <= list_write_addr;
+      even_wr_data_q <= even_write_data;
+      odd_wr_data_q  <= odd_write_data;
+    end
   end
 
   // walk result
@@ -385,9 +403,9 @@ module ugr_code_layers
       .rd_en  (ms_code_layer_valid),
       .rd_addr(rd_addr),
       .rd_data(even_rd_data),
-      .wr_en  (list_wr_en[0]),
-      .wr_addr(list_wr_addr[0]),
-      .wr_data(even_wr_data)
+      .wr_en  (list_wr_en_q[0]),
+      .wr_addr(list_wr_addr_q[0]),
+      .wr_data(even_wr_data_q)
   );
 
   ugr_ram_1r1w #(
@@ -398,9 +416,9 @@ module ugr_code_layers
       .rd_en  (ms_code_layer_valid),
       .rd_addr(rd_addr),
       .rd_data(odd_rd_data),
-      .wr_en  (list_wr_en[1]),
-      .wr_addr(list_wr_addr[1]),
-      .wr_data(odd_wr_data)
+      .wr_en  (list_wr_en_q[1]),
+      .wr_addr(list_wr_addr_q[1]),
+      .wr_data(odd_wr_data_q)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -408,8 +426,10 @@ module ugr_code_layers
     else if (ms_code_layer_valid || rd_s1_valid_q) rd_s1_valid_q <= ms_code_layer_valid;
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_s1_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_ms_layer <= '0;
+    end else if (rd_s1_valid_q) begin
       code_ms_layer <= '{
           circ: {odd_rd_data, even_rd_data.circ},
           layer: even_rd_data.layer,

@@ -13,7 +13,7 @@ module ugr_code_layers_chk
     input logic              s3_valid_q,
     input logic [ POS_W-1:0] s3_pos_q,
     input logic [ POS_W-1:0] length_q,
-    input logic [       1:0] list_wr_en,
+    input logic [       1:0] list_write,
     input logic              done,
     input logic [CIRC_W-1:0] entries
 );
@@ -51,7 +51,7 @@ module ugr_code_layers_chk
   assert property (32'(length_q) <= LAYER_WEIGHT_MAX);
 
   ugr_code_layers_write_while_busy :
-  assert property (|list_wr_en |-> busy_q);
+  assert property (|list_write |-> busy_q);
 
   ugr_code_layers_entries_bound :
   assert property (done |-> 32'(entries) <= CIRCS_MAX);
@@ -70,7 +70,7 @@ bind ugr_code_layers ugr_code_layers_chk #(
     .s3_valid_q(s3_valid_q),
     .s3_pos_q  (s3_pos_q),
     .length_q  (length_q),
-    .list_wr_en(list_wr_en),
+    .list_write(list_write),
     .done      (done),
     .entries   (entries)
 );

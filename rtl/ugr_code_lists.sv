@@ -51,8 +51,9 @@ module ugr_code_lists
       else if (rd_valid[reader] || rd_s1_valid_q) rd_s1_valid_q <= rd_valid[reader];
     end
 
-    always_ff @(posedge clk) begin
-      if (rd_s1_valid_q) rd_data[reader] <= ram_rd_data;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) rd_data[reader] <= '0;
+      else if (rd_s1_valid_q) rd_data[reader] <= ram_rd_data;
     end
   end
 
