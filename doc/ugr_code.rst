@@ -102,13 +102,28 @@ Order  Cause                    Rule
 3      CODE_ERR_COL_WEIGHT      a column with more than 5 circulants
 4      CODE_ERR_LAYER_WEIGHT    a row with more than 48 circulants
 5      CODE_ERR_THRESH          a threshold T[k] not greater than W
+6      CODE_ERR_MS_LIMIT        a min-sum iteration limit of 0 in CODE_MS
 =====  =======================  ==========================================================
+
+The settings checks (causes 5 and 6) are decided at the end of the column walk, so a code refused
+for them ends as quickly as one refused for its matrix.
 
 On success the slot's ``code_slot_cfg`` entry is written in the cycle that ``code_regs_compile_done``
 rises, with R, C = R + 129, the circulant count, the number of layer-list entries and the settings
 registers. On failure the entry is unchanged, but the slot's column lists may have been rewritten,
 so the slot must not be used. This is safe because only the staging slot, which has no live job, is
 ever compiled.
+
+Compile skip
+------------
+
+``slot_current_q`` has one bit per slot. A compile that ends without error sets the bit of its slot,
+a failed compile clears it, and any shadow write that the port takes (settings or entry, also one of
+the value already held) clears every bit. A request for a slot whose bit is set is answered without a
+walk: ``code_regs_compile_done`` is high with CODE_ERR_NONE in the second cycle after the request,
+and the slot settings and lists are left as they are, since they already hold the result of the same
+shadow. After reset no bit is set, so the first compile of every slot walks. In a commit sequence the
+staging slot rotates, so three commits of one shadow walk and the fourth skips.
 
 Layer list
 ----------
@@ -146,10 +161,14 @@ within its stream, the layer length and the address of the layer. Pass p also pl
 circulant of row p - 1 from the counts of the previous pass, at the start of its group plus the
 number of its group already placed, so the list is written without any search. The entries that the
 shorter stream leaves empty are written into its half in cycles in which that half has no circulant
-to write, and every pass has more such cycles than the 48 entries a layer can hold. Three cycles
-between passes drain the pipeline. The walk takes (R + 1) x (C + 3) cycles, so a whole compile
+to write, and every pass has more such cycles than the 48 entries a layer can hold. The two list
+RAMs are written from a register stage whose enables are flops held low by the reset, so the
+pipeline state before the first clock edge cannot write them. The last write is taken at the edge
+that ends the cycle in which the walk reports done. Three cycles between passes drain the
+pipeline. The walk takes (R + 1) x (C + 3) cycles, so a whole compile
 takes 2,674 cycles at R = 16 and 3,350 at R = 20 from the request to ``code_regs_compile_done``, as
-``make test-bench-code`` measures them, well inside the limit of 8,000.
+``make test-bench-code`` measures them, inside the specification's limit of 8,000
+(``CODE_COMPILE_CYCLES_MAX``).
 
 List reads
 ----------
@@ -157,21 +176,21 @@ List reads
 A request on any port (valid-only, slot below 3, pair below 75) returns ``pair_list_t`` exactly
 ``CODE_LIST_LATENCY`` = 2 cycles later, entry 0 for column 2 x pair and entry 1 for column
 2 x pair + 1. The address is 75 x slot + pair, the RAM read takes one cycle and the output register
-the second. The output holds until the next request on that port. A read and a compile write of the
+the second. The output is zero after reset and holds until the next request on that port. A read and a compile write of the
 same address in one cycle return the old data, which cannot happen in operation because no consumer
 reads the slot being compiled.
 
 The ugr_ms port works the same way. A request (valid-only, slot below 3, index below 768) on
 ``ms_code_layer_*`` returns the ``layer_slot_t`` of entry ``index`` on ``code_ms_layer`` exactly
-``CODE_LIST_LATENCY`` = 2 cycles later and holds it until the next request. Entries at or beyond
+``CODE_LIST_LATENCY`` = 2 cycles later and holds it until the next request. It is zero after reset. Entries at or beyond
 ``ms_slots`` hold no defined value. The layer list of a slot changes only while that slot is
 compiled, so the lists of the active and draining slots stay intact during a commit.
 
 Checker
 -------
 
-``ugr_code_chk`` asserts one compile at a time, a done only for a requested compile, the compile
-within 8,000 cycles, a known cause, slot settings that change only on a successful compile of that
+Both checkers are armed by ``ugr_chk_arm``. ``ugr_code_chk`` asserts one compile at a time, a done
+only for a requested compile, the compile within ``CODE_COMPILE_CYCLES_MAX`` cycles, a known cause, slot settings that change only on a successful compile of that
 slot, a held shadow request, one shadow access outstanding, ``rvalid`` only for a read, a closed
 shadow port before ``code_init_done`` and during a compile, matrix accesses inside the 20 x 149
 window, and list requests inside the slot and pair ranges. For the layer list it asserts requests
@@ -195,7 +214,12 @@ testbench from its own copy of the shadow. Every compile is checked for its caus
 and its cycle count, and most are followed by a sweep of every pair of every valid slot on all four
 ports at once, back to back, and then by random reads. The runs also cover a compile request that
 arrives during an entry write, and a reset in the middle of a compile (column or layer walk)
-followed by a shadow read as soon as the default code is loaded again.
+followed by a shadow read as soon as the default code is loaded again. A min-sum limit of 0 is
+compiled alone, behind a bad threshold and behind a bad R, for causes 6, 5 and 1. The testbench
+keeps its own copy of the skip rule and checks that a skipped compile ends within four cycles and
+that every other compile that passes R takes more cycles than a column walk. A directed sequence
+compiles every slot twice, then writes a setting and an entry with their held values, and compiles
+a refused limit of 0 twice.
 
 After every successful compile the testbench reads the whole layer list of the slot and checks it
 against its own copy of the shadow: every circulant of R x C appears exactly once, in the entry half
@@ -210,16 +234,18 @@ compiled, the code at R = 18 with rows 0 and 9 left without circulants, and the 
 ==================================  =========================================================
 make target                         Result
 ==================================  =========================================================
-``test-bench-code``, seeds 1 to 3   pass, 54 compiles and 41 layer lists each, every cause
-                                    produced, at most 3,350 cycles per compile (largest code),
-                                    over 100,000 live-slot reads during compiles, 2,980
-                                    cycles of initialization
+``test-bench-code``, seeds 1 to 3   pass, 75 compiles of which 6 are skipped and 54 layer lists
+                                    on seed 1, every cause produced, at most 3,350 cycles per
+                                    compile (largest code), 2,980 cycles of initialization
 ``lint`` (Verilator -Wall, slang)   clean
 ``elab`` (Yosys)                    no latch, loop, undriven or multiply driven net
 ==================================  =========================================================
 
 No property of this unit has a formal proof. The explicit flop enables added after commit 8dacb1e
 are proved equivalent to that commit (chapter Formal verification, section Equivalence after a
-split). The netlist synthesized on commit 3b00cdb, which has that change, passes ``make gate
+split). The renamed flops and the field widths taken from the package are proved equivalent to
+commit 3e0a2b2 by ``dv/formal/equiv_code.eqy``. The write register stage of the layer lists replaces
+a gate of the write enables with ``rst_n``, which the equivalence setup could not prove, and it is
+covered by the unit and top-level testbenches instead. The netlist synthesized on commit 3b00cdb, which has that change, passes ``make gate
 UNIT=ugr_code`` over its first 20,000 cycles and one reset window, and so did the netlist of commit
 8dacb1e (chapter Layout, section Reset from unknown values).

@@ -24,7 +24,10 @@ ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts pe
 
 ``ugr_regs_apb`` holds the registered address of a transfer. It reads the plain registers and the
 state of the other modules through its read multiplexer and returns one write strobe per register to
-``ugr_regs``.
+``ugr_regs``. The decode, the read multiplexer and the register writes take every address, field
+position and field width from the register map of ``ugr_pkg``, which ``sw/ugr_regs.h`` is checked
+against by ``sw/test_ugr_regs.py``. The order of the error counters is the enumeration
+``err_counter_e`` of the package, and ``NUM_ERR_COUNTERS`` is their count.
 
 APB transfers
 -------------
@@ -58,6 +61,22 @@ register, when it writes a shadow (RETRY, RETRY_CFG, LLR, LLR_CFG, CODE window o
 while COMMIT_STATUS.copying is set, when it writes 1 to COMMIT while COMMIT_STATUS.busy is set, or
 when it writes RETRY_CFG with more than 32 rows or LLR_CFG with zero strobe pairs. A refused read
 returns zero. A write of 0 to COMMIT completes without error and has no effect.
+
+Three outputs depend on inputs of the same cycle, with no flop between them.
+
+=================================  ==================================================================
+Output                             Inputs of the same cycle
+=================================  ==================================================================
+``apb_pready``, ``apb_pslverr``    ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``
+``apb_prdata``                     ``top_init_done``, ``intake_regs_chan_state``,
+                                   ``seq_regs_chan_synced``, ``track_regs_clear_busy`` (STATUS,
+                                   CHAN_STATUS and HIST_CFG are read in the access cycle)
+=================================  ==================================================================
+
+The refusal of a write depends on ``apb_pwdata`` (the range checks of RETRY_CFG and LLR_CFG and the
+request bit of COMMIT), so ``apb_pslverr`` and ``apb_pready`` follow the write data in the access
+cycle. ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, both flops, so it has no path from an input
+and changes one cycle after the event or write that sets or clears a cause.
 
 A read of the statistics window (0x2000 to 0x21FC) sends ``regs_verify_stat_valid`` with
 ``stat_req_t`` {clear 0, die, counter} in the cycle after the first access cycle and takes
@@ -148,8 +167,9 @@ An interrupt event in the cycle of a W1C clear of its bit leaves the bit set. Th
 add every event bit of a cycle (for example three channels with a stale page add three), saturate at
 0xFFFF, and a write clears a counter while keeping the events of its own cycle. SENSE_ERROR is raised
 by ``sbuf_regs_malformed`` and ``seq_regs_sense_timeout``. CHAN_IDLE is raised when the quiescing and
-idle bits of a channel become set together, including a quiesce of a channel that is already idle.
-FLUSH_DONE is raised by ``seq_regs_flush_done``.
+idle bits of a channel become set together, and also in the cycle after a quiesce or abort pulse
+when the channel then reads quiescing and idle, so a quiesce or abort of a channel that is already
+quiescing and idle raises it too. FLUSH_DONE is raised by ``seq_regs_flush_done``.
 
 Writes to CHAN_ENABLE, CHAN_QUIESCE, CHAN_ABORT and CHAN_FLUSH produce one-cycle pulses on
 ``regs_intake_chan_cmd`` in the cycle after the write. The cancel-timeout bit of CHAN_STATUS is set by
@@ -168,9 +188,9 @@ setup, stable address and data while waiting), ``apb_pready`` only in an access 
 live job in the staging slot, live counts within 0 to 64 without underflow, admissions only into the
 active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps
 by exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the
-ports, and single-cycle clear and statistics requests. The checks are disabled while ``rst_n`` is
-low and in the first cycle after it, because a synchronized reset that starts low never falls and
-leaves the unit with its random initial state until the first clock edge.
+ports, and single-cycle clear and statistics requests. It is armed by ``ugr_chk_arm``, so the checks
+are off while ``rst_n`` is low and until the first clock edge, because a synchronized reset that
+starts low never falls and leaves the unit with its random initial state until that edge.
 
 Verification
 ------------
@@ -186,15 +206,27 @@ error, the counters with several events per cycle and saturation, the interrupts
 commands and status, the history clear pulse and busy bit against a behavioural ``ugr_track``, every
 counter of the statistics window and a die clear against a behavioural ``ugr_verify`` that drives
 random data outside the latency cycle, and a reset in the middle of a commit followed by an access in
-the first cycle. One directed sequence admits a job in the swap cycle and reads RETIRED in the swap
+the first cycle. With a behavioural ``ugr_intake`` channel state it checks that a quiesce or abort
+raises CHAN_IDLE when the channel is idle, already quiescing or not, and not while it is busy, and
+that the cause follows when a busy quiescing channel becomes idle. One directed sequence admits a job
+in the swap cycle and reads RETIRED in the swap
 cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in seven
 rounds of two commits each.
 
-===================  =====  ==========================================
-make target          Seeds  Result
-===================  =====  ==========================================
-``test-bench-regs``  1 2 3  pass (about 13,500 to 14,000 checks each)
-===================  =====  ==========================================
+The testbench ``ugr_regs_code_tb`` (``dv/regs/regs_code.f``) joins ``ugr_regs`` and ``ugr_code`` as
+``ugr_top`` does, with no job in flight, and times commits from the edge that takes the COMMIT write
+to the first edge with COMMIT_STATUS.busy low. Whether a commit compiles is predicted from the skip
+rule of the interface chapter. The run covers the first commits after reset, a CODE_MS write of the
+value held, a CODE window write, two refused commits with a min-sum limit of 0 and writes outside the
+CODE shadow.
+
+========================  =====  =============================================================
+make target               Seeds  Result
+========================  =====  =============================================================
+``test-bench-regs``       1 2 3  pass
+``test-bench-regs_code``  1 2 3  pass, 2,677 cycles for a commit that compiles the default
+                                 code and 132 for one that skips the compile
+========================  =====  =============================================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
 proofs of its epoch handover.

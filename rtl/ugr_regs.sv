@@ -161,8 +161,7 @@ module ugr_regs
 
   logic                                                  unused;
 
-  // Strobes and protection are ignored by the register map. The slot roles, live counts and swap
-  // of u_epoch drive only the bound checker.
+  // strobes and protection are ignored, the slot roles, live counts and swap feed the checker
   assign unused = ^{
     apb_pstrb,
     apb_pprot,
