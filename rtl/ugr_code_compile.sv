@@ -36,7 +36,7 @@ module ugr_code_compile
   localparam int unsigned GROUPS = ROWS_MAX / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUP);
 
-  // the group bases below are written out for five groups
+  // five-group check
   if (GROUPS != 5 || GROUPS * GROUP != ROWS_MAX) begin : g_bad_groups
     $error("ugr_code_compile adds the bases of five groups, got %0d", GROUPS);
   end

@@ -64,7 +64,7 @@ module ugr_regs_chk
   endclocking
   default disable iff (!armed);
 
-  // apb manager rules, checked on the inputs
+  // apb manager rules
   ugr_regs_apb_setup_then_access :
   assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
@@ -92,7 +92,7 @@ module ugr_regs_chk
       regs_code_shadow_req
   ));
 
-  // shadows are never written while a commit copies them
+  // no shadow write in a copy
   ugr_regs_no_shadow_write_in_copy :
   assert property ((apb_tables_retry_write || apb_tables_llr_write || apb_tables_retry_cfg_write ||
                     apb_tables_llr_cfg_write || (regs_code_shadow_valid &&
@@ -154,7 +154,7 @@ module ugr_regs_chk
   ugr_regs_one_swap_per_commit :
   assert property (epoch_swap |-> !swapped_q);
 
-  // live jobs per slot as the admission and completion pulses give them
+  // reference live counts
   logic [NUM_SLOTS-1:0][LIVE_W-1:0] ghost_live_q;
   logic                             ghost_live_en;
   logic                             drain_empty;
@@ -176,7 +176,7 @@ module ugr_regs_chk
 
   assign drain_empty = ghost_live_q[epoch_slot_draining] == '0;
 
-  // a completion may be queued in the cycle of its own admission, as the counts allow
+  // A completion may be queued in the cycle of its own admission.
   ugr_regs_live_dec_of_live :
   assert property (out_regs_live_dec_valid |-> (ghost_live_q[out_regs_live_dec_slot] != '0) ||
                    (intake_regs_admit_valid &&
@@ -193,7 +193,7 @@ module ugr_regs_chk
   assert property ((ghost_live_q[epoch_slot_staging] == '0) &&
                    !(intake_regs_admit_valid && (intake_regs_admit_slot == epoch_slot_staging)));
 
-  // an epoch with a job live at the ports never reads as drained or retired
+  // drain and retired against live jobs
   ugr_regs_drain_shows_live :
   assert property ((ghost_live_q[epoch_slot_draining] != '0) |-> epoch_drain_live != '0);
 
@@ -211,11 +211,11 @@ module ugr_regs_chk
       epoch_slot_draining
   )));
 
-  // a waiting commit swaps by the second cycle after its draining epoch has emptied
+  // swap progress
   ugr_regs_swap_progress :
   assert property (epoch_waiting && !epoch_swap && drain_empty |=> epoch_swap);
 
-  // commits: a request while busy is refused and starts nothing
+  // commit refusal and start
   assign commit_write = apb_psel && apb_penable && apb_pready && apb_pwrite &&
       (apb_paddr[APB_ADDR_W-1:2] == UGR_REG_COMMIT[APB_ADDR_W-1:2]) &&
       apb_pwdata[UGR_COMMIT_REQUEST_LSB];
@@ -236,7 +236,7 @@ module ugr_regs_chk
   assert property ((epoch_tables_copy_slot == epoch_slot_staging) &&
                    (regs_code_compile_slot == epoch_slot_staging));
 
-  // commit sequence: copy and compile end in either order, then the commit waits or fails
+  // reference commit sequence
   typedef enum logic [1:0] {
     MODEL_IDLE,
     MODEL_COPY,
@@ -286,7 +286,7 @@ module ugr_regs_chk
                    (epoch_copying == (model_commit_q == MODEL_COPY)) &&
                    (epoch_waiting == (model_commit_q == MODEL_WAIT)));
 
-  // valid-only requests to ugr_track and ugr_verify are single pulses
+  // single-cycle requests
   ugr_regs_track_clear_pulse :
   assert property (regs_track_clear |=> !regs_track_clear);
 

@@ -113,7 +113,7 @@ module ugr_regs_epoch
     end
   end
 
-  // copy and compile may finish in either order
+  // copy and compile ends
   assign seen_en = start || tables_epoch_copy_done || code_regs_compile_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,7 +164,7 @@ module ugr_regs_epoch
   assign epoch_done_pulse = epoch_swap;
   assign epoch_error_pulse = fail;
 
-  // slot rotation: staging becomes active, active drains, the retired slot stages next
+  // slot rotation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q           <= '{slot: SLOT_ACTIVE_RESET, number: '0};
@@ -187,7 +187,7 @@ module ugr_regs_epoch
   assign epoch_slot_draining = draining_q;
   assign epoch_slot_staging = staging_q;
 
-  // live counts: events are registered first to keep the admission path short
+  // Live counts. The events are registered first to keep the admission path short.
   assign live_s1_en = intake_regs_admit_valid || out_regs_live_dec_valid || admit_s1_q || live_dec_s1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -44,7 +44,7 @@ module ugr_regs_events
   logic                                           chan_stop_en;
   logic [       NUM_CHANS-1:0]                    chan_idle_raise;
 
-  // a cancel timeout sticks until the channel is flushed; a new timeout wins over the flush
+  // cancel-timeout status
   assign cancel_error_en = (seq_regs_cancel_timeout != '0) || (apb_events_flush != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -55,8 +55,7 @@ module ugr_regs_events
     end
   end
 
-  // channel idle cause: a quiescing channel that has become idle, or a quiesce or abort that
-  // finds its channel idle
+  // channel idle cause
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_idle_cond
     assign chan_idle_cond[chan] = intake_regs_chan_state[chan].quiescing &&
         intake_regs_chan_state[chan].idle;
@@ -86,7 +85,7 @@ module ugr_regs_events
 
   assign chan_idle_raise = chan_idle_cond & (~chan_idle_cond_q | chan_stop_s1_q);
 
-  // interrupts; an event in the cycle of a clear stays set
+  // interrupt status
   always_comb begin
     irq_event = '0;
     irq_event[UGR_IRQ_COMMIT_DONE_LSB] = epoch_done_pulse;
@@ -121,7 +120,7 @@ module ugr_regs_events
 
   assign irq = (events_irq_status & events_irq_enable) != '0;
 
-  // error counters; a clear keeps the events of its own cycle
+  // error counters
   function automatic logic [EVENT_COUNT_W-1:0] ones(input logic [NUM_CHANS-1:0] bits);
     logic [EVENT_COUNT_W-1:0] count = '0;
     for (int chan = 0; chan < NUM_CHANS; chan++) begin
