@@ -314,7 +314,7 @@ package ugr_pkg;
     ERR_XFER
   } err_counter_e;
 
-  localparam int unsigned NUM_ERR_COUNTERS = ERR_XFER + 1;
+  localparam int unsigned NUM_ERR_COUNTERS = 6;
 
   // basic types
   typedef logic [TAG_W-1:0] tag_t;

@@ -33,6 +33,15 @@ module ugr_regs_events
 );
 
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANS + 1);
+
+  if (int'(ERR_XFER) + 1 != NUM_ERR_COUNTERS) begin : g_bad_err_count
+    $error(
+        "err_counter_e names %0d counters, NUM_ERR_COUNTERS is %0d",
+        int'(ERR_XFER) + 1,
+        NUM_ERR_COUNTERS
+    );
+  end
+
   logic [       UGR_IRQ_W-1:0]                    irq_event;
   logic                                           irq_status_en;
   logic [NUM_ERR_COUNTERS-1:0][EVENT_COUNT_W-1:0] err_events;
