@@ -9,7 +9,8 @@ import tempfile
 import pytest
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-PACKAGE = os.path.join(ROOT, "rtl", "ugr_pkg.sv")
+RTL = os.path.join(ROOT, "rtl")
+PACKAGE = os.path.join(RTL, "ugr_pkg.sv")
 HEADER = os.path.join(ROOT, "sw", "ugr_regs.h")
 
 # package enums that firmware reads from completions and COMMIT_STATUS
@@ -165,3 +166,29 @@ def test_helpers(maps):
         }
     )
     assert values == {"bit": 32, "mask": 0x70, "wide": 0xFFFFFFFF, "get": 0x56, "put": 0x70, "chan": 0x33}
+
+
+def test_rtl_decodes_the_map(maps):
+    """Every constant of the map is used by the RTL, so the header is checked against the decode."""
+    package, _ = maps
+    with open(PACKAGE, encoding="utf-8") as handle:
+        package_source = re.sub(r"//.*", "", handle.read())
+    sources = []
+    for name in sorted(os.listdir(RTL)):
+        if name.endswith(".sv") and os.path.join(RTL, name) != PACKAGE:
+            with open(os.path.join(RTL, name), encoding="utf-8") as handle:
+                sources.append(re.sub(r"//.*", "", handle.read()))
+    rtl_source = "\n".join(sources)
+    assert rtl_source, "no RTL source besides the package"
+    # the counters of one status each are indexed from UGR_STAT_CLEAN by the completion status
+    status_counters = {"UGR_STAT_" + name[len("UGR_CPL_"):] for name in package if name.startswith("UGR_CPL_")}
+    status_counters.discard("UGR_STAT_CLEAN")
+    unused = []
+    for name in sorted(package):
+        if name.startswith(("UGR_CPL_", "UGR_CODE_ERR_")) or name in status_counters:
+            continue
+        in_rtl = re.search(r"\b" + name + r"\b", rtl_source)
+        in_package = len(re.findall(r"\b" + name + r"\b", package_source)) > 1
+        if not (in_rtl or in_package):
+            unused.append(name)
+    assert not unused, f"register map constants that no RTL uses: {unused}"
