@@ -120,8 +120,8 @@ Compile skip
 ``slot_current_q`` has one bit per slot. A compile that ends without error sets the bit of its slot,
 a failed compile clears it, and any shadow write that the port takes (settings or entry, also one of
 the value already held) clears every bit. A request for a slot whose bit is set is answered without a
-walk: ``code_regs_compile_done`` is high with CODE_ERR_NONE in the second cycle after the request,
-and the slot settings and lists are left as they are, since they already hold the result of the same
+walk: ``code_regs_compile_done`` is high with CODE_ERR_NONE in the second cycle after the request
+when the shadow port is idle, and the slot settings and lists are left as they are, since they already hold the result of the same
 shadow. After reset no bit is set, so the first compile of every slot walks. In a commit sequence the
 staging slot rotates, so three commits of one shadow walk and the fourth skips.
 

@@ -145,7 +145,8 @@ swap   in the first cycle in which waiting is set and the draining slot counts n
        epoch increments, busy and waiting clear and COMMIT_DONE is raised
 =====  ===========================================================================================
 
-The next commit clears COMMIT_STATUS.error and cause. ``intake_regs_admit_*`` and
+When ``ugr_code`` skips the compile (chapter ugr_code, section Compile skip), the copy alone sets
+the end of the copying phase. The next commit clears COMMIT_STATUS.error and cause. ``intake_regs_admit_*`` and
 ``out_regs_live_dec_*`` are registered before they change the live counts, so a count shows an event
 two cycles after its pulse, and a swap follows the last decrement of the draining epoch by at least
 two cycles. An admission and a decrement in the same cycle on the same slot leave its count
