@@ -162,9 +162,11 @@ circulant of row p - 1 from the counts of the previous pass, at the start of its
 number of its group already placed, so the list is written without any search. The entries that the
 shorter stream leaves empty are written into its half in cycles in which that half has no circulant
 to write, and every pass has more such cycles than the 48 entries a layer can hold. The two list
-RAMs are written from a register stage whose enables are flops held low by the reset, so the
-pipeline state before the first clock edge cannot write them. The last write is taken at the edge
-that ends the cycle in which the walk reports done. Three cycles between passes drain the
+RAMs are written from a register stage whose enables are flops held low by the reset, so the reset
+is no longer used as logic. In simulation, where flops are random until the first clock edge, that
+edge can write one stray entry into each list RAM. The entry is rewritten by the first compile of its
+slot before any read of it, or lies at or beyond ``ms_slots`` of its slot, where no entry is read.
+The last write is taken at the edge that ends the cycle in which the walk reports done. Three cycles between passes drain the
 pipeline. The walk takes (R + 1) x (C + 3) cycles, so a whole compile
 takes 2,674 cycles at R = 16 and 3,350 at R = 20 from the request to ``code_regs_compile_done``, as
 ``make test-bench-code`` measures them, inside the specification's limit of 8,000

@@ -362,9 +362,10 @@ module ugr_code_layers
     odd_write_data = s3_valid_q && s3_parity_q ? s3_circ : '0;
   end
 
-  // The ram writes are registered so that their enables are flops held low by the reset, and
-  // the random state of the pipeline before the first clock edge cannot write a list. The last
-  // write is taken at the edge that ends the cycle in which done is high.
+  // The ram writes are registered so that their enables are flops held low by the reset. In
+  // simulation those flops are random until the first clock edge, which can therefore write one
+  // stray entry. The entry is rewritten by the first compile of its slot before any read, or lies
+  // beyond the entries of the slot. The last write is taken at the edge that ends the done cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) list_wr_en_q <= '0;
     else if (list_write != '0 || list_wr_en_q != '0) list_wr_en_q <= list_write;
