@@ -1,17 +1,16 @@
 module ugr_regs_events
   import ugr_pkg::*;
-#(
-    parameter int unsigned NUM_ERRS = 6
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // register writes
-    input logic [UGR_IRQ_W-1:0] apb_events_wdata,
-    input logic                 apb_events_irq_status_write,
-    input logic                 apb_events_irq_enable_write,
-    input logic [ NUM_ERRS-1:0] apb_events_err_write,
-    input logic [NUM_CHANS-1:0] apb_events_flush,
+    input logic [       UGR_IRQ_W-1:0] apb_events_wdata,
+    input logic                        apb_events_irq_status_write,
+    input logic                        apb_events_irq_enable_write,
+    input logic [NUM_ERR_COUNTERS-1:0] apb_events_err_write,
+    input logic [       NUM_CHANS-1:0] apb_events_flush,
+    input logic [       NUM_CHANS-1:0] apb_events_stop,
 
     // event sources
     input logic                            epoch_done_pulse,
@@ -26,35 +25,35 @@ module ugr_regs_events
     input logic            [NUM_CHANS-1:0] sbuf_regs_malformed,
 
     // state
-    output logic [UGR_IRQ_W-1:0]                      events_irq_status,
-    output logic [UGR_IRQ_W-1:0]                      events_irq_enable,
-    output logic [ NUM_ERRS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
-    output logic [NUM_CHANS-1:0]                      events_cancel_error,
-    output logic                                      irq
+    output logic [       UGR_IRQ_W-1:0]                      events_irq_status,
+    output logic [       UGR_IRQ_W-1:0]                      events_irq_enable,
+    output logic [NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] events_err_count,
+    output logic [       NUM_CHANS-1:0]                      events_cancel_error,
+    output logic                                             irq
 );
 
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANS + 1);
-  localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
 
-  // counters follow the order of their registers
-  localparam int unsigned ERR_DUP_TAG = 0;
-  localparam int unsigned ERR_STALE = (32'(UGR_REG_ERR_STALE) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_MALFORMED = (32'(UGR_REG_ERR_MALFORMED) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_SENSE_TIMEOUT =
-      (32'(UGR_REG_ERR_SENSE_TIMEOUT) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_CANCEL_TIMEOUT =
-      (32'(UGR_REG_ERR_CANCEL_TIMEOUT) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
-  localparam int unsigned ERR_XFER = (32'(UGR_REG_ERR_XFER) - 32'(UGR_REG_ERR_DUP_TAG)) / WORD_BYTES;
+  if (int'(ERR_XFER) + 1 != NUM_ERR_COUNTERS) begin : g_bad_err_count
+    $error(
+        "err_counter_e names %0d counters, NUM_ERR_COUNTERS is %0d",
+        int'(ERR_XFER) + 1,
+        NUM_ERR_COUNTERS
+    );
+  end
 
-  logic [UGR_IRQ_W-1:0]                    irq_event;
-  logic                                    irq_status_en;
-  logic [ NUM_ERRS-1:0][EVENT_COUNT_W-1:0] err_events;
-  logic                                    cancel_error_en;
-  logic [NUM_CHANS-1:0]                    chan_idle_cond;
-  logic [NUM_CHANS-1:0]                    chan_idle_cond_q;
-  logic                                    chan_idle_en;
+  logic [       UGR_IRQ_W-1:0]                    irq_event;
+  logic                                           irq_status_en;
+  logic [NUM_ERR_COUNTERS-1:0][EVENT_COUNT_W-1:0] err_events;
+  logic                                           cancel_error_en;
+  logic [       NUM_CHANS-1:0]                    chan_idle_cond;
+  logic [       NUM_CHANS-1:0]                    chan_idle_cond_q;
+  logic                                           chan_idle_en;
+  logic [       NUM_CHANS-1:0]                    chan_stop_s1_q;
+  logic                                           chan_stop_en;
+  logic [       NUM_CHANS-1:0]                    chan_idle_raise;
 
-  // a cancel timeout sticks until the channel is flushed; a new timeout wins over the flush
+  // cancel-timeout status
   assign cancel_error_en = (seq_regs_cancel_timeout != '0) || (apb_events_flush != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,7 +64,7 @@ module ugr_regs_events
     end
   end
 
-  // channel idle cause: a quiescing channel that has become idle
+  // channel idle cause
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_idle_cond
     assign chan_idle_cond[chan] = intake_regs_chan_state[chan].quiescing &&
         intake_regs_chan_state[chan].idle;
@@ -81,7 +80,21 @@ module ugr_regs_events
     end
   end
 
-  // interrupts; an event in the cycle of a clear stays set
+  // The command reaches the channel state a cycle after its pulse, so the pulse is delayed to
+  // meet the state it has set. A channel already quiescing and idle has no rising edge to show.
+  assign chan_stop_en = (apb_events_stop != '0) || (chan_stop_s1_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_stop_s1_q <= '0;
+    end else if (chan_stop_en) begin
+      chan_stop_s1_q <= apb_events_stop;
+    end
+  end
+
+  assign chan_idle_raise = chan_idle_cond & (~chan_idle_cond_q | chan_stop_s1_q);
+
+  // interrupt status
   always_comb begin
     irq_event = '0;
     irq_event[UGR_IRQ_COMMIT_DONE_LSB] = epoch_done_pulse;
@@ -90,7 +103,7 @@ module ugr_regs_events
     irq_event[UGR_IRQ_SENSE_ERROR_LSB] = (sbuf_regs_malformed != '0) || seq_regs_sense_timeout;
     irq_event[UGR_IRQ_CANCEL_TIMEOUT_LSB] = seq_regs_cancel_timeout != '0;
     irq_event[UGR_IRQ_XFER_ERROR_LSB] = out_regs_xfer_error;
-    irq_event[UGR_IRQ_CHAN_IDLE_LSB] = (chan_idle_cond & ~chan_idle_cond_q) != '0;
+    irq_event[UGR_IRQ_CHAN_IDLE_LSB] = chan_idle_raise != '0;
     irq_event[UGR_IRQ_FLUSH_DONE_LSB] = seq_regs_flush_done != '0;
     irq_event[UGR_IRQ_STALE_PAGE_LSB] = sbuf_regs_stale != '0;
   end
@@ -116,7 +129,7 @@ module ugr_regs_events
 
   assign irq = (events_irq_status & events_irq_enable) != '0;
 
-  // error counters; a clear keeps the events of its own cycle
+  // error counters
   function automatic logic [EVENT_COUNT_W-1:0] ones(input logic [NUM_CHANS-1:0] bits);
     logic [EVENT_COUNT_W-1:0] count = '0;
     for (int chan = 0; chan < NUM_CHANS; chan++) begin
@@ -132,7 +145,7 @@ module ugr_regs_events
   assign err_events[ERR_CANCEL_TIMEOUT] = ones(seq_regs_cancel_timeout);
   assign err_events[ERR_XFER] = EVENT_COUNT_W'(out_regs_xfer_error);
 
-  for (genvar index = 0; index < NUM_ERRS; index++) begin : g_err
+  for (genvar index = 0; index < NUM_ERR_COUNTERS; index++) begin : g_err
     logic                       count_en;
     logic [UGR_ERR_COUNT_W-1:0] base;
     logic [  UGR_ERR_COUNT_W:0] sum;

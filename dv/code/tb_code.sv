@@ -3,7 +3,6 @@ module tb_code;
 
   localparam int unsigned READERS = BF_ENGINES + 2;
   localparam int unsigned INIT_CYCLES_MAX = 4096;
-  localparam int unsigned COMPILE_CYCLES_MAX = 8000;
   localparam int unsigned RANDOM_CODES = 30;
   localparam int EMPTY = -1;
 
@@ -107,6 +106,31 @@ module tb_code;
     errors++;
     if (errors <= 20) $display("tb_code error: %s", message);
   endfunction
+
+  // Reference of the compile skip. A slot holds the result of the last compile that ended without
+  // error until any shadow write is accepted, and a compile request for a slot that holds it is
+  // skipped. Both are taken at the clock edge, the write first.
+  localparam int unsigned SKIP_CYCLES_MAX = 4;
+
+  bit          slot_holds    [NUM_SLOTS];
+  bit          skip_expected;
+  int          holds_slot;
+  int unsigned skips = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (slot_holds[slot]) slot_holds[slot] = 0;
+    end else begin
+      if (shadow_valid && shadow_ready && shadow_req.write) begin
+        foreach (slot_holds[slot]) slot_holds[slot] = 0;
+      end
+      if (compile_valid) begin
+        skip_expected = slot_holds[compile_slot];
+        holds_slot = int'(compile_slot);
+      end
+      if (compile_done) slot_holds[holds_slot] = compile_error == CODE_ERR_NONE;
+    end
+  end
 
   // shadow port
   task automatic shadow_access(input code_shadow_req_t req, output logic [31:0] rdata);
@@ -230,6 +254,7 @@ module tb_code;
     if (col_over) return CODE_ERR_COL_WEIGHT;
     if (layer_over) return CODE_ERR_LAYER_WEIGHT;
     if (thresh_bad) return CODE_ERR_THRESH;
+    if (ms_iter == 0) return CODE_ERR_MS_LIMIT;
     return CODE_ERR_NONE;
   endfunction
 
@@ -460,7 +485,7 @@ module tb_code;
         @(negedge clk);
         compile_valid = 1'b0;
         cycles = 1;
-        while (!compile_done && cycles < 2 * COMPILE_CYCLES_MAX) begin
+        while (!compile_done && cycles < 2 * CODE_COMPILE_CYCLES_MAX) begin
           @(negedge clk);
           cycles++;
         end
@@ -477,7 +502,15 @@ module tb_code;
       fail($sformatf("compile into slot %0d did not finish", slot));
       return;
     end
-    if (cycles > COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
+    if (cycles > CODE_COMPILE_CYCLES_MAX) fail($sformatf("compile took %0d cycles", cycles));
+    if (skip_expected) begin
+      skips++;
+      if (cycles > SKIP_CYCLES_MAX) begin
+        fail($sformatf("compile into slot %0d took %0d cycles, expected a skip", slot, cycles));
+      end
+    end else if (cause != CODE_ERR_ROWS && cycles <= COLS_MAX) begin
+      fail($sformatf("compile into slot %0d took %0d cycles, too few for a walk", slot, cycles));
+    end
     if (cause_got != cause) begin
       fail($sformatf(
            "compile into slot %0d ended with cause %0d, expected %0d", slot, cause_got, cause));
@@ -758,6 +791,33 @@ module tb_code;
       check_lists(300);
     end
 
+    // compile skip: every slot compiles once, then holds the result until a shadow write
+    begin
+      automatic logic [31:0] unused;
+      random_code($urandom_range(ROWS_MIN, ROWS_MAX));
+      random_settings(1'b1);
+      write_settings();
+      for (int slot = 0; slot < NUM_SLOTS; slot++) compile(slot);
+      for (int slot = 0; slot < NUM_SLOTS; slot++) compile(slot);
+      check_lists(200);
+      setting_access(1'b1, CODE_SHADOW_MS, 1'b0, ms_word(), unused);
+      compile(1);
+      compile(1);
+      compile(2);
+      write_entry(0, 0, shadow_shift[0][0]);
+      compile(2);
+      compile(2);
+      ms_iter = 0;
+      write_settings();
+      compile(0);
+      compile(0);
+      random_settings(1'b1);
+      write_settings();
+      compile(0);
+      compile(0);
+      check_lists(200);
+    end
+
     // one broken limit at a time, then several
     for (int round = 0; round < 2; round++) begin
       // rows out of range
@@ -816,6 +876,21 @@ module tb_code;
       write_settings();
       compile($urandom_range(0, NUM_SLOTS - 1));
       check_lists(200);
+
+      // a min-sum limit of 0 alone, then behind the thresholds and behind the rows
+      random_code($urandom_range(ROWS_MIN, ROWS_MAX));
+      random_settings(1'b1);
+      ms_iter = 0;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
+      check_lists(200);
+      random_settings(1'b0);
+      ms_iter = 0;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
+      shadow_rows = ROWS_MAX + 1;
+      write_settings();
+      compile($urandom_range(0, NUM_SLOTS - 1));
     end
 
     // limits at their edges: a layer of exactly 48 and 49, and exactly 768 and 769 circulants
@@ -873,7 +948,7 @@ module tb_code;
     compile($urandom_range(0, NUM_SLOTS - 1));
     $display("tb_code: largest code, R = 20 with %0d circulants, compiled in %0d cycles",
              circulants(), compile_cycles_last);
-    if (circulants() != 745 || compile_cycles_last > COMPILE_CYCLES_MAX) begin
+    if (circulants() != 745 || compile_cycles_last > CODE_COMPILE_CYCLES_MAX) begin
       fail("largest code not built or over the compile budget");
     end
     check_lists(100);
@@ -931,7 +1006,7 @@ module tb_code;
     compile($urandom_range(0, NUM_SLOTS - 1));
     check_lists(100);
 
-    for (int cause = 0; cause <= CODE_ERR_THRESH; cause++) begin
+    for (int cause = 0; cause <= CODE_ERR_MS_LIMIT; cause++) begin
       if (cause_seen[cause] == 0) fail($sformatf("cause %0d never produced", cause));
     end
     $display("tb_code: %0d compiles, longest %0d cycles, %0d checks", compiles, compile_cycles_max,
@@ -939,6 +1014,8 @@ module tb_code;
     $display("tb_code: %0d layer lists checked, %0d live-slot reads during compiles", layer_checks,
              live_reads);
     if (layer_checks == 0 || live_reads == 0) fail("layer lists not exercised");
+    $display("tb_code: %0d compiles skipped", skips);
+    if (skips == 0) fail("no compile skipped");
     if (errors != 0) $display("tb_code FAIL, %0d errors", errors);
     else $display("tb_code PASS");
     $finish;
