@@ -92,13 +92,22 @@ no request of the channel is in the lookup stage. An abort sets, at the edge of 
 the abort bit of every tag of the channel in flight, including a request of the channel in the lookup
 stage. An abort bit clears when its tag is freed.
 
+``intake_abort_vec`` is the abort bits ORed with the command itself, so a tag already in the table
+shows its abort in the cycle in which ``regs_intake_chan_cmd.abort_jobs`` is high, which is the cycle
+after the access cycle of the CHAN_ABORT write. ugr_seq needs this cycle to hold back a read that
+would otherwise reach ``rd`` too late. A request of the channel in the lookup stage shows its abort
+one cycle later, which is early enough because it cannot have a read yet. Every path from the
+command to the vector starts at the register of ``regs_intake_chan_cmd``, so no APB input reaches
+``rd`` without a flop.
+
 Checker
 -------
 
 ``ugr_intake_chk`` is bound to ``ugr_intake``. It checks at most one acceptance and one admission per
 cycle, ready only with valid, held requests on the ports, a tag allocated only when it is not in
 flight, an admission only of a waiting tag that was not admitted before, frees only of admitted tags
-in flight, abort and admitted bits only on tags in flight, room and a valid epoch for every
+in flight, abort and admitted bits only on tags in flight, the abort vector against its model in the
+cycle of the command, room and a valid epoch for every
 reservation, the reservation, live count and admission outputs agreeing, bounded queues and
 acceptance order, the aborted count within its queue, queue heads that are waiting tags whose abort
 bit matches the aborted count, and normal admissions only of a non-aborted head. The checks are

@@ -43,7 +43,8 @@ Phase       Meaning                                                         Left
 ==========  ==============================================================  ===================
 IDLE        tag not admitted                                                admission
 RD_WANT     waiting for a read (and in stage S for a soft slot)             read grant, abort
-RD_PREP     granted, in the issue pipeline                                  port load, flush
+RD_PREP     granted, in the issue pipeline                                  port load, flush,
+                                                                                abort
 RD_PORT     read held at the ``rd`` port                                    ``rd`` handshake
 RD_OUT      read outstanding                                                read end, flush
 RD_END      read ended, waiting for the read-end stage                      read-end pick
@@ -165,6 +166,16 @@ marker per channel and no read has gone out since the flush that owes it.
 * One FLUSH request is queued. ``seq_regs_chan_synced`` falls and rises again when its marker has
   returned, and ``seq_regs_flush_done`` pulses one cycle after the marker.
 
+An abort drops a read that is still in the issue pipeline. The last stage tests the tag's bit of
+``intake_abort_vec`` in the cycle of the port load, and a read of an aborted tag is not loaded. The
+job goes back to RD_WANT without a change to its generation, steps, sense_error, cancel state or
+``seq_sbuf_read``, and the completion arbiter then picks it as ABORTED. Its segments and any soft
+slot are given back with ``seq_sbuf_release`` as for every other completion. The grant arbiter
+already masks aborted tags, so no new read of the tag enters the pipeline. Because the vector shows
+an abort in the cycle after the access cycle of the CHAN_ABORT write, a read of an aborted job is
+loaded at the latest in the access cycle and first presented on ``rd`` at the latest in the cycle
+after it. A read that reached the port by then is transferred and cancelled as an RD_OUT read.
+
 A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
 per channel and cycle. A cancel accepted after its read ended changes nothing, because the tag is
 then no longer RD_OUT or has a read of a newer generation.
@@ -236,6 +247,12 @@ Bound checker
   is never offered in the cycle of an observation of that tag or the cycle after it.
 * A flush is passed on only while no marker is owed on its channel, and no flush marker arrives
   without a flush waiting for it.
+* No read is placed at a port while its tag shows the abort, and no read of a tag is first presented
+  on ``rd`` in a cycle after one in which ``intake_abort_vec`` showed the tag aborted.
+* A cancel is first presented only for the last read taken of its tag, once for that read and from
+  the second cycle after its handshake.
+* A job that had no read taken when its abort became visible, or that was aborted before admission,
+  gets no decode request and completes ABORTED.
 
 Verification
 ------------

@@ -70,6 +70,7 @@ module ugr_intake
   tag_vec_t inflight_q;
   tag_vec_t admitted_q;
   tag_vec_t abort_q;
+  tag_vec_t abort_now;
   tag_vec_t free_q;
   logic free_en;
   chan_t [NUM_TAGS-1:0] tag_chan_q;
@@ -192,8 +193,8 @@ module ugr_intake
     logic entry_en;
 
     assign alloc = insert && (s1_req.tag == tag_t'(tag));
-    assign abort_hit = (inflight_q[tag] && regs_intake_chan_cmd.abort_jobs[tag_chan_q[tag]]) ||
-        (alloc && regs_intake_chan_cmd.abort_jobs[s1_chan]);
+    assign abort_now[tag] = inflight_q[tag] && regs_intake_chan_cmd.abort_jobs[tag_chan_q[tag]];
+    assign abort_hit = abort_now[tag] || (alloc && regs_intake_chan_cmd.abort_jobs[s1_chan]);
     assign entry_en = alloc || abort_hit || admit_tag[tag] || out_intake_tag_free[tag];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -217,7 +218,10 @@ module ugr_intake
     end
   end
 
-  assign intake_abort_vec = abort_q;
+  // The vector shows an abort in the cycle of the command, so that ugr_seq can still hold back
+  // a read that would reach the rd port in the following cycle. A tag accepted in the cycle
+  // before the command is not yet in the table and shows its abort one cycle later.
+  assign intake_abort_vec = abort_q | abort_now;
 
   // request fields by tag, read at the admission decision
   ugr_ram_1r1w #(

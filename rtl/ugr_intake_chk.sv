@@ -178,6 +178,7 @@ module ugr_intake_chk
   logic                               model_en;
   tag_t                               admit_job_tag;
   tag_vec_t                           lookup_new;
+  tag_vec_t                           model_abort_now;
 
   always_comb begin
     accept_chan = '0;
@@ -246,9 +247,18 @@ module ugr_intake_chk
   ugr_intake_insert_rule :
   assert property (insert == (accept_q && !accept_dup_q));
 
+  // an abort shows in the cycle of its command for every tag already in the table
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      model_abort_now[tag] = model_inflight_q[tag] && !lookup_new[tag] &&
+          regs_intake_chan_cmd.abort_jobs[model_chan_q[tag]];
+    end
+  end
+
   ugr_intake_table_model :
   assert property (((inflight_q | lookup_new) == model_inflight_q) &&
-                   (intake_abort_vec == model_abort_q) && ((inflight_q & lookup_new) == '0));
+                   (intake_abort_vec == (model_abort_q | model_abort_now)) &&
+                   ((inflight_q & lookup_new) == '0));
 
   // channels accept only while enabled by command
   logic [NUM_CHANS-1:0] model_enabled_q;

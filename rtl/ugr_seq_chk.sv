@@ -5,9 +5,10 @@ module ugr_seq_chk
     input logic rst_n,
     input logic top_init_done,
 
-    input logic                 intake_seq_admit_valid,
-    input job_t                 intake_seq_admit_job,
-    input logic [NUM_CHANS-1:0] flush_now,
+    input logic                     intake_seq_admit_valid,
+    input job_t                     intake_seq_admit_job,
+    input logic     [NUM_CHANS-1:0] flush_now,
+    input tag_vec_t                 intake_abort_vec,
 
     input logic     [NUM_CHANS-1:0] rd_valid,
     input logic     [NUM_CHANS-1:0] rd_ready,
@@ -424,6 +425,100 @@ module ugr_seq_chk
       seq_track_observe.tag
   ) == seq_track_est.tag));
 
+  // reads and cancels of aborted jobs
+  logic     [NUM_CHANS-1:0] rd_held_q;
+  logic     [NUM_CHANS-1:0] cancel_held_q;
+  logic     [NUM_CHANS-1:0] read_first;
+  logic     [NUM_CHANS-1:0] cancel_first;
+  tag_vec_t                 abort_seen_q;
+  tag_vec_t                 taken_q;
+  tag_vec_t                 taken_last_q;
+  tag_vec_t                 cancelled_q;
+  tag_vec_t                 abort_before_read_q;
+  tag_vec_t                 read_taken;
+  tag_vec_t                 cancel_taken;
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_first
+    assign read_first[c]   = rd_valid[c] && rd_data[c].cmd == RD_READ && !rd_held_q[c];
+    assign cancel_first[c] = rd_cancel_valid[c] && !cancel_held_q[c];
+  end
+
+  always_comb begin
+    read_taken   = '0;
+    cancel_taken = '0;
+    for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+      if (read_fire[c]) begin
+        read_taken[rd_data[c].id.tag] = 1'b1;
+      end
+      if (cancel_first[c]) begin
+        cancel_taken[rd_cancel_id[c].tag] = 1'b1;
+      end
+    end
+  end
+
+  // A job that had no read taken when its abort became visible must complete ABORTED, because
+  // the abort precedes every read it could still have.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_held_q           <= '0;
+      cancel_held_q       <= '0;
+      abort_seen_q        <= '0;
+      taken_q             <= '0;
+      taken_last_q        <= '0;
+      cancelled_q         <= '0;
+      abort_before_read_q <= '0;
+    end else begin
+      rd_held_q     <= rd_valid & ~rd_ready;
+      cancel_held_q <= rd_cancel_valid & ~rd_cancel_ready;
+      abort_seen_q  <= intake_abort_vec;
+      taken_last_q  <= read_taken;
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (intake_seq_admit_valid && admit_tag == TAG_W'(t)) begin
+          taken_q[t]             <= 1'b0;
+          abort_before_read_q[t] <= 1'b0;
+        end else begin
+          if (read_taken[t]) begin
+            taken_q[t] <= 1'b1;
+          end
+          if (live_q[t] && intake_abort_vec[t] && !taken_q[t]) begin
+            abort_before_read_q[t] <= 1'b1;
+          end
+        end
+        if (read_taken[t]) begin
+          cancelled_q[t] <= 1'b0;
+        end else if (cancel_taken[t]) begin
+          cancelled_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // no read is placed at a port once its tag shows the abort
+  ugr_seq_chk_abort_no_load :
+  assert property (seq_sbuf_read_valid |-> !intake_abort_vec[seq_sbuf_read.id.tag]);
+
+  for (genvar c = 0; c < NUM_CHANS; c++) begin : g_abort
+    // a read first presented two or more cycles after its abort write
+    ugr_seq_chk_abort_read_window :
+    assert property (read_first[c] |-> !abort_seen_q[rd_data[c].id.tag]);
+
+    // one cancel per taken read, from the second cycle after the handshake
+    ugr_seq_chk_cancel_of_taken :
+    assert property (cancel_first[c] |-> gen_seen_q[rd_cancel_id[c].tag] &&
+        rd_cancel_id[c].gen == gen_q[rd_cancel_id[c].tag] && !cancelled_q[rd_cancel_id[c].tag] &&
+        !read_taken[rd_cancel_id[c].tag] && !taken_last_q[rd_cancel_id[c].tag]);
+  end
+
+  ugr_seq_chk_abort_status :
+  assert property (out_fire && (abort_before_read_q[out_tag] || !real_q[out_tag]) |->
+      seq_out_cmd.cpl.status == CPL_ABORTED);
+
+  ugr_seq_chk_abort_no_decode :
+  assert property (bf_fire |-> !abort_before_read_q[seq_bf_req.tag]);
+
+  ugr_seq_chk_abort_no_soft_decode :
+  assert property (ms_fire |-> !abort_before_read_q[seq_ms_req.tag]);
+
   logic unused;
   assign unused = ^{
       seq_sbuf_read,
@@ -443,6 +538,7 @@ bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
     .intake_seq_admit_valid   (intake_seq_admit_valid),
     .intake_seq_admit_job     (intake_seq_admit_job),
     .flush_now                (flush_now),
+    .intake_abort_vec         (intake_abort_vec),
     .rd_valid                 (rd_valid),
     .rd_ready                 (rd_ready),
     .rd_data                  (rd_data),

@@ -215,10 +215,11 @@ module ugr_seq_read
       .wr_data(est_wr_offsets)
   );
 
-  // A read caught by a flush before it reached the port was never sent, so it goes back to
-  // wait for the channel instead of failing.
+  // A read caught by a flush or an abort before it reached the port was never sent, so it goes
+  // back to RD_WANT instead of failing. The abort is taken in the load cycle itself, because a
+  // read loaded then is presented in the next.
   assign last        = issue_q[ISSUE_LAST];
-  assign kill        = last.kill || flush_now[last.chan];
+  assign kill        = last.kill || flush_now[last.chan] || intake_abort_vec[last.tag];
   assign fire_valid  = last.valid && !kill;
   assign fire_tag    = last.tag;
   assign fire_hit    = tag_bit(fire_valid, fire_tag);

@@ -210,7 +210,11 @@ module ugr_intake_fv
       if (checking) begin
         ugr_intake_fv_in_flight :
         assert (u_intake.inflight_q[tag] == ((tag_state[tag] != TAG_FREE) && !looked_up[tag]));
-        ugr_intake_fv_abort : assert (intake_abort_vec[tag] == tag_abort[tag]);
+        ugr_intake_fv_abort : assert (u_intake.abort_q[tag] == tag_abort[tag]);
+        ugr_intake_fv_abort_vec :
+        assert (intake_abort_vec[tag] == (tag_abort[tag] ||
+                ((tag_state[tag] != TAG_FREE) && !looked_up[tag] &&
+                 regs_intake_chan_cmd.abort_jobs[tag_chan[tag]])));
         ugr_intake_fv_free_clean : assert ((tag_state[tag] != TAG_FREE) || !tag_abort[tag]);
         if (u_intake.inflight_q[tag]) begin
           ugr_intake_fv_channel : assert (u_intake.tag_chan_q[tag] == tag_chan[tag]);

@@ -56,6 +56,7 @@ module ugr_intake_tb
   bit inflight[NUM_TAGS];
   bit admitted[NUM_TAGS];
   bit aborted[NUM_TAGS];
+  bit inserted_last[NUM_TAGS];
   bit reserved[NUM_TAGS];
   chan_t tag_chan[NUM_TAGS];
   req_t tag_req[NUM_TAGS];
@@ -181,8 +182,12 @@ module ugr_intake_tb
 
       check(intake_regs_dup_tag == dup_expected, "dup report");
       check(intake_seq_flush == flush_expected, "flush pass-through");
+      // a tag inserted in the last cycle is not in the table yet and shows its abort a cycle later
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        check(intake_abort_vec[tag] == aborted[tag], $sformatf("abort bit of tag %0d", tag));
+        automatic bit in_table = inflight[tag] && !inserted_last[tag];
+        automatic bit abort_now = in_table && regs_intake_chan_cmd.abort_jobs[tag_chan[tag]];
+        check(intake_abort_vec[tag] == (aborted[tag] || abort_now), $sformatf(
+              "abort bit of tag %0d", tag));
       end
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
         automatic bit busy = accepted_last[chan];
@@ -281,6 +286,7 @@ module ugr_intake_tb
       // model update at the coming edge: dup lookup sees the tags freed in this cycle
       dup_expected = 1'b0;
       for (int chan = 0; chan < NUM_CHANS; chan++) accepted_last[chan] = accepted[chan];
+      for (int tag = 0; tag < NUM_TAGS; tag++) inserted_last[tag] = 1'b0;
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
         if (accepted[chan]) begin
           automatic tag_t tag = req_data[chan].tag;
@@ -292,7 +298,8 @@ module ugr_intake_tb
           end else begin
             inflight[tag] = 1'b1;
             tag_chan[tag] = chan_t'(chan);
-            tag_req[tag]  = req_data[chan];
+            tag_req[tag] = req_data[chan];
+            inserted_last[tag] = 1'b1;
             queue[chan].push_back('{tag: tag, cycle: cycle});
             order.push_back('{tag: tag, cycle: cycle});
           end
