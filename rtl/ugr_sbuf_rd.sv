@@ -38,6 +38,7 @@ module ugr_sbuf_rd
 );
 
   localparam int unsigned REQ_SLOTS = 2;
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_SLOTS + 1);
   localparam int unsigned GROUP_W = SEG_W - ROW_ADDR_W;
   localparam int unsigned PAIRS_PER_SEG = SEG_LINES / 2;
   localparam int unsigned PAIR_OFFSET_W = $clog2(PAIRS_PER_SEG);
@@ -49,6 +50,8 @@ module ugr_sbuf_rd
 
   // request queue
   logic                            req_valid;
+  logic                            req_push;
+  logic         [ REQ_COUNT_W-1:0] req_count;
   logic                            req_pop;
   sbuf_rd_req_t                    req_head;
 
@@ -77,19 +80,23 @@ module ugr_sbuf_rd
   pair_data_t                      data_lines;
 
   // request queue
-  ugr_sbuf_req_queue #(
+  ugr_fifo #(
       .WIDTH($bits(sbuf_rd_req_t)),
       .DEPTH(REQ_SLOTS)
   ) u_req_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(bf_sbuf_rd_valid),
-      .push_ready(sbuf_bf_rd_ready),
+      .flush     (1'b0),
+      .push      (req_push),
       .push_data (bf_sbuf_rd_req),
       .head_valid(req_valid),
       .head_data (req_head),
-      .pop       (req_pop)
+      .pop       (req_pop),
+      .count     (req_count)
   );
+
+  assign sbuf_bf_rd_ready = req_count != REQ_COUNT_W'(REQ_SLOTS);
+  assign req_push = bf_sbuf_rd_valid && sbuf_bf_rd_ready;
 
   assign req_pop = req_valid && (!map_valid || map_go);
 

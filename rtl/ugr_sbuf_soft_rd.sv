@@ -36,6 +36,7 @@ module ugr_sbuf_soft_rd
 );
 
   localparam int unsigned REQ_SLOTS = 2;
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_SLOTS + 1);
   localparam int unsigned GROUP_W = SEG_W - ROW_ADDR_W;
   localparam int unsigned SEG_OFFSET_W = $clog2(SEG_LINES);
 
@@ -50,6 +51,8 @@ module ugr_sbuf_soft_rd
 
   // request queue
   logic                            req_valid;
+  logic                            req_push;
+  logic         [ REQ_COUNT_W-1:0] req_count;
   logic                            req_pop;
   soft_rd_req_t                    req_head;
 
@@ -75,19 +78,23 @@ module ugr_sbuf_soft_rd
   logic         [    2*LINE_W-1:0] data_diff;
 
   // request queue
-  ugr_sbuf_req_queue #(
+  ugr_fifo #(
       .WIDTH($bits(soft_rd_req_t)),
       .DEPTH(REQ_SLOTS)
   ) u_req_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(ms_sbuf_soft_rd_valid),
-      .push_ready(sbuf_ms_soft_rd_ready),
+      .flush     (1'b0),
+      .push      (req_push),
       .push_data (ms_sbuf_soft_rd_req),
       .head_valid(req_valid),
       .head_data (req_head),
-      .pop       (req_pop)
+      .pop       (req_pop),
+      .count     (req_count)
   );
+
+  assign sbuf_ms_soft_rd_ready = req_count != REQ_COUNT_W'(REQ_SLOTS);
+  assign req_push = ms_sbuf_soft_rd_valid && sbuf_ms_soft_rd_ready;
 
   assign req_pop = req_valid && (!map_valid || map_go);
 
