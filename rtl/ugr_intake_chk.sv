@@ -44,21 +44,17 @@ module ugr_intake_chk
     input logic          [  NUM_CHANS-1:0][LIVE_W-1:0] aborted_q
 );
 
-  logic checking_q;
+  logic armed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checking_q <= 1'b0;
-    end else if (!checking_q) begin
-      checking_q <= 1'b1;
-    end
-  end
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
-  // A synchronized reset that starts low never falls, so checking_q and the unit keep their
-  // random initial state until the first clock edge. The reset level disables the checks too.
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !checking_q);
+  default disable iff (!armed);
 
   // acceptance and admission rates
   ugr_intake_one_accept :

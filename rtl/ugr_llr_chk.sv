@@ -17,43 +17,48 @@ module ugr_llr_chk
     input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   localparam int unsigned COUNT_LATENCY = 5;
 
   ugr_llr_pair_passed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sbuf_llr_rd_valid |=> llr_bf_pair_valid && llr_bf_pair == $past(
+  assert property (sbuf_llr_rd_valid |=> llr_bf_pair_valid && llr_bf_pair == $past(
       sbuf_llr_rd_rsp
   ));
 
   ugr_llr_pair_only_passed :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_bf_pair_valid |-> $past(
-      sbuf_llr_rd_valid
-  ));
+  assert property (llr_bf_pair_valid |-> $past(sbuf_llr_rd_valid));
 
   // the count of a page follows its last pair after a fixed number of cycles
   ugr_llr_count_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr_bf_pair_valid && llr_bf_pair.last |-> ##COUNT_LATENCY llr_bf_count_valid);
+  assert property (llr_bf_pair_valid && llr_bf_pair.last |-> ##COUNT_LATENCY llr_bf_count_valid);
 
   ugr_llr_count_only_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_bf_count_valid |-> $past(
+  assert property (llr_bf_count_valid |-> $past(
       llr_bf_pair_valid && llr_bf_pair.last, COUNT_LATENCY
   ));
 
   // soft columns leave one cycle after they arrive, in order
   ugr_llr_col_passed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sbuf_llr_soft_rsp_valid |=> llr_ms_col_valid && llr_ms_col_fields == $past(
+  assert property (sbuf_llr_soft_rsp_valid |=> llr_ms_col_valid && llr_ms_col_fields == $past(
       sbuf_llr_soft_rsp_fields
   ));
 
   ugr_llr_col_only_passed :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_ms_col_valid |-> $past(
-      sbuf_llr_soft_rsp_valid
-  ));
+  assert property (llr_ms_col_valid |-> $past(sbuf_llr_soft_rsp_valid));
 
   ugr_llr_table_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_regs_table_valid == ms_llr_table_valid);
+  assert property (llr_regs_table_valid == ms_llr_table_valid);
 
 endmodule
 

@@ -55,14 +55,25 @@ module ugr_sbuf_chk
     input logic [SOFT_SLOTS-1:0] soft_rd_en
 );
 
-  // A synchronized reset that starts low never falls, so the state sampled at the first clock edge
-  // is still the random initial state. The initial value that arms the check exists in simulation
-  // only.
-  /* verilator lint_off PROCASSINIT */
-  logic armed = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic armed;
+  logic edge_seen;
 
-  always @(posedge clk) armed <= 1'b1;
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  // The closed-port check also runs while rst_n is low, so it is armed by the first edge alone.
+  ugr_chk_arm u_arm_edge (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .armed(edge_seen)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
 
   localparam int unsigned RD_COUNT_W = 8;
   localparam int unsigned SLOT_COUNT_W = $clog2(SOFT_SLOTS + 1);
@@ -80,31 +91,26 @@ module ugr_sbuf_chk
   // sense ports
   for (genvar port = 0; port < NUM_CHANS; port++) begin : g_port
     ugr_sbuf_sense_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      sense_tvalid[port] && !sense_tready[port] |=> sense_tvalid[port] &&
-        $stable(
+    assert property (sense_tvalid[port] && !sense_tready[port] |=> sense_tvalid[port] && $stable(
         {sense_tdata[port], sense_tid[port], sense_tuser[port], sense_tlast[port]}
     ));
 
     ugr_sbuf_sense_closed_in_init :
-    assert property (@(posedge clk) disable iff (!armed) !top_init_done |-> !sense_tready[port]);
+    assert property (disable iff (!edge_seen) !top_init_done |-> !sense_tready[port]);
   end
 
   // reservations
   ugr_sbuf_reserve_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    intake_sbuf_reserve_valid |-> intake_sbuf_reserve_segs != 0 &&
+  assert property (intake_sbuf_reserve_valid |-> intake_sbuf_reserve_segs != 0 &&
       32'(intake_sbuf_reserve_segs) <= PLANE_SEGS_MAX &&
       SEG_COUNT_W'(intake_sbuf_reserve_segs) <= sbuf_intake_free_segs);
 
   // plane ready
   ugr_sbuf_read_plane_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_sbuf_read_valid |-> sbuf_seq_plane_ready[seq_sbuf_read_tag]);
+  assert property (seq_sbuf_read_valid |-> sbuf_seq_plane_ready[seq_sbuf_read_tag]);
 
   ugr_sbuf_reserve_plane_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    intake_sbuf_reserve_valid |-> !sbuf_seq_plane_ready[intake_sbuf_reserve_tag]);
+  assert property (intake_sbuf_reserve_valid |-> !sbuf_seq_plane_ready[intake_sbuf_reserve_tag]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,13 +123,11 @@ module ugr_sbuf_chk
   end
 
   ugr_sbuf_release_plane_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    released_q |-> !sbuf_seq_plane_ready[released_tag_q]);
+  assert property (released_q |-> !sbuf_seq_plane_ready[released_tag_q]);
 
   // plane reads
   ugr_sbuf_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bf_sbuf_rd_valid && !sbuf_bf_rd_ready |=> bf_sbuf_rd_valid && $stable(
+  assert property (bf_sbuf_rd_valid && !sbuf_bf_rd_ready |=> bf_sbuf_rd_valid && $stable(
       bf_sbuf_rd_req
   ));
 
@@ -137,29 +141,27 @@ module ugr_sbuf_chk
   end
 
   ugr_sbuf_rd_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) sbuf_llr_rd_valid |-> rd_in_flight != 0);
+  assert property (sbuf_llr_rd_valid |-> rd_in_flight != 0);
 
   // write lane and banks
   ugr_sbuf_lane_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_gnt));
+  assert property ($onehot0(lane_gnt));
 
   ugr_sbuf_lane_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_gnt & ~line_req) == '0);
+  assert property ((lane_gnt & ~line_req) == '0);
 
   ugr_sbuf_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_write_en));
+  assert property ($onehot0(bank_write_en));
 
   ugr_sbuf_write_has_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> $onehot(lane_bank_en));
+  assert property (write_valid |-> $onehot(lane_bank_en));
 
   ugr_sbuf_bank_single_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rd_bank_en & lane_bank_en) == '0 && (soft_gen_rd_en & lane_bank_en) == '0 &&
+  assert property ((rd_bank_en & lane_bank_en) == '0 && (soft_gen_rd_en & lane_bank_en) == '0 &&
       (soft_gen_rd_en & rd_bank_en) == '0);
 
   ugr_sbuf_soft_bank_single_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (merge_rd_en & merge_wr_en) == '0 && (soft_rd_en & (merge_rd_en | merge_wr_en)) == '0);
+  assert property ((merge_rd_en & merge_wr_en) == '0 && (soft_rd_en & (merge_rd_en | merge_wr_en)) == '0);
 
   // soft slots: the checker keeps its own owners from the claims and releases
   always_comb begin
@@ -195,30 +197,26 @@ module ugr_sbuf_chk
   end
 
   ugr_sbuf_slot_count :
-  assert property (@(posedge clk) disable iff (!rst_n) SLOT_COUNT_W'($countones(
+  assert property (SLOT_COUNT_W'($countones(
       sbuf_seq_slot_free
   )) + held_count == SLOT_COUNT_W'(SOFT_SLOTS));
 
   ugr_sbuf_slot_free_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) sbuf_seq_slot_free == ~held);
+  assert property (sbuf_seq_slot_free == ~held);
 
   ugr_sbuf_slot_claim_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_sbuf_slot_claim_valid |-> sbuf_seq_slot_free[seq_sbuf_slot_claim.soft_slot]);
+  assert property (seq_sbuf_slot_claim_valid |-> sbuf_seq_slot_free[seq_sbuf_slot_claim.soft_slot]);
 
   ugr_sbuf_slot_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_sbuf_slot_release_valid |-> !sbuf_seq_slot_free[ms_sbuf_slot_release_slot]);
+  assert property (ms_sbuf_slot_release_valid |-> !sbuf_seq_slot_free[ms_sbuf_slot_release_slot]);
 
   ugr_sbuf_strobe_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_sbuf_read_valid && seq_sbuf_read_to_soft |-> held[seq_sbuf_read_soft_slot] &&
+  assert property (seq_sbuf_read_valid && seq_sbuf_read_to_soft |-> held[seq_sbuf_read_soft_slot] &&
       owner[seq_sbuf_read_soft_slot] == seq_sbuf_read_tag);
 
   // soft column reads
   ugr_sbuf_soft_rd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_sbuf_soft_rd_valid && !sbuf_ms_soft_rd_ready |=> ms_sbuf_soft_rd_valid && $stable(
+  assert property (ms_sbuf_soft_rd_valid && !sbuf_ms_soft_rd_ready |=> ms_sbuf_soft_rd_valid && $stable(
       ms_sbuf_soft_rd_req
   ));
 
@@ -233,8 +231,7 @@ module ugr_sbuf_chk
   end
 
   ugr_sbuf_soft_rsp_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sbuf_llr_soft_rsp_valid |-> soft_in_flight != 0);
+  assert property (sbuf_llr_soft_rsp_valid |-> soft_in_flight != 0);
 
 endmodule
 

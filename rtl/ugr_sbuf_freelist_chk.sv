@@ -14,6 +14,18 @@ module ugr_sbuf_freelist_chk
     input logic       refill_inflight
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   localparam int unsigned WORD_IDS = 6;
   localparam int unsigned COUNT_W = 12;
 
@@ -33,17 +45,16 @@ module ugr_sbuf_freelist_chk
 
   // no id is lost or made up between the word RAM and the two stages
   ugr_sbuf_freelist_count :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> stored == expected);
+  assert property (init_done |-> stored == expected);
 
   ugr_sbuf_freelist_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> pop_valid && init_done);
+  assert property (pop |-> pop_valid && init_done);
 
   ugr_sbuf_freelist_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> expected < COUNT_W'(NUM_SEGS));
+  assert property (push |-> expected < COUNT_W'(NUM_SEGS));
 
   ugr_sbuf_freelist_stage_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(out_count) <= WORD_IDS && 32'(in_count) <= WORD_IDS);
+  assert property (32'(out_count) <= WORD_IDS && 32'(in_count) <= WORD_IDS);
 
 endmodule
 

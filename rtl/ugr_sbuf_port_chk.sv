@@ -23,43 +23,52 @@ module ugr_sbuf_port_chk
     input logic           flushing
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   localparam int unsigned LINE_SLOTS = 4;
 
   // a tag has at most one read outstanding, with a strobe count of 1, 2, 4 or 6
   ugr_sbuf_port_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> !outstanding[read_tag]);
+  assert property (read_valid |-> !outstanding[read_tag]);
 
   ugr_sbuf_port_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_valid |-> read_strobes inside {3'd1, 3'd2, 3'd4, 3'd6});
+  assert property (read_valid |-> read_strobes inside {3'd1, 3'd2, 3'd4, 3'd6});
 
   ugr_sbuf_port_read_not_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_valid && flush));
+  assert property (!(read_valid && flush));
 
   // line slots
   ugr_sbuf_port_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    push |-> 32'(slot_count) < LINE_SLOTS || pop);
+  assert property (push |-> 32'(slot_count) < LINE_SLOTS || pop);
 
   ugr_sbuf_port_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> slot_count != 0);
+  assert property (pop |-> slot_count != 0);
 
   ugr_sbuf_port_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_gnt |-> line_req);
+  assert property (lane_gnt |-> line_req);
 
   ugr_sbuf_port_new_packet_resolved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sense_tvalid && sense_tready && first |-> !pending_any);
+  assert property (sense_tvalid && sense_tready && first |-> !pending_any);
 
   ugr_sbuf_port_line_once :
-  assert property (@(posedge clk) disable iff (!rst_n) write_line |-> push);
+  assert property (write_line |-> push);
 
   ugr_sbuf_port_no_end_at_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !read_end_valid);
+  assert property (flush |=> !read_end_valid);
 
   // a single flag tracks the marker, so a flush never meets one still owed
   ugr_sbuf_port_flush_single :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !flushing);
+  assert property (flush |-> !flushing);
 
 endmodule
 

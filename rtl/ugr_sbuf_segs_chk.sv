@@ -20,6 +20,18 @@ module ugr_sbuf_segs_chk
     input tag_vec_t                    plane_ready
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   localparam int unsigned COUNT_W = 12;
 
   logic [COUNT_W-1:0] unfilled;
@@ -61,32 +73,28 @@ module ugr_sbuf_segs_chk
 
   // every segment is free, reserved and not yet in a map, or held in a map
   ugr_sbuf_segment_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    init_done |-> COUNT_W'(free_segs) + unfilled + held == COUNT_W'(NUM_SEGS));
+  assert property (init_done |-> COUNT_W'(free_segs) + unfilled + held == COUNT_W'(NUM_SEGS));
 
   ugr_sbuf_fill_has_id :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_step |-> free_pop_valid);
+  assert property (fill_step |-> free_pop_valid);
 
   ugr_sbuf_fill_in_map :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fill_step |-> fill_index < fill_segs && 32'(fill_segs) <= PLANE_SEGS_MAX);
+  assert property (fill_step |-> fill_index < fill_segs && 32'(fill_segs) <= PLANE_SEGS_MAX);
 
   ugr_sbuf_fill_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> unfilled != 0);
+  assert property (fill_start |-> unfilled != 0);
 
   ugr_sbuf_reserve_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> init_done);
+  assert property (reserve_valid |-> init_done);
 
   ugr_sbuf_plane_ready_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) (plane_ready & ~map_ready) == '0);
+  assert property ((plane_ready & ~map_ready) == '0);
 
   ugr_sbuf_fill_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    reserve_valid |-> queued_fills < COUNT_W'(NUM_TAGS));
+  assert property (reserve_valid |-> queued_fills < COUNT_W'(NUM_TAGS));
 
   ugr_sbuf_release_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_accept |-> queued_releases < COUNT_W'(NUM_TAGS));
+  assert property (release_accept |-> queued_releases < COUNT_W'(NUM_TAGS));
 
 endmodule
 

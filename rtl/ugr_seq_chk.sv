@@ -230,19 +230,17 @@ module ugr_seq_chk
     return chan;
   endfunction
 
-  logic checking_q;
+  logic armed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checking_q <= 1'b0;
-    end else if (!checking_q) begin
-      checking_q <= 1'b1;
-    end
-  end
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !checking_q);
+  default disable iff (!armed);
 
   // ports stay closed until initialization ends
   ugr_seq_chk_closed_before_init :
