@@ -127,7 +127,7 @@ module ugr_intake_chk
   assert property (intake_sbuf_reserve_valid |->
       intake_sbuf_reserve.tag == intake_seq_admit_job.req.tag);
 
-  // fields that only pass through
+  // request fields that pass through without a check
   logic unused;
   assign unused = ^{intake_seq_admit_job, s1_req};
 

@@ -46,19 +46,19 @@ module ugr_llr
     logic [PAIR_COLS_W-1:0] cols;
   } count_meta_t;
 
-  logic                                                meta_valid    [STAGES];
-  count_meta_t                                         meta          [STAGES];
+  logic                                                meta_valid_q    [STAGES];
+  count_meta_t                                         meta_q          [STAGES];
 
   logic        [     PAIR_BITS-1:0]                    pair_bits;
-  logic        [        CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count;
-  logic        [        GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
-  logic        [  PAIR_COUNT_W-1:0]                    pair_count;
-  logic        [   BIT_COUNT_W-1:0]                    ones_total;
-  logic        [         COL_W-1:0]                    cols_total;
+  logic        [        CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count_q;
+  logic        [        GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
+  logic        [  PAIR_COUNT_W-1:0]                    pair_count_q;
+  logic        [   BIT_COUNT_W-1:0]                    ones_total_q;
+  logic        [         COL_W-1:0]                    cols_total_q;
   logic        [   BIT_COUNT_W-1:0]                    zeros_total;
 
-  logic        [LLR_RD_LATENCY-1:0]                    table_pending;
-  llr_row_t                                            table_row;
+  logic        [LLR_RD_LATENCY-1:0]                    table_pending_q;
+  llr_row_t                                            table_row_q;
   llr_col_t                                            col_llr;
 
   // pass-through stage
@@ -80,21 +80,21 @@ module ugr_llr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = 0; stage < STAGES; stage++) begin
-        meta_valid[stage] <= 1'b0;
-        meta[stage] <= '0;
+        meta_valid_q[stage] <= 1'b0;
+        meta_q[stage] <= '0;
       end
-    end else if (llr_bf_pair_valid || meta_valid[0] || meta_valid[1] || meta_valid[2] ||
-                 meta_valid[3]) begin
-      meta_valid[0] <= llr_bf_pair_valid;
-      meta[0] <= '{
+    end else if (llr_bf_pair_valid || meta_valid_q[0] || meta_valid_q[1] || meta_valid_q[2] ||
+                 meta_valid_q[3]) begin
+      meta_valid_q[0] <= llr_bf_pair_valid;
+      meta_q[0] <= '{
           tag: llr_bf_pair.tag,
           first: llr_bf_pair.first,
           last: llr_bf_pair.last,
           cols: PAIR_COLS_W'(llr_bf_pair.cols_valid[0]) + PAIR_COLS_W'(llr_bf_pair.cols_valid[1])
       };
       for (int stage = 1; stage < STAGES; stage++) begin
-        meta_valid[stage] <= meta_valid[stage-1];
-        meta[stage] <= meta[stage-1];
+        meta_valid_q[stage] <= meta_valid_q[stage-1];
+        meta_q[stage] <= meta_q[stage-1];
       end
     end
   end
@@ -108,56 +108,56 @@ module ugr_llr
   always_ff @(posedge clk) begin
     if (llr_bf_pair_valid) begin
       for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-        chunk_count[chunk] <= CHUNK_COUNT_W'($countones(pair_bits[chunk*CHUNK_BITS+:CHUNK_BITS]));
+        chunk_count_q[chunk] <= CHUNK_COUNT_W'($countones(pair_bits[chunk*CHUNK_BITS+:CHUNK_BITS]));
       end
     end
   end
 
   // stage 2: groups of eight chunks
   always_ff @(posedge clk) begin
-    if (meta_valid[0]) begin
+    if (meta_valid_q[0]) begin
       for (int group = 0; group < GROUPS; group++) begin
         logic [GROUP_COUNT_W-1:0] sum;
         sum = '0;
         for (int chunk = 0; chunk < GROUP_CHUNKS; chunk++) begin
-          sum = sum + GROUP_COUNT_W'(chunk_count[group*GROUP_CHUNKS+chunk]);
+          sum = sum + GROUP_COUNT_W'(chunk_count_q[group*GROUP_CHUNKS+chunk]);
         end
-        group_count[group] <= sum;
+        group_count_q[group] <= sum;
       end
     end
   end
 
   // stage 3: the pair
   always_ff @(posedge clk) begin
-    if (meta_valid[1]) begin
-      pair_count <= PAIR_COUNT_W'(group_count[0]) + PAIR_COUNT_W'(group_count[1]) +
-          PAIR_COUNT_W'(group_count[2]) + PAIR_COUNT_W'(group_count[3]);
+    if (meta_valid_q[1]) begin
+      pair_count_q <= PAIR_COUNT_W'(group_count_q[0]) + PAIR_COUNT_W'(group_count_q[1]) +
+          PAIR_COUNT_W'(group_count_q[2]) + PAIR_COUNT_W'(group_count_q[3]);
     end
   end
 
   // stage 4: the page, restarted by its first pair
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ones_total <= '0;
-      cols_total <= '0;
-    end else if (meta_valid[2]) begin
-      ones_total <= (meta[2].first ? '0 : ones_total) + BIT_COUNT_W'(pair_count);
-      cols_total <= (meta[2].first ? '0 : cols_total) + COL_W'(meta[2].cols);
+      ones_total_q <= '0;
+      cols_total_q <= '0;
+    end else if (meta_valid_q[2]) begin
+      ones_total_q <= (meta_q[2].first ? '0 : ones_total_q) + BIT_COUNT_W'(pair_count_q);
+      cols_total_q <= (meta_q[2].first ? '0 : cols_total_q) + COL_W'(meta_q[2].cols);
     end
   end
 
   // result after the last pair
-  assign zeros_total = {cols_total, LANE_SHIFT'(0)} - ones_total;
+  assign zeros_total = {cols_total_q, LANE_SHIFT'(0)} - ones_total_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_bf_count_valid <= 1'b0;
       llr_bf_count <= '0;
-    end else if ((meta_valid[3] && meta[3].last) || llr_bf_count_valid) begin
-      llr_bf_count_valid <= meta_valid[3] && meta[3].last;
+    end else if ((meta_valid_q[3] && meta_q[3].last) || llr_bf_count_valid) begin
+      llr_bf_count_valid <= meta_valid_q[3] && meta_q[3].last;
       llr_bf_count <= '{
-          tag: meta[3].tag,
-          ones: ones_total,
+          tag: meta_q[3].tag,
+          ones: ones_total_q,
           erased: zeros_total <= regs_llr_erased_thresh
       };
     end
@@ -169,24 +169,26 @@ module ugr_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_pending <= '0;
-    end else if (ms_llr_table_valid || table_pending != '0) begin
-      table_pending <= (table_pending << 1) | LLR_RD_LATENCY'(ms_llr_table_valid);
+      table_pending_q <= '0;
+    end else if (ms_llr_table_valid || table_pending_q != '0) begin
+      table_pending_q <= (table_pending_q << 1) | LLR_RD_LATENCY'(ms_llr_table_valid);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_row <= '0;
-    end else if (table_pending[LLR_RD_LATENCY-1]) begin
-      table_row <= regs_llr_table_row;
+      table_row_q <= '0;
+    end else if (table_pending_q[LLR_RD_LATENCY-1]) begin
+      table_row_q <= regs_llr_table_row;
     end
   end
 
   // region {h, d} of every lane through the held row
   always_comb begin
     for (int lane = 0; lane < LIFT; lane++) begin
-      col_llr[lane] = table_row[{sbuf_llr_soft_rsp.hard[lane], sbuf_llr_soft_rsp.diff[2*lane+:2]}];
+      col_llr[lane] = table_row_q[{
+        sbuf_llr_soft_rsp.hard[lane], sbuf_llr_soft_rsp.diff[2*lane+:2]
+      }];
     end
   end
 

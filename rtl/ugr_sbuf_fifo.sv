@@ -16,10 +16,10 @@ module ugr_sbuf_fifo #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = ADDR_W + 1;
 
-  logic [ ADDR_W-1:0] rd_ptr;
-  logic [ ADDR_W-1:0] wr_ptr;
-  logic [COUNT_W-1:0] stored;
-  logic               inflight;
+  logic [ ADDR_W-1:0] rd_ptr_q;
+  logic [ ADDR_W-1:0] wr_ptr_q;
+  logic [COUNT_W-1:0] stored_q;
+  logic               inflight_q;
   logic [  WIDTH-1:0] ram_rd_data;
 
   logic               head_free;
@@ -29,9 +29,9 @@ module ugr_sbuf_fifo #(
 
   // a push into an empty queue goes straight to the head register
   assign head_free = !head_valid || pop;
-  assign bypass = push && head_free && stored == 0 && !inflight;
+  assign bypass = push && head_free && stored_q == 0 && !inflight_q;
   assign ram_write = push && !bypass;
-  assign ram_read = head_free && stored != 0 && !inflight;
+  assign ram_read = head_free && stored_q != 0 && !inflight_q;
 
   ugr_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -39,42 +39,42 @@ module ugr_sbuf_fifo #(
   ) u_ram (
       .clk    (clk),
       .rd_en  (ram_read),
-      .rd_addr(rd_ptr),
+      .rd_addr(rd_ptr_q),
       .rd_data(ram_rd_data),
       .wr_en  (ram_write),
-      .wr_addr(wr_ptr),
+      .wr_addr(wr_ptr_q),
       .wr_data(push_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr <= '0;
+      rd_ptr_q <= '0;
     end else if (ram_read) begin
-      rd_ptr <= rd_ptr + 1'b1;
+      rd_ptr_q <= rd_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
+      wr_ptr_q <= '0;
     end else if (ram_write) begin
-      wr_ptr <= wr_ptr + 1'b1;
+      wr_ptr_q <= wr_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stored <= '0;
+      stored_q <= '0;
     end else if (ram_write || ram_read) begin
-      stored <= stored + COUNT_W'(ram_write) - COUNT_W'(ram_read);
+      stored_q <= stored_q + COUNT_W'(ram_write) - COUNT_W'(ram_read);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight <= 1'b0;
-    end else if (ram_read || inflight) begin
-      inflight <= ram_read;
+      inflight_q <= 1'b0;
+    end else if (ram_read || inflight_q) begin
+      inflight_q <= ram_read;
     end
   end
 
@@ -82,14 +82,14 @@ module ugr_sbuf_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
-    end else if (head_free || inflight) begin
-      head_valid <= bypass || inflight;
+    end else if (head_free || inflight_q) begin
+      head_valid <= bypass || inflight_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bypass || inflight) begin
-      head_data <= inflight ? ram_rd_data : push_data;
+    if (bypass || inflight_q) begin
+      head_data <= inflight_q ? ram_rd_data : push_data;
     end
   end
 

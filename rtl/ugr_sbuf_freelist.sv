@@ -28,8 +28,8 @@ module ugr_sbuf_freelist
   typedef logic [SEG_W-1:0] seg_id_t;
   typedef seg_id_t [WORD_IDS-1:0] seg_word_t;
 
-  logic                         init_busy;
-  logic      [ WORD_ADDR_W-1:0] init_word;
+  logic                         init_busy_q;
+  logic      [ WORD_ADDR_W-1:0] init_word_q;
   seg_word_t                    init_data;
 
   logic                         ram_rd_en;
@@ -39,15 +39,15 @@ module ugr_sbuf_freelist
   logic      [ WORD_ADDR_W-1:0] ram_wr_addr;
   seg_word_t                    ram_wr_data;
 
-  logic      [ WORD_ADDR_W-1:0] rd_ptr;
-  logic      [ WORD_ADDR_W-1:0] wr_ptr;
-  logic      [WORD_COUNT_W-1:0] words;
-  logic                         refill_inflight;
+  logic      [ WORD_ADDR_W-1:0] rd_ptr_q;
+  logic      [ WORD_ADDR_W-1:0] wr_ptr_q;
+  logic      [WORD_COUNT_W-1:0] words_q;
+  logic                         refill_inflight_q;
 
-  seg_word_t                    out_ids;
-  logic      [  ID_COUNT_W-1:0] out_count;
-  seg_word_t                    in_ids;
-  logic      [  ID_COUNT_W-1:0] in_count;
+  seg_word_t                    out_ids_q;
+  logic      [  ID_COUNT_W-1:0] out_count_q;
+  seg_word_t                    in_ids_q;
+  logic      [  ID_COUNT_W-1:0] in_count_q;
 
   logic      [  ID_COUNT_W-1:0] in_slot;
   logic                         pop_out;
@@ -59,40 +59,40 @@ module ugr_sbuf_freelist
   // reset walk: word w holds rows 2w and 2w + 1, groups 0 to 2 each
   always_comb begin
     for (int slot = 0; slot < WORD_IDS; slot++) begin
-      init_data[slot] = {init_word, 1'(slot / GROUPS), GROUP_W'(slot % GROUPS)};
+      init_data[slot] = {init_word_q, 1'(slot / GROUPS), GROUP_W'(slot % GROUPS)};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_busy <= 1'b1;
-      init_word <= '0;
-    end else if (init_busy) begin
-      init_word <= init_word + 1'b1;
-      init_busy <= init_word != WORD_ADDR_W'(WORDS - 1);
+      init_busy_q <= 1'b1;
+      init_word_q <= '0;
+    end else if (init_busy_q) begin
+      init_word_q <= init_word_q + 1'b1;
+      init_busy_q <= init_word_q != WORD_ADDR_W'(WORDS - 1);
     end
   end
 
-  assign init_done = !init_busy;
+  assign init_done = !init_busy_q;
 
   // pop from the output stage, or from the input stage when the RAM has nothing left
-  assign pop_valid = out_count != 0 || in_count != 0;
-  assign pop_out = pop && out_count != 0;
-  assign pop_in = pop && out_count == 0;
-  assign pop_id = (out_count != 0) ? out_ids[ID_COUNT_W'(WORD_IDS)-out_count] : in_ids[in_count-1'b1];
+  assign pop_valid = out_count_q != 0 || in_count_q != 0;
+  assign pop_out = pop && out_count_q != 0;
+  assign pop_in = pop && out_count_q == 0;
+  assign pop_id = (out_count_q != 0) ? out_ids_q[ID_COUNT_W'(WORD_IDS)-out_count_q] : in_ids_q[in_count_q-1'b1];
 
-  assign in_full = in_count == ID_COUNT_W'(WORD_IDS);
+  assign in_full = in_count_q == ID_COUNT_W'(WORD_IDS);
   assign word_write = push && !pop_in && in_full;
 
-  assign refill = !refill_inflight && words != 0 && !init_busy &&
-      (out_count == 0 || (out_count == 1 && pop_out));
+  assign refill = !refill_inflight_q && words_q != 0 && !init_busy_q &&
+      (out_count_q == 0 || (out_count_q == 1 && pop_out));
 
   // word RAM
   assign ram_rd_en = refill;
-  assign ram_rd_addr = rd_ptr;
-  assign ram_wr_en = init_busy || word_write;
-  assign ram_wr_addr = init_busy ? init_word : wr_ptr;
-  assign ram_wr_data = init_busy ? init_data : in_ids;
+  assign ram_rd_addr = rd_ptr_q;
+  assign ram_wr_en = init_busy_q || word_write;
+  assign ram_wr_addr = init_busy_q ? init_word_q : wr_ptr_q;
+  assign ram_wr_data = init_busy_q ? init_data : in_ids_q;
 
   ugr_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -110,73 +110,73 @@ module ugr_sbuf_freelist
   // word pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      words <= '0;
-    end else if (init_busy || word_write || refill) begin
-      words <= init_busy ? WORD_COUNT_W'(WORDS) :
-          words + WORD_COUNT_W'(word_write) - WORD_COUNT_W'(refill);
+      words_q <= '0;
+    end else if (init_busy_q || word_write || refill) begin
+      words_q <= init_busy_q ? WORD_COUNT_W'(WORDS) :
+          words_q + WORD_COUNT_W'(word_write) - WORD_COUNT_W'(refill);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr <= '0;
+      rd_ptr_q <= '0;
     end else if (refill) begin
-      rd_ptr <= rd_ptr + 1'b1;
+      rd_ptr_q <= rd_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
+      wr_ptr_q <= '0;
     end else if (word_write) begin
-      wr_ptr <= wr_ptr + 1'b1;
+      wr_ptr_q <= wr_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refill_inflight <= 1'b0;
-    end else if (refill || refill_inflight) begin
-      refill_inflight <= refill;
+      refill_inflight_q <= 1'b0;
+    end else if (refill || refill_inflight_q) begin
+      refill_inflight_q <= refill;
     end
   end
 
   // output stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_count <= '0;
-    end else if (refill_inflight) begin
-      out_count <= ID_COUNT_W'(WORD_IDS);
+      out_count_q <= '0;
+    end else if (refill_inflight_q) begin
+      out_count_q <= ID_COUNT_W'(WORD_IDS);
     end else if (pop_out) begin
-      out_count <= out_count - 1'b1;
+      out_count_q <= out_count_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (refill_inflight) begin
-      out_ids <= ram_rd_data;
+    if (refill_inflight_q) begin
+      out_ids_q <= ram_rd_data;
     end
   end
 
   // input stage, used as a stack so a push and a pop in one cycle swap the top id
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_count <= '0;
+      in_count_q <= '0;
     end else if (push && !pop_in) begin
-      in_count <= in_full ? ID_COUNT_W'(1) : in_count + 1'b1;
+      in_count_q <= in_full ? ID_COUNT_W'(1) : in_count_q + 1'b1;
     end else if (pop_in && !push) begin
-      in_count <= in_count - 1'b1;
+      in_count_q <= in_count_q - 1'b1;
     end
   end
 
-  assign in_slot = (pop_in || in_full) ? in_count - 1'b1 : in_count;
+  assign in_slot = (pop_in || in_full) ? in_count_q - 1'b1 : in_count_q;
 
   always_ff @(posedge clk) begin
     if (push) begin
       if (word_write) begin
-        in_ids[0] <= push_id;
+        in_ids_q[0] <= push_id;
       end else begin
-        in_ids[in_slot] <= push_id;
+        in_ids_q[in_slot] <= push_id;
       end
     end
   end

@@ -1,17 +1,21 @@
 module ugr_sbuf_freelist_chk
   import ugr_pkg::*;
-(
+#(
+    parameter int unsigned WORD_IDS     = 6,
+    parameter int unsigned WORD_COUNT_W = 8,
+    parameter int unsigned ID_COUNT_W   = 3
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic       init_done,
-    input logic       pop_valid,
-    input logic       pop,
-    input logic       push,
-    input logic [7:0] words,
-    input logic [2:0] out_count,
-    input logic [2:0] in_count,
-    input logic       refill_inflight
+    input logic                    init_done,
+    input logic                    pop_valid,
+    input logic                    pop,
+    input logic                    push,
+    input logic [WORD_COUNT_W-1:0] words,
+    input logic [  ID_COUNT_W-1:0] out_count,
+    input logic [  ID_COUNT_W-1:0] in_count,
+    input logic                    refill_inflight
 );
 
   logic armed;
@@ -26,8 +30,8 @@ module ugr_sbuf_freelist_chk
   endclocking
   default disable iff (!armed);
 
-  localparam int unsigned WORD_IDS = 6;
-  localparam int unsigned COUNT_W = 12;
+  // one bit of headroom, so that an overcount cannot wrap to the expected value
+  localparam int unsigned COUNT_W = $clog2(NUM_SEGS + 1) + 1;
 
   logic [COUNT_W-1:0] expected;
   logic [COUNT_W-1:0] stored;
@@ -58,15 +62,19 @@ module ugr_sbuf_freelist_chk
 
 endmodule
 
-bind ugr_sbuf_freelist ugr_sbuf_freelist_chk u_ugr_sbuf_freelist_chk (
+bind ugr_sbuf_freelist ugr_sbuf_freelist_chk #(
+    .WORD_IDS    (WORD_IDS),
+    .WORD_COUNT_W(WORD_COUNT_W),
+    .ID_COUNT_W  (ID_COUNT_W)
+) u_ugr_sbuf_freelist_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .init_done      (init_done),
     .pop_valid      (pop_valid),
     .pop            (pop),
     .push           (push),
-    .words          (words),
-    .out_count      (out_count),
-    .in_count       (in_count),
-    .refill_inflight(refill_inflight)
+    .words          (words_q),
+    .out_count      (out_count_q),
+    .in_count       (in_count_q),
+    .refill_inflight(refill_inflight_q)
 );

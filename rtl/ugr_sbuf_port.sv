@@ -107,28 +107,28 @@ module ugr_sbuf_port
   endfunction
 
   // read table
-  logic         [      NUM_TAGS-1:0]                   outstanding;
-  logic         [         GEN_W-1:0]                   tag_gen          [  NUM_TAGS];
-  logic         [      STROBE_W-1:0]                   next_strobe      [  NUM_TAGS];
-  logic         [      STROBE_W-1:0]                   last_strobe      [  NUM_TAGS];
-  logic         [      NUM_TAGS-1:0]                   failed;
+  logic         [      NUM_TAGS-1:0]                   outstanding_q;
+  logic         [         GEN_W-1:0]                   tag_gen_q          [  NUM_TAGS];
+  logic         [      STROBE_W-1:0]                   next_strobe_q      [  NUM_TAGS];
+  logic         [      STROBE_W-1:0]                   last_strobe_q      [  NUM_TAGS];
+  logic         [      NUM_TAGS-1:0]                   failed_q;
   read_fields_t                                        read_fields_wr;
   read_fields_t                                        read_fields_rd;
 
   // packet state
-  logic                                                in_packet;
-  pkt_mode_e                                           pkt_mode;
-  tag_t                                                pkt_tag;
-  logic         [      STROBE_W-1:0]                   pkt_strobe;
-  logic                                                pkt_end_read;
-  logic                                                pkt_bad;
-  logic         [        BEAT_W-1:0]                   pkt_beat;
-  logic                                                fields_load;
-  logic                                                fields_valid;
-  logic         [        BEAT_W-1:0]                   fields_last_beat;
-  logic                                                fields_to_soft;
-  logic         [   SOFT_SLOT_W-1:0]                   fields_soft_slot;
-  logic                                                flushing;
+  logic                                                in_packet_q;
+  pkt_mode_e                                           pkt_mode_q;
+  tag_t                                                pkt_tag_q;
+  logic         [      STROBE_W-1:0]                   pkt_strobe_q;
+  logic                                                pkt_end_read_q;
+  logic                                                pkt_bad_q;
+  logic         [        BEAT_W-1:0]                   pkt_beat_q;
+  logic                                                fields_load_q;
+  logic                                                fields_valid_q;
+  logic         [        BEAT_W-1:0]                   fields_last_beat_q;
+  logic                                                fields_to_soft_q;
+  logic         [   SOFT_SLOT_W-1:0]                   fields_soft_slot_q;
+  logic                                                flushing_q;
 
   // beat decode
   logic                                                accept;
@@ -165,35 +165,35 @@ module ugr_sbuf_port
   seg_id_t                                             line_seg;
 
   // map row
-  row_state_e                                          row_state;
-  seg_map_t                                            row_map;
+  row_state_e                                          row_state_q;
+  seg_map_t                                            row_map_q;
   seg_map_t                                            push_map;
   logic                                                row_in;
   logic                                                pending_any;
-  seg_id_t                                             slot_seg         [LINE_SLOTS];
+  seg_id_t                                             slot_seg           [LINE_SLOTS];
 
   // line slots
-  slot_ctl_t                                           slot_ctl         [LINE_SLOTS];
-  logic         [    LINE_SLOTS-1:0]                   slot_valid;
-  logic         [   LINE_SLOT_W-1:0]                   wr_ptr;
-  logic         [   LINE_SLOT_W-1:0]                   rd_ptr;
-  logic         [  SLOT_COUNT_W-1:0]                   slot_count;
+  slot_ctl_t                                           slot_ctl_q         [LINE_SLOTS];
+  logic         [    LINE_SLOTS-1:0]                   slot_valid_q;
+  logic         [   LINE_SLOT_W-1:0]                   wr_ptr_q;
+  logic         [   LINE_SLOT_W-1:0]                   rd_ptr_q;
+  logic         [  SLOT_COUNT_W-1:0]                   slot_count_q;
   logic                                                pop;
   logic         [BEATS_PER_LINE-1:0][SENSE_DATA_W-1:0] beat_rd_data;
 
   // event stages
-  logic                                                event_s1_valid;
-  read_end_t                                           event_s1;
-  logic                                                event_s2_valid;
-  read_end_t                                           event_s2;
+  logic                                                event_s1_valid_q;
+  read_end_t                                           event_s1_q;
+  logic                                                event_s2_valid_q;
+  read_end_t                                           event_s2_q;
 
   assign accept = sense_tvalid && sense_tready;
-  assign first = !in_packet;
+  assign first = !in_packet_q;
   assign in_tag = sense_tid.tag;
   assign is_cancel = sense_tuser.kind == SENSE_CANCEL;
   assign is_flush_marker = sense_tuser.kind == SENSE_FLUSH;
-  assign id_match = outstanding[in_tag] && tag_gen[in_tag] == sense_tid.gen;
-  assign flush_now = flushing || flush;
+  assign id_match = outstanding_q[in_tag] && tag_gen_q[in_tag] == sense_tid.gen;
+  assign flush_now = flushing_q || flush;
 
   // first beat of a packet
   always_comb begin
@@ -205,7 +205,7 @@ module ugr_sbuf_port
         new_stale = 1'b1;
       end else if (is_cancel) begin
         new_cancel = 1'b1;
-      end else if (sense_tuser.strobe == next_strobe[in_tag]) begin
+      end else if (sense_tuser.strobe == next_strobe_q[in_tag]) begin
         new_mode = PKT_WRITE;
       end else begin
         new_mode = PKT_BAD;
@@ -214,20 +214,20 @@ module ugr_sbuf_port
   end
 
   // context of the beat being accepted
-  assign cur_mode = first ? new_mode : (flush ? PKT_SKIP : pkt_mode);
-  assign cur_tag = first ? in_tag : pkt_tag;
-  assign cur_strobe = first ? sense_tuser.strobe : pkt_strobe;
-  assign cur_end_read = first ? sense_tuser.strobe == last_strobe[in_tag] : pkt_end_read;
-  assign cur_bad = first ? new_mode == PKT_BAD : pkt_bad;
-  assign beat = first ? '0 : pkt_beat;
+  assign cur_mode = first ? new_mode : (flush ? PKT_SKIP : pkt_mode_q);
+  assign cur_tag = first ? in_tag : pkt_tag_q;
+  assign cur_strobe = first ? sense_tuser.strobe : pkt_strobe_q;
+  assign cur_end_read = first ? sense_tuser.strobe == last_strobe_q[in_tag] : pkt_end_read_q;
+  assign cur_bad = first ? new_mode == PKT_BAD : pkt_bad_q;
+  assign beat = first ? '0 : pkt_beat_q;
   assign page_beat = cur_mode != PKT_SKIP;
 
   // page fields arrive from the table RAM one cycle after the first beat
-  assign cur_fields_valid = !first && (fields_load || fields_valid);
-  assign cur_last_beat = fields_load ?
-      {read_fields_rd.cols, BEAT_IN_LINE_W'(0)} - 1'b1 : fields_last_beat;
-  assign cur_to_soft = fields_load ? read_fields_rd.to_soft : fields_to_soft;
-  assign cur_soft_slot = fields_load ? read_fields_rd.soft_slot : fields_soft_slot;
+  assign cur_fields_valid = !first && (fields_load_q || fields_valid_q);
+  assign cur_last_beat = fields_load_q ?
+      {read_fields_rd.cols, BEAT_IN_LINE_W'(0)} - 1'b1 : fields_last_beat_q;
+  assign cur_to_soft = fields_load_q ? read_fields_rd.to_soft : fields_to_soft_q;
+  assign cur_soft_slot = fields_load_q ? read_fields_rd.soft_slot : fields_soft_slot_q;
 
   // length checks, valid because a plane has more than one line
   assign at_last_beat = cur_fields_valid && beat == cur_last_beat;
@@ -237,8 +237,8 @@ module ugr_sbuf_port
 
   // line write
   assign col = COL_W'(beat >> BEAT_IN_LINE_W);
-  assign row_in = row_state == ROW_LOAD || row_state == ROW_VALID;
-  assign push_map = (row_state == ROW_LOAD) ? row_data : row_map;
+  assign row_in = row_state_q == ROW_LOAD || row_state_q == ROW_VALID;
+  assign push_map = (row_state_q == ROW_LOAD) ? row_data : row_map_q;
   assign line_seg = map_entry(push_map, col[COL_W-1:SEG_OFFSET_W]);
   assign write_line = accept && cur_mode == PKT_WRITE && !cur_bad &&
       beat[BEAT_IN_LINE_W-1:0] == '1 && !abort_vec[cur_tag];
@@ -248,7 +248,7 @@ module ugr_sbuf_port
   always_comb begin
     if (first && new_cancel) begin
       end_result = READ_CANCELLED;
-    end else if (failed[cur_tag] || page_bad) begin
+    end else if (failed_q[cur_tag] || page_bad) begin
       end_result = READ_MALFORMED;
     end else begin
       end_result = READ_OK;
@@ -288,30 +288,30 @@ module ugr_sbuf_port
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding <= '0;
-      failed <= '0;
+      outstanding_q <= '0;
+      failed_q <= '0;
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        tag_gen[tag] <= '0;
-        next_strobe[tag] <= '0;
-        last_strobe[tag] <= '0;
+        tag_gen_q[tag] <= '0;
+        next_strobe_q[tag] <= '0;
+        last_strobe_q[tag] <= '0;
       end
     end else if (read_valid || flush || page_end || end_event) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         if (read_valid && read_id.tag == TAG_W'(tag)) begin
-          outstanding[tag] <= 1'b1;
-          failed[tag] <= 1'b0;
-          tag_gen[tag] <= read_id.gen;
-          next_strobe[tag] <= '0;
-          last_strobe[tag] <= read_strobes - 1'b1;
+          outstanding_q[tag] <= 1'b1;
+          failed_q[tag] <= 1'b0;
+          tag_gen_q[tag] <= read_id.gen;
+          next_strobe_q[tag] <= '0;
+          last_strobe_q[tag] <= read_strobes - 1'b1;
         end else if (flush) begin
-          outstanding[tag] <= 1'b0;
+          outstanding_q[tag] <= 1'b0;
         end else if ((page_end || end_event) && cur_tag == TAG_W'(tag)) begin
           if (page_end) begin
-            next_strobe[tag] <= cur_strobe + 1'b1;
-            failed[tag] <= !cur_end_read && (failed[tag] || page_bad);
+            next_strobe_q[tag] <= cur_strobe + 1'b1;
+            failed_q[tag] <= !cur_end_read && (failed_q[tag] || page_bad);
           end
           if (end_event) begin
-            outstanding[tag] <= 1'b0;
+            outstanding_q[tag] <= 1'b0;
           end
         end
       end
@@ -321,99 +321,99 @@ module ugr_sbuf_port
   // packet state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_packet <= 1'b0;
+      in_packet_q <= 1'b0;
     end else if (accept) begin
-      in_packet <= !sense_tlast;
+      in_packet_q <= !sense_tlast;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pkt_mode <= PKT_SKIP;
+      pkt_mode_q <= PKT_SKIP;
     end else if (accept || flush) begin
-      pkt_mode <= cur_mode;
+      pkt_mode_q <= cur_mode;
       if (flush) begin
-        pkt_mode <= PKT_SKIP;
+        pkt_mode_q <= PKT_SKIP;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pkt_tag <= '0;
-      pkt_strobe <= '0;
-      pkt_end_read <= 1'b0;
-      pkt_bad <= 1'b0;
-      pkt_beat <= '0;
+      pkt_tag_q <= '0;
+      pkt_strobe_q <= '0;
+      pkt_end_read_q <= 1'b0;
+      pkt_bad_q <= 1'b0;
+      pkt_beat_q <= '0;
     end else if (accept) begin
-      pkt_tag <= cur_tag;
-      pkt_strobe <= cur_strobe;
-      pkt_end_read <= cur_end_read;
-      pkt_bad <= cur_bad || overrun;
-      pkt_beat <= beat + 1'b1;
+      pkt_tag_q <= cur_tag;
+      pkt_strobe_q <= cur_strobe;
+      pkt_end_read_q <= cur_end_read;
+      pkt_bad_q <= cur_bad || overrun;
+      pkt_beat_q <= beat + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fields_load <= 1'b0;
-    end else if (accept || fields_load) begin
-      fields_load <= accept && first && !sense_tlast;
+      fields_load_q <= 1'b0;
+    end else if (accept || fields_load_q) begin
+      fields_load_q <= accept && first && !sense_tlast;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fields_valid <= 1'b0;
-      fields_last_beat <= '0;
-      fields_to_soft <= 1'b0;
-      fields_soft_slot <= '0;
-    end else if ((accept && first) || fields_load) begin
-      fields_valid <= fields_load;
-      fields_last_beat <= cur_last_beat;
-      fields_to_soft <= cur_to_soft;
-      fields_soft_slot <= cur_soft_slot;
+      fields_valid_q <= 1'b0;
+      fields_last_beat_q <= '0;
+      fields_to_soft_q <= 1'b0;
+      fields_soft_slot_q <= '0;
+    end else if ((accept && first) || fields_load_q) begin
+      fields_valid_q <= fields_load_q;
+      fields_last_beat_q <= cur_last_beat;
+      fields_to_soft_q <= cur_to_soft;
+      fields_soft_slot_q <= cur_soft_slot;
     end
   end
 
   // flush: discard everything up to and including the flush marker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flushing <= 1'b0;
+      flushing_q <= 1'b0;
     end else if (flush || (accept && first && is_flush_marker)) begin
-      flushing <= flush;
+      flushing_q <= flush;
     end
   end
 
   // map row of the page
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_state <= ROW_IDLE;
-      row_tag   <= '0;
-    end else if ((accept && first && new_mode == PKT_WRITE) || row_state == ROW_LOAD ||
-                 (row_state == ROW_WANT && row_gnt)) begin
+      row_state_q <= ROW_IDLE;
+      row_tag <= '0;
+    end else if ((accept && first && new_mode == PKT_WRITE) || row_state_q == ROW_LOAD ||
+                 (row_state_q == ROW_WANT && row_gnt)) begin
       if (accept && first && new_mode == PKT_WRITE) begin
-        row_state <= ROW_WANT;
-        row_tag   <= in_tag;
-      end else if (row_state == ROW_LOAD) begin
-        row_state <= ROW_VALID;
+        row_state_q <= ROW_WANT;
+        row_tag <= in_tag;
+      end else if (row_state_q == ROW_LOAD) begin
+        row_state_q <= ROW_VALID;
       end else begin
-        row_state <= ROW_LOAD;
+        row_state_q <= ROW_LOAD;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (row_state == ROW_LOAD) begin
-      row_map <= row_data;
+    if (row_state_q == ROW_LOAD) begin
+      row_map_q <= row_data;
     end
   end
 
-  assign row_req = row_state == ROW_WANT;
+  assign row_req = row_state_q == ROW_WANT;
 
   // A line that completes before the map row of its page is in waits in its slot. A new packet
   // waits until those lines have their banks, so they always take the row of their own page.
-  assign sense_tready = top_init_done && slot_count != SLOT_COUNT_W'(LINE_SLOTS) &&
+  assign sense_tready = top_init_done && slot_count_q != SLOT_COUNT_W'(LINE_SLOTS) &&
       !(first && pending_any);
 
   // line slots: beat k of a line goes to its own RAM so that a line reads out whole
@@ -423,80 +423,80 @@ module ugr_sbuf_port
         .DEPTH(LINE_SLOTS)
     ) u_line_part (
         .clk    (clk),
-        .rd_en  (pop && slot_ctl[rd_ptr].line),
-        .rd_addr(rd_ptr),
+        .rd_en  (pop && slot_ctl_q[rd_ptr_q].line),
+        .rd_addr(rd_ptr_q),
         .rd_data(beat_rd_data[part]),
         .wr_en  (accept && cur_mode == PKT_WRITE && beat[BEAT_IN_LINE_W-1:0] == part),
-        .wr_addr(wr_ptr),
+        .wr_addr(wr_ptr_q),
         .wr_data(sense_tdata)
     );
   end
 
   assign line_data = beat_rd_data;
 
-  assign line_req = slot_count != 0 && slot_ctl[rd_ptr].line && !slot_ctl[rd_ptr].pending;
-  assign line_bank = slot_ctl[rd_ptr].bank;
-  assign line_row = slot_ctl[rd_ptr].row;
-  assign line_tag = slot_ctl[rd_ptr].tag;
-  assign line_merge = slot_ctl[rd_ptr].merge;
-  assign line_first_strobe = slot_ctl[rd_ptr].first_strobe;
-  assign line_soft_slot = slot_ctl[rd_ptr].soft_slot;
-  assign line_col = slot_ctl[rd_ptr].col;
-  assign pop = slot_count != 0 && (!slot_ctl[rd_ptr].line || lane_gnt);
+  assign line_req = slot_count_q != 0 && slot_ctl_q[rd_ptr_q].line && !slot_ctl_q[rd_ptr_q].pending;
+  assign line_bank = slot_ctl_q[rd_ptr_q].bank;
+  assign line_row = slot_ctl_q[rd_ptr_q].row;
+  assign line_tag = slot_ctl_q[rd_ptr_q].tag;
+  assign line_merge = slot_ctl_q[rd_ptr_q].merge;
+  assign line_first_strobe = slot_ctl_q[rd_ptr_q].first_strobe;
+  assign line_soft_slot = slot_ctl_q[rd_ptr_q].soft_slot;
+  assign line_col = slot_ctl_q[rd_ptr_q].col;
+  assign pop = slot_count_q != 0 && (!slot_ctl_q[rd_ptr_q].line || lane_gnt);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= '0;
+      wr_ptr_q <= '0;
     end else if (push) begin
-      wr_ptr <= wr_ptr + 1'b1;
+      wr_ptr_q <= wr_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_ptr <= '0;
+      rd_ptr_q <= '0;
     end else if (pop) begin
-      rd_ptr <= rd_ptr + 1'b1;
+      rd_ptr_q <= rd_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_count <= '0;
+      slot_count_q <= '0;
     end else if (push != pop) begin
-      slot_count <= push ? slot_count + 1'b1 : slot_count - 1'b1;
+      slot_count_q <= push ? slot_count_q + 1'b1 : slot_count_q - 1'b1;
     end
   end
 
   // a flush drops the read ends still queued, because those reads are forgotten
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid <= '0;
+      slot_valid_q <= '0;
       for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-        slot_ctl[slot] <= '0;
+        slot_ctl_q[slot] <= '0;
       end
-    end else if (push || pop || flush || (pending_any && row_state == ROW_LOAD)) begin
+    end else if (push || pop || flush || (pending_any && row_state_q == ROW_LOAD)) begin
       for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-        if (push && wr_ptr == LINE_SLOT_W'(slot)) begin
-          slot_valid[slot] <= 1'b1;
-          slot_ctl[slot]   <= push_ctl;
+        if (push && wr_ptr_q == LINE_SLOT_W'(slot)) begin
+          slot_valid_q[slot] <= 1'b1;
+          slot_ctl_q[slot]   <= push_ctl;
         end else begin
-          if (pop && rd_ptr == LINE_SLOT_W'(slot)) begin
-            slot_valid[slot] <= 1'b0;
+          if (pop && rd_ptr_q == LINE_SLOT_W'(slot)) begin
+            slot_valid_q[slot] <= 1'b0;
           end
           if (flush) begin
-            slot_ctl[slot].event_valid <= 1'b0;
+            slot_ctl_q[slot].event_valid <= 1'b0;
           end
-          if (slot_ctl[slot].pending) begin
+          if (slot_ctl_q[slot].pending) begin
             if (flush) begin
-              slot_ctl[slot].line <= 1'b0;
-              slot_ctl[slot].pending <= 1'b0;
-            end else if (row_state == ROW_LOAD) begin
-              slot_ctl[slot].pending <= 1'b0;
-              slot_ctl[slot].bank <= {
-                slot_seg[slot][GROUP_W-1:0], slot_ctl[slot].col[SEG_OFFSET_W-1:0]
+              slot_ctl_q[slot].line <= 1'b0;
+              slot_ctl_q[slot].pending <= 1'b0;
+            end else if (row_state_q == ROW_LOAD) begin
+              slot_ctl_q[slot].pending <= 1'b0;
+              slot_ctl_q[slot].bank <= {
+                slot_seg[slot][GROUP_W-1:0], slot_ctl_q[slot].col[SEG_OFFSET_W-1:0]
               };
-              slot_ctl[slot].row <= slot_seg[slot][SEG_W-1:GROUP_W];
+              slot_ctl_q[slot].row <= slot_seg[slot][SEG_W-1:GROUP_W];
             end
           end
         end
@@ -506,14 +506,14 @@ module ugr_sbuf_port
 
   always_comb begin
     for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-      slot_seg[slot] = map_entry(row_data, slot_ctl[slot].col[COL_W-1:SEG_OFFSET_W]);
+      slot_seg[slot] = map_entry(row_data, slot_ctl_q[slot].col[COL_W-1:SEG_OFFSET_W]);
     end
   end
 
   always_comb begin
     pending_any = 1'b0;
     for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-      pending_any |= slot_valid[slot] && slot_ctl[slot].pending;
+      pending_any |= slot_valid_q[slot] && slot_ctl_q[slot].pending;
     end
   end
 
@@ -522,8 +522,8 @@ module ugr_sbuf_port
   always_comb begin
     drain_busy = 1'b0;
     for (int slot = 0; slot < LINE_SLOTS; slot++) begin
-      if (slot_valid[slot] && slot_ctl[slot].line && !slot_ctl[slot].pending &&
-          slot_ctl[slot].tag == drain_tag) begin
+      if (slot_valid_q[slot] && slot_ctl_q[slot].line && !slot_ctl_q[slot].pending &&
+          slot_ctl_q[slot].tag == drain_tag) begin
         drain_busy = 1'b1;
       end
     end
@@ -533,21 +533,21 @@ module ugr_sbuf_port
   // merge has written its d word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_s1_valid <= 1'b0;
-      event_s1 <= '0;
-    end else if (pop || event_s1_valid) begin
-      event_s1_valid <= pop && slot_ctl[rd_ptr].event_valid && !flush;
-      event_s1 <= '{tag: slot_ctl[rd_ptr].tag, result: slot_ctl[rd_ptr].result};
+      event_s1_valid_q <= 1'b0;
+      event_s1_q <= '0;
+    end else if (pop || event_s1_valid_q) begin
+      event_s1_valid_q <= pop && slot_ctl_q[rd_ptr_q].event_valid && !flush;
+      event_s1_q <= '{tag: slot_ctl_q[rd_ptr_q].tag, result: slot_ctl_q[rd_ptr_q].result};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_s2_valid <= 1'b0;
-      event_s2 <= '0;
-    end else if (event_s1_valid || event_s2_valid) begin
-      event_s2_valid <= event_s1_valid && !flush;
-      event_s2 <= event_s1;
+      event_s2_valid_q <= 1'b0;
+      event_s2_q <= '0;
+    end else if (event_s1_valid_q || event_s2_valid_q) begin
+      event_s2_valid_q <= event_s1_valid_q && !flush;
+      event_s2_q <= event_s1_q;
     end
   end
 
@@ -555,9 +555,9 @@ module ugr_sbuf_port
     if (!rst_n) begin
       read_end_valid <= 1'b0;
       read_end <= '0;
-    end else if (event_s2_valid || read_end_valid) begin
-      read_end_valid <= event_s2_valid && !flush;
-      read_end <= event_s2;
+    end else if (event_s2_valid_q || read_end_valid) begin
+      read_end_valid <= event_s2_valid_q && !flush;
+      read_end <= event_s2_q;
     end
   end
 
@@ -570,7 +570,7 @@ module ugr_sbuf_port
     end else if (accept || stale || malformed || flush_done) begin
       stale <= accept && first && new_stale;
       malformed <= page_end && page_bad;
-      flush_done <= accept && first && flushing && is_flush_marker;
+      flush_done <= accept && first && flushing_q && is_flush_marker;
     end
   end
 

@@ -1,26 +1,29 @@
 module ugr_sbuf_port_chk
   import ugr_pkg::*;
-(
+#(
+    parameter int unsigned LINE_SLOTS   = 4,
+    parameter int unsigned SLOT_COUNT_W = 3
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic           read_valid,
-    input tag_t           read_tag,
-    input logic     [2:0] read_strobes,
-    input tag_vec_t       outstanding,
-    input logic           push,
-    input logic           pop,
-    input logic     [2:0] slot_count,
-    input logic           lane_gnt,
-    input logic           line_req,
-    input logic           write_line,
-    input logic           pending_any,
-    input logic           sense_tvalid,
-    input logic           sense_tready,
-    input logic           first,
-    input logic           read_end_valid,
-    input logic           flush,
-    input logic           flushing
+    input logic                        read_valid,
+    input tag_t                        read_tag,
+    input logic     [    STROBE_W-1:0] read_strobes,
+    input tag_vec_t                    outstanding,
+    input logic                        push,
+    input logic                        pop,
+    input logic     [SLOT_COUNT_W-1:0] slot_count,
+    input logic                        lane_gnt,
+    input logic                        line_req,
+    input logic                        write_line,
+    input logic                        pending_any,
+    input logic                        sense_tvalid,
+    input logic                        sense_tready,
+    input logic                        first,
+    input logic                        read_end_valid,
+    input logic                        flush,
+    input logic                        flushing
 );
 
   logic armed;
@@ -35,7 +38,6 @@ module ugr_sbuf_port_chk
   endclocking
   default disable iff (!armed);
 
-  localparam int unsigned LINE_SLOTS = 4;
 
   // a tag has at most one read outstanding, with a strobe count of 1, 2, 4 or 6
   ugr_sbuf_port_one_read :
@@ -72,16 +74,19 @@ module ugr_sbuf_port_chk
 
 endmodule
 
-bind ugr_sbuf_port ugr_sbuf_port_chk u_ugr_sbuf_port_chk (
+bind ugr_sbuf_port ugr_sbuf_port_chk #(
+    .LINE_SLOTS  (LINE_SLOTS),
+    .SLOT_COUNT_W(SLOT_COUNT_W)
+) u_ugr_sbuf_port_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .read_valid    (read_valid),
     .read_tag      (read_id.tag),
     .read_strobes  (read_strobes),
-    .outstanding   (outstanding),
+    .outstanding   (outstanding_q),
     .push          (push),
     .pop           (pop),
-    .slot_count    (slot_count),
+    .slot_count    (slot_count_q),
     .lane_gnt      (lane_gnt),
     .line_req      (line_req),
     .write_line    (write_line),
@@ -91,5 +96,5 @@ bind ugr_sbuf_port ugr_sbuf_port_chk u_ugr_sbuf_port_chk (
     .first         (first),
     .read_end_valid(read_end_valid),
     .flush         (flush),
-    .flushing      (flushing)
+    .flushing      (flushing_q)
 );

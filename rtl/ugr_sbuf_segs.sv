@@ -63,10 +63,10 @@ module ugr_sbuf_segs
   logic                            free_load;
 
   // per-tag state
-  logic          [   NUM_TAGS-1:0] held;
-  logic          [RSV_COUNT_W-1:0] reserved_count     [NUM_TAGS];
-  logic          [RSV_COUNT_W-1:0] release_count      [NUM_TAGS];
-  seg_index_t                      tag_segs           [NUM_TAGS];
+  logic          [   NUM_TAGS-1:0] held_q;
+  logic          [RSV_COUNT_W-1:0] reserved_count_q   [NUM_TAGS];
+  logic          [RSV_COUNT_W-1:0] release_count_q    [NUM_TAGS];
+  seg_index_t                      tag_segs_q         [NUM_TAGS];
   logic          [   NUM_TAGS-1:0] map_ready;
   logic                            release_accept;
   tag_vec_t                        release_hit;
@@ -76,11 +76,11 @@ module ugr_sbuf_segs
   sbuf_reserve_t                   fill_head;
   logic                            fill_head_valid;
   logic                            fill_start;
-  logic                            fill_active;
-  tag_t                            fill_tag;
-  seg_index_t                      fill_segs;
-  seg_index_t                      fill_index;
-  seg_map_t                        fill_map;
+  logic                            fill_active_q;
+  tag_t                            fill_tag_q;
+  seg_index_t                      fill_segs_q;
+  seg_index_t                      fill_index_q;
+  seg_map_t                        fill_map_q;
   seg_map_t                        fill_map_next;
   logic                            fill_step;
   logic                            fill_last;
@@ -89,12 +89,12 @@ module ugr_sbuf_segs
   tag_t                            release_head;
   logic                            release_head_valid;
   logic                            walk_start;
-  logic                            walk_load;
-  logic                            walk_active;
-  tag_t                            walk_tag;
-  seg_index_t                      walk_segs;
-  seg_index_t                      walk_index;
-  seg_map_t                        walk_map;
+  logic                            walk_load_q;
+  logic                            walk_active_q;
+  tag_t                            walk_tag_q;
+  seg_index_t                      walk_segs_q;
+  seg_index_t                      walk_index_q;
+  seg_map_t                        walk_map_q;
   logic                            walk_last;
 
   // map copy for the ports and the walk
@@ -140,13 +140,13 @@ module ugr_sbuf_segs
 
   // a release counts only against a reservation not yet released
   assign release_accept = release_valid &&
-      reserved_count[release_tag] != release_count[release_tag];
+      reserved_count_q[release_tag] != release_count_q[release_tag];
 
-  assign map_ready = held & ~release_pending_vec();
+  assign map_ready = held_q & ~release_pending_vec();
 
   function automatic logic [NUM_TAGS-1:0] release_pending_vec();
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
-      release_pending_vec[tag] = release_count[tag] != 0;
+      release_pending_vec[tag] = release_count_q[tag] != 0;
     end
   endfunction
 
@@ -171,30 +171,30 @@ module ugr_sbuf_segs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        reserved_count[tag] <= '0;
-        release_count[tag]  <= '0;
+        reserved_count_q[tag] <= '0;
+        release_count_q[tag]  <= '0;
       end
     end else if (reserve_valid || release_accept || walk_last) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        reserved_count[tag] <= reserved_count[tag] +
+        reserved_count_q[tag] <= reserved_count_q[tag] +
             RSV_COUNT_W'(reserve_valid && reserve.tag == TAG_W'(tag)) -
-            RSV_COUNT_W'(walk_last && walk_tag == TAG_W'(tag));
-        release_count[tag] <= release_count[tag] +
+            RSV_COUNT_W'(walk_last && walk_tag_q == TAG_W'(tag));
+        release_count_q[tag] <= release_count_q[tag] +
             RSV_COUNT_W'(release_accept && release_tag == TAG_W'(tag)) -
-            RSV_COUNT_W'(walk_last && walk_tag == TAG_W'(tag));
+            RSV_COUNT_W'(walk_last && walk_tag_q == TAG_W'(tag));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= '0;
+      held_q <= '0;
     end else if ((fill_step && fill_last) || walk_last) begin
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
-        if (fill_step && fill_last && fill_tag == TAG_W'(tag)) begin
-          held[tag] <= 1'b1;
-        end else if (walk_last && walk_tag == TAG_W'(tag)) begin
-          held[tag] <= 1'b0;
+        if (fill_step && fill_last && fill_tag_q == TAG_W'(tag)) begin
+          held_q[tag] <= 1'b1;
+        end else if (walk_last && walk_tag_q == TAG_W'(tag)) begin
+          held_q[tag] <= 1'b0;
         end
       end
     end
@@ -202,7 +202,7 @@ module ugr_sbuf_segs
 
   always_ff @(posedge clk) begin
     if (fill_start) begin
-      tag_segs[fill_head.tag] <= fill_head.segs;
+      tag_segs_q[fill_head.tag] <= fill_head.segs;
     end
   end
 
@@ -221,43 +221,43 @@ module ugr_sbuf_segs
   );
 
   // A reused tag waits until the map of its previous job has been walked back.
-  assign fill_start = fill_head_valid && !fill_active && !held[fill_head.tag];
+  assign fill_start = fill_head_valid && !fill_active_q && !held_q[fill_head.tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_active <= 1'b0;
+      fill_active_q <= 1'b0;
     end else if (fill_start || (fill_step && fill_last)) begin
-      fill_active <= fill_start;
+      fill_active_q <= fill_start;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fill_start) begin
-      fill_tag  <= fill_head.tag;
-      fill_segs <= fill_head.segs;
+      fill_tag_q  <= fill_head.tag;
+      fill_segs_q <= fill_head.segs;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_index <= '0;
+      fill_index_q <= '0;
     end else if (fill_start || fill_step) begin
-      fill_index <= fill_start ? '0 : fill_index + 1'b1;
+      fill_index_q <= fill_start ? '0 : fill_index_q + 1'b1;
     end
   end
 
-  assign fill_step = fill_active && free_pop_valid;
-  assign fill_last = fill_index == fill_segs - 1'b1;
+  assign fill_step = fill_active_q && free_pop_valid;
+  assign fill_last = fill_index_q == fill_segs_q - 1'b1;
   assign free_pop  = fill_step;
 
   always_comb begin
-    fill_map_next = fill_map;
-    fill_map_next[fill_index] = free_pop_id;
+    fill_map_next = fill_map_q;
+    fill_map_next[fill_index_q] = free_pop_id;
   end
 
   always_ff @(posedge clk) begin
     if (fill_step) begin
-      fill_map <= fill_map_next;
+      fill_map_q <= fill_map_next;
     end
   end
 
@@ -271,7 +271,7 @@ module ugr_sbuf_segs
       .rd_addr(map_a_rd_tag),
       .rd_data(row_data),
       .wr_en  (fill_step),
-      .wr_addr(fill_tag),
+      .wr_addr(fill_tag_q),
       .wr_data(fill_map_next)
   );
 
@@ -284,7 +284,7 @@ module ugr_sbuf_segs
       .rd_addr(map_rd_tag),
       .rd_data(map_rd_data),
       .wr_en  (fill_step),
-      .wr_addr(fill_tag),
+      .wr_addr(fill_tag_q),
       .wr_data(fill_map_next)
   );
 
@@ -297,7 +297,7 @@ module ugr_sbuf_segs
       .rd_addr(soft_map_rd_tag),
       .rd_data(soft_map_rd_data),
       .wr_en  (fill_step),
-      .wr_addr(fill_tag),
+      .wr_addr(fill_tag_q),
       .wr_data(fill_map_next)
   );
 
@@ -336,48 +336,48 @@ module ugr_sbuf_segs
   assign walk_start_tag = release_head;
 
   // walk: wait for the fill and the queued writes, read the row, push one id per cycle
-  assign walk_start = release_head_valid && !walk_active && !walk_load && held[release_head] &&
+  assign walk_start = release_head_valid && !walk_active_q && !walk_load_q && held_q[release_head] &&
       !drain_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_load <= 1'b0;
-    end else if (walk_gnt || walk_load) begin
-      walk_load <= walk_gnt;
+      walk_load_q <= 1'b0;
+    end else if (walk_gnt || walk_load_q) begin
+      walk_load_q <= walk_gnt;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_active <= 1'b0;
-    end else if (walk_load || walk_last) begin
-      walk_active <= walk_load;
+      walk_active_q <= 1'b0;
+    end else if (walk_load_q || walk_last) begin
+      walk_active_q <= walk_load_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (walk_gnt) begin
-      walk_tag  <= release_head;
-      walk_segs <= tag_segs[release_head];
+      walk_tag_q  <= release_head;
+      walk_segs_q <= tag_segs_q[release_head];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (walk_load) begin
-      walk_map <= row_data;
+    if (walk_load_q) begin
+      walk_map_q <= row_data;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_index <= '0;
-    end else if (walk_load || walk_active) begin
-      walk_index <= walk_load ? '0 : walk_index + 1'b1;
+      walk_index_q <= '0;
+    end else if (walk_load_q || walk_active_q) begin
+      walk_index_q <= walk_load_q ? '0 : walk_index_q + 1'b1;
     end
   end
 
-  assign walk_last = walk_active && walk_index == walk_segs - 1'b1;
-  assign free_push = walk_active;
-  assign free_push_id = walk_map[walk_index];
+  assign walk_last = walk_active_q && walk_index_q == walk_segs_q - 1'b1;
+  assign free_push = walk_active_q;
+  assign free_push_id = walk_map_q[walk_index_q];
 
 endmodule

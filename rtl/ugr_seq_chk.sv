@@ -337,22 +337,27 @@ module ugr_seq_chk
   ugr_seq_chk_verdict_expected :
   assert property (verdict_fire |-> verdict_due_q[verify_seq_verdict.tag]);
 
-  // flushes waiting for their markers
-  logic [NUM_CHANS-1:0][3:0] flushes_q;
+  // flushes waiting for their markers, within the three-bit counters of ugr_seq_port
+  localparam int unsigned FLUSH_COUNT_W = 4;
+  localparam int unsigned FLUSH_OWED_MAX = 7;
+
+  logic [NUM_CHANS-1:0][FLUSH_COUNT_W-1:0] flushes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flushes_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CHANS; c++) begin
-        flushes_q[c] <= flushes_q[c] + 4'(flush_now[c]) - 4'(sbuf_seq_flush_done[c]);
+        flushes_q[c] <= flushes_q[c] + FLUSH_COUNT_W'(flush_now[c]) -
+            FLUSH_COUNT_W'(sbuf_seq_flush_done[c]);
       end
     end
   end
 
   for (genvar c = 0; c < NUM_CHANS; c++) begin : g_flush
     ugr_seq_chk_flush_depth :
-    assert property (flushes_q[c] + 4'(flush_now[c]) - 4'(sbuf_seq_flush_done[c]) <= 4'd7);
+    assert property (flushes_q[c] + FLUSH_COUNT_W'(flush_now[c]) -
+        FLUSH_COUNT_W'(sbuf_seq_flush_done[c]) <= FLUSH_COUNT_W'(FLUSH_OWED_MAX));
 
     ugr_seq_chk_flush_marker :
     assert property (sbuf_seq_flush_done[c] |-> flushes_q[c] != '0);
@@ -517,6 +522,7 @@ module ugr_seq_chk
   ugr_seq_chk_abort_no_soft_decode :
   assert property (ms_fire |-> !abort_before_read_q[seq_ms_req.tag]);
 
+  // payload fields that no check compares
   logic unused;
   assign unused = ^{
       seq_sbuf_read,

@@ -321,6 +321,7 @@ module ugr_seq_cpl
   assign seq_verify_stat_valid = stat_valid_q;
   assign seq_verify_stat       = stat_q;
 
+  // a job aborted before admission reports the epoch number alone
   logic unused_epoch_slot;
   assign unused_epoch_slot = ^regs_epoch_active.slot;
 

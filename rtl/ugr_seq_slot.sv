@@ -63,6 +63,7 @@ module ugr_seq_slot
     end
   end
 
+  // the claim names the tag by number, so the one-hot grant is not needed
   logic unused_pick;
   assign unused_pick               = ^pick;
 
