@@ -43,6 +43,7 @@ Assertions and verification
 
 The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs and of the soft
 columns (every field except the LLRs), the five-cycle count and the forwarding of the table request.
+It is armed by ``ugr_chk_arm``.
 
 The ugr_sbuf testbench (``make test-bench-sbuf``) checks the counts against a count of the planes it
 wrote, including an all-ones page that is reported erased. It also checks every soft column against

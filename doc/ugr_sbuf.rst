@@ -21,7 +21,6 @@ ugr_sbuf_port          read table of its channel, packet decode, line slots, rea
 ugr_sbuf_segs          free count, fill and release queues, three copies of the segment map
 ugr_sbuf_freelist      segment free list, packed six ids to a word
 ugr_sbuf_fifo          queue on a 1R1W wrapper with a head register
-ugr_sbuf_req_queue     request queue in flops, one in each read pipeline
 ugr_sbuf_rd            plane read pipeline
 ugr_sbuf_soft_rd       soft column read pipeline
 =====================  ==================================================================
@@ -184,7 +183,7 @@ Plane reads
 =========  ================================================================================
 Stage      Work
 =========  ================================================================================
-queue      two request slots, with ``sbuf_bf_rd_ready`` low when both are full
+queue      ``ugr_fifo`` of two requests, with ``sbuf_bf_rd_ready`` low when it is full
 map        the first pair of a page reads the tag's map row from the decoder copy
 bank       both banks read at the segment's row; stalls while the lane or a soft read has one of them
 data       even line from bank {group, 2(p mod 4)}, odd line from the next bank
@@ -203,7 +202,7 @@ The ugr_ms load reads one column per cycle through a pipeline of the same shape:
 =========  ================================================================================
 Stage      Work
 =========  ================================================================================
-queue      two request slots, with ``sbuf_ms_soft_rd_ready`` low when both are full
+queue      ``ugr_fifo`` of two requests, with ``sbuf_ms_soft_rd_ready`` low when it is full
 map        every column reads the tag's map row from the soft copy
 bank       h line from bank {group, c mod 8} at the segment's row, d word from the slot's
            banks at address c
@@ -242,13 +241,14 @@ Rules for verification
 Assertions
 ----------
 
-The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk``,
-``ugr_sbuf_freelist_chk`` and ``ugr_sbuf_req_queue_chk`` hold the segment count invariant, the slot
+The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk`` and
+``ugr_sbuf_freelist_chk``, with ``ugr_fifo_chk`` on the two request queues, hold the segment count invariant, the slot
 count invariant, the free list id count, the fill and release queue depths, the handshake holds on the
 sense ports and the plane and soft read ports, the reservation limit, the plane ready and slot rules
 above, one write per cycle, one access per bank and cycle in the general and the soft banks, line slot
 overflow and underflow, the order and count of the request queues, one read per tag and responses only
-for requests.
+for requests. Every check is armed by ``ugr_chk_arm``, from the first clock edge with ``rst_n``
+high, except that ``sense_tready`` is also checked low while ``rst_n`` is low.
 
 Verification
 ------------
