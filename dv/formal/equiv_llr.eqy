@@ -16,6 +16,17 @@ hierarchy -top ugr_llr
 blackbox ugr_ram_1r1w$* ugr_ram_sp$*
 hierarchy -top ugr_llr
 proc
+cd ugr_llr
+rename chunk_count_q chunk_count
+rename cols_total_q cols_total
+rename group_count_q group_count
+rename meta_q meta
+rename meta_valid_q meta_valid
+rename ones_total_q ones_total
+rename pair_count_q pair_count
+rename table_pending_q table_pending
+rename table_row_q table_row
+cd
 opt_clean
 memory_map
 opt_clean
@@ -24,7 +35,7 @@ async2sync
 [collect *]
 join *
 
-# The flops carry new names, so their partitions are proved by pdr rather than matched by name.
+# The gate side gives the renamed flops their old names back, so that every flop is matched.
 [strategy pdr]
 use sby
 engine abc pdr

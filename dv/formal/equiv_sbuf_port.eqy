@@ -16,6 +16,37 @@ hierarchy -top ugr_sbuf_port
 blackbox ugr_ram_1r1w$* ugr_ram_sp$*
 hierarchy -top ugr_sbuf_port
 proc
+cd ugr_sbuf_port
+rename event_s1_q event_s1
+rename event_s1_valid_q event_s1_valid
+rename event_s2_q event_s2
+rename event_s2_valid_q event_s2_valid
+rename failed_q failed
+rename fields_last_beat_q fields_last_beat
+rename fields_load_q fields_load
+rename fields_soft_slot_q fields_soft_slot
+rename fields_to_soft_q fields_to_soft
+rename fields_valid_q fields_valid
+rename flushing_q flushing
+rename in_packet_q in_packet
+rename last_strobe_q last_strobe
+rename next_strobe_q next_strobe
+rename outstanding_q outstanding
+rename pkt_bad_q pkt_bad
+rename pkt_beat_q pkt_beat
+rename pkt_end_read_q pkt_end_read
+rename pkt_mode_q pkt_mode
+rename pkt_strobe_q pkt_strobe
+rename pkt_tag_q pkt_tag
+rename rd_ptr_q rd_ptr
+rename row_map_q row_map
+rename row_state_q row_state
+rename slot_count_q slot_count
+rename slot_ctl_q slot_ctl
+rename slot_valid_q slot_valid
+rename tag_gen_q tag_gen
+rename wr_ptr_q wr_ptr
+cd
 opt_clean
 memory_map
 opt_clean
@@ -24,7 +55,7 @@ async2sync
 [collect *]
 join *
 
-# The flops carry new names, so their partitions are proved by pdr rather than matched by name.
+# The gate side gives the renamed flops their old names back, so that every flop is matched.
 [strategy pdr]
 use sby
 engine abc pdr
