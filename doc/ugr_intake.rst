@@ -105,12 +105,13 @@ Checker
 
 ``ugr_intake_chk`` is bound to ``ugr_intake``. It checks at most one acceptance and one admission per
 cycle, ready only with valid, held requests on the ports, a tag allocated only when it is not in
-flight, an admission only of a waiting tag that was not admitted before, frees only of admitted tags
-in flight, abort and admitted bits only on tags in flight, the abort vector against its model in the
-cycle of the command, room and a valid epoch for every reservation, the reservation, live count and admission outputs agreeing, bounded queues and
-acceptance order, the aborted count within its queue, queue heads that are waiting tags whose abort
-bit matches the aborted count, and normal admissions only of a non-aborted head. The checks are
-armed by ``ugr_chk_arm``, so they are off while ``rst_n`` is low and until the first clock edge.
+flight, an admission only of a waiting tag that was not admitted before, frees only of admitted tags in
+flight, abort and admitted bits only on tags in flight, the abort vector against its model in the cycle
+of the command, room and a valid epoch for every reservation, the reservation, live count and admission
+outputs agreeing, bounded queues and acceptance order, the aborted count within its queue, queue heads
+that are waiting tags whose abort bit matches the aborted count, and normal admissions only of a
+non-aborted head. The checks are armed by ``ugr_chk_arm``, so they are off while ``rst_n`` is low and
+until the first clock edge.
 
 Verification
 ------------

@@ -242,13 +242,13 @@ Assertions
 ----------
 
 The bound checkers ``ugr_sbuf_chk``, ``ugr_sbuf_port_chk``, ``ugr_sbuf_segs_chk`` and
-``ugr_sbuf_freelist_chk``, with ``ugr_fifo_chk`` on the two request queues, hold the segment count invariant, the slot
-count invariant, the free list id count, the fill and release queue depths, the handshake holds on the
-sense ports and the plane and soft read ports, the reservation limit, the plane ready and slot rules
-above, one write per cycle, one access per bank and cycle in the general and the soft banks, line slot
-overflow and underflow, the order and count of the request queues, one read per tag and responses only
-for requests. Every check is armed by ``ugr_chk_arm``, from the first clock edge with ``rst_n``
-high, except that ``sense_tready`` is also checked low while ``rst_n`` is low.
+``ugr_sbuf_freelist_chk``, with ``ugr_fifo_chk`` on the two request queues, hold the segment count
+invariant, the slot count invariant, the free list id count, the fill and release queue depths, the
+handshake holds on the sense ports and the plane and soft read ports, the reservation limit, the plane
+ready and slot rules above, one write per cycle, one access per bank and cycle in the general and the
+soft banks, line slot overflow and underflow, the order and count of the request queues, one read per
+tag and responses only for requests. Every check is armed by ``ugr_chk_arm``, from the first clock edge
+with ``rst_n`` high, except that ``sense_tready`` is also checked low while ``rst_n`` is low.
 
 Verification
 ------------
