@@ -122,6 +122,15 @@ module ugr_ms_chk
       (!ms_seq_result.aborted || (ms_seq_result.iterations == '0 &&
                                   ms_seq_result.corrected_bits == '0)));
 
+  // a commit refuses a limit of 0, so a decode runs 1 to 63 iterations
+  a_limit_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire |-> code_slot_cfg[seq_ms_req.slot].ms_iter_limit != '0);
+
+  a_result_iterations :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ms_seq_result_valid && !ms_seq_result.aborted |-> ms_seq_result.iterations != '0);
+
   // a drain is owed exactly when a converged result was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

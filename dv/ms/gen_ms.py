@@ -24,8 +24,9 @@ SOFT_SLOTS = const("SOFT_SLOTS")
 NO_ABORT = 0xFFFF
 
 # phases of the bench, in order
-PHASE_DIRECTED, PHASE_RANDOM, PHASE_ROWS, PHASE_HAZARD, PHASE_RATE, PHASE_RESET = range(6)
+PHASE_DIRECTED, PHASE_RANDOM, PHASE_ROWS, PHASE_HAZARD, PHASE_RATE, PHASE_RESET, PHASE_LIMIT = range(7)
 RATE_JOBS = 8
+LIMITS = (1, 62, 63)
 
 
 def load_code(rows, rng):
@@ -177,17 +178,24 @@ def main():
     chain = config("chained layers", "chain", "compile", 1, 6, True)
     reverse = config("reverse order", 16, "reverse", 1, 10, False)
     uneven = config("uneven layers", "uneven", "compile", 1, 8, False)
+    limit_cfgs = [config(f"limit {limit}{' fixed' if fixed else ''}", 16, "compile", 1, limit, fixed)
+                  for limit in LIMITS for fixed in (False, True)]
     for item in configs:
         assert not item["settings"].errors()
 
+    # configs of one code and order share a list
     lists = []
+    placed = {}
     with open(out / "configs.txt", "w") as table:
         table.write(f"{len(configs):x}\n")
         for index, item in enumerate(configs):
             matrix = matrices[item["key"]]
             entries = layer_list(matrix, item["order"])
-            item["base"] = len(lists)
-            lists.extend(entries)
+            place = (item["key"], item["order"])
+            if place not in placed:
+                placed[place] = len(lists)
+                lists.extend(entries)
+            item["base"] = placed[place]
             settings = item["settings"]
             table.write(" ".join(f"{v:x}" for v in (
                 index, matrix.rows, matrix.cols, len(entries), item["base"], settings.offset,
@@ -252,6 +260,11 @@ def main():
     for _ in range(3):
         add(PHASE_RESET, early, 0.45)
 
+    # every limit in both modes, on a codeword that converges and on one that cannot
+    for cfg in limit_cfgs:
+        add(PHASE_LIMIT, cfg, 0.40)
+        add(PHASE_LIMIT, cfg, 1.2)
+
     # expected results, one model call per config
     results = [None] * len(jobs)
     for cfg, item in enumerate(configs):
@@ -274,6 +287,13 @@ def main():
     assert results[converging].converged and not results[converging].aborted
     assert results[fixed_converging].aborted
     assert results[saturating].converged
+
+    # the bench must see decodes that run the whole limit in both modes
+    for cfg in limit_cfgs:
+        limit = configs[cfg]["settings"].iter_limit
+        picked = [results[j] for j, job in enumerate(jobs) if job["cfg"] == cfg]
+        if not any(r.iterations == limit and not r.converged for r in picked):
+            sys.exit(f"gen_ms: no unconverged decode at limit {limit} in config {cfg}")
 
     with open(out / "jobs.txt", "w") as table, open(out / "llr.hex", "w") as llr_file, \
             open(out / "hard.hex", "w") as hard_file, open(out / "words.hex", "w") as words_file:

@@ -17,6 +17,8 @@ module tb_ms;
   localparam int unsigned PHASE_HAZARD = 3;
   localparam int unsigned PHASE_RATE = 4;
   localparam int unsigned PHASE_RESET = 5;
+  localparam int unsigned PHASE_LIMIT = 6;
+  localparam int unsigned CONFIGS_MAX = 16;
 
   typedef struct {
     int unsigned index;
@@ -74,7 +76,7 @@ module tb_ms;
   int unsigned tag_job[NUM_TAGS];
   longint unsigned result_cycle[JOBS_MAX];
   line_t drain_cols[COLS_MAX];
-  int slot_of_config[16];
+  int slot_of_config[CONFIGS_MAX];
   int unsigned next_victim;
   logic req_taken;
   logic result_ready_always;
@@ -321,7 +323,7 @@ module tb_ms;
       return;
     end
     wait_all();
-    for (int c = 0; c < 16; c++) begin
+    for (int c = 0; c < CONFIGS_MAX; c++) begin
       if (slot_of_config[c] == int'(next_victim)) slot_of_config[c] = -1;
     end
     slot = next_victim;
@@ -395,7 +397,7 @@ module tb_ms;
     read_jobs();
     u_code.load(dir);
     u_soft.load(dir);
-    for (int c = 0; c < 16; c++) slot_of_config[c] = -1;
+    for (int c = 0; c < CONFIGS_MAX; c++) slot_of_config[c] = -1;
     next_victim = 0;
     result_ready_always = 1'b0;
     verify_ready_always = 1'b0;
@@ -424,6 +426,10 @@ module tb_ms;
     $display("tb_ms: random jobs done at cycle %0d", cycle);
     run_phase(PHASE_ROWS, 1'b0);
     $display("tb_ms: row counts done at cycle %0d", cycle);
+
+    // limits of 1, 62 and 63 in both modes
+    run_phase(PHASE_LIMIT, 1'b1);
+    $display("tb_ms: iteration limits done at cycle %0d", cycle);
 
     // every hazard config must have waited for writes in flight
     for (int j = 0; j < job_count; j++) begin
