@@ -6,5 +6,6 @@ rtl/ugr_bf_buf.sv
 rtl/ugr_bf_load.sv
 rtl/ugr_bf_dec.sv
 rtl/ugr_drain_fifo.sv
+rtl/ugr_drain.sv
 rtl/ugr_bf_drain.sv
 rtl/ugr_bf.sv

@@ -1,2 +1,3 @@
 rtl/ugr_pkg.sv
+rtl/ugr_fifo.sv
 rtl/ugr_drain_fifo.sv

@@ -25,7 +25,6 @@ module ugr_drain_fifo
 );
 
   localparam int unsigned FIFO_DEPTH = 2;
-  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
@@ -36,17 +35,16 @@ module ugr_drain_fifo
   } entry_t;
 
   entry_t push_entry;
-  entry_t [FIFO_DEPTH-1:0] fifo_q;
-  logic [FIFO_PTR_W-1:0] head_q;
-  logic [FIFO_PTR_W-1:0] tail_q;
-  logic [FIFO_COUNT_W-1:0] count_q;
+  entry_t head_entry;
+  logic head_valid;
+  logic [FIFO_COUNT_W-1:0] count;
   logic pop;
   logic [FIFO_COUNT_W:0] reserved;
 
   assign pop = fifo_verify_dec_valid && verify_fifo_dec_ready;
 
   // room means a read issued now still has an entry when it lands
-  assign reserved = (FIFO_COUNT_W + 1)'(count_q) + (FIFO_COUNT_W + 1)'(drain_fifo_push_valid) -
+  assign reserved = (FIFO_COUNT_W + 1)'(count) + (FIFO_COUNT_W + 1)'(drain_fifo_push_valid) -
       (FIFO_COUNT_W + 1)'(pop);
   assign fifo_drain_room = (reserved < (FIFO_COUNT_W + 1)'(FIFO_DEPTH));
 
@@ -57,40 +55,33 @@ module ugr_drain_fifo
     push_entry.data = drain_fifo_push_data;
   end
 
-  always_ff @(posedge clk) begin
-    if (drain_fifo_push_valid) begin
-      fifo_q[tail_q] <= push_entry;
-    end
-  end
+  ugr_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (drain_fifo_push_valid),
+      .push_data (push_entry),
+      .head_valid(head_valid),
+      .head_data (head_entry),
+      .pop       (pop),
+      .count     (count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else if (drain_fifo_push_valid || pop) begin
-      if (drain_fifo_push_valid) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (pop) begin
-        head_q <= head_q + 1'b1;
-      end
-      count_q <= count_q + FIFO_COUNT_W'(drain_fifo_push_valid) - FIFO_COUNT_W'(pop);
-    end
-  end
-
-  assign fifo_drain_done_valid = pop && fifo_q[head_q].last;
+  assign fifo_drain_done_valid = pop && head_entry.last;
 
   // head entry under the codeword fields
-  assign fifo_verify_dec_valid = (count_q != '0);
+  assign fifo_verify_dec_valid = head_valid;
   always_comb begin
     fifo_verify_dec.tag = drain_fifo_tag;
     fifo_verify_dec.slot = drain_fifo_slot;
     fifo_verify_dec.age = drain_fifo_age;
-    fifo_verify_dec.pair = fifo_q[head_q].pair;
-    fifo_verify_dec.cols_valid = fifo_q[head_q].cols_valid;
-    fifo_verify_dec.last = fifo_q[head_q].last;
-    fifo_verify_dec.data = fifo_q[head_q].data;
+    fifo_verify_dec.pair = head_entry.pair;
+    fifo_verify_dec.cols_valid = head_entry.cols_valid;
+    fifo_verify_dec.last = head_entry.last;
+    fifo_verify_dec.data = head_entry.data;
   end
 
 endmodule

@@ -10,5 +10,6 @@ rtl/ugr_ms_qfifo.sv
 rtl/ugr_ms_phase2.sv
 rtl/ugr_ms_dec.sv
 rtl/ugr_drain_fifo.sv
+rtl/ugr_drain.sv
 rtl/ugr_ms_drain.sv
 rtl/ugr_ms.sv

@@ -1,3 +1,4 @@
+-f rtl/ugr_ram_chk.f
 rtl/ugr_drain_fifo_chk.sv
 rtl/ugr_ms_chk.sv
 rtl/ugr_ms_issue_chk.sv

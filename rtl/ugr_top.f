@@ -49,6 +49,7 @@ rtl/ugr_bf_buf.sv
 rtl/ugr_bf_load.sv
 rtl/ugr_bf_dec.sv
 rtl/ugr_drain_fifo.sv
+rtl/ugr_drain.sv
 rtl/ugr_bf_drain.sv
 rtl/ugr_bf.sv
 rtl/ugr_ms_post.sv
