@@ -88,10 +88,8 @@ module ugr_bf
   logic load_clean;
 
   // codewords waiting for an engine, in load order
-  buf_t [BF_BUFFERS-1:0] wait_fifo_q;
-  buf_t wait_head_q;
-  buf_t wait_tail_q;
-  logic [WAIT_COUNT_W-1:0] wait_count_q;
+  logic wait_valid;
+  logic [WAIT_COUNT_W-1:0] wait_count;
   logic wait_push;
   logic wait_pop;
   buf_t wait_buf;
@@ -189,17 +187,15 @@ module ugr_bf
 
   // erased and clean pages skip the decode engines
   assign load_erased = buf_job_q[load_buf_q].erase_check && load_done_erased;
-  assign load_clean = !load_erased && (load_done_weight == '0);
-  assign wait_push = load_done_valid && !load_erased && !load_clean;
+  assign load_clean  = !load_erased && (load_done_weight == '0);
+  assign wait_push   = load_done_valid && !load_erased && !load_clean;
 
   // engine dispatch: the oldest loaded codeword goes to the first idle engine
-  assign wait_buf = wait_fifo_q[wait_head_q];
-
   always_comb begin
     dec_start = '0;
     dec_start_engine = '0;
     for (int unsigned e = BF_ENGINES; e > 0; e--) begin
-      if (dec_idle[e-1] && (wait_count_q != '0)) begin
+      if (dec_idle[e-1] && wait_valid) begin
         dec_start = '0;
         dec_start[e-1] = 1'b1;
         dec_start_engine = engine_t'(e - 1);
@@ -209,27 +205,20 @@ module ugr_bf
 
   assign wait_pop = (dec_start != '0);
 
-  always_ff @(posedge clk) begin
-    if (wait_push) begin
-      wait_fifo_q[wait_tail_q] <= load_buf_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_head_q  <= '0;
-      wait_tail_q  <= '0;
-      wait_count_q <= '0;
-    end else if (wait_push || wait_pop) begin
-      if (wait_push) begin
-        wait_tail_q <= wait_tail_q + 1'b1;
-      end
-      if (wait_pop) begin
-        wait_head_q <= wait_head_q + 1'b1;
-      end
-      wait_count_q <= wait_count_q + WAIT_COUNT_W'(wait_push) - WAIT_COUNT_W'(wait_pop);
-    end
-  end
+  ugr_fifo #(
+      .WIDTH($bits(buf_t)),
+      .DEPTH(BF_BUFFERS)
+  ) u_wait_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (wait_push),
+      .push_data (load_buf_q),
+      .head_valid(wait_valid),
+      .head_data (wait_buf),
+      .pop       (wait_pop),
+      .count     (wait_count)
+  );
 
   for (genvar e = 0; e < BF_ENGINES; e++) begin : g_engine
     always_ff @(posedge clk or negedge rst_n) begin

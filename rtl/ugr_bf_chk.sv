@@ -35,13 +35,26 @@ module ugr_bf_chk
     input logic       [          BF_ENGINES-1:0]                         dec_idle,
     input logic       [          BF_ENGINES-1:0][             BUF_W-1:0] drain_buf_q,
     input logic       [          BF_ENGINES-1:0]                         drain_idle,
-    input logic       [$clog2(BF_BUFFERS+1)-1:0]                         wait_count_q,
+    input logic       [$clog2(BF_BUFFERS+1)-1:0]                         wait_count,
     input logic                                                          wait_push,
     input logic                                                          wait_pop
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   // longest decode: every pass at the largest code plus the syndrome fetch and flush
-  localparam int unsigned DEC_BUSY_MAX = ((1 << BF_ITER_W) - 1) * PAIRS_MAX + 64;
+  localparam int unsigned DEC_OVERHEAD_MAX = 64;
+  localparam int unsigned DEC_BUSY_MAX = ((1 << BF_ITER_W) - 1) * PAIRS_MAX + DEC_OVERHEAD_MAX;
   localparam int unsigned BUSY_W = $clog2(DEC_BUSY_MAX + 2);
 
   logic req_fire;
@@ -60,28 +73,24 @@ module ugr_bf_chk
   assign dec_fire   = bf_verify_dec_valid & verify_bf_dec_ready;
 
   // handshakes
-  a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_bf_req_valid && !bf_seq_req_ready |=> seq_bf_req_valid && $stable(
+  ugr_bf_req_stable :
+  assert property (seq_bf_req_valid && !bf_seq_req_ready |=> seq_bf_req_valid && $stable(
       seq_bf_req
   ));
 
-  a_result_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bf_seq_result_valid && !seq_bf_result_ready |=> bf_seq_result_valid && $stable(
+  ugr_bf_result_stable :
+  assert property (bf_seq_result_valid && !seq_bf_result_ready |=> bf_seq_result_valid && $stable(
       bf_seq_result
   ));
 
-  a_sbuf_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bf_sbuf_rd_valid && !sbuf_bf_rd_ready |=> bf_sbuf_rd_valid && $stable(
+  ugr_bf_sbuf_stable :
+  assert property (bf_sbuf_rd_valid && !sbuf_bf_rd_ready |=> bf_sbuf_rd_valid && $stable(
       bf_sbuf_rd_req
   ));
 
   for (genvar s = 0; s < BF_ENGINES; s++) begin : g_stream
-    a_drain_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bf_verify_dec_valid[s] && !verify_bf_dec_ready[s]
+    ugr_bf_drain_stable :
+    assert property (bf_verify_dec_valid[s] && !verify_bf_dec_ready[s]
       |=> bf_verify_dec_valid[s] && $stable(
         bf_verify_dec[s]
     ));
@@ -95,27 +104,22 @@ module ugr_bf_chk
       end
     end
 
-    a_drain_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bf_verify_dec_valid[s] |-> bf_verify_dec[s].pair == drain_pair_q[s]);
+    ugr_bf_drain_order :
+    assert property (bf_verify_dec_valid[s] |-> bf_verify_dec[s].pair == drain_pair_q[s]);
 
-    a_drain_last :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bf_verify_dec_valid[s] |-> bf_verify_dec[s].last ==
+    ugr_bf_drain_last :
+    assert property (bf_verify_dec_valid[s] |-> bf_verify_dec[s].last ==
         (bf_verify_dec[s].pair == pair_t'((code_slot_cfg[bf_verify_dec[s].slot].cols - 1'b1) >> 1)));
 
-    a_drain_converged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bf_verify_dec_valid[s] |-> drain_ok_q[bf_verify_dec[s].tag]);
+    ugr_bf_drain_converged :
+    assert property (bf_verify_dec_valid[s] |-> drain_ok_q[bf_verify_dec[s].tag]);
 
-    a_drain_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !drain_idle[s] |-> buf_state_q[drain_buf_q[s]] == BUF_DRAIN &&
+    ugr_bf_drain_owner :
+    assert property (!drain_idle[s] |-> buf_state_q[drain_buf_q[s]] == BUF_DRAIN &&
         buf_stream_q[drain_buf_q[s]] == s);
 
-    a_drain_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bf_verify_dec_valid[s] |-> bf_verify_dec[s].tag == buf_job_q[drain_buf_q[s]].tag);
+    ugr_bf_drain_tag :
+    assert property (bf_verify_dec_valid[s] |-> bf_verify_dec[s].tag == buf_job_q[drain_buf_q[s]].tag);
   end
 
   // one result per request
@@ -132,16 +136,14 @@ module ugr_bf_chk
     end
   end
 
-  a_req_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) req_fire |-> !tag_busy_q[seq_bf_req.tag]);
+  ugr_bf_req_tag_free :
+  assert property (req_fire |-> !tag_busy_q[seq_bf_req.tag]);
 
-  a_result_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bf_seq_result_valid |-> tag_busy_q[bf_seq_result.tag]);
+  ugr_bf_result_tag_busy :
+  assert property (bf_seq_result_valid |-> tag_busy_q[bf_seq_result.tag]);
 
-  a_result_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bf_seq_result_valid |-> !(bf_seq_result.converged && bf_seq_result.aborted) &&
+  ugr_bf_result_fields :
+  assert property (bf_seq_result_valid |-> !(bf_seq_result.converged && bf_seq_result.aborted) &&
       !(bf_seq_result.converged && bf_seq_result.erased) &&
       (!bf_seq_result.clean || (bf_seq_result.converged && bf_seq_result.iterations == '0)));
 
@@ -163,9 +165,8 @@ module ugr_bf_chk
 
   // buffer ownership
   for (genvar e = 0; e < BF_ENGINES; e++) begin : g_engine
-    a_engine_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !dec_idle[e] |-> buf_state_q[dec_buf_q[e]] == BUF_DEC && buf_engine_q[dec_buf_q[e]] == e);
+    ugr_bf_engine_owner :
+    assert property (!dec_idle[e] |-> buf_state_q[dec_buf_q[e]] == BUF_DEC && buf_engine_q[dec_buf_q[e]] == e);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -175,28 +176,24 @@ module ugr_bf_chk
       end
     end
 
-    a_engine_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_busy_q[e] <= BUSY_W'(DEC_BUSY_MAX));
+    ugr_bf_engine_bound :
+    assert property (dec_busy_q[e] <= BUSY_W'(DEC_BUSY_MAX));
   end
 
   for (genvar b = 0; b < BF_BUFFERS; b++) begin : g_buf
-    a_buf_decoding :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      buf_state_q[b] == BUF_DEC |-> !dec_idle[buf_engine_q[b]] && dec_buf_q[buf_engine_q[b]] == b);
+    ugr_bf_buf_decoding :
+    assert property (buf_state_q[b] == BUF_DEC |-> !dec_idle[buf_engine_q[b]] && dec_buf_q[buf_engine_q[b]] == b);
 
-    a_buf_draining :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      buf_state_q[b] == BUF_DRAIN |-> !drain_idle[buf_stream_q[b]] &&
+    ugr_bf_buf_draining :
+    assert property (buf_state_q[b] == BUF_DRAIN |-> !drain_idle[buf_stream_q[b]] &&
         drain_buf_q[buf_stream_q[b]] == b);
 
-    a_buf_loading :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      buf_state_q[b] == BUF_LOAD |-> load_buf_q == b);
+    ugr_bf_buf_loading :
+    assert property (buf_state_q[b] == BUF_LOAD |-> load_buf_q == b);
   end
 
-  a_load_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !load_idle |-> buf_state_q[load_buf_q] == BUF_LOAD);
+  ugr_bf_load_owner :
+  assert property (!load_idle |-> buf_state_q[load_buf_q] == BUF_LOAD);
 
   // plane pairs arrive in order for the job being loaded
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,25 +204,22 @@ module ugr_bf_chk
     end
   end
 
-  a_pair_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr_bf_pair_valid |-> !load_idle && llr_bf_pair.tag == buf_job_q[load_buf_q].tag &&
+  ugr_bf_pair_expected :
+  assert property (llr_bf_pair_valid |-> !load_idle && llr_bf_pair.tag == buf_job_q[load_buf_q].tag &&
       llr_bf_pair.pair == arrive_pair_q && llr_bf_pair.first == (llr_bf_pair.pair == '0));
 
-  a_count_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr_bf_count_valid |-> !load_idle && llr_bf_count.tag == buf_job_q[load_buf_q].tag);
+  ugr_bf_count_expected :
+  assert property (llr_bf_count_valid |-> !load_idle && llr_bf_count.tag == buf_job_q[load_buf_q].tag);
 
   // wait fifo
-  a_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_count_q) <= BF_BUFFERS);
+  ugr_bf_wait_bound :
+  assert property (32'(wait_count) <= BF_BUFFERS);
 
-  a_wait_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wait_push && !wait_pop |-> 32'(wait_count_q) < BF_BUFFERS);
+  ugr_bf_wait_room :
+  assert property (wait_push && !wait_pop |-> 32'(wait_count) < BF_BUFFERS);
 
-  a_wait_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_pop |-> wait_count_q != '0);
+  ugr_bf_wait_underflow :
+  assert property (wait_pop |-> wait_count != '0);
 
 endmodule
 

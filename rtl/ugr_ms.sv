@@ -95,10 +95,10 @@ module ugr_ms
   // results and drains
   logic res_fire;
   logic res_drains;
-  set_t [MS_SETS-1:0] queue_q;
-  set_t queue_head_q;
-  set_t queue_tail_q;
-  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic queue_push;
+  logic queue_valid;
+  set_t queue_head;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
   logic drain_idle;
   logic drain_start;
   logic drain_done;
@@ -211,30 +211,29 @@ module ugr_ms
   end
 
   // drains in result order
-  assign drain_start = drain_idle && (queue_count_q != '0);
+  assign queue_push  = res_fire && res_drains;
+  assign drain_start = drain_idle && queue_valid;
 
-  always_ff @(posedge clk) begin
-    if (res_fire && res_drains) begin
-      queue_q[queue_tail_q] <= res_ptr_q;
-    end
-  end
+  ugr_fifo #(
+      .WIDTH($bits(set_t)),
+      .DEPTH(MS_SETS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (queue_push),
+      .push_data (res_ptr_q),
+      .head_valid(queue_valid),
+      .head_data (queue_head),
+      .pop       (drain_start),
+      .count     (queue_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head_q  <= '0;
-      queue_tail_q  <= '0;
-      queue_count_q <= '0;
-      drain_set_q   <= '0;
-    end else if ((res_fire && res_drains) || drain_start) begin
-      if (res_fire && res_drains) begin
-        queue_tail_q <= queue_tail_q + 1'b1;
-      end
-      if (drain_start) begin
-        queue_head_q <= queue_head_q + 1'b1;
-        drain_set_q  <= queue_q[queue_head_q];
-      end
-      queue_count_q <= queue_count_q + QUEUE_COUNT_W'(res_fire && res_drains) -
-          QUEUE_COUNT_W'(drain_start);
+      drain_set_q <= '0;
+    end else if (drain_start) begin
+      drain_set_q <= queue_head;
     end
   end
 
@@ -242,10 +241,10 @@ module ugr_ms
       .clk                      (clk),
       .rst_n                    (rst_n),
       .pool_drain_start_valid   (drain_start),
-      .pool_drain_start_tag     (set_job_q[queue_q[queue_head_q]].tag),
-      .pool_drain_start_slot    (set_job_q[queue_q[queue_head_q]].slot),
-      .pool_drain_start_age     (set_job_q[queue_q[queue_head_q]].age),
-      .pool_drain_start_cols    (code_slot_cfg[set_job_q[queue_q[queue_head_q]].slot].cols),
+      .pool_drain_start_tag     (set_job_q[queue_head].tag),
+      .pool_drain_start_slot    (set_job_q[queue_head].slot),
+      .pool_drain_start_age     (set_job_q[queue_head].age),
+      .pool_drain_start_cols    (code_slot_cfg[set_job_q[queue_head].slot].cols),
       .drain_pool_idle          (drain_idle),
       .drain_pool_done_valid    (drain_done),
       .drain_post_rd_en         (drain_rd_en),
@@ -294,7 +293,7 @@ module ugr_ms
           end
         end
         SET_WAIT: begin
-          if (drain_start && (queue_q[queue_head_q] == set_t'(s))) begin
+          if (drain_start && (queue_head == set_t'(s))) begin
             set_step[s] = 1'b1;
             set_state_d[s] = SET_DRAIN;
           end

@@ -32,10 +32,22 @@ module ugr_ms_chk
     input logic                               load_idle,
     input logic                               dec_idle,
     input logic                               drain_idle,
-    input logic       [$clog2(MS_SETS+1)-1:0] queue_count_q,
+    input logic       [$clog2(MS_SETS+1)-1:0] queue_count,
     input logic                               res_drains,
     input logic                               drain_start
 );
+
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
 
   logic res_fire;
   logic dec_fire;
@@ -49,27 +61,23 @@ module ugr_ms_chk
   assign dec_fire = ms_verify_dec_valid && verify_ms_dec_ready;
 
   // handshakes
-  a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_ms_req_valid && !ms_seq_req_ready |=> seq_ms_req_valid && $stable(
+  ugr_ms_req_stable :
+  assert property (seq_ms_req_valid && !ms_seq_req_ready |=> seq_ms_req_valid && $stable(
       seq_ms_req
   ));
 
-  a_result_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_seq_result_valid && !seq_ms_result_ready |=> ms_seq_result_valid && $stable(
+  ugr_ms_result_stable :
+  assert property (ms_seq_result_valid && !seq_ms_result_ready |=> ms_seq_result_valid && $stable(
       ms_seq_result
   ));
 
-  a_soft_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_sbuf_soft_rd_valid && !sbuf_ms_soft_rd_ready |=> ms_sbuf_soft_rd_valid && $stable(
+  ugr_ms_soft_stable :
+  assert property (ms_sbuf_soft_rd_valid && !sbuf_ms_soft_rd_ready |=> ms_sbuf_soft_rd_valid && $stable(
       ms_sbuf_soft_rd_req
   ));
 
-  a_drain_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_verify_dec_valid && !verify_ms_dec_ready |=> ms_verify_dec_valid && $stable(
+  ugr_ms_drain_stable :
+  assert property (ms_verify_dec_valid && !verify_ms_dec_ready |=> ms_verify_dec_valid && $stable(
       ms_verify_dec
   ));
 
@@ -84,8 +92,8 @@ module ugr_ms_chk
     end
   end
 
-  a_open_sets :
-  assert property (@(posedge clk) disable iff (!rst_n) open_q <= ($clog2(
+  ugr_ms_open_sets :
+  assert property (open_q <= ($clog2(
       MS_SETS + 1
   ))'(MS_SETS) && (!ms_seq_result_valid || open_q != '0));
 
@@ -98,38 +106,32 @@ module ugr_ms_chk
     end
   end
 
-  a_col_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr_ms_col_valid |-> llr_ms_col.col == col_next_q && !$isunknown(
+  ugr_ms_col_order :
+  assert property (llr_ms_col_valid |-> llr_ms_col.col == col_next_q && !$isunknown(
       llr_ms_col
   ) &&
       llr_ms_col.last == (llr_ms_col.col == code_slot_cfg[set_job_q[load_set_q].slot].cols - 1'b1));
 
-  a_col_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    llr_ms_col_valid |-> !load_idle && set_state_q[load_set_q] == SET_LOAD &&
+  ugr_ms_col_expected :
+  assert property (llr_ms_col_valid |-> !load_idle && set_state_q[load_set_q] == SET_LOAD &&
       llr_ms_col.tag == set_job_q[load_set_q].tag);
 
-  a_table_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_llr_table_valid |-> !ms_sbuf_soft_rd_valid);
+  ugr_ms_table_idle :
+  assert property (ms_llr_table_valid |-> !ms_sbuf_soft_rd_valid);
 
   // result fields
-  a_result_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_seq_result_valid |-> !(ms_seq_result.converged && ms_seq_result.aborted) &&
+  ugr_ms_result_fields :
+  assert property (ms_seq_result_valid |-> !(ms_seq_result.converged && ms_seq_result.aborted) &&
       !ms_seq_result.clean && !ms_seq_result.erased &&
       (!ms_seq_result.aborted || (ms_seq_result.iterations == '0 &&
                                   ms_seq_result.corrected_bits == '0)));
 
   // a commit refuses a limit of 0, so a decode runs 1 to 63 iterations
-  a_limit_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    req_fire |-> code_slot_cfg[seq_ms_req.slot].ms_iter_limit != '0);
+  ugr_ms_limit_nonzero :
+  assert property (req_fire |-> code_slot_cfg[seq_ms_req.slot].ms_iter_limit != '0);
 
-  a_result_iterations :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_seq_result_valid && !ms_seq_result.aborted |-> ms_seq_result.iterations != '0);
+  ugr_ms_result_iterations :
+  assert property (ms_seq_result_valid && !ms_seq_result.aborted |-> ms_seq_result.iterations != '0);
 
   // a drain is owed exactly when a converged result was taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -153,42 +155,35 @@ module ugr_ms_chk
     end
   end
 
-  a_drain_converged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_verify_dec_valid |-> drain_ok_q[ms_verify_dec.tag]);
+  ugr_ms_drain_converged :
+  assert property (ms_verify_dec_valid |-> drain_ok_q[ms_verify_dec.tag]);
 
-  a_drain_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_verify_dec_valid |-> ms_verify_dec.pair == drain_pair_q);
+  ugr_ms_drain_order :
+  assert property (ms_verify_dec_valid |-> ms_verify_dec.pair == drain_pair_q);
 
-  a_drain_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ms_verify_dec_valid |-> ms_verify_dec.last ==
+  ugr_ms_drain_last :
+  assert property (ms_verify_dec_valid |-> ms_verify_dec.last ==
       (ms_verify_dec.pair == pair_t'((code_slot_cfg[ms_verify_dec.slot].cols - 1'b1) >> 1)));
 
   // set ownership
-  a_dec_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !dec_idle |-> set_state_q[dec_set_q] == SET_DEC);
+  ugr_ms_dec_owner :
+  assert property (!dec_idle |-> set_state_q[dec_set_q] == SET_DEC);
 
-  a_drain_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !drain_idle |-> set_state_q[drain_set_q] == SET_DRAIN);
+  ugr_ms_drain_owner :
+  assert property (!drain_idle |-> set_state_q[drain_set_q] == SET_DRAIN);
 
-  a_load_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !load_idle |-> set_state_q[load_set_q] == SET_LOAD);
+  ugr_ms_load_owner :
+  assert property (!load_idle |-> set_state_q[load_set_q] == SET_LOAD);
 
   // drain queue
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) <= MS_SETS);
+  ugr_ms_queue_bound :
+  assert property (32'(queue_count) <= MS_SETS);
 
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    res_fire && res_drains && !drain_start |-> 32'(queue_count_q) < MS_SETS);
+  ugr_ms_queue_room :
+  assert property (res_fire && res_drains && !drain_start |-> 32'(queue_count) < MS_SETS);
 
-  a_queue_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_start |-> queue_count_q != '0);
+  ugr_ms_queue_underflow :
+  assert property (drain_start |-> queue_count != '0);
 
 endmodule
 

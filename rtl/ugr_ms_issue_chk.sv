@@ -21,35 +21,43 @@ module ugr_ms_issue_chk
     input logic        [               1:0][COL_W-1:0] phase2_issue_clear_col
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   // the scoreboard: an issued column has no write in flight, and every write was pending
   for (genvar h = 0; h < 2; h++) begin : g_half
-    a_issue_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      fire && picked_circ[h].valid |-> !pending_q[picked_circ[h].col]);
+    ugr_ms_issue_issue_clear :
+    assert property (fire && picked_circ[h].valid |-> !pending_q[picked_circ[h].col]);
 
-    a_write_pending :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      phase2_issue_clear_en[h] |-> pending_q[phase2_issue_clear_col[h]]);
+    ugr_ms_issue_write_pending :
+    assert property (phase2_issue_clear_en[h] |-> pending_q[phase2_issue_clear_col[h]]);
 
-    a_list_parity :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      arrive && arrival_circ[h].valid |->
+    ugr_ms_issue_list_parity :
+    assert property (arrive && arrival_circ[h].valid |->
         arrival_circ[h].col[0] == 1'(h) && 32'(arrival_circ[h].col) < COLS_MAX);
   end
 
   // the window issues only entries of the layer at its front
-  a_pick_front :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> running && front[pick]);
+  ugr_ms_issue_pick_front :
+  assert property (fire |-> running && front[pick]);
 
-  a_first_at_head :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && picked_layer_first |-> pick == '0);
+  ugr_ms_issue_first_at_head :
+  assert property (fire && picked_layer_first |-> pick == '0);
 
-  a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= WINDOW_COUNT_W'(WINDOW));
+  ugr_ms_issue_window_bound :
+  assert property (count_q <= WINDOW_COUNT_W'(WINDOW));
 
-  a_list_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arrive |-> (arrival_circ[0].valid || arrival_circ[1].valid) && arrival_row < rows_q);
+  ugr_ms_issue_list_entry :
+  assert property (arrive |-> (arrival_circ[0].valid || arrival_circ[1].valid) && arrival_row < rows_q);
 
 endmodule
 

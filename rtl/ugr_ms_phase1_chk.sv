@@ -11,6 +11,18 @@ module ugr_ms_phase1_chk
     input check_word_t                             phase1_summary
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   int   message_max;
   logic message_over;
   logic minima_swapped;
@@ -28,8 +40,8 @@ module ugr_ms_phase1_chk
     end
   end
 
-  a_message_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s3 |-> !message_over);
+  ugr_ms_phase1_message_cap :
+  assert property (valid_s3 |-> !message_over);
 
   // every summary keeps min1 at or below min2
   always_comb begin
@@ -39,8 +51,8 @@ module ugr_ms_phase1_chk
     end
   end
 
-  a_summary_order :
-  assert property (@(posedge clk) disable iff (!rst_n) phase1_summary_valid |-> !minima_swapped);
+  ugr_ms_phase1_summary_order :
+  assert property (phase1_summary_valid |-> !minima_swapped);
 
 endmodule
 

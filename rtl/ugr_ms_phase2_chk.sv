@@ -15,19 +15,28 @@ module ugr_ms_phase2_chk
     input logic                               q_head_valid
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   logic [MS_ITER_W-1:0] verdict_next_q;
 
   // a summary always has room, and phase 2 never runs ahead of its summary
-  a_summary_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phase1_summary_valid && !dec_phase2_flush |->
-      summary_count_q < ($clog2(
+  ugr_ms_phase2_summary_room :
+  assert property (phase1_summary_valid && !dec_phase2_flush |-> summary_count_q < ($clog2(
       SUMMARY_DEPTH + 1
   ))'(SUMMARY_DEPTH) || phase2_issue_layer_done);
 
-  a_pop_summary :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> q_head_valid && summary_count_q != '0);
+  ugr_ms_phase2_pop_summary :
+  assert property (pop |-> q_head_valid && summary_count_q != '0);
 
   // one verdict per iteration, in order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -38,9 +47,8 @@ module ugr_ms_phase2_chk
     end
   end
 
-  a_verdict_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    verdict_valid_q |-> verdict_iter_q == verdict_next_q);
+  ugr_ms_phase2_verdict_order :
+  assert property (verdict_valid_q |-> verdict_iter_q == verdict_next_q);
 
 endmodule
 

@@ -12,12 +12,23 @@ module ugr_ms_qfifo_chk
     input logic [Q_COUNT_W-1:0] stored_q
 );
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wr_valid && !flush |-> stored_q < Q_COUNT_W'(Q_DEPTH) || rd_en);
+  logic armed;
 
-  a_pop_shown :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> shown_q);
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
+  ugr_ms_qfifo_no_overflow :
+  assert property (wr_valid && !flush |-> stored_q < Q_COUNT_W'(Q_DEPTH) || rd_en);
+
+  ugr_ms_qfifo_pop_shown :
+  assert property (pop |-> shown_q);
 
 endmodule
 

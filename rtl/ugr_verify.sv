@@ -45,7 +45,6 @@ module ugr_verify
   localparam int unsigned INFO_LAST_PAIR = (INFO_COLS - 1) / 2;
   localparam int unsigned VERDICTS = 2;
   localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICTS + 1);
-  localparam int unsigned QUEUE_PTR_W = $clog2(VERDICTS);
   localparam int unsigned AGE_WINDOW = NUM_TAGS;
   localparam int unsigned LIST_STAGE = 2;
 
@@ -267,13 +266,10 @@ module ugr_verify
   end
 
   // verdict queue, sized with the start credit so it never overflows
-  verdict_t [       VERDICTS-1:0] queue_q;
-  logic     [    QUEUE_PTR_W-1:0] queue_wr_q;
-  logic     [    QUEUE_PTR_W-1:0] queue_rd_q;
-  logic     [VERDICT_COUNT_W-1:0] queue_count_q;
   logic                           push;
   logic                           pop;
   verdict_t                       verdict;
+  logic     [VERDICT_COUNT_W-1:0] queue_count;
 
   assign push = syndrome_done;
   assign pop = verify_seq_verdict_valid && seq_verify_verdict_ready;
@@ -284,32 +280,20 @@ module ugr_verify
           out_slot: verdict_slot_q
       };
 
-  always_ff @(posedge clk) begin
-    if (push) queue_q[queue_wr_q] <= verdict;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_wr_q <= '0;
-    else if (push) queue_wr_q <= queue_wr_q + 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_rd_q <= '0;
-    else if (pop) queue_rd_q <= queue_rd_q + 1'b1;
-  end
-
-  logic queue_count_en;
-  assign queue_count_en = push || pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_count_q <= '0;
-    else if (queue_count_en) begin
-      queue_count_q <= queue_count_q + VERDICT_COUNT_W'(push) - VERDICT_COUNT_W'(pop);
-    end
-  end
-
-  assign verify_seq_verdict_valid = queue_count_q != '0;
-  assign verify_seq_verdict       = queue_q[queue_rd_q];
+  ugr_fifo #(
+      .WIDTH($bits(verdict_t)),
+      .DEPTH(VERDICTS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (push),
+      .push_data (verdict),
+      .head_valid(verify_seq_verdict_valid),
+      .head_data (verify_seq_verdict),
+      .pop       (pop),
+      .count     (queue_count)
+  );
 
   // one credit per codeword from its start to its verdict handshake
   logic outstanding_en;

@@ -1,6 +1,9 @@
 module ugr_verify_chk
   import ugr_pkg::*;
-(
+#(
+    parameter  int unsigned VERDICTS        = 2,
+    localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -26,11 +29,25 @@ module ugr_verify_chk
     input logic     seq_verify_verdict_ready,
 
     input logic        seq_verify_stat_valid,
-    input stat_event_t seq_verify_stat
+    input stat_event_t seq_verify_stat,
+
+    input logic [VERDICT_COUNT_W-1:0] queue_count,
+    input logic [VERDICT_COUNT_W-1:0] outstanding_q
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   localparam int unsigned AGE_WINDOW = NUM_TAGS;
-  localparam int unsigned PENDING_MAX = 2;
   localparam int unsigned INPUTS = BF_ENGINES + 1;
 
   logic      [INPUTS-1:0] in_valid;
@@ -45,15 +62,14 @@ module ugr_verify_chk
 
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
     ugr_verify_input_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        in_valid[input_index] && !in_ready[input_index] |=>
+    assert property (in_valid[input_index] && !in_ready[input_index] |=>
         in_valid[input_index] && $stable(
         in_pair[input_index]
     ));
   end
 
   ugr_verify_one_input_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+  assert property ($onehot0(take));
 
   // pairs of a codeword in order, from one input, ending at the slot's last pair
   logic            streaming_q;
@@ -86,17 +102,14 @@ module ugr_verify_chk
   end
 
   ugr_verify_pairs_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |take |-> taken.pair == next_pair_q && (!streaming_q || taken_source == source_q));
+  assert property (|take |-> taken.pair == next_pair_q && (!streaming_q || taken_source == source_q));
 
   ugr_verify_last_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      |take |-> taken.last == (32'(taken.pair) ==
+  assert property (|take |-> taken.last == (32'(taken.pair) ==
         (32'(code_slot_cfg[taken.slot].cols) + 1) / 2 - 1));
 
   ugr_verify_list_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verify_code_valid |-> |take && verify_code_req.pair == taken.pair &&
+  assert property (verify_code_valid |-> |take && verify_code_req.pair == taken.pair &&
         verify_code_req.slot == taken.slot);
 
   // the oldest waiting codeword goes first
@@ -110,8 +123,7 @@ module ugr_verify_chk
     for (genvar other = 0; other < INPUTS; other++) begin : g_other
       if (other != input_index) begin : g_pair
         ugr_verify_oldest_first :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            take[input_index] && !streaming_q && $past(
+        assert property (take[input_index] && !streaming_q && $past(
             in_valid[other]
         ) && $past(
             in_valid[input_index]
@@ -137,8 +149,7 @@ module ugr_verify_chk
   end
 
   ugr_verify_claim_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verify_out_alloc_valid |-> out_verify_slot_free[verify_out_alloc_slot]);
+  assert property (verify_out_alloc_valid |-> out_verify_slot_free[verify_out_alloc_slot]);
 
   logic claim_fresh_q;
 
@@ -149,22 +160,20 @@ module ugr_verify_chk
   end
 
   ugr_verify_claim_before_first_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) |take && !streaming_q |-> claim_fresh_q);
+  assert property (|take && !streaming_q |-> claim_fresh_q);
 
   ugr_verify_no_claim_while_streaming :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verify_out_alloc_valid |-> !streaming_q && !(|take));
+  assert property (verify_out_alloc_valid |-> !streaming_q && !(|take));
 
   ugr_verify_write_claimed_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verify_out_wr_valid |-> claimed_q && verify_out_wr.slot == claimed_slot_q &&
+  assert property (verify_out_wr_valid |-> claimed_q && verify_out_wr.slot == claimed_slot_q &&
         32'(verify_out_wr.pair) <= (INFO_COLS - 1) / 2);
 
   // one verdict per codeword, in order
-  tag_t [PENDING_MAX-1:0] pending_tag_q;
-  logic [            1:0] pending_count_q;
-  logic                   finish;
-  logic                   verdict_take;
+  tag_t [       VERDICTS-1:0] pending_tag_q;
+  logic [VERDICT_COUNT_W-1:0] pending_count_q;
+  logic                       finish;
+  logic                       verdict_take;
 
   assign finish       = |take && taken.last;
   assign verdict_take = verify_seq_verdict_valid && seq_verify_verdict_ready;
@@ -178,30 +187,27 @@ module ugr_verify_chk
         pending_tag_q[0] <= pending_tag_q[1];
       end
       if (finish) begin
-        pending_tag_q[pending_count_q-2'(verdict_take)] <= taken.tag;
+        pending_tag_q[pending_count_q-VERDICT_COUNT_W'(verdict_take)] <= taken.tag;
       end
-      pending_count_q <= pending_count_q + 2'(finish) - 2'(verdict_take);
+      pending_count_q <= pending_count_q + VERDICT_COUNT_W'(finish) - VERDICT_COUNT_W'(verdict_take);
     end
   end
 
   ugr_verify_verdict_per_codeword :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verdict_take |-> pending_count_q != '0 && verify_seq_verdict.tag == pending_tag_q[0]);
+  assert property (verdict_take |-> pending_count_q != '0 && verify_seq_verdict.tag == pending_tag_q[0]);
 
   ugr_verify_pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_count_q) <= PENDING_MAX);
+  assert property (32'(pending_count_q) <= VERDICTS);
 
   ugr_verify_verdict_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      verify_seq_verdict_valid && !seq_verify_verdict_ready |=>
+  assert property (verify_seq_verdict_valid && !seq_verify_verdict_ready |=>
       verify_seq_verdict_valid && $stable(
       verify_seq_verdict
   ));
 
   // statistics events
   ugr_verify_stat_status_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_verify_stat_valid |-> seq_verify_stat.status inside {
+  assert property (seq_verify_stat_valid |-> seq_verify_stat.status inside {
         CPL_CLEAN,
         CPL_HARD,
         CPL_RETRY,
@@ -211,6 +217,11 @@ module ugr_verify_chk
         CPL_ABORTED
       });
 
+  // a verdict waits in the queue only while its credit is held
+  ugr_verify_queue_within_credit :
+  assert property (queue_count <= outstanding_q);
+
+  // payloads and statistics fields are checked by the testbench, not here
   logic unused;
   assign unused = ^{verify_out_wr.data, verify_out_wr.cols_valid, taken.data, taken.cols_valid,
                     taken.age, seq_verify_stat.die, seq_verify_stat.corrected_bits,
@@ -218,7 +229,9 @@ module ugr_verify_chk
 
 endmodule
 
-bind ugr_verify ugr_verify_chk u_ugr_verify_chk (
+bind ugr_verify ugr_verify_chk #(
+    .VERDICTS(VERDICTS)
+) u_ugr_verify_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .bf_verify_dec_valid     (bf_verify_dec_valid),
@@ -239,5 +252,7 @@ bind ugr_verify ugr_verify_chk u_ugr_verify_chk (
     .verify_seq_verdict      (verify_seq_verdict),
     .seq_verify_verdict_ready(seq_verify_verdict_ready),
     .seq_verify_stat_valid   (seq_verify_stat_valid),
-    .seq_verify_stat         (seq_verify_stat)
+    .seq_verify_stat         (seq_verify_stat),
+    .queue_count             (queue_count),
+    .outstanding_q           (outstanding_q)
 );

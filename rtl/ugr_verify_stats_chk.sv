@@ -11,6 +11,18 @@ module ugr_verify_stats_chk
     input logic        [NUM_DIES-1:0][STAT_COUNTERS-1:0][STAT_W-1:0] counters_q
 );
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default disable iff (!armed);
+  default clocking @(posedge clk);
+  endclocking
+
   localparam int unsigned UPDATE_STAGES = 2;
 
   // reference count per die
@@ -31,9 +43,7 @@ module ugr_verify_stats_chk
     end
 
     ugr_verify_stats_no_update_lost :
-    assert property (@(posedge clk) disable iff (!rst_n) counters_q[die][0] == $past(
-        codewords_q[die], UPDATE_STAGES
-    ));
+    assert property (counters_q[die][0] == $past(codewords_q[die], UPDATE_STAGES));
 
     // counter sums
     logic [STAT_W+2:0] status_total;
@@ -56,14 +66,14 @@ module ugr_verify_stats_chk
     end
 
     ugr_verify_stats_status_sum :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        counters_q[die][0] != '1 |->
+    assert property (counters_q[die][0] != '1 |->
         status_total == (STAT_W + 3)'(counters_q[die][0]) && hist_total == decoded_total);
 
     ugr_verify_stats_max_within_sum :
-    assert property (@(posedge clk) disable iff (!rst_n) counters_q[die][2] <= counters_q[die][1]);
+    assert property (counters_q[die][2] <= counters_q[die][1]);
   end
 
+  // the checks read the counters, not the event fields that feed them
   logic unused;
   assign unused = ^{seq_verify_stat.status, seq_verify_stat.corrected_bits,
                     seq_verify_stat.iterations, regs_verify_stat_req.counter};

@@ -1,0 +1,40 @@
+# base: 3e0a2b2
+[gold]
+read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_post.sv build/equiv/3e0a2b2/rtl/ugr_ms_load.sv build/equiv/3e0a2b2/rtl/ugr_ms_dec.sv build/equiv/3e0a2b2/rtl/ugr_ms_drain.sv build/equiv/3e0a2b2/rtl/ugr_ms.sv
+hierarchy -top ugr_ms
+proc
+opt_clean
+memory_map
+opt_clean
+async2sync
+
+[gate]
+read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain rtl/ugr_pkg.sv rtl/ugr_line_pkg.sv rtl/ugr_ms_pkg.sv rtl/ugr_fifo.sv rtl/ugr_ms_post.sv rtl/ugr_ms_load.sv rtl/ugr_ms_dec.sv rtl/ugr_ms_drain.sv rtl/ugr_ms.sv
+hierarchy -top ugr_ms
+proc
+flatten
+cd ugr_ms
+rename u_queue.entries_q queue_q
+rename u_queue.head_q queue_head_q
+rename u_queue.tail_q queue_tail_q
+rename u_queue.count_q queue_count_q
+rename -hide w:u_queue.*
+cd ..
+opt_clean
+memory_map
+opt_clean
+async2sync
+
+[collect *]
+join *
+
+# abc merges the equal structure of gold and gate before it searches, which keeps the wide
+# partitions of unchanged datapath quick.
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600
+
+[strategy sat]
+use sat
+depth 2
