@@ -32,7 +32,7 @@ module ugr_bf
     output code_col_req_t [BF_ENGINES-1:0] bf_code_dec_req,
     input  pair_list_t    [BF_ENGINES-1:0] code_bf_dec_list,
 
-    // drain to ugr_verify, one stream per decode engine
+    // drains, one per engine
     output logic      [BF_ENGINES-1:0] bf_verify_dec_valid,
     output dec_pair_t [BF_ENGINES-1:0] bf_verify_dec,
     input  logic      [BF_ENGINES-1:0] verify_bf_dec_ready
@@ -87,7 +87,7 @@ module ugr_bf
   logic load_erased;
   logic load_clean;
 
-  // codewords waiting for an engine, in load order
+  // loaded codewords in order
   logic wait_valid;
   logic [WAIT_COUNT_W-1:0] wait_count;
   logic wait_push;
@@ -133,7 +133,7 @@ module ugr_bf
   logic [BF_ENGINES-1:0][Y_ADDR_W-1:0] drain_y_rd_addr;
   logic [BF_ENGINES-1:0][D_ADDR_W-1:0] drain_d_rd_addr;
 
-  // requests: one load at a time into the lowest free buffer
+  // load into lowest free buffer
   always_comb begin
     free_found = 1'b0;
     free_buf   = '0;
@@ -185,12 +185,12 @@ module ugr_bf
       .load_pool_done_weight(load_done_weight)
   );
 
-  // erased and clean pages skip the decode engines
+  // erased and clean skip decode
   assign load_erased = buf_job_q[load_buf_q].erase_check && load_done_erased;
   assign load_clean  = !load_erased && (load_done_weight == '0);
   assign wait_push   = load_done_valid && !load_erased && !load_clean;
 
-  // engine dispatch: the oldest loaded codeword goes to the first idle engine
+  // oldest codeword, first idle engine
   always_comb begin
     dec_start = '0;
     dec_start_engine = '0;
@@ -261,7 +261,7 @@ module ugr_bf
     );
   end
 
-  // results, one buffer at a time in rotating order
+  // results in rotating order
   always_comb begin
     res_found = 1'b0;
     res_pick  = '0;
@@ -444,7 +444,7 @@ module ugr_bf
       end
     end
 
-    // load fills the page fields, the engine the decode fields
+    // page and decode fields
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         buf_result_q[b] <= '0;

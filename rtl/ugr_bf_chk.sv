@@ -95,7 +95,7 @@ module ugr_bf_chk
         bf_verify_dec[s]
     ));
 
-    // pairs in order, last on the last pair, only for a converged result
+    // drained pairs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drain_pair_q[s] <= '0;
@@ -195,7 +195,7 @@ module ugr_bf_chk
   ugr_bf_load_owner :
   assert property (!load_idle |-> buf_state_q[load_buf_q] == BUF_LOAD);
 
-  // plane pairs arrive in order for the job being loaded
+  // plane pairs of the load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_pair_q <= '0;

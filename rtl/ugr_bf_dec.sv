@@ -49,7 +49,7 @@ module ugr_bf_dec
     DEC_DONE
   } dec_state_e;
 
-  // one slot or stop token per cycle, indexed by cycles since issue
+  // slot pipeline by issue age
   typedef struct packed {
     logic                   run;
     logic                   stop;
@@ -174,7 +174,7 @@ module ugr_bf_dec
     end
   end
 
-  // sampled once a cycle, used only at pass boundaries
+  // abort at pass boundaries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
@@ -199,7 +199,7 @@ module ugr_bf_dec
     end
   end
 
-  // syndrome rows from the buffer, two per cycle
+  // syndrome fetch
   assign dec_buf_y_rd_en   = (state_q == DEC_SYN);
   assign dec_buf_y_rd_addr = Y_ADDR_W'(SYN_BASE + syn_cnt_q);
 
@@ -262,11 +262,11 @@ module ugr_bf_dec
   assign bf_code_dec_req.slot = slot_q;
   assign bf_code_dec_req.pair = pair_q;
 
-  // buffer read lands with the column lists
+  // buffer read and lists
   assign dec_buf_d_rd_en = stage_q[LIST_STAGE-1].run;
   assign dec_buf_d_rd_addr = D_ADDR_W'(stage_q[LIST_STAGE-1].pair);
 
-  // stage 2: register lists and decisions
+  // stage 2: lists and decisions
   always_ff @(posedge clk) begin
     if (stage_q[2].run) begin
       for (int unsigned k = 0; k < PAIR_CIRCS; k++) begin
@@ -280,7 +280,7 @@ module ugr_bf_dec
     end
   end
 
-  // stage 3: syndrome row select and the high rotator bits
+  // stage 3: row select, rotate high
   always_comb begin
     for (int unsigned k = 0; k < PAIR_CIRCS; k++) begin
       select_s3[k] = '0;
@@ -301,7 +301,7 @@ module ugr_bf_dec
     end
   end
 
-  // stage 4: low rotator bits and unsatisfied counts
+  // stage 4: rotate low, counts
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned l = 0; l < LIFT; l++) begin
@@ -326,7 +326,7 @@ module ugr_bf_dec
     end
   end
 
-  // stage 5: energy, threshold, flips and the high bits of the rotate-back
+  // stage 5: energy and flips
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned l = 0; l < LIFT; l++) begin
@@ -355,7 +355,7 @@ module ugr_bf_dec
     end
   end
 
-  // stage 6: low bits of the rotate-back, scatter to rows, syndrome update
+  // stage 6: syndrome update
   always_comb begin
     line_t [PAIR_CIRCS-1:0] back_full;
     for (int unsigned k = 0; k < PAIR_CIRCS; k++) begin
@@ -418,7 +418,7 @@ module ugr_bf_dec
     end
   end
 
-  // corrected bits: per-column counts of x XOR y kept beside the decisions
+  // corrected-bit count
   always_ff @(posedge clk) begin
     if (stage_q[6].run) begin
       for (int unsigned h = 0; h < 2; h++) begin

@@ -100,7 +100,7 @@ module ugr_bf_load
   assign bf_sbuf_rd_req.last = (req_pair_q == last_pair_q);
   assign req_fire = bf_sbuf_rd_valid && sbuf_bf_rd_ready;
 
-  // arrivals: y and cleared decisions go to the buffer, lists are fetched alongside
+  // arrivals and list fetch
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       y_masked[h] = llr_bf_pair.cols_valid[h] ? llr_bf_pair.data[h] : '0;
@@ -113,7 +113,7 @@ module ugr_bf_load
 
   assign arrive_all = last_seen_q && (arrive_valid_q == '0) && !llr_bf_pair_valid;
 
-  // rotate each circulant's column into check order
+  // rotate into check order
   always_comb begin
     for (int unsigned k = 0; k < PAIR_CIRCS; k++) begin
       rot_s2[k] = rotate_down(y_s2_q[k/COL_WEIGHT_MAX],
@@ -161,7 +161,7 @@ module ugr_bf_load
     end
   end
 
-  // buffer writes: pairs while loading, then the syndrome two rows at a time
+  // buffer writes
   assign out_en = (state_q == LOAD_OUT);
   assign out_last = out_en && (out_cnt_q == SYN_CNT_W'(SYN_ROWS_PER_HALF - 1));
 

@@ -81,7 +81,7 @@ module ugr_ms_chk
       ms_verify_dec
   ));
 
-  // one result per request, never more open than sets
+  // open requests
   assign req_fire = seq_ms_req_valid && ms_seq_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,7 +97,7 @@ module ugr_ms_chk
       MS_SETS + 1
   ))'(MS_SETS) && (!ms_seq_result_valid || open_q != '0));
 
-  // soft columns in order, known, and only for the set being loaded
+  // soft columns of the load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_next_q <= '0;

@@ -100,7 +100,7 @@ module ugr_ms_dec
     end
   end
 
-  // sampled every cycle, acted on only where a layer would start
+  // abort at layer starts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_q <= 1'b0;
@@ -109,7 +109,7 @@ module ugr_ms_dec
     end
   end
 
-  // an iteration ends the decode when it was clean, or at the limit
+  // stop when clean or at limit
   assign verdict_stop = verdict_valid &&
       ((verdict_clean && !fixed_q) || (verdict_iter + 1'b1 == limit_q));
   assign flush = verdict_stop;

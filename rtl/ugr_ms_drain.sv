@@ -53,7 +53,7 @@ module ugr_ms_drain
 
   assign drain_post_rd_addr = bank_addr_t'(rd_pair);
 
-  // frame table is read with the address, the posteriors a cycle later
+  // frames of the read pair
   always_ff @(posedge clk) begin
     if (drain_post_rd_en) begin
       land_frame_q <= post_drain_frame_rd_value;

@@ -25,7 +25,7 @@ module ugr_ms_issue
     output bank_addr_t [1:0]              issue_frame_rd_addr,
     input  logic       [1:0][SHIFT_W-1:0] post_issue_frame_rd_value,
 
-    // writes that have landed and layers that phase 2 has finished
+    // landed writes, closed layers
     input logic [1:0]            phase2_issue_clear_en,
     input logic [1:0][COL_W-1:0] phase2_issue_clear_col,
     input logic                  phase2_issue_layer_done,
@@ -174,7 +174,7 @@ module ugr_ms_issue
     end
   end
 
-  // pick the first entry of the front layer whose columns have no write in flight
+  // pick without write in flight
   always_comb begin
     logic cut;
     cut = 1'b0;
@@ -204,7 +204,7 @@ module ugr_ms_issue
       (!starting || (!dec_issue_abort && (open_q < OPEN_W'(OPEN_LAYERS_MAX))));
   assign layer_end = (picked.layer_last || last_done_q) && (front_count == WINDOW_COUNT_W'(1));
 
-  // window: drop the issued entry, append the arrival
+  // window shift
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -316,7 +316,7 @@ module ugr_ms_issue
 
   assign issue_dec_done = (state_q == ISSUE_DONE);
 
-  // rotation from the frame a column was written in to the frame of this circulant
+  // rotation from the column frame
   for (genvar h = 0; h < 2; h++) begin : g_frame
     assign issue_frame_rd_addr[h] = bank_addr_t'(picked.circ[h].col >> 1);
   end

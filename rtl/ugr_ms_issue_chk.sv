@@ -33,7 +33,7 @@ module ugr_ms_issue_chk
   default clocking @(posedge clk);
   endclocking
 
-  // the scoreboard: an issued column has no write in flight, and every write was pending
+  // scoreboard
   for (genvar h = 0; h < 2; h++) begin : g_half
     ugr_ms_issue_issue_clear :
     assert property (fire && picked_circ[h].valid |-> !pending_q[picked_circ[h].col]);
@@ -46,7 +46,7 @@ module ugr_ms_issue_chk
         arrival_circ[h].col[0] == 1'(h) && 32'(arrival_circ[h].col) < COLS_MAX);
   end
 
-  // the window issues only entries of the layer at its front
+  // front layer only
   ugr_ms_issue_pick_front :
   assert property (fire |-> running && front[pick]);
 

@@ -102,7 +102,7 @@ module ugr_ms_load
     end
   end
 
-  // table row first, then one soft read per column
+  // table row, then soft reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q  <= LOAD_IDLE;
@@ -147,7 +147,7 @@ module ugr_ms_load
   assign ms_sbuf_soft_rd_req.col = rd_col_q;
   assign ms_sbuf_soft_rd_req.last = (rd_col_q == last_col_q);
 
-  // columns land one per cycle and are written in the next
+  // column writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_valid_q <= 1'b0;
@@ -182,7 +182,7 @@ module ugr_ms_load
   assign load_post_wr_data = word;
   assign load_frame_wr_en  = load_post_wr_en;
 
-  // channel decisions that differ from the hard page
+  // differences from the hard page
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_valid_q <= 1'b0;

@@ -9,7 +9,7 @@ module ugr_ms_phase1
     input  logic [MS_OFFSET_W-1:0] dec_phase1_offset,
     output logic                   phase1_dec_busy,
 
-    // entry issued in this cycle and the posteriors it reads
+    // issued entry
     input logic             issue_token_valid,
     input token_t           issue_token,
     input post_word_t [1:0] post_phase1_rd_data,
@@ -56,7 +56,7 @@ module ugr_ms_phase1
 
   assign phase1_dec_busy = (valid_q != '0);
 
-  // row messages and circulant signs of the last iteration
+  // messages and signs
   ugr_ram_1r1w #(
       .WIDTH($bits(check_word_t)),
       .DEPTH(ROWS_MAX)
@@ -100,7 +100,7 @@ module ugr_ms_phase1
     end
   end
 
-  // stage 2: low rotation bits and the old messages
+  // stage 2: rotate low, old messages
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       meta_s3_q  <= token_s2_q.meta;
@@ -116,7 +116,7 @@ module ugr_ms_phase1
     end
   end
 
-  // stage 3: Q, and the two least magnitudes of the layer so far
+  // stage 3: Q and minima
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned l = 0; l < LIFT; l++) begin
@@ -154,7 +154,7 @@ module ugr_ms_phase1
   assign phase1_summary_valid = valid_q[3] && meta_s3_q.layer_end;
   assign phase1_summary = acc_next;
 
-  // stage 4: Q to phase 2, new signs to the sign memory
+  // stage 4: Q and signs out
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned l = 0; l < LIFT; l++) begin

@@ -49,39 +49,39 @@ module ugr_ms_phase2
   logic pop;
 
   logic [4:2] valid_q;
-  layer_circ_t [1:0] circ_p2_q;
-  logic layer_start_p2_q;
-  logic layer_end_p2_q;
-  logic iter_last_p2_q;
-  logic [MS_ITER_W-1:0] iter_p2_q;
-  logic layer_end_p3_q;
-  logic iter_last_p3_q;
-  logic [MS_ITER_W-1:0] iter_p3_q;
-  post_word_t [1:0] post_p2_q;
-  line_t [1:0] new_dec_p2_q;
-  line_t [1:0] old_dec_p2_q;
-  line_t [1:0] hard_p2_q;
-  post_word_t [1:0] post_p1;
-  line_t [1:0] new_dec_p1;
-  line_t [1:0] old_dec_p1;
-  line_t [1:0] hard_p1;
+  layer_circ_t [1:0] circ_s2_q;
+  logic layer_start_s2_q;
+  logic layer_end_s2_q;
+  logic iter_last_s2_q;
+  logic [MS_ITER_W-1:0] iter_s2_q;
+  logic layer_end_s3_q;
+  logic iter_last_s3_q;
+  logic [MS_ITER_W-1:0] iter_s3_q;
+  post_word_t [1:0] post_s2_q;
+  line_t [1:0] new_dec_s2_q;
+  line_t [1:0] old_dec_s2_q;
+  line_t [1:0] hard_s2_q;
+  post_word_t [1:0] post_s1;
+  line_t [1:0] new_dec_s1;
+  line_t [1:0] old_dec_s1;
+  line_t [1:0] hard_s1;
 
   line_t parity_q;
   line_t parity_next;
-  logic changed_p3_q;
-  line_groups_t [1:0] new_groups_p3_q;
-  line_groups_t [1:0] old_groups_p3_q;
-  logic [DELTA_W-1:0] new_sum_p4_q;
-  logic [DELTA_W-1:0] old_sum_p4_q;
+  logic changed_s3_q;
+  line_groups_t [1:0] new_groups_s3_q;
+  line_groups_t [1:0] old_groups_s3_q;
+  logic [DELTA_W-1:0] new_sum_s4_q;
+  logic [DELTA_W-1:0] old_sum_s4_q;
   logic layer_bad;
   logic dirty_q;
   logic verdict_valid_q;
   logic verdict_clean_q;
   logic [MS_ITER_W-1:0] verdict_iter_q;
   logic [BIT_COUNT_W-1:0] count_q;
-  line_t [1:0] mask_p2;
+  line_t [1:0] mask_s2;
 
-  // layer summaries, oldest first; every open layer has room for its summary
+  // layer summaries, oldest first
   function automatic logic [SUMMARY_PTR_W-1:0] summary_next(logic [SUMMARY_PTR_W-1:0] pointer);
     return (pointer == SUMMARY_PTR_W'(SUMMARY_DEPTH - 1)) ? '0 : pointer + 1'b1;
   endfunction
@@ -134,7 +134,7 @@ module ugr_ms_phase2
     end
   end
 
-  // p1: new message and posterior
+  // s1: new message and posterior
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       for (int unsigned l = 0; l < LIFT; l++) begin
@@ -143,11 +143,11 @@ module ugr_ms_phase2
         lane = q_head.q[h][l];
         message = check_message(summary_head[l], {q_head.meta.pos, 1'(h)}, lane.q[MS_POST_W-1],
                                 dec_phase2_offset);
-        post_p1[h][l].post = saturate(widen_post(lane.q) + widen_message(message));
-        post_p1[h][l].hard = lane.hard;
-        new_dec_p1[h][l] = post_p1[h][l].post[MS_POST_W-1];
-        old_dec_p1[h][l] = lane.old_dec;
-        hard_p1[h][l] = lane.hard;
+        post_s1[h][l].post = saturate(widen_post(lane.q) + widen_message(message));
+        post_s1[h][l].hard = lane.hard;
+        new_dec_s1[h][l] = post_s1[h][l].post[MS_POST_W-1];
+        old_dec_s1[h][l] = lane.old_dec;
+        hard_s1[h][l] = lane.hard;
       end
     end
   end
@@ -162,48 +162,48 @@ module ugr_ms_phase2
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      circ_p2_q <= q_head.meta.circ;
-      layer_start_p2_q <= q_head.meta.layer_start;
-      layer_end_p2_q <= q_head.meta.layer_end;
-      iter_last_p2_q <= q_head.meta.iter_last;
-      iter_p2_q <= q_head.meta.iter;
-      post_p2_q <= post_p1;
-      new_dec_p2_q <= new_dec_p1;
-      old_dec_p2_q <= old_dec_p1;
-      hard_p2_q <= hard_p1;
+      circ_s2_q <= q_head.meta.circ;
+      layer_start_s2_q <= q_head.meta.layer_start;
+      layer_end_s2_q <= q_head.meta.layer_end;
+      iter_last_s2_q <= q_head.meta.iter_last;
+      iter_s2_q <= q_head.meta.iter;
+      post_s2_q <= post_s1;
+      new_dec_s2_q <= new_dec_s1;
+      old_dec_s2_q <= old_dec_s1;
+      hard_s2_q <= hard_s1;
     end
   end
 
-  // p2: write back, parity of the layer, changed decisions
+  // s2: write back and parity
   for (genvar h = 0; h < 2; h++) begin : g_write
-    assign phase2_post_wr_en[h] = valid_q[2] && circ_p2_q[h].valid;
-    assign phase2_post_wr_addr[h] = bank_addr_t'(circ_p2_q[h].col >> 1);
-    assign phase2_post_wr_data[h] = post_p2_q[h];
-    assign phase2_frame_wr_value[h] = circ_p2_q[h].shift;
-    assign phase2_issue_clear_col[h] = circ_p2_q[h].col;
-    assign mask_p2[h] = {LIFT{circ_p2_q[h].valid}};
+    assign phase2_post_wr_en[h] = valid_q[2] && circ_s2_q[h].valid;
+    assign phase2_post_wr_addr[h] = bank_addr_t'(circ_s2_q[h].col >> 1);
+    assign phase2_post_wr_data[h] = post_s2_q[h];
+    assign phase2_frame_wr_value[h] = circ_s2_q[h].shift;
+    assign phase2_issue_clear_col[h] = circ_s2_q[h].col;
+    assign mask_s2[h] = {LIFT{circ_s2_q[h].valid}};
   end
 
-  assign parity_next = (layer_start_p2_q ? '0 : parity_q) ^ (new_dec_p2_q[0] & mask_p2[0]) ^
-      (new_dec_p2_q[1] & mask_p2[1]);
+  assign parity_next = (layer_start_s2_q ? '0 : parity_q) ^ (new_dec_s2_q[0] & mask_s2[0]) ^
+      (new_dec_s2_q[1] & mask_s2[1]);
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       parity_q <= parity_next;
-      layer_end_p3_q <= layer_end_p2_q;
-      iter_last_p3_q <= iter_last_p2_q;
-      iter_p3_q <= iter_p2_q;
-      changed_p3_q <= (((new_dec_p2_q[0] ^ old_dec_p2_q[0]) & mask_p2[0]) |
-                       ((new_dec_p2_q[1] ^ old_dec_p2_q[1]) & mask_p2[1])) != '0;
+      layer_end_s3_q <= layer_end_s2_q;
+      iter_last_s3_q <= iter_last_s2_q;
+      iter_s3_q <= iter_s2_q;
+      changed_s3_q <= (((new_dec_s2_q[0] ^ old_dec_s2_q[0]) & mask_s2[0]) |
+                       ((new_dec_s2_q[1] ^ old_dec_s2_q[1]) & mask_s2[1])) != '0;
       for (int unsigned h = 0; h < 2; h++) begin
-        new_groups_p3_q[h] <= line_groups((new_dec_p2_q[h] ^ hard_p2_q[h]) & mask_p2[h]);
-        old_groups_p3_q[h] <= line_groups((old_dec_p2_q[h] ^ hard_p2_q[h]) & mask_p2[h]);
+        new_groups_s3_q[h] <= line_groups((new_dec_s2_q[h] ^ hard_s2_q[h]) & mask_s2[h]);
+        old_groups_s3_q[h] <= line_groups((old_dec_s2_q[h] ^ hard_s2_q[h]) & mask_s2[h]);
       end
     end
   end
 
-  // p3: layer and iteration verdicts, corrected-bit sums
-  assign layer_bad = layer_end_p3_q && (parity_q != '0);
+  // s3: verdicts and sums
+  assign layer_bad = layer_end_s3_q && (parity_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,11 +216,11 @@ module ugr_ms_phase2
         dirty_q <= 1'b0;
         verdict_valid_q <= 1'b0;
       end else begin
-        verdict_valid_q <= valid_q[3] && iter_last_p3_q;
+        verdict_valid_q <= valid_q[3] && iter_last_s3_q;
         if (valid_q[3]) begin
-          dirty_q <= !iter_last_p3_q && (dirty_q || changed_p3_q || layer_bad);
-          verdict_clean_q <= !(dirty_q || changed_p3_q || layer_bad);
-          verdict_iter_q <= iter_p3_q;
+          dirty_q <= !iter_last_s3_q && (dirty_q || changed_s3_q || layer_bad);
+          verdict_clean_q <= !(dirty_q || changed_s3_q || layer_bad);
+          verdict_iter_q <= iter_s3_q;
         end
       end
     end
@@ -228,26 +228,26 @@ module ugr_ms_phase2
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      new_sum_p4_q <= DELTA_W'(line_ones(
-          new_groups_p3_q[0]
+      new_sum_s4_q <= DELTA_W'(line_ones(
+          new_groups_s3_q[0]
       )) + DELTA_W'(line_ones(
-          new_groups_p3_q[1]
+          new_groups_s3_q[1]
       ));
-      old_sum_p4_q <= DELTA_W'(line_ones(
-          old_groups_p3_q[0]
+      old_sum_s4_q <= DELTA_W'(line_ones(
+          old_groups_s3_q[0]
       )) + DELTA_W'(line_ones(
-          old_groups_p3_q[1]
+          old_groups_s3_q[1]
       ));
     end
   end
 
-  // p4: running count of decisions that differ from the hard page
+  // s4: corrected-bit count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if (dec_phase2_start || valid_q[4]) begin
       count_q <= dec_phase2_start ? dec_phase2_count :
-          count_q + BIT_COUNT_W'(new_sum_p4_q) - BIT_COUNT_W'(old_sum_p4_q);
+          count_q + BIT_COUNT_W'(new_sum_s4_q) - BIT_COUNT_W'(old_sum_s4_q);
     end
   end
 

@@ -29,7 +29,7 @@ module ugr_ms_phase2_chk
 
   logic [MS_ITER_W-1:0] verdict_next_q;
 
-  // a summary always has room, and phase 2 never runs ahead of its summary
+  // summary room and order
   ugr_ms_phase2_summary_room :
   assert property (phase1_summary_valid && !dec_phase2_flush |-> summary_count_q < ($clog2(
       SUMMARY_DEPTH + 1

@@ -126,7 +126,7 @@ package ugr_ms_pkg;
     return result;
   endfunction
 
-  // message of a check to one circulant: the other circulants' least magnitude less the offset
+  // check to circulant message
   function automatic message_t check_message(check_lane_t check, circ_pos_t me, logic sign,
                                              logic [MS_OFFSET_W-1:0] offset);
     mag_t k;
@@ -156,7 +156,7 @@ package ugr_ms_pkg;
     return (absolute > (MS_POST_W)'(MAG_MAX)) ? mag_t'(MAG_MAX) : mag_t'(absolute);
   endfunction
 
-  // two least magnitudes so far merged with up to two new ones
+  // merge of least magnitudes
   function automatic check_lane_t merge_check(check_lane_t acc, logic [1:0] valid,
                                               mag_t [1:0] magnitude, logic [1:0] sign,
                                               circ_pos_t [1:0] position);

@@ -100,7 +100,7 @@ module ugr_verify
     end
   end
 
-  // codeword start: claim a slot, then stream from the picked input
+  // start and slot claim
   logic                            active_q;
   logic      [        INPUT_W-1:0] source_q;
   out_slot_t                       out_slot_q;
@@ -248,7 +248,7 @@ module ugr_verify
       .syndrome_ok  (syndrome_ok)
   );
 
-  // codeword identity for the verdict, held until the syndrome is known
+  // verdict identity
   tag_t      verdict_tag_q;
   out_slot_t verdict_slot_q;
   logic      verdict_id_en;
@@ -295,7 +295,7 @@ module ugr_verify
       .count     (queue_count)
   );
 
-  // one credit per codeword from its start to its verdict handshake
+  // verdict credits
   logic outstanding_en;
   assign outstanding_en = start || pop;
 

@@ -71,7 +71,7 @@ module ugr_verify_chk
   ugr_verify_one_input_at_a_time :
   assert property ($onehot0(take));
 
-  // pairs of a codeword in order, from one input, ending at the slot's last pair
+  // pair order
   logic            streaming_q;
   logic      [1:0] source_q;
   pair_t           next_pair_q;
@@ -134,7 +134,7 @@ module ugr_verify_chk
     end
   end
 
-  // output slot claimed before the first pair and written only while held
+  // output slot claim
   logic      claimed_q;
   out_slot_t claimed_slot_q;
 
