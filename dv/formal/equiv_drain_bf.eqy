@@ -25,6 +25,7 @@ rename u_drain.rd_pair_q rd_pair_q
 rename u_drain.rd_done_q rd_done_q
 rename u_drain.land_valid_q inflight_q
 rename u_drain.land_place_q inflight_place_q
+rename land_data push_data
 rename u_drain.u_fifo.u_fifo.entries_q u_fifo.fifo_q
 rename u_drain.u_fifo.u_fifo.head_q u_fifo.head_q
 rename u_drain.u_fifo.u_fifo.tail_q u_fifo.tail_q

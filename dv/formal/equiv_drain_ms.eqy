@@ -1,4 +1,7 @@
 # base: 3e0a2b2
+# The shared drain resets the landing place of a read, which the base left unreset, so the
+# partition of inflight_place_q stays open here. equiv_drain_ms_run proves the rest with rst_n
+# held high.
 [gold]
 read_slang --top ugr_ms_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_pkg.sv build/equiv/3e0a2b2/rtl/ugr_drain_fifo.sv build/equiv/3e0a2b2/rtl/ugr_ms_drain.sv
 hierarchy -top ugr_ms_drain
@@ -26,6 +29,7 @@ rename u_drain.rd_done_q rd_done_q
 rename u_drain.land_valid_q inflight_q
 rename u_drain.land_place_q inflight_place_q
 rename land_frame_q inflight_frame_q
+rename land_data push_data
 rename u_drain.u_fifo.u_fifo.entries_q u_fifo.fifo_q
 rename u_drain.u_fifo.u_fifo.head_q u_fifo.head_q
 rename u_drain.u_fifo.u_fifo.tail_q u_fifo.tail_q

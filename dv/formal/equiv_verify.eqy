@@ -25,6 +25,11 @@ memory_map
 opt_clean
 async2sync
 
+# push is another name of syndrome_done, and the two are merged on one side only.
+[match ugr_verify]
+gold-nomatch push
+gate-nomatch push
+
 [collect *]
 join *
 
