@@ -266,12 +266,10 @@ module ugr_verify
   end
 
   // verdict queue, sized with the start credit so it never overflows
-  logic                           push;
   logic                           pop;
   verdict_t                       verdict;
   logic     [VERDICT_COUNT_W-1:0] queue_count;
 
-  assign push = syndrome_done;
   assign pop = verify_seq_verdict_valid && seq_verify_verdict_ready;
   assign verdict = '{
           tag: verdict_tag_q,
@@ -287,7 +285,7 @@ module ugr_verify
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (1'b0),
-      .push      (push),
+      .push      (syndrome_done),
       .push_data (verdict),
       .head_valid(verify_seq_verdict_valid),
       .head_data (verify_seq_verdict),

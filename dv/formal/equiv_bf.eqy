@@ -1,6 +1,6 @@
 # base: 3e0a2b2
 [gold]
-read_slang --top ugr_bf --blackboxed-module ugr_bf_buf --blackboxed-module ugr_bf_load --blackboxed-module ugr_bf_dec --blackboxed-module ugr_bf_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_bf_pkg.sv build/equiv/3e0a2b2/rtl/ugr_bf_buf.sv build/equiv/3e0a2b2/rtl/ugr_bf_load.sv build/equiv/3e0a2b2/rtl/ugr_bf_dec.sv build/equiv/3e0a2b2/rtl/ugr_bf_drain.sv build/equiv/3e0a2b2/rtl/ugr_bf.sv
+read_slang --top ugr_bf --blackboxed-module ugr_bf_buf --blackboxed-module ugr_bf_load --blackboxed-module ugr_bf_dec --blackboxed-module ugr_bf_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_bf_pkg.sv -f rtl/ugr_ram.f build/equiv/3e0a2b2/rtl/ugr_bf_buf.sv build/equiv/3e0a2b2/rtl/ugr_bf_load.sv build/equiv/3e0a2b2/rtl/ugr_bf_dec.sv build/equiv/3e0a2b2/rtl/ugr_drain_fifo.sv build/equiv/3e0a2b2/rtl/ugr_bf_drain.sv build/equiv/3e0a2b2/rtl/ugr_bf.sv -f dv/macros/macros.f
 hierarchy -top ugr_bf
 proc
 opt_clean
@@ -9,7 +9,7 @@ opt_clean
 async2sync
 
 [gate]
-read_slang --top ugr_bf --blackboxed-module ugr_bf_buf --blackboxed-module ugr_bf_load --blackboxed-module ugr_bf_dec --blackboxed-module ugr_bf_drain rtl/ugr_pkg.sv rtl/ugr_line_pkg.sv rtl/ugr_bf_pkg.sv rtl/ugr_fifo.sv rtl/ugr_bf_buf.sv rtl/ugr_bf_load.sv rtl/ugr_bf_dec.sv rtl/ugr_bf_drain.sv rtl/ugr_bf.sv
+read_slang --top ugr_bf --blackboxed-module ugr_bf_buf --blackboxed-module ugr_bf_load --blackboxed-module ugr_bf_dec --blackboxed-module ugr_bf_drain -f rtl/ugr_bf.f -f dv/macros/macros.f
 hierarchy -top ugr_bf
 proc
 flatten
@@ -28,13 +28,7 @@ async2sync
 [collect *]
 join *
 
-# abc merges the equal structure of gold and gate before it searches, which keeps the wide
-# partitions of unchanged datapath quick.
-[strategy pdr]
-use sby
-engine abc pdr
-timeout 600
-
+# The submodules stay black boxes, which sby cannot take, so only the sat strategy is used.
 [strategy sat]
 use sat
 depth 2

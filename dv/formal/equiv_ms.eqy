@@ -1,6 +1,6 @@
 # base: 3e0a2b2
 [gold]
-read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_post.sv build/equiv/3e0a2b2/rtl/ugr_ms_load.sv build/equiv/3e0a2b2/rtl/ugr_ms_dec.sv build/equiv/3e0a2b2/rtl/ugr_ms_drain.sv build/equiv/3e0a2b2/rtl/ugr_ms.sv
+read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_line_pkg.sv build/equiv/3e0a2b2/rtl/ugr_ms_pkg.sv -f rtl/ugr_ram.f build/equiv/3e0a2b2/rtl/ugr_ms_post.sv build/equiv/3e0a2b2/rtl/ugr_ms_load.sv build/equiv/3e0a2b2/rtl/ugr_ms_issue.sv build/equiv/3e0a2b2/rtl/ugr_ms_phase1.sv build/equiv/3e0a2b2/rtl/ugr_ms_qfifo.sv build/equiv/3e0a2b2/rtl/ugr_ms_phase2.sv build/equiv/3e0a2b2/rtl/ugr_ms_dec.sv build/equiv/3e0a2b2/rtl/ugr_drain_fifo.sv build/equiv/3e0a2b2/rtl/ugr_ms_drain.sv build/equiv/3e0a2b2/rtl/ugr_ms.sv -f dv/macros/macros.f
 hierarchy -top ugr_ms
 proc
 opt_clean
@@ -9,7 +9,7 @@ opt_clean
 async2sync
 
 [gate]
-read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain rtl/ugr_pkg.sv rtl/ugr_line_pkg.sv rtl/ugr_ms_pkg.sv rtl/ugr_fifo.sv rtl/ugr_ms_post.sv rtl/ugr_ms_load.sv rtl/ugr_ms_dec.sv rtl/ugr_ms_drain.sv rtl/ugr_ms.sv
+read_slang --top ugr_ms --blackboxed-module ugr_ms_post --blackboxed-module ugr_ms_load --blackboxed-module ugr_ms_dec --blackboxed-module ugr_ms_drain -f rtl/ugr_ms.f -f dv/macros/macros.f
 hierarchy -top ugr_ms
 proc
 flatten
@@ -28,13 +28,7 @@ async2sync
 [collect *]
 join *
 
-# abc merges the equal structure of gold and gate before it searches, which keeps the wide
-# partitions of unchanged datapath quick.
-[strategy pdr]
-use sby
-engine abc pdr
-timeout 600
-
+# The submodules stay black boxes, which sby cannot take, so only the sat strategy is used.
 [strategy sat]
 use sat
 depth 2

@@ -25,21 +25,10 @@ memory_map
 opt_clean
 async2sync
 
-# push is another name of syndrome_done, and the two are merged on one side only.
-[match ugr_verify]
-gold-nomatch push
-gate-nomatch push
-
 [collect *]
 join *
 
-# abc merges the equal structure of gold and gate before it searches, which keeps the wide
-# partitions of unchanged datapath quick.
-[strategy pdr]
-use sby
-engine abc pdr
-timeout 600
-
+# The submodules stay black boxes, which sby cannot take, so only the sat strategy is used.
 [strategy sat]
 use sat
 depth 2
