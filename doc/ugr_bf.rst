@@ -9,10 +9,12 @@ loaded codeword. A drain stream sends the decoded word to ugr_verify. Each engin
 lists through its own port of ugr_code. The algorithm is the one in the chapter Algorithms, section
 Bit-flipping decode, including the flip delay D = ``BF_FLIP_DELAY`` = 4.
 
-Sources: ``ugr_bf`` (pool, dispatch, results), ``ugr_bf_load``, ``ugr_bf_dec``, ``ugr_bf_drain``,
-``ugr_drain_fifo`` (the output FIFO of every drain, shared with ugr_ms), ``ugr_bf_buf`` (the RAMs of
-one buffer) and the packages ``ugr_bf_pkg`` and ``ugr_line_pkg`` (line rotation and ones counts,
-shared with ugr_ms). The bound checkers are ``ugr_bf_chk`` and ``ugr_drain_fifo_chk``.
+Sources: ``ugr_bf`` (pool, dispatch, results), ``ugr_bf_load``, ``ugr_bf_dec``, ``ugr_bf_drain``
+(the decoded word of a drained pair), ``ugr_drain`` (the drain stream and its output FIFO
+``ugr_drain_fifo``, shared with ugr_ms), ``ugr_bf_buf`` (the RAMs of one buffer) and the packages
+``ugr_bf_pkg`` and ``ugr_line_pkg`` (line rotation and ones counts, shared with ugr_ms). The queue of
+loaded codewords and the drain FIFO are instances of the flop FIFO ``ugr_fifo``. The bound checkers
+are ``ugr_bf_chk``, ``ugr_drain_fifo_chk`` and ``ugr_fifo_chk``.
 
 Codeword buffers
 ----------------
@@ -175,8 +177,10 @@ pairs are in order with ``last`` on the last pair, that pairs and counts from ug
 the codeword being loaded and in order, that every engine and stream owns exactly the buffer it works
 on, and that no decode runs longer than 63 passes of the largest code. The checker
 ``ugr_drain_fifo_chk`` is bound into the output FIFO of every drain, in ugr_bf and ugr_ms. It checks
-that a landing read always finds a free entry, that the count agrees with the pointers and that the
-head is held while ready is low.
+that a landing read always finds a free entry, that the room signal reserves one and that the head is
+held while ready is low. ``ugr_fifo_chk`` checks the count and overflow of every ``ugr_fifo``. Every
+assertion is named with the prefix of its checker (for example ``ugr_bf_drain_order``), and every
+checker is armed by ``ugr_chk_arm`` from the first clock edge with reset released.
 
 The testbench ``tb_bf`` (in ``dv/bf``) drives ugr_bf with models of ugr_code, ugr_sbuf with ugr_llr,
 ugr_seq and ugr_verify, and compares every result field and every drained word with the reference
@@ -197,3 +201,7 @@ in the last run of ``.ci/run`` that the README gives. Copies of the RTL altered 
 check one stage early, stops only at pass boundaries, an abort seen only before the first pass, a
 wrong corrected-bit sum, a drain without the decisions, or a drain of a decode that did not
 converge.
+
+The shared drain stream and the FIFOs built on ``ugr_fifo`` are proved equivalent to commit 3e0a2b2
+with eqy (``dv/formal/equiv.sh drain_bf bf``). Both proofs close, ugr_bf_drain in 21 partitions and
+ugr_bf in 80, with the submodules of ugr_bf as black boxes.

@@ -10,11 +10,12 @@ chapter Microarchitecture, sections Soft load and the LLR table and Min-sum deco
 
 Sources: ``ugr_ms`` (set pool, results, port multiplexing), ``ugr_ms_load``, ``ugr_ms_dec`` (decode
 control) with ``ugr_ms_issue``, ``ugr_ms_phase1``, ``ugr_ms_qfifo`` and ``ugr_ms_phase2``,
-``ugr_ms_drain`` with the output FIFO ``ugr_drain_fifo`` that the ugr_bf drains also use,
-``ugr_ms_post`` (the RAMs of one set) and the packages ``ugr_ms_pkg`` and ``ugr_line_pkg``. The
-bound checkers are ``ugr_ms_chk``, ``ugr_ms_issue_chk``, ``ugr_ms_phase1_chk``,
-``ugr_ms_phase2_chk``, ``ugr_ms_qfifo_chk`` and ``ugr_drain_fifo_chk`` (described in the chapter
-ugr_bf, section Verification).
+``ugr_ms_drain`` (the decisions of a drained pair) with the drain stream ``ugr_drain`` and its output
+FIFO ``ugr_drain_fifo`` that the ugr_bf drains also use, ``ugr_ms_post`` (the RAMs of one set) and
+the packages ``ugr_ms_pkg`` and ``ugr_line_pkg``. The queue of sets waiting for the drain is a
+``ugr_fifo``. The bound checkers are ``ugr_ms_chk``, ``ugr_ms_issue_chk``, ``ugr_ms_phase1_chk``,
+``ugr_ms_phase2_chk``, ``ugr_ms_qfifo_chk``, ``ugr_drain_fifo_chk`` and ``ugr_fifo_chk`` (the last two
+are described in the chapter ugr_bf, section Verification).
 
 Ports
 -----
@@ -111,11 +112,13 @@ p3     layer parity check and iteration verdict, the groups summed per circulant
 p4     add the sums into the corrected-bit count
 =====  ==========================================================================================
 
-Phase 2 (p1 onwards) takes one Q entry per cycle once the summary of its layer is complete and the
-entry has been read from the Q memory, which is two cycles after its write in c4. In a layer of
-three or more entries, phase 2 can therefore take the first entry four cycles after the layer's last
-issue, and entry q is written 5 + q cycles after that issue at the earliest. A following layer can
-read that column from the next cycle. An earlier read is the hazard that the scoreboard holds off.
+Stages c1 to c3 carry the suffixes ``_s1`` to ``_s3`` in ugr_ms_phase1, and p1 to p4 the suffixes
+``_s1`` to ``_s4`` in ugr_ms_phase2. Phase 2 (p1 onwards) takes one Q entry per cycle once the
+summary of its layer is complete and the entry has been read from the Q memory, which is two cycles
+after its write in c4. In a layer of three or more entries, phase 2 can therefore take the first
+entry four cycles after the layer's last issue, and entry q is written 5 + q cycles after that issue
+at the earliest. A following layer can read that column from the next cycle. An earlier read is the
+hazard that the scoreboard holds off.
 
 The posteriors are not rotated back. A column is stored in the frame of the circulant that last
 wrote it, and the next read rotates it by the difference of the two shifts. The frame is updated by
@@ -154,6 +157,10 @@ the verdict is known. A clean verdict then discards everything issued after it (
 stages, Q memory, summaries and scoreboard), so the posteriors and the count stay those of the clean
 iteration. In the fixed mode nothing is held back, and the verdict of iteration L gives the converged
 flag. The fetch stops after L passes of the list.
+
+The limit L is 1 to 63, because a commit refuses a limit of 0. A decode that ends at the limit reports
+L iterations in both modes, and one that converges earlier without the fixed flag reports the
+iteration that was clean.
 
 The abort bit of the tag is registered every cycle and acted on only where a layer would start. The
 issue stage then stops, the layers already issued finish, and the decode reports aborted unless a
@@ -260,7 +267,8 @@ Verification
 The checker ``ugr_ms_chk`` is bound into ugr_ms. It checks the valid/ready rules of every port, that
 no more requests are open than there are sets, that soft columns arrive in order, known, only for the
 set being loaded and with ``last`` on column C - 1, that the table request never coincides with a soft
-read, that a result is never both converged and aborted and that an aborted one reports nothing, that
+read, that a request never names a slot with an iteration limit of 0, that a result is never both
+converged and aborted, that an aborted one reports nothing and any other at least one iteration, that
 a drain comes only after a converged result and in pair order with ``last`` on the last pair, and that
 the load engine, the decode engine and the drain stream each own the set they work on. The checker
 ``ugr_ms_issue_chk`` is bound into the issue stage. It checks that an issued column has no write in
@@ -272,7 +280,9 @@ lies within 7 less the offset (zero from an offset of 7) and that every layer su
 below min2 in every lane. ``ugr_ms_phase2_chk`` checks that a layer summary always finds room, that
 phase 2 pops an entry only with its summary present and that the verdicts come once per iteration
 in order. ``ugr_ms_qfifo_chk`` checks that the Q memory never overflows and pops only an entry it
-shows.
+shows. The assertions are named with the prefix of their checker (``ugr_ms_``, ``ugr_ms_issue_``,
+``ugr_ms_phase1_``, ``ugr_ms_phase2_``, ``ugr_ms_qfifo_``), and each checker is armed by
+``ugr_chk_arm``.
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
@@ -292,6 +302,8 @@ directed    one at a time: converging pages, an abort before the decode, aborts 
 random      24 pages back to back with random gaps, early stop and fixed modes, offsets 1 and 2,
             limits 10 and 15, region and quantized LLRs including -16
 row counts  codes of 17, 18, 19 and 20 rows with offsets 0, 1, 3 and 7, fixed and early stop
+limits      one at a time: limits 1, 62 and 63 in both modes, each on a page that converges and on
+            one (sigma 1.2) that cannot, so every limit ends a decode unconverged at the limit
 hazard      a code of short layers that share columns with both neighbours, the default code with
             its list in reverse order, and a code whose long layers are each followed by two layers
             of one or two circulants; each must stall and still match
@@ -304,11 +316,28 @@ The codes of 16 and 20 rows are the committed ones. The others use the row patte
 ``ugr_model.codegen`` with random shifts, because the generator keeps seeds only for 16 and 20 rows.
 Aborts are raised by the testbench once the decode has started the requested number of layers. Run
 the bench with ``make test-bench-tb_ms`` (seeds 1 to 3), or within ``make test``. Each seed passes
-in about 10 seconds. Copies of the RTL altered by hand, outside ``make mutants``, gave the following
-results. A copy that always takes min1 for the message fails on the first result, and one with a
-two-entry summary FIFO fails the checker on the code of uneven layers. A copy with the earlier cap
-of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10 iterations with 36,294
-corrected bits on seed 1, where the model converges in 3 iterations with 311. It also differs on the
-decode at the limit. The bench stops at the first result that has not converged where the model
-drains, because that drain would never come. A copy that leaves the offset out of the message fails
-``a_message_cap`` in the first decode.
+in about 35 seconds of processor time. Copies of the RTL altered by hand, outside ``make mutants``,
+gave the following results. A copy that always takes min1 for the message fails on the first result,
+and one with a two-entry summary FIFO fails the checker on the code of uneven layers. A copy with
+the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10
+iterations with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311.
+It also differs on the decode at the limit. The bench stops at the first result that has not
+converged where the model drains, because that drain would never come. A copy that leaves the offset
+out of the message fails ``ugr_ms_phase1_message_cap`` in the first decode.
+
+The refactors of the unit are compared with commit 3e0a2b2 by eqy (``dv/formal/equiv.sh``), with the
+results below.
+
+================  =========================================================================
+Proof             Result
+================  =========================================================================
+``drain_ms``      20 of 21 partitions. ``inflight_place_q`` stays open, because the shared
+                  drain resets the landing place of a read and the base did not.
+``drain_ms_run``  22 of 22 partitions with ``rst_n`` held high on both sides
+``ms``            49 of 50 partitions, submodules as black boxes. ``post_wr_data`` (the set
+                  multiplexer of the posterior writes, unchanged) was left open after 10
+                  minutes of sat.
+``ms_phase2``     43 of 46 partitions. ``post_p2_q``, ``summary_q`` and ``summary_head`` timed
+                  out. The file differs from the base only in the renamed suffixes and
+                  comments.
+================  =========================================================================

@@ -10,8 +10,9 @@ the checks are those of the chapter Algorithms, section Verification. The unit a
 per-die statistics of the chapter Interface, section Statistics.
 
 Sources: ``ugr_verify`` (arbitration, slot claim, pipeline control, verdict queue),
-``ugr_verify_syndrome``, ``ugr_verify_crc`` and ``ugr_verify_stats``. The bound checkers are
-``ugr_verify_chk`` and ``ugr_verify_stats_chk``.
+``ugr_verify_syndrome``, ``ugr_verify_crc`` and ``ugr_verify_stats``. The verdict queue is an
+instance of the flop FIFO ``ugr_fifo`` with two entries. The bound checkers are ``ugr_verify_chk``,
+``ugr_verify_stats_chk`` and ``ugr_fifo_chk``, each armed by ``ugr_chk_arm``.
 
 Codeword selection
 ------------------
@@ -110,15 +111,16 @@ presented in the same cycle. ``code_slot_cfg`` is used only by the checker.
 Checker
 -------
 
-``ugr_verify_chk`` asserts held input pairs and verdicts, at most one input taken per cycle, pairs in
-order from 0 on one input with ``last`` exactly at pair ceil(C / 2) - 1 of the slot, list requests
-that match the taken pair, the oldest waiting codeword first among all three inputs, a claim of a free
-slot in a cycle before the first pair and never during a codeword, writes only to the claimed slot and
-only for pairs 0 to 64, one verdict per codeword with the tags in order, and a known status on every
-statistics event. ``ugr_verify_stats_chk`` keeps its own count of completions per die, with clears in
-arrival order, and asserts that CODEWORDS equals it two cycles later, so no update is lost. While
-CODEWORDS is below saturation it also asserts that the status counters add up to CODEWORDS and the
-histogram bins to the decoded statuses, and it asserts that CORR_MAX never exceeds CORR_SUM.
+``ugr_verify_chk`` asserts held input pairs and verdicts, at most one input taken per cycle, pairs
+in order from 0 on one input with ``last`` exactly at pair ceil(C / 2) - 1 of the slot, list
+requests that match the taken pair, the oldest waiting codeword first among all three inputs, a
+claim of a free slot in a cycle before the first pair and never during a codeword, writes only to
+the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, no
+more queued verdicts than owed ones, and a known status on every statistics event.
+``ugr_verify_stats_chk`` keeps its own count of completions per die, with clears in arrival order,
+and asserts that CODEWORDS equals it two cycles later, so no update is lost. While CODEWORDS is
+below saturation it also asserts that the status counters add up to CODEWORDS and the histogram bins
+to the decoded statuses, and it asserts that CORR_MAX never exceeds CORR_SUM.
 
 Verification
 ------------
@@ -154,4 +156,7 @@ make target                            Result
 
 No property of this unit has a formal proof, and no gate-level run has been made of it. The
 explicit flop enables added after commit 8dacb1e are proved equivalent to that commit (chapter
-Formal verification, section Equivalence after a split).
+Formal verification, section Equivalence after a split). The verdict queue on ``ugr_fifo`` is
+compared with commit 3e0a2b2 by ``dv/formal/equiv.sh verify`` on the flattened unit. Every partition
+of the queue and of ugr_verify proves, 145 of 146 in all, and ``u_stats.counters_q`` (the unchanged
+statistics counters) stays open after the time limit of abc pdr.

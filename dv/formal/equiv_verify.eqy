@@ -1,15 +1,16 @@
 # base: 3e0a2b2
 [gold]
-read_slang --top ugr_verify --blackboxed-module ugr_verify_crc --blackboxed-module ugr_verify_syndrome --blackboxed-module ugr_verify_stats build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_verify_crc.sv build/equiv/3e0a2b2/rtl/ugr_verify_syndrome.sv build/equiv/3e0a2b2/rtl/ugr_verify_stats.sv build/equiv/3e0a2b2/rtl/ugr_verify.sv
+read_slang --top ugr_verify build/equiv/3e0a2b2/rtl/ugr_pkg.sv build/equiv/3e0a2b2/rtl/ugr_verify_crc.sv build/equiv/3e0a2b2/rtl/ugr_verify_syndrome.sv build/equiv/3e0a2b2/rtl/ugr_verify_stats.sv build/equiv/3e0a2b2/rtl/ugr_verify.sv
 hierarchy -top ugr_verify
 proc
+flatten
 opt_clean
 memory_map
 opt_clean
 async2sync
 
 [gate]
-read_slang --top ugr_verify --blackboxed-module ugr_verify_crc --blackboxed-module ugr_verify_syndrome --blackboxed-module ugr_verify_stats rtl/ugr_pkg.sv rtl/ugr_fifo.sv rtl/ugr_verify_crc.sv rtl/ugr_verify_syndrome.sv rtl/ugr_verify_stats.sv rtl/ugr_verify.sv
+read_slang --top ugr_verify rtl/ugr_pkg.sv rtl/ugr_fifo.sv rtl/ugr_verify_crc.sv rtl/ugr_verify_syndrome.sv rtl/ugr_verify_stats.sv rtl/ugr_verify.sv
 hierarchy -top ugr_verify
 proc
 flatten
@@ -28,7 +29,13 @@ async2sync
 [collect *]
 join *
 
-# The submodules stay black boxes, which sby cannot take, so only the sat strategy is used.
+# abc merges the equal structure of gold and gate before it searches, which keeps the
+# partitions of the unchanged submodules quick.
+[strategy pdr]
+use sby
+engine abc pdr
+timeout 600
+
 [strategy sat]
 use sat
 depth 2

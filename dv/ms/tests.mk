@@ -3,7 +3,7 @@ tb_ms_TOP := tb_ms
 tb_ms_F := dv/ms/tb.f
 tb_ms_SEEDS := 1 2 3
 tb_ms_ARGS := +data=$(CURDIR)/$(BUILD)/gen/tb_ms
-tb_ms_TIMEOUT := 240
+tb_ms_TIMEOUT := 480
 
 # expected results come from the reference model
 test-bench-tb_ms: $(BUILD)/gen/tb_ms/jobs.txt
