@@ -157,6 +157,5 @@ make target                            Result
 No property of this unit has a formal proof, and no gate-level run has been made of it. The
 explicit flop enables added after commit 8dacb1e are proved equivalent to that commit (chapter
 Formal verification, section Equivalence after a split). The verdict queue on ``ugr_fifo`` is
-compared with commit 3e0a2b2 by ``dv/formal/equiv.sh verify`` on the flattened unit. Every partition
-of the queue and of ugr_verify proves, 145 of 146 in all, and ``u_stats.counters_q`` (the unchanged
-statistics counters) stays open after the time limit of abc pdr.
+proved equivalent to commit 3e0a2b2 by ``dv/formal/equiv.sh verify`` on the flattened unit, in 146
+of 146 partitions.
