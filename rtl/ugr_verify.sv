@@ -45,7 +45,6 @@ module ugr_verify
   localparam int unsigned INFO_LAST_PAIR = (INFO_COLS - 1) / 2;
   localparam int unsigned VERDICTS = 2;
   localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICTS + 1);
-  localparam int unsigned QUEUE_PTR_W = $clog2(VERDICTS);
   localparam int unsigned AGE_WINDOW = NUM_TAGS;
   localparam int unsigned LIST_STAGE = 2;
 
@@ -101,7 +100,7 @@ module ugr_verify
     end
   end
 
-  // codeword start: claim a slot, then stream from the picked input
+  // start and slot claim
   logic                            active_q;
   logic      [        INPUT_W-1:0] source_q;
   out_slot_t                       out_slot_q;
@@ -249,7 +248,7 @@ module ugr_verify
       .syndrome_ok  (syndrome_ok)
   );
 
-  // codeword identity for the verdict, held until the syndrome is known
+  // verdict identity
   tag_t      verdict_tag_q;
   out_slot_t verdict_slot_q;
   logic      verdict_id_en;
@@ -267,15 +266,10 @@ module ugr_verify
   end
 
   // verdict queue, sized with the start credit so it never overflows
-  verdict_t [       VERDICTS-1:0] queue_q;
-  logic     [    QUEUE_PTR_W-1:0] queue_wr_q;
-  logic     [    QUEUE_PTR_W-1:0] queue_rd_q;
-  logic     [VERDICT_COUNT_W-1:0] queue_count_q;
-  logic                           push;
   logic                           pop;
   verdict_t                       verdict;
+  logic     [VERDICT_COUNT_W-1:0] queue_count;
 
-  assign push = syndrome_done;
   assign pop = verify_seq_verdict_valid && seq_verify_verdict_ready;
   assign verdict = '{
           tag: verdict_tag_q,
@@ -284,34 +278,22 @@ module ugr_verify
           out_slot: verdict_slot_q
       };
 
-  always_ff @(posedge clk) begin
-    if (push) queue_q[queue_wr_q] <= verdict;
-  end
+  ugr_fifo #(
+      .WIDTH($bits(verdict_t)),
+      .DEPTH(VERDICTS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push      (syndrome_done),
+      .push_data (verdict),
+      .head_valid(verify_seq_verdict_valid),
+      .head_data (verify_seq_verdict),
+      .pop       (pop),
+      .count     (queue_count)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_wr_q <= '0;
-    else if (push) queue_wr_q <= queue_wr_q + 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_rd_q <= '0;
-    else if (pop) queue_rd_q <= queue_rd_q + 1'b1;
-  end
-
-  logic queue_count_en;
-  assign queue_count_en = push || pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) queue_count_q <= '0;
-    else if (queue_count_en) begin
-      queue_count_q <= queue_count_q + VERDICT_COUNT_W'(push) - VERDICT_COUNT_W'(pop);
-    end
-  end
-
-  assign verify_seq_verdict_valid = queue_count_q != '0;
-  assign verify_seq_verdict       = queue_q[queue_rd_q];
-
-  // one credit per codeword from its start to its verdict handshake
+  // verdict credits
   logic outstanding_en;
   assign outstanding_en = start || pop;
 
