@@ -24,7 +24,10 @@ module ugr_fifo_chk #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!armed); ugr_fifo_no_overflow :
+  default disable iff (!armed);
+
+  // occupancy
+  ugr_fifo_no_overflow :
   assert property (push |-> 32'(count_q) < DEPTH || pop);
 
   ugr_fifo_no_underflow :

@@ -11,29 +11,34 @@ module ugr_ram_1r1w_chk #(
     input logic [        WIDTH-1:0] wr_data
 );
 
-  // The wrappers have no reset. A synchronized reset that starts low never falls, so the unit
-  // around the ram keeps its random initial state until the first clock edge. The checks start
-  // at the second edge, and the initial value that arms them exists in simulation only.
-  /* verilator lint_off PROCASSINIT */
-  logic armed = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // the wrappers have no reset, so only the first edge arms the checks
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .armed(armed)
+  );
 
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
+  // access checks
   ugr_ram_1r1w_en_known :
-  assert property (@(posedge clk) disable iff (!armed) !$isunknown({rd_en, wr_en}));
+  assert property (!$isunknown({rd_en, wr_en}));
 
   ugr_ram_1r1w_rd_addr_known :
-  assert property (@(posedge clk) disable iff (!armed) rd_en |-> !$isunknown(rd_addr));
+  assert property (rd_en |-> !$isunknown(rd_addr));
 
   ugr_ram_1r1w_wr_addr_known :
-  assert property (@(posedge clk) disable iff (!armed) wr_en |-> !$isunknown(wr_addr));
+  assert property (wr_en |-> !$isunknown(wr_addr));
 
   ugr_ram_1r1w_rd_addr_range :
-  assert property (@(posedge clk) disable iff (!armed) rd_en |-> 32'(rd_addr) < DEPTH);
+  assert property (rd_en |-> 32'(rd_addr) < DEPTH);
 
   ugr_ram_1r1w_wr_addr_range :
-  assert property (@(posedge clk) disable iff (!armed) wr_en |-> 32'(wr_addr) < DEPTH);
+  assert property (wr_en |-> 32'(wr_addr) < DEPTH);
 
   logic unused;
   assign unused = ^{rd_data, wr_data};

@@ -10,23 +10,28 @@ module ugr_ram_sp_chk #(
     input logic [        WIDTH-1:0] rdata
 );
 
-  // The wrappers have no reset. A synchronized reset that starts low never falls, so the unit
-  // around the ram keeps its random initial state until the first clock edge. The checks start
-  // at the second edge, and the initial value that arms them exists in simulation only.
-  /* verilator lint_off PROCASSINIT */
-  logic armed = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // the wrappers have no reset, so only the first edge arms the checks
+  logic armed;
 
-  always @(posedge clk) armed <= 1'b1;
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .armed(armed)
+  );
 
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
+  // access checks
   ugr_ram_sp_en_known :
-  assert property (@(posedge clk) disable iff (!armed) !$isunknown(en));
+  assert property (!$isunknown(en));
 
   ugr_ram_sp_access_known :
-  assert property (@(posedge clk) disable iff (!armed) en |-> !$isunknown({we, addr}));
+  assert property (en |-> !$isunknown({we, addr}));
 
   ugr_ram_sp_addr_range :
-  assert property (@(posedge clk) disable iff (!armed) en |-> 32'(addr) < DEPTH);
+  assert property (en |-> 32'(addr) < DEPTH);
 
   logic unused;
   assign unused = ^{wdata, rdata};

@@ -67,39 +67,37 @@ module ugr_top_cover_chk
     end
   endfunction
 
+  logic armed;
+
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!armed);
+
   // completions by status
   logic [NUM_CHANS-1:0] cpl_fire;
 
   assign cpl_fire = cpl_valid & cpl_ready;
 
   cov_cpl_clean :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_CLEAN
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_CLEAN)));
   cov_cpl_hard :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_HARD
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_HARD)));
   cov_cpl_retry :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_RETRY
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_RETRY)));
   cov_cpl_soft :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_SOFT
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_SOFT)));
   cov_cpl_uncorrectable :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_UNCORRECTABLE
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_UNCORRECTABLE)));
   cov_cpl_erased :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_ERASED
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_ERASED)));
   cov_cpl_aborted :
-  cover property (@(posedge clk) disable iff (!rst_n) |(cpl_fire & status_match(
-      cpl_data, CPL_ABORTED
-  )));
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_ABORTED)));
 
   // reads by strobe count, and stage-T reads after a failed one
   logic [NUM_CHANS-1:0] rd_fire;
@@ -119,19 +117,13 @@ module ugr_top_cover_chk
   end
 
   cov_read_strobes_2 :
-  cover property (@(posedge clk) disable iff (!rst_n) |(rd_fire & strobes_match(
-      rd_data, STROBE_W'(2)
-  )));
+  cover property (|(rd_fire & strobes_match(rd_data, STROBE_W'(2))));
   cov_read_strobes_4 :
-  cover property (@(posedge clk) disable iff (!rst_n) |(rd_fire & strobes_match(
-      rd_data, STROBE_W'(4)
-  )));
+  cover property (|(rd_fire & strobes_match(rd_data, STROBE_W'(4))));
   cov_read_strobes_6 :
-  cover property (@(posedge clk) disable iff (!rst_n) |(rd_fire & strobes_match(
-      rd_data, STROBE_W'(6)
-  )));
+  cover property (|(rd_fire & strobes_match(rd_data, STROBE_W'(6))));
   cov_stage_t_repeat :
-  cover property (@(posedge clk) disable iff (!rst_n) stage_t_repeat);
+  cover property (stage_t_repeat);
 
   // strobe beats after the first land on every port in one cycle
   logic [NUM_CHANS-1:0] strobe_beat;
@@ -142,14 +134,13 @@ module ugr_top_cover_chk
   end
 
   cov_sense_merge_four :
-  cover property (@(posedge clk) disable iff (!rst_n) &strobe_beat);
+  cover property (&strobe_beat);
 
   // read-level history
   cov_history_hit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      track_seq_lookup_rsp_valid && track_seq_lookup_hit);
+  cover property (track_seq_lookup_rsp_valid && track_seq_lookup_hit);
   cov_history_evict :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (
       hist_valid_s3 && hist_update_s3 && !hist_during_clear_s3 && !hist_hit_s3 &&
       !hist_any_invalid_s3);
 
@@ -166,30 +157,27 @@ module ugr_top_cover_chk
   end
 
   cov_ms_scoreboard_stall :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ms_issue_running && ms_issue_front != '0 && !ms_issue_pick_found);
+  cover property (ms_issue_running && ms_issue_front != '0 && !ms_issue_pick_found);
   cov_ms_abort_layer :
-  cover property (@(posedge clk) disable iff (!rst_n) ms_issue_halt_now);
+  cover property (ms_issue_halt_now);
   cov_chan_abort_in_ms :
-  cover property (@(posedge clk) disable iff (!rst_n) ms_abort_held);
+  cover property (ms_abort_held);
 
   // epochs, buffer and soft slots
   cov_commit_swap_live :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      epoch_swap && epoch_live[regs_epoch_slot] != '0);
+  cover property (epoch_swap && epoch_live[regs_epoch_slot] != '0);
   cov_soft_slots_held :
-  cover property (@(posedge clk) disable iff (!rst_n) top_init_done && sbuf_seq_slot_free == '0);
+  cover property (top_init_done && sbuf_seq_slot_free == '0);
   cov_sbuf_full :
-  cover property (@(posedge clk) disable iff (!rst_n) regs_epoch_valid && !intake_room);
+  cover property (regs_epoch_valid && !intake_room);
 
   // verify and statistics
   cov_verify_miscorrection :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (
       verify_seq_verdict_valid && seq_verify_verdict_ready &&
       !(verdict_syndrome_ok && verdict_crc_ok));
   cov_stats_read :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      regs_verify_stat_valid && !regs_verify_stat_clear);
+  cover property (regs_verify_stat_valid && !regs_verify_stat_clear);
 
 endmodule
 

@@ -127,7 +127,7 @@ module ugr_track_hist_chk
   assert property (walking && $past(
       walking
   ) && $past(
-      rst_n
+      armed
   ) |-> walk_set == $past(
       walk_set
   ) + 1'b1);

@@ -7,25 +7,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ugr_pkg.sv"
 // the file list of the wrappers without using the package.
 lint_off -rule UNUSEDPARAM -file "*rtl/ugr_ram_pkg.sv"
 
-// Bound checkers that sample rst_n in their disable conditions make the reset net of the lint top
-// both synchronous and asynchronous. Verilator reports this at the rst_n port of the top, so the
-// waiver names the top file of every lint run that holds such a checker. A checker armed through
-// ugr_chk_arm samples armed instead, which raises no warning, so ugr_chk_arm.sv needs no waiver.
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_bf.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_code.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_drain_fifo.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_intake.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_llr.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_ms.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_regs.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_sbuf.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_seq.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_top.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_track.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/ugr_verify.sv" -match "*'rst_n'*"
-
-// The reset synchronizer checker samples the raw reset input at the clock on purpose.
+// The reset synchronizer checker samples the raw reset input at the clock on purpose. Verilator
+// reports this at the input itself and, in the whole design, at the rst_n port of ugr_top.
 lint_off -rule SYNCASYNCNET -file "*rtl/ugr_reset_sync.sv" -match "*'rst_n_in'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/ugr_top.sv" -match "*'rst_n'*"
 
 // The last macro column is wider than the word, so its top read bits are left open.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ugr_ram_sp.sv" -match "*'rdata_padded'*"
