@@ -229,66 +229,33 @@ Findings of the code read
 -------------------------
 
 A read of ugr_out, ugr_code, ugr_track, the ugr_regs modules and ugr_pkg, with a repeated-code scan
-of rtl/ and dv/, found the items below. The last four rows come from an earlier read of the RTL
-and the checkers. None of them is applied in release 1.0, because a change to the RTL or the
-verification code would invalidate the measured results. None changes the behaviour at the ports,
-except where a row says so.
+of rtl/ and dv/, and an earlier read of the RTL and the checkers found faults of style and structure
+that release 1.0 left in place. They have since been applied: one flop FIFO (ugr_fifo) and one drain
+stream (ugr_drain) in place of the hand-written copies, one arming module (ugr_chk_arm) in every bound
+checker, assertion names with the ``ugr_`` prefix, one register map in ugr_pkg that ugr_regs_apb decodes
+and the register header is checked against, write enables of the layer-list RAMs held by flops rather
+than gated by ``rst_n``, reset list, layer and history response fields, named widths and limits,
+house-style names in the units the read named, the combinational paths and the ``irq`` timing of
+ugr_out and ugr_regs in their chapters, per-file lint waivers with their reasons, one pass rule for
+every simulation run and one reader of hexadecimal rows in the testbench. Each refactor is proved
+equivalent to the code before it by eqy where the chapter Formal verification says so, and every
+changed unit passed its own testbench and the top-level tests. The rows below remain.
 
 ======================================= ================================================================
 Where                                   Finding
 ======================================= ================================================================
-ugr_code_layers                         ``rst_n`` gates the write enables of the two list RAMs, the only
-                                        use of the reset as logic in the RTL (see the known issues)
-ugr_regs_tables, ugr_regs               the output ``tables_copy_active`` is driven but used nowhere
-ugr_regs, ugr_regs_apb, ugr_regs_events the count of error counters (6) is declared three times, and
-                                        their order once as an enumeration and once from the register
-                                        addresses; both orders agree
-ugr_regs_apb                            the LLR_CFG read takes the page-type field position of
-                                        RETRY_CFG; both are 2
-ugr_out                                 the comment on ``aw_jobs_q`` says first address where the
-                                        counter runs to the last (metadata) address
-ugr_track                               the comment on ``ports_open`` says the first cycle after reset,
-                                        where it rises at the first edge, as the unit chapter says
-ugr_out                                 ``DATA_STRIDE`` is both the DRAM stride and the payload size,
-                                        and the column index assumes a power-of-two burst count, with no
-                                        static check
-ugr_pkg                                 field widths and reset values of the register map that the RTL
-                                        does not use (it has its own), pairs of constants with one
-                                        meaning, and four unused parameters; a whole-file lint waiver
-                                        hides the unused ones
-several                                 widths and limits written as numbers (the estimator's clamp and
-                                        shifts, the history word width, the compile limit of 8,000 in
-                                        a checker and two testbenches)
-ugr_out, ugr_track and others           flops named without ``_q``, stage suffixes other than ``_sN``,
-                                        and names that say less than they hold (``dec_s1``,
-                                        ``next_count``, ``byte_index``, ``cfifo``, ``wfifo``, ``rec``),
-                                        in ugr_out, ugr_track, ugr_track_est, ugr_regs_epoch,
-                                        ugr_code_layers and ugr_regs_tables
-ugr_out, ugr_regs                       combinational paths from inputs to outputs that the unit
-                                        chapters do not state (AXI write response to the error and
-                                        live-count outputs, the command valid to its ready and to
-                                        ``axi_bready``, the APB request to PREADY and PSLVERR)
-ugr_code, ugr_track                     list, layer and history response fields left unreset until the
-                                        first request; consumers read them only against a request
-ugr_regs_events                         ``irq`` is combinational from flops (registering it adds a cycle
-                                        at the port)
-ugr_bf_drain, ugr_ms_drain, ugr_bf_load about three quarters of the two drain units is the same code,
-                                        and the copies already differ in one reset
-ugr_bf, ugr_out, ugr_verify and others  flop FIFOs written out by hand beside ``ugr_drain_fifo``,
-                                        ``ugr_sbuf_fifo`` and ``ugr_ms_qfifo``
-checkers                                three idioms for arming assertions after reset
-lint waivers                            the ``SYNCASYNCNET`` waiver on ``rst_n`` covers every file, and
-                                        twelve unused-signal sinks have no reason or only part of one
-dv/scripts/sim.sh, dv/tests/run.sh      the pass rule is written twice; ``run.sh`` fails a log line that
-                                        begins with ERROR and ``sim.sh`` does not, so a unit testbench
-                                        fails only through its own FAIL line
-dv/tb                                   hexadecimal row readers of the scoreboard and self-test written
-                                        out per file
-ugr_ms_post                             the frame table is a flop array rather than a RAM wrapper
-ugr_bf, ugr_ms, ugr_drain_fifo          their checkers name 58 assertions ``a_*`` rather than with the
-                                        ``ugr_`` prefix (23 for ugr_bf, 32 for ugr_ms and its units, 3
-                                        for ugr_drain_fifo)
-ugr_tb_chk                              19 more assertions are named ``a_*``
-rtl/                                    about half of the comments are short labels, against roughly
+ugr_ms_post                             the frame table is a flop array rather than a RAM wrapper. The
+                                        issue stage reads it in the cycle in which it picks the entry,
+                                        so a wrapper with a registered read needs a pipeline stage and
+                                        a new timing run, not a refactor
+ugr_pkg                                 pairs of constants with one meaning remain (STAT_COUNTERS and
+                                        UGR_STAT_COUNTERS, RETRY_ROWS_MAX and UGR_RETRY_CFG_ROWS_MAX, the
+                                        width and stride of the bit-flipping thresholds), and the
+                                        whole-file UNUSEDPARAM waiver stays because a unit build leaves
+                                        most package parameters unused
+ugr_intake, ugr_sbuf, ugr_sbuf_rd,      stage flops named ``s1_*`` rather than with the ``_sN`` suffix,
+ugr_sbuf_soft_rd                        and a few flops without ``_q``
+ugr_track_est                           the output flops keep their port names, without ``_q``
+rtl/                                    about 57 % of the comments are short labels, against roughly
                                         three quarters in the house style
 ======================================= ================================================================

@@ -308,3 +308,41 @@ Unit                Result
 The ugr_ms_phase1 comparison reads each version with ``read_slang --keep-hierarchy``, the RAM
 wrappers as black boxes, runs ``proc`` and ``opt_clean -purge`` and compares the output of
 ``write_verilog -noattr`` as text. It was run by hand and is not scripted.
+
+Equivalence of the refactors after release 1.0
+----------------------------------------------
+
+The refactors made after release 1.0 (the shared FIFO and drain stream, the register map read from
+the package, the checker arming, the renames and named widths) are proved against commit 3e0a2b2 in
+the same way, one config per unit (``dv/formal/equiv_<name>.eqy``, each naming ``# base: 3e0a2b2``),
+run by hand with ``dv/formal/equiv.sh <name>``. The changes of behaviour are kept out of these proofs:
+the refusal of a min-sum limit of 0, the compile skip, CHAN_IDLE on every quiesce or abort of an idle
+channel, the abort of a READ in the issue pipeline, the reset of the list, layer and history response
+fields, the reset of the drain's landing register in ugr_ms and the enable flops of the layer-list
+writes. Each of these is covered by the unit and top-level tests named in the chapter Test plan. The
+results below were taken on the helper branches of each unit before they were merged, with the RTL
+that main now holds for that unit.
+
+=====================  =========================================================================
+Proof                  Result
+=====================  =========================================================================
+``regs``               equivalent, 369 of 369 partitions
+``code``               equivalent, 225 of 225 partitions
+``out``                equivalent, 123 of 123 partitions
+``track``              equivalent, 62 of 62 partitions, ugr_track_hist as a black box (129 of 129
+                       with it, before the reset of its response fields)
+``track_hist``         equivalent, 51 of 51 partitions, the response output left out on both sides
+``bf``                 equivalent, 80 of 80 partitions, submodules as black boxes
+``drain_bf``           equivalent, 21 of 21 partitions
+``drain_ms``           20 of 21 partitions; ``inflight_place_q`` differs by its new reset
+``drain_ms_run``       equivalent, 22 of 22 partitions, the same proof with ``rst_n`` held high
+``ms``                 49 of 50 partitions; ``post_wr_data`` (unchanged logic) open when its sat
+                       run was stopped after about 10 minutes
+``ms_phase2``          43 of 46 partitions; ``post_p2_q``, ``summary_q`` and ``summary_head`` timed
+                       out on a loaded machine. The new file maps back to the old one line for line
+                       under the renamed stage suffixes, apart from comments
+``verify``             equivalent, 146 of 146 partitions, flattened
+nine others            equivalent, every partition proved: ``sbuf_rd``, ``sbuf_soft_rd``,
+                       ``sbuf_fifo``, ``sbuf_freelist``, ``sbuf_port``, ``sbuf_segs``, ``llr``,
+                       ``seq_slot`` and ``seq_cpl``
+=====================  =========================================================================

@@ -623,6 +623,8 @@ cancel timeout                                         cancel_error set
 
 Quiescing and aborting stay set after the channel is idle, until CHAN_ENABLE. A quiesce or abort of a
 disabled channel sets its bits in the same way and, since the channel is idle, raises CHAN_IDLE.
+A CHAN_IDLE raised by a quiesce or abort of an idle channel shows in IRQ_STATUS from the third cycle
+after the write's access cycle, so an access right after the write may not see it yet.
 A write to CHAN_ENABLE, CHAN_QUIESCE or CHAN_ABORT is taken at the end of its APB access phase and
 acts in the next cycle, so the next access sees its effect. A request accepted in the access cycle or
 earlier belongs to the channel's jobs in flight at the quiesce or abort, so after a quiesce it
