@@ -10,7 +10,7 @@ addresses are read from the package ``ugr_pkg``, so they have one source.
 =================  ==================================================================
 Module             Content
 =================  ==================================================================
-``code``           base matrix, syndrome, limit checks, parity-part inverse
+``code``           base matrix, syndrome, limit checks, commit cause, parity-part inverse
 ``codegen``        generator of the default and alternative base matrices and the ROM
 ``bfstats``        failure rate and iterations of the decoder at given raw error rates
 ``encoder``        systematic encoder, byte and bit order
@@ -72,8 +72,9 @@ Bit-flipping decoder
 decodes a batch of pages at once, and each page of the batch follows the rules alone. A slower
 bit-by-bit transcription in the tests checks it.
 
-The default settings are T = 5, 4, 3, 3, 3, 3, 3, 3 (T[0] first), W = 1 and L = 10. The first pass
-flips only bits whose five checks all fail. Compared with a schedule that starts at 4, this costs
+The default settings are T = 5, 4, 3, 3, 3, 3, 3, 3 (T[0] first), W = 1 and L = 10. A limit of 0
+is accepted, and the decoder then runs no pass, so only a page with a zero load syndrome succeeds.
+The first pass flips only bits whose five checks all fail. Compared with a schedule that starts at 4, this costs
 about one pass at low error rates and removes most failures at high ones.
 
 The results below were measured with ``python3 -m ugr_model.bfstats``, which no make target runs, on
@@ -115,6 +116,9 @@ offset        1        offset O, 0 to 7
 iter_limit    10       iteration limit L, 1 to 63
 fixed         False    fixed-iteration mode, no early stop
 ============  =======  ==========================================================
+
+A commit refuses L = 0, so ``decode`` and ``decode_batch`` raise an error for it. A decode that
+runs all L iterations, converged or not, reports L.
 
 ==============  ============================================================================
 Result field    Meaning
@@ -470,7 +474,10 @@ split evenly among the channels in use, and job n takes tag n modulo its channel
 configuration script checks the block identifier, sets DATA_BASE to 0x10_0000_0000 and META_BASE to
 0x20_0000_0000, writes the tables and the decoder settings, commits, checks that epoch 1 is active,
 enables the channels in use and starts the request lists. A case whose code or settings a commit would
-refuse, or that has a key not listed above, is rejected.
+refuse, or that has a key not listed above, is rejected. ``code.commit_cause`` decides the refusal.
+It returns the cause that COMMIT_STATUS reports for a matrix with its CODE_BF and CODE_MS settings,
+the first broken rule in the order 1, 4, 2, 3, 5, 6 of the Interface chapter (section Commit and
+epochs), or 0.
 
 Epoch 1 takes the top-level retry rows. Epoch n from 2 on takes entry (n - 2) mod k of the k tables
 of ``epochs``, so a long run can commit often with a few tables. The CODE shadow (the matrix,
@@ -691,8 +698,8 @@ at zero noise, the directed word lines, the decoder against known patterns and a
 transcription, the stop rule with flips in flight, the escalation stages including stage T with a
 repeated read and stage S against a decode by hand, the history's set index, groups, victim choice,
 ranks and clear, the estimator's best and second observation, both terms, the limit and the
-saturation, the statistics counters with their histogram edges and saturation, and the case files, including the lines
+saturation, the commit causes alone and in their order, the iteration limits of 0 and 63, the statistics counters with their histogram edges and saturation, and the case files, including the lines
 and read lists per epoch, the cycling of the epoch tables, failed reads, the ABORTED lines, the tag
 shares, the history carried through a case, the request flag, the statistics file and the refusal of
-table values that the registers cannot hold. It ran in 52 seconds on a loaded 8-core machine. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
+table values that the registers cannot hold. Its 145 tests ran in 128 seconds on an 8-core machine beside a testbench build. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
 part of the suite.

@@ -171,6 +171,7 @@ def test_settings_checks():
     assert BfSettings(thresholds=(5, 4, 3, 3, 3, 3, 3, 1), weight=1).errors() == [
         "threshold not above weight"]
     assert "iteration limit" in BfSettings(iter_limit=64).errors()
+    assert BfSettings(iter_limit=0).errors() == []
 
 
 def test_package_defaults_match_model():

@@ -124,7 +124,8 @@ def test_defaults_match_package():
     assert not settings.fixed
     assert settings.errors() == []
     assert MsSettings(offset=8).errors() == ["offset"]
-    assert MsSettings(iter_limit=0).errors() == ["iteration limit"]
+    assert MsSettings(iter_limit=0).errors() == []
+    assert MsSettings(iter_limit=64).errors() == ["iteration limit"]
 
 
 def test_zero_q_is_positive_and_a_changed_decision_is_not_clean():

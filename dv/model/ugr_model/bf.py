@@ -24,7 +24,7 @@ class BfSettings:
             errors.append("thresholds")
         if not 0 <= self.weight < 1 << const("BF_WEIGHT_W"):
             errors.append("weight")
-        if not 1 <= self.iter_limit < 1 << const("BF_ITER_W"):
+        if not 0 <= self.iter_limit < 1 << const("BF_ITER_W"):
             errors.append("iteration limit")
         if any(t <= self.weight for t in self.thresholds):
             errors.append("threshold not above weight")

@@ -9,7 +9,7 @@ import numpy as np
 from . import cells, encoder, files, regs, voltage
 from .bf import BfSettings, decode
 from .cells import WL_CELLS
-from .code import EMPTY, BaseMatrix, LIFT
+from .code import EMPTY, BaseMatrix, LIFT, commit_cause
 from .codegen import CASES
 from .escalation import (NO_ESTIMATE, ONE_PAIR, ZERO_LLR, ZERO_OFFSETS, Completion, Epoch,
                          MsConfig, Request, Status, run_job)
@@ -213,8 +213,11 @@ class Case:
             sigma_erased=float(cell_cfg.get("sigma_erased", voltage.CellModel.sigma_erased)),
             retention=tuple(cell_cfg.get("retention", voltage.CellModel.retention)),
             disturb=float(cell_cfg.get("disturb", voltage.CellModel.disturb)))
-        if any(self.matrices[code.name].limit_errors() or code.bf.errors() for code in self.codes):
-            raise ValueError("a commit would refuse this code or these settings")
+        for code in self.codes:
+            if code.bf.errors() or code.ms.settings().errors():
+                raise ValueError("decoder settings that the CODE registers cannot hold")
+            if commit_cause(self.matrices[code.name], code.bf, code.ms) != const("CODE_ERR_NONE"):
+                raise ValueError("a commit would refuse this code or these settings")
         for tables in [self.tables] + self.later_tables:
             table_errors(tables)
         for number in range(2, self.epoch_count + 1):

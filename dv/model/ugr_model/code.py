@@ -15,6 +15,16 @@ ENTRY_VALID = 1 << const("UGR_CODE_ENTRY_VALID_LSB")
 
 EMPTY = -1
 
+# commit causes in the order in which the compile reports them
+CAUSE_ORDER = (
+    ("rows", const("CODE_ERR_ROWS")),
+    ("circulants", const("CODE_ERR_CIRCS")),
+    ("column weight", const("CODE_ERR_COL_WEIGHT")),
+    ("layer weight", const("CODE_ERR_LAYER_WEIGHT")),
+    ("threshold not above weight", const("CODE_ERR_THRESH")),
+    ("min-sum limit", const("CODE_ERR_MS_LIMIT")),
+)
+
 
 class BaseMatrix:
     """Quasi-cyclic base matrix, shifts[r][c] is a shift or EMPTY."""
@@ -208,3 +218,16 @@ def gf2_rank(matrix):
                 work[r] ^= work[rank]
         rank += 1
     return rank
+
+
+def commit_cause(matrix, bf, ms):
+    """COMMIT_STATUS cause of a commit of this CODE shadow, CODE_ERR_NONE when it is accepted."""
+    broken = set(matrix.limit_errors())
+    if any(t <= bf.weight for t in bf.thresholds):
+        broken.add("threshold not above weight")
+    if ms.iter_limit == 0:
+        broken.add("min-sum limit")
+    for name, cause in CAUSE_ORDER:
+        if name in broken:
+            return cause
+    return const("CODE_ERR_NONE")

@@ -23,11 +23,11 @@ class MsSettings:
     fixed: bool = False
 
     def errors(self):
-        """Reasons a commit refuses these settings."""
+        """Values that the CODE_MS fields cannot hold."""
         errors = []
         if not 0 <= self.offset < 1 << const("MS_OFFSET_W"):
             errors.append("offset")
-        if not 1 <= self.iter_limit < 1 << const("MS_ITER_W"):
+        if not 0 <= self.iter_limit < 1 << const("MS_ITER_W"):
             errors.append("iteration limit")
         return errors
 
@@ -69,6 +69,8 @@ def _check_inputs(matrix, llr, hard, batch_shape):
 
 def _run(matrix, llr, settings, hard, abort_at, magnitude_max):
     """Layered offset min-sum over a batch llr[N, C, Z]; abort_at[N] is -1 for no abort."""
+    if settings.iter_limit < 1:
+        raise ValueError("a commit refuses a min-sum iteration limit of 0")
     layers = _layer_index(matrix)
     rows = matrix.rows
     batch = llr.shape[0]
