@@ -374,6 +374,20 @@ module ugr_top_test;
     if (tb.u_sb.hard_latency_count == 0) tb_error("no hard codeword was measured");
   endtask
 
+  // The read of channel 0 that runs ugr_bf to its limit passes the hold. Once every sequencer
+  // has a page ready, the holds are released together, so the pages land behind that decode.
+  task automatic land_behind_limit(tag_t failing);
+    tb.g_seq[0].u_bfm.pass[failing] = 1;
+    while (reads_done[failing] == 0) @(posedge tb.clk);
+    tb.g_seq[0].u_bfm.pass[failing] = 0;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      while (!tb.sequencer_has_ready(c)) @(posedge tb.clk);
+    end
+    repeat (100) @(posedge tb.clk);
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    finish_traffic();
+  endtask
+
   // one codeword at the iteration limit, then four pages landing together
   task automatic run_latency();
     tag_t   failing;
@@ -384,17 +398,9 @@ module ugr_top_test;
     failing = line_tag(0, 0);
     for (int c = 0; c < NUM_CHANS; c++) hard_tags[c] = line_tag(c, (c == 0) ? 1 : 0);
     for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
-    tb.g_seq[0].u_bfm.pass[failing] = 1;
     boot();
     start_script();
-    while (reads_done[failing] == 0) @(posedge tb.clk);
-    tb.g_seq[0].u_bfm.pass[failing] = 0;
-    for (int c = 0; c < NUM_CHANS; c++) begin
-      while (!tb.sequencer_has_ready(c)) @(posedge tb.clk);
-    end
-    repeat (100) @(posedge tb.clk);
-    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
-    finish_traffic();
+    land_behind_limit(failing);
     for (int c = 0; c < NUM_CHANS; c++) begin
       $display("FIGURE latency_case channel %0d tag %0d cycles %0d", c, hard_tags[c],
                tb.u_sb.latency_of_tag[hard_tags[c]]);
@@ -3186,15 +3192,7 @@ module ugr_top_test;
 
     // the page at the limit, then the four pages at once
     while (cycle < soft_end + longint'(lead)) @(posedge tb.clk);
-    tb.g_seq[0].u_bfm.pass[failing] = 1;
-    while (reads_done[failing] == 0) @(posedge tb.clk);
-    tb.g_seq[0].u_bfm.pass[failing] = 0;
-    for (int c = 0; c < NUM_CHANS; c++) begin
-      while (!tb.sequencer_has_ready(c)) @(posedge tb.clk);
-    end
-    repeat (100) @(posedge tb.clk);
-    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
-    finish_traffic();
+    land_behind_limit(failing);
 
     for (int c = 0; c < NUM_CHANS; c++) begin
       $display("FIGURE latency_soft_four channel %0d tag %0d cycles %0d landed %0d first_write %0d",
