@@ -3531,6 +3531,7 @@ module ugr_top_test;
     // channel 1's jobs of 65,535 completed after the swap to epoch 0
     held_done = 0;
     wrap_swap = swap_hi(EPOCH_SPAN);
+    if (wrap_swap < 0) tb_error("the swap to epoch 0 was never seen");
     foreach (tb.u_sb.cpl_log[k]) begin
       if (tb.u_sb.cpl_log[k].chan == HELD && tb.u_sb.cpl_log[k].index / LINES == 1 &&
           tb.u_sb.cpl_log[k].cycle > wrap_swap)
