@@ -3545,13 +3545,15 @@ module ugr_top_test;
 
   // RETIRED of epoch numbers all round the active epoch 3 while epoch 2 drains with its jobs on
   // channel 2 held, then of the epoch that a waiting commit will make active. Each phase of
-  // three jobs per channel is admitted in epochs 1 to 4 in turn.
+  // three jobs per channel is admitted in epochs 1 to 4 in turn. Channel 2 keeps its jobs of
+  // epoch 3 held after the swap to epoch 4, so epoch 3 drains while RETIRED is polled.
   task automatic run_retired_ahead();
     localparam int LINES = 3;
     localparam int HELD = 2;
     localparam int ACTIVE = 3;
     localparam int BAND = 64;
     localparam int STRIDE = 251;
+    localparam int DRAIN_HOLD = 3000;
     int                      epoch;
     int                      checked;
     logic   [APB_DATA_W-1:0] data;
@@ -3611,12 +3613,27 @@ module ugr_top_test;
     tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
                         32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
                         "commit of epoch 4 after the checks");
-    tb.set_hold(HELD, 0);
+    // only the jobs of epoch 2 pass the hold, so epoch 3 keeps live jobs after the swap
+    for (int i = LINES; i < 2 * LINES; i++) tb.g_seq[HELD].u_bfm.pass[line_tag(HELD, i)] = 1;
     wait_commit_done("commit of epoch 4");
     tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd4, EPOCH_FIELDS, "epoch after the wait");
     retired_check(2, 1, "epoch 4");
-    wait_retired(3, retired_at, live_at, polls);
-    $display("FIGURE retired_ahead epoch_3 retired_at %0d polls %0d", retired_at, polls);
+    tb.u_apb.read(UGR_REG_DRAIN, data);
+    $display("FIGURE retired_ahead epoch_4 drain %h", data);
+    if (data[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'd3 || !data[UGR_DRAIN_VALID_LSB] ||
+        data[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] == '0)
+      tb_error($sformatf("DRAIN reads %h in epoch 4 with jobs of epoch 3 held", data));
+    fork
+      begin
+        wait_cycles(DRAIN_HOLD);
+        tb.set_hold(HELD, 0);
+      end
+      wait_retired(3, retired_at, live_at, polls);
+    join
+    for (int i = LINES; i < 2 * LINES; i++) tb.g_seq[HELD].u_bfm.pass[line_tag(HELD, i)] = 0;
+    $display("FIGURE retired_ahead epoch_3 retired_at %0d polls %0d last_live_poll %0d", retired_at,
+             polls, live_at);
+    if (polls == 0) tb_error("epoch 3 retired before its first RETIRED poll");
     retired_around(4, -1, "epoch 4 with epoch 3 retired");
 
     // phase 3 in epoch 4
