@@ -10,6 +10,7 @@ TOP_TESTS := clean hard retry_one retry_many erased uncorrectable bad_crc bf_pen
   flush_live abort_enable commit_error retired_ahead
 TOP_LONG_TESTS := throughput_long commit_rate_long
 TOP_TESTS += latency_soft_four throughput_rated
+TOP_TESTS += commit_ms_limit chan_idle abort_window
 TOP_LONG_TESTS += soft_long_tr
 # top_epoch_wrap runs about 176 million cycles, a day of simulation, so only make test-wrap runs it
 TOP_WRAP_TESTS := epoch_wrap
@@ -29,6 +30,7 @@ top_soft_fail_refill_TIMEOUT := 600
 top_commit_shadow_TIMEOUT := 600
 top_commit_cpl_hold_TIMEOUT := 600
 top_latency_soft_four_TIMEOUT := 600
+top_commit_ms_limit_TIMEOUT := 600
 top_soft_long_tr_TIMEOUT := 3600
 
 TOP_BUILD := $(BUILD)/top

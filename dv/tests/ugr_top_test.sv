@@ -3644,6 +3644,365 @@ module ugr_top_test;
     phase_epochs(LINES, phase_epochs_list, "retired_ahead");
   endtask
 
+  // iterations reported at the completion handshake, per tag
+  int cpl_iterations_seen[NUM_TAGS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    if (tb.rst_n) begin
+      for (int c = 0; c < NUM_CHANS; c++)
+      if (tb.cpl_valid[c] && tb.cpl_ready[c])
+        cpl_iterations_seen[tb.cpl_data[c].tag] = int'(tb.cpl_data[c].iterations);
+    end
+  end
+
+  // Commits refused for a min-sum limit of 0 while epoch 1 runs, alone and beside rules that
+  // come first in the order of the causes. Epoch 2 then decodes one soft job per channel at a
+  // fixed 63 iterations.
+  task automatic run_commit_ms_limit();
+    localparam int NOISE_LINES = 8;
+    localparam int ROWS_OVER = 21;
+    localparam int FIXED_LIMIT = 63;
+    localparam logic [APB_DATA_W-1:0] MS_LIMIT_FIELD = APB_DATA_W'((1 << UGR_CODE_MS_ITER_W) - 1)
+        << UGR_CODE_MS_ITER_LSB;
+    localparam logic [APB_DATA_W-1:0] BF_WEIGHT_FIELD = APB_DATA_W'((1 << UGR_CODE_BF_WEIGHT_W) - 1)
+        << UGR_CODE_BF_WEIGHT_LSB;
+    logic        [APB_DATA_W-1:0] epoch_before;
+    logic        [APB_DATA_W-1:0] drain_before;
+    logic        [APB_DATA_W-1:0] dim;
+    logic        [APB_DATA_W-1:0] bf;
+    logic        [APB_DATA_W-1:0] ms;
+    logic        [APB_DATA_W-1:0] ms_zero;
+    bit                           refused;
+    bit                           found;
+    cpl_expect_t                  exp;
+    tag_t                         t;
+
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = NOISE_LINES;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(1500);
+    if (in_flight == 0) tb_error("no job is in flight at the first refused commit");
+    tb.u_apb.read(UGR_REG_EPOCH, epoch_before);
+    tb.u_apb.read(UGR_REG_DRAIN, drain_before);
+    tb.u_apb.read(UGR_REG_CODE_DIM, dim);
+    tb.u_apb.read(UGR_REG_CODE_BF, bf);
+    tb.u_apb.read(UGR_REG_CODE_MS, ms);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, '1);
+
+    // limit 0 alone
+    ms_zero = ms & ~MS_LIMIT_FIELD;
+    tb.u_apb.write(UGR_REG_CODE_MS, ms_zero);
+    tb.u_apb.read_check(UGR_REG_CODE_MS, ms_zero, '1, "CODE_MS written with a limit of 0");
+    commit_refused(CODE_ERR_MS_LIMIT, epoch_before, drain_before, "min-sum limit 0");
+
+    // causes that come before it
+    tb.u_apb.write(UGR_REG_CODE_BF, (bf & ~BF_WEIGHT_FIELD) | (APB_DATA_W'(3) << UGR_CODE_BF_WEIGHT_LSB));
+    commit_refused(CODE_ERR_THRESH, epoch_before, drain_before, "weight 3 and min-sum limit 0");
+    tb.u_apb.write(UGR_REG_CODE_BF, bf);
+    tb.u_apb.write(UGR_REG_CODE_DIM, APB_DATA_W'(ROWS_OVER));
+    commit_refused(CODE_ERR_ROWS, epoch_before, drain_before, "21 block rows and min-sum limit 0");
+    tb.u_apb.write(UGR_REG_CODE_DIM, dim);
+    commit_refused(CODE_ERR_MS_LIMIT, epoch_before, drain_before, "min-sum limit 0 again");
+    $display("FIGURE commit_ms_limit refused_commits 4 jobs_in_flight %0d", in_flight);
+    if (in_flight == 0) tb_error("no job is in flight after the refused commits");
+
+    // epoch 2 at a fixed 63 iterations, in the staging slot of the refused commits
+    commit_next(2, refused);
+    if (refused) tb_error("the commit of epoch 2 was refused");
+    wait_commit_done("commit of epoch 2");
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 0, '1, "after the commit of epoch 2");
+    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | (32'd1 << UGR_EPOCH_SLOT_LSB) | 32'd2, '1,
+                        "epoch and slot after the refusals");
+    tb.u_apb.read_check(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_COMMIT_DONE_LSB,
+                        (32'(1) << UGR_IRQ_COMMIT_ERROR_LSB) | (32'(1) << UGR_IRQ_COMMIT_DONE_LSB),
+                        "after the commit of epoch 2");
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+
+    // the soft job of each channel, against the model's line of epoch 2
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      t = line_tag(c, NOISE_LINES);
+      found = 0;
+      foreach (tb.u_sb.expects[c][NOISE_LINES][i]) begin
+        if (tb.u_sb.expects[c][NOISE_LINES][i].epoch != 2) continue;
+        exp = tb.u_sb.expects[c][NOISE_LINES][i];
+        found = 1;
+      end
+      if (!found || exp.status != CPL_SOFT || exp.iterations != FIXED_LIMIT ||
+          !exp.care[CARE_ITERATIONS])
+        tb_error($sformatf(
+                 "channel %0d line %0d has no SOFT line at %0d iterations in epoch 2 of the model",
+                 c, NOISE_LINES + 1, FIXED_LIMIT));
+      found = 0;
+      foreach (tb.u_sb.cpl_log[k]) begin
+        if (tb.u_sb.cpl_log[k].chan != c || tb.u_sb.cpl_log[k].index != NOISE_LINES) continue;
+        found = 1;
+        if (tb.u_sb.cpl_log[k].epoch != 2 || tb.u_sb.cpl_log[k].status != CPL_SOFT)
+          tb_error($sformatf("channel %0d soft job completed %s in epoch %0d", c, status_name(
+                   tb.u_sb.cpl_log[k].status), tb.u_sb.cpl_log[k].epoch));
+      end
+      $display("FIGURE commit_ms_limit channel %0d soft_iterations %0d", c, cpl_iterations_seen[t]);
+      if (!found) tb_error($sformatf("channel %0d soft job did not complete", c));
+      if (cpl_iterations_seen[t] != FIXED_LIMIT)
+        tb_error($sformatf("channel %0d soft job reported %0d iterations, expected %0d", c,
+                           cpl_iterations_seen[t], FIXED_LIMIT));
+    end
+  endtask
+
+  // CHAN_IDLE read, then cleared when it was set
+  task automatic chan_idle_raised(bit expected, string what);
+    irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, expected, what);
+    if (expected) begin
+      tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+      irq_status_check(UGR_IRQ_CHAN_IDLE_LSB, 0, {what, ", then cleared"});
+    end
+  endtask
+
+  task automatic wait_idle_status(int c, string what);
+    logic   [UGR_CHAN_STATUS_STRIDE-1:0] status;
+    longint                              start = cycle;
+    do begin
+      tb.u_apb.chan_status(c, status);
+      if (cycle - start > 200_000) begin
+        tb_error($sformatf("%s: channel %0d never read idle", what, c));
+        return;
+      end
+    end while (!status[UGR_CHAN_STATUS_IDLE_LSB]);
+  endtask
+
+  // completions of a channel held at its port, so that its jobs stay in flight
+  task automatic release_cpl_hold(int c);
+    cpl_hold_chan = -1;
+    @(negedge tb.clk);
+    for (int t = 0; t < NUM_TAGS; t++) if (job_chan[t] == c) cpl_hold[t] = 1'b0;
+  endtask
+
+  // CHAN_IDLE from every quiesce or abort that finds channel 1 idle, whether it was enabled,
+  // quiescing or aborting, and from channel 1 becoming idle after a quiesce and after an abort.
+  // Channel 3 is never enabled. The channel's completions are held at the port, so its jobs are
+  // in flight for certain when the quiesce and the abort come.
+  task automatic run_chan_idle();
+    localparam int CHAN = 1;
+    localparam int DISABLED = 3;
+    localparam int FIRST_LINES = 6;
+    localparam int SECOND_LINES = 12;
+    logic [NUM_CHANS-1:0] mask = 4'(1 << CHAN);
+    logic [NUM_CHANS-1:0] disabled_mask = 4'(1 << DISABLED);
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = FIRST_LINES;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+
+    // a quiescing channel becoming idle
+    cpl_hold_chan = CHAN;
+    for (int i = 0; i < FIRST_LINES; i++) wait_line_live(CHAN, i, "before the quiesce");
+    wait_cycles(200);
+    tb.u_apb.write(UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_CHAN_IDLE_LSB);
+    tb.u_apb.chan_quiesce(mask);
+    chan_idle_raised(0, "quiesce with jobs in flight");
+    if (chan_in_flight(CHAN) == 0) tb_error("channel 1 had no job in flight after the quiesce");
+    release_cpl_hold(CHAN);
+    wait_chan_idle(CHAN);
+    wait_idle_status(CHAN, "after the quiesce");
+    chan_idle_raised(1, "quiescing channel became idle");
+
+    // quiesce and abort of the idle channel in every state
+    tb.u_apb.chan_quiesce(mask);
+    chan_idle_raised(1, "second quiesce of the idle channel");
+    tb.u_apb.chan_abort(mask);
+    chan_idle_raised(1, "abort of the quiescing idle channel");
+    tb.u_apb.chan_abort(mask);
+    chan_idle_raised(1, "second abort of the idle channel");
+    tb.u_apb.chan_quiesce(mask);
+    chan_idle_raised(1, "quiesce of the aborting idle channel");
+    chan_status_check(CHAN, UGR_CHAN_STATUS_ABORTING_LSB, 1, "quiesce of the aborting channel");
+
+    // enabled again with traffic, then aborted with jobs in flight
+    tb.u_apb.chan_enable(mask);
+    chan_idle_raised(0, "enable of the idle channel");
+    cpl_hold_chan = CHAN;
+    tb.u_req.hold_from[CHAN] = SECOND_LINES;
+    for (int i = FIRST_LINES; i < SECOND_LINES; i++) wait_line_live(CHAN, i, "before the abort");
+    wait_cycles(200);
+    chan_idle_raised(0, "enabled channel with jobs in flight");
+    tb.u_apb.chan_abort(mask);
+    abort_snapshot(CHAN, cycle);
+    chan_idle_raised(0, "abort with jobs in flight");
+    if (chan_in_flight(CHAN) == 0) tb_error("channel 1 had no job in flight after the abort");
+    release_cpl_hold(CHAN);
+    wait_chan_idle(CHAN);
+    wait_idle_status(CHAN, "after the abort");
+    chan_idle_raised(1, "aborted channel became idle");
+    tb.u_apb.chan_abort(mask);
+    chan_idle_raised(1, "abort of the aborted idle channel");
+
+    // a channel that was never enabled
+    tb.u_apb.chan_quiesce(disabled_mask);
+    chan_idle_raised(1, "quiesce of a disabled channel");
+    tb.u_apb.chan_quiesce(disabled_mask);
+    chan_idle_raised(1, "second quiesce of a disabled channel");
+    tb.u_apb.chan_abort(disabled_mask);
+    chan_idle_raised(1, "abort of a quiesced disabled channel");
+    tb.u_apb.chan_abort(disabled_mask);
+    chan_idle_raised(1, "second abort of a disabled channel");
+
+    // the rest of the traffic
+    tb.u_apb.chan_enable(mask);
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    chan_idle_raised(0, "end of the traffic");
+  endtask
+
+  // READs presented on rd, for the window of an abort. A READ is first presented in a cycle
+  // with rd_valid high that follows a cycle without it or with a handshake.
+  longint window_abort_at[NUM_CHANS] = '{default: -1};
+  longint window_job[NUM_TAGS] = '{default: -1};
+  longint read_presented[NUM_TAGS] = '{default: -1};
+  longint read_taken[NUM_TAGS] = '{default: -1};
+  read_id_t read_taken_id[NUM_TAGS];
+  logic [NUM_CHANS-1:0] rd_waiting = '0;
+  int late_reads = 0;
+
+  always @(posedge tb.clk) begin
+    tag_t t;
+    if (!tb.rst_n) rd_waiting = '0;
+    else begin
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        t = tb.rd_data[c].id.tag;
+        if (tb.rd_valid[c] && !rd_waiting[c] && tb.rd_data[c].cmd == RD_READ) begin
+          read_presented[t] = cycle;
+          if (window_job[t] >= 0 && window_job[t] == job_accept_cycle[t] &&
+              cycle > window_abort_at[c] + 1) begin
+            late_reads++;
+            tb_error($sformatf(
+                     "channel %0d tag %0d: READ first presented at cycle %0d, abort access cycle %0d",
+                     c, t, cycle, window_abort_at[c]));
+          end
+        end
+        if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_READ) begin
+          read_taken[t] = cycle;
+          read_taken_id[t] = tb.rd_data[c].id;
+        end
+        rd_waiting[c] = tb.rd_valid[c] && !tb.rd_ready[c];
+      end
+    end
+  end
+
+  // the completion records of one request line
+  function automatic int line_completions(int c, int index, output cpl_status_e status);
+    int count = 0;
+    foreach (tb.u_sb.cpl_log[k]) begin
+      if (tb.u_sb.cpl_log[k].chan == c && tb.u_sb.cpl_log[k].index == index) begin
+        count++;
+        status = tb.u_sb.cpl_log[k].status;
+      end
+    end
+    return count;
+  endfunction
+
+  // A fresh job on idle channel 1 is aborted about k cycles after its acceptance, for k over a
+  // range that spans its first READ, so that the abort comes both before and after the READ's
+  // window. No READ of the job may be first presented after the cycle that follows the access
+  // cycle, and one presented by then must be taken, cancelled and end ABORTED.
+  task automatic run_abort_window();
+    localparam int CHAN = 1;
+    localparam int TRIALS = 48;
+    localparam int EARLY_LEAD = -2;
+    localparam int TR = 2000;
+    int          rd_ready_pct;
+    int          lead;
+    int          with_read = 0;
+    int          without_read = 0;
+    int          void_trials = 0;
+    int          first_with_read = -1;
+    int          last_without_read = -1;
+    int          count;
+    longint      abort_at;
+    longint      accepted;
+    longint      presented;
+    tag_t        t;
+    cpl_status_e status;
+
+    rd_ready_pct = 40 + $urandom_range(60);
+    tb.set_sequencers(TR, TR, 1, 1, 0, rd_ready_pct, 100);
+    $display("FIGURE abort_window rd_ready_pct %0d", rd_ready_pct);
+    tb.u_req.hold_from[CHAN] = 0;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_cycles(200);
+
+    for (int i = 0; i < TRIALS; i++) begin
+      t = line_tag(CHAN, i);
+      lead = EARLY_LEAD + i + int'($urandom_range(1));
+
+      // the line let go and the abort written lead cycles apart
+      fork
+        begin
+          if (lead < 0) wait_cycles(-lead);
+          tb.u_req.hold_from[CHAN] = i + 1;
+        end
+        begin
+          if (lead > 0) wait_cycles(lead);
+          tb.u_apb.chan_abort(4'(1 << CHAN));
+          abort_at = cycle;
+          window_abort_at[CHAN] = abort_at;
+
+          // the request model takes a request at the same edge, so its state is read later
+          @(negedge tb.clk);
+          if (line_state[CHAN][i] != LINE_WAITING && job_accept_cycle[t] <= abort_at)
+            window_job[t] = job_accept_cycle[t];
+          abort_snapshot(CHAN, abort_at);
+        end
+      join
+
+      // a line taken after the access cycle waits for the enable and runs normally
+      if (window_job[t] < 0) begin
+        void_trials++;
+        tb.u_apb.chan_enable(4'(1 << CHAN));
+        wait_until_done(CHAN, i, "a line taken after the abort");
+        continue;
+      end
+      accepted = job_accept_cycle[t];
+      wait_until_done(CHAN, i, "an aborted line");
+      presented = (read_presented[t] >= accepted) ? read_presented[t] : -1;
+      count = line_completions(CHAN, i, status);
+      if (count != 1 || status != CPL_ABORTED)
+        tb_error($sformatf("line %0d: %0d completions, the last %s, expected one ABORTED", i + 1,
+                           count, status_name(status)));
+      if (presented >= 0 && presented <= abort_at + 1) begin
+        with_read++;
+        if (first_with_read < 0) first_with_read = int'(abort_at - accepted);
+        if (read_taken[t] < presented)
+          tb_error($sformatf("line %0d: the READ presented at %0d was never taken", i + 1,
+                             presented));
+        else if (cancel_cycle[CHAN][t] <= read_taken[t])
+          tb_error($sformatf("line %0d: the READ taken at %0d was never cancelled", i + 1,
+                             read_taken[t]));
+      end else if (presented < 0) begin
+        without_read++;
+        last_without_read = int'(abort_at - accepted);
+      end
+      $display("FIGURE abort_window line %0d accepted %0d abort %0d k %0d read %0d", i + 1,
+               accepted, abort_at, abort_at - accepted, presented);
+      window_job[t] = -1;
+      tb.u_apb.chan_enable(4'(1 << CHAN));
+      wait_cycles(4);
+    end
+
+    $display("FIGURE abort_window read_presented %0d no_read %0d void %0d late %0d", with_read, without_read,
+             void_trials, late_reads);
+    $display("FIGURE abort_window last_k_without_read %0d first_k_with_read %0d", last_without_read,
+             first_with_read);
+    if (with_read == 0) tb_error("no abort came after the READ of its job was presented");
+    if (without_read == 0) tb_error("no abort came before the READ of its job was presented");
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -3754,6 +4113,9 @@ module ugr_top_test;
       end
       "epoch_wrap": run_epoch_wrap();
       "retired_ahead": run_retired_ahead();
+      "commit_ms_limit": run_commit_ms_limit();
+      "chan_idle": run_chan_idle();
+      "abort_window": run_abort_window();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
