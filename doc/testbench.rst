@@ -197,8 +197,10 @@ after: a zero syndrome with a flip in flight in the pending-flip case, a decode 
 limit ahead of hard pages in the latency case, the retry depth of the escalation cases, the hits and
 misses that the replacement order gives in the history cases, the difference between the two
 epochs of the soft job in the soft commit case, the decode at the limit of the abort case, the
-failed stage-H read of the flush case, the lost stage-S and stage-T reads of the soft-fail case and
-the pages of the latency_soft_four case. ``dv/tests/test_top_soft_history_cases.py`` checks
+failed stage-H read of the flush case, the lost stage-S and stage-T reads of the soft-fail case,
+the pages of the latency_soft_four case, the soft jobs at 63 iterations in epoch 2 of the
+commit_ms_limit case, the different retry reads of epochs 2 and 4 in the retired_ahead case and
+the abortable jobs of the abort_window case. ``dv/tests/test_top_soft_history_cases.py`` checks
 that page-type-0 jobs succeed and fail at six strobes and decode less often at two, the failures and
 soft jobs of the refill case, and that every outcome and the history contents of the history order
 case stay the same when the jobs of a phase are shuffled.
@@ -410,6 +412,13 @@ top_commit_error           five commits refused by one code limit each under tra
 top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads.
                            RETIRED is read for epochs ahead of epoch 3 and round both ends of its
                            window, then for epoch 4 while its commit waits (see below)
+top_commit_ms_limit        commits refused for a min-sum limit of 0 under traffic, alone and beside
+                           the rules reported before it, then soft jobs at a fixed 63 iterations
+                           in epoch 2 (see below)
+top_chan_idle              CHAN_IDLE from every quiesce or abort of an idle channel and from a
+                           quiescing channel becoming idle (see below)
+top_abort_window           fresh jobs on channel 1 aborted at 48 distances from their acceptance,
+                           with the READ window of the abort checked at the ``rd`` port (see below)
 tb_selftest                the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long        (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
@@ -473,8 +482,39 @@ that epoch 2 drains with live jobs, RETIRED is read for the epochs within 64 of 
 of the far end of its window (32,768 ahead) and every 251st epoch in between. The expected value is
 the rule of the Interface chapter (section Commit and epochs), so the epochs read from 4 to 32,771
 must read 0 and the others 1, except epochs 2 and 3, which must read 0. While the commit of epoch 4
-waits for epoch 2, epoch 4 must still read 0. After the swap, epoch 2 must read 1, and epoch 3 is
-polled as in top_commit_code.
+waits for epoch 2, epoch 4 must still read 0. Then only the jobs of epoch 2 pass the hold of
+channel 2, so its jobs of epoch 3 stay held after the swap. Epoch 2 must then read 1, and DRAIN must
+show epoch 3 with live jobs. Epoch 3 is polled as in top_commit_code while the hold lasts 3,000 more
+cycles, and at least one poll must find it live, so the check of DRAIN runs. The retry tables of
+epochs 2 and 4 hold the good row at rows 1 and 3, so a copy of the epoch-4 tables into the slot of
+the draining epoch 2 would change the reads of its held retry jobs.
+
+top_commit_ms_limit runs noise traffic in epoch 1 and writes CODE_MS with a limit of 0 while jobs
+are in flight. The commit must be refused with cause 6 (CODE_ERR_MS_LIMIT), COMMIT_ERROR raised, no
+COMMIT_DONE and EPOCH and DRAIN unchanged, as in top_commit_error. With the limit still at 0, a
+weight of 3 must give cause 5 and 21 block rows cause 1, and the limit alone cause 6 again. The
+commit of epoch 2 then sets a limit of 63 in fixed-iteration mode, and the soft job of each channel,
+held until that swap, must complete SOFT in epoch 2 with 63 iterations at the port, which the
+model's line of epoch 2 must also give. EPOCH must show slot 1 after that commit.
+
+top_chan_idle holds the completions of channel 1 at its port, so that its jobs are in flight for
+certain. A quiesce with jobs in flight must leave CHAN_IDLE clear, and the channel becoming idle
+must raise it. A second quiesce, an abort, a second abort and a quiesce of the aborting channel must
+each raise it again with the channel idle. After an enable, an abort with jobs in flight must again
+leave it clear until the channel is idle, and a further abort must raise it. Channel 3, never
+enabled, must raise it on each of two quiesces and two aborts. IRQ_STATUS is read after each step
+and cleared when set, and CHAN_IDLE must stay clear through the enable and the traffic.
+
+top_abort_window lets go one clean job at a time on channel 1 and writes CHAN_ABORT a chosen number
+of cycles from the release, stepping from two cycles before it to 47 after it with a random cycle
+added, so that the abort's access cycle falls from before the job's acceptance to well after its
+first READ. The sequencer takes reads at a random rate of 40 to 100 % and has a tR of 2,000, so no
+page returns before the cancel. A monitor on ``rd`` notes the first cycle in which each READ is
+presented, and any READ of a job in flight at the abort that is first presented later than the
+cycle after the access cycle is an error. A READ presented by then must be taken and cancelled, and
+every aborted job must complete ABORTED once. A job accepted after the access cycle waits for the
+enable and must complete normally. The test fails unless at least one abort finds the job's READ
+presented and at least one finds none.
 
 top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
 checking EPOCH after every commit and RETIRED round the window every 1,024 commits. From epoch
@@ -485,7 +525,8 @@ job runs. Phases of three jobs per channel are let go in epochs 65,534, 65,535, 
 admitted before the next commit. The reads of channel 1 are held from its jobs of epoch 65,535 on,
 so epoch 0 must show 65,535 draining with live jobs and read RETIRED 0 for it, and the commit of
 epoch 1 must wait until the hold is released. Each phase must complete in its own epoch, and the
-held jobs of epoch 65,535 must complete after the swap to epoch 0. Every commit compiles the code,
+held jobs of epoch 65,535 must complete after the swap to epoch 0, which the polls of COMMIT_STATUS
+must have seen. Every commit compiles the code,
 so the run-up takes 2,685 cycles a commit and the test about 176 million cycles. The first 2,048
 commits took 5.5 million cycles and about 48 minutes of CPU time (plain build, shared machine), so
 a whole run needs about 26 hours. Its cycle limit is 400 million, and it has not yet completed.
@@ -679,7 +720,8 @@ the README gives.
 Not covered
 -----------
 
-No top-level test has a commit that changes the decoder settings (CODE_BF, CODE_BF_THRESH or
-CODE_MS) under traffic. top_commit_code changes the code, and top_soft_commit the strobe pairs, step
-and LLRs. The soft-load cycles inside ugr_ms are not measured at the top level, because they are not
+No top-level test has a commit that changes CODE_BF or CODE_BF_THRESH under traffic.
+top_commit_ms_limit commits a new CODE_MS, but it holds its soft jobs until the swap, so no job of
+the old settings decodes with ugr_ms after it. top_commit_code changes the code, and top_soft_commit
+the strobe pairs, step and LLRs. The soft-load cycles inside ugr_ms are not measured at the top level, because they are not
 visible at the ports of ugr_top. The abort and quiesce tests use one channel each.

@@ -60,11 +60,11 @@ Features
    * - registers, shadow tables, code compile and epoch commit
      - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
        top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
-       top_epoch_wrap (make test-wrap, not run to the end)
+       top_commit_ms_limit, top_epoch_wrap (make test-wrap, not run to the end)
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
-       top_abort_enable, top_flush_live
+       top_abort_enable, top_flush_live, top_chan_idle, top_abort_window
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,

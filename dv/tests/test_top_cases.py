@@ -187,3 +187,27 @@ def test_latency_soft_four_case_has_a_soft_job_a_decode_at_the_limit_and_four_ha
     hard = [results[key][0] for key in ((0, 2), (1, 0), (2, 0), (3, 0))]
     assert all(done.status.name == "HARD" for done in hard)
     assert sum(done.iterations for done in hard) <= 3 * len(hard)
+
+
+def test_ms_limit_case_decodes_its_soft_jobs_at_63_in_epoch_2():
+    case, results = outcomes("top_commit_ms_limit")
+    assert (case.code_of(2).ms.iter_limit, case.code_of(2).ms.fixed) == (63, True)
+    soft = [key for key in results if key[1] == 8]
+    assert len(soft) == 4
+    for key in soft:
+        first, second = results[key][0], results[key][1]
+        assert first.status.name == second.status.name == "SOFT"
+        assert first.iterations < 63 and second.iterations == 63
+
+
+def test_retired_ahead_case_gives_epochs_2_and_4_other_retry_reads():
+    case = load("top_retired_ahead")
+    assert case.retry_of(2) != case.retry_of(4)
+    job = next(job for job in case.jobs if job.kind == "retry" and job.chan == 2)
+    assert [case.run(job, number, None).steps for number in (1, 2, 3, 4)] == [3, 2, 1, 4]
+
+
+def test_abort_window_case_has_abortable_clean_jobs_on_one_channel():
+    case = load("top_abort_window")
+    assert {(job.chan, job.kind, job.abort) for job in case.jobs} == {(1, "clean", True)}
+    assert len({job.request.tag for job in case.jobs}) == len(case.jobs) == 48
