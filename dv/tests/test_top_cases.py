@@ -192,7 +192,7 @@ def test_latency_soft_four_case_has_a_soft_job_a_decode_at_the_limit_and_four_ha
 def test_ms_limit_case_decodes_its_soft_jobs_at_63_in_epoch_2():
     case, results = outcomes("top_commit_ms_limit")
     assert (case.code_of(2).ms.iter_limit, case.code_of(2).ms.fixed) == (63, True)
-    soft = [key for key in results if key[1] == 8]
+    soft = [key for key in results if key[1] == 32]
     assert len(soft) == 4
     for key in soft:
         first, second = results[key][0], results[key][1]

@@ -3659,7 +3659,7 @@ module ugr_top_test;
   // come first in the order of the causes. Epoch 2 then decodes one soft job per channel at a
   // fixed 63 iterations.
   task automatic run_commit_ms_limit();
-    localparam int NOISE_LINES = 8;
+    localparam int NOISE_LINES = 32;
     localparam int ROWS_OVER = 21;
     localparam int FIXED_LIMIT = 63;
     localparam logic [APB_DATA_W-1:0] MS_LIMIT_FIELD = APB_DATA_W'((1 << UGR_CODE_MS_ITER_W) - 1)
@@ -3706,6 +3706,10 @@ module ugr_top_test;
     commit_refused(CODE_ERR_MS_LIMIT, epoch_before, drain_before, "min-sum limit 0 again");
     $display("FIGURE commit_ms_limit refused_commits 4 jobs_in_flight %0d", in_flight);
     if (in_flight == 0) tb_error("no job is in flight after the refused commits");
+    for (int c = 0; c < NUM_CHANS; c++)
+      if (req_lines[c].size() != NOISE_LINES + 1)
+        tb_error($sformatf("channel %0d has %0d request lines, expected %0d", c,
+                           req_lines[c].size(), NOISE_LINES + 1));
 
     // epoch 2 at a fixed 63 iterations, in the staging slot of the refused commits
     commit_next(2, refused);
