@@ -41,7 +41,8 @@ SYN_PARAMS ?=
 #   <bench>_WAIVE := Verilator warnings turned off, each with its reason
 #   <bench>_TIMEOUT := seconds per run (default 600)
 #   TEST_FIRST += <bench> starts it ahead of the others, for a long build or long seeds
-# A run passes when it exits 0, prints a line with PASS and no error or FAIL line.
+# dv/scripts/verdict.sh decides a run: it passes when it exits 0 and prints a PASS line and no
+# %Error, FAIL or ERROR line. A bench target exits 1 when a seed fails.
 TESTS :=
 TEST_SELECT ?= %
 include $(sort $(wildcard dv/*/tests.mk))
@@ -55,7 +56,7 @@ test_seeds = $(or $($(1)_SEEDS),1)
 SEED_NAMES := $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed)))
 TEST_PYTEST ?= yes
 TEST_NAMES := $(SEED_NAMES) $(if $(TEST_PYTEST), \
-  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none))
+  $(if $(PYTEST_FILES),$(addprefix pytest/,$(PYTEST_FILES)),pytest/none) codegen)
 
 # Every simulation build carries line and user coverage, so make coverage reads the runs of make
 # test instead of running them again. An empty COVERAGE_FLAGS gives plain builds.
@@ -67,7 +68,7 @@ export COVERAGE_FLAGS
 help:
 	@echo "make lint      Verilator -Wall, slang and Verible format check"
 	@echo "make format    apply verible-verilog-format to rtl/ and dv/"
-	@echo "make test      simulation tests and pytest, summary in build/test"
+	@echo "make test      simulation tests, pytest and the code generator check, summary in build/test"
 	@echo "make elab      Yosys elaboration of ELAB_F, fails on latches, loops and bad nets"
 	@echo "make synth     OpenROAD synthesis and slow-corner timing of UNIT (default ugr_seq)"
 	@echo "make pnr       OpenROAD flow of UNIT through routing"
@@ -75,9 +76,9 @@ help:
 	@echo "make formal    SymbiYosys proofs of the tag table and the epoch handover"
 	@echo "make coverage  line, branch and cover-point coverage of the make test runs"
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
-	@echo "make regress   the seeds and long tests that CI leaves out"
+	@echo "make regress   the seeds, long tests and epoch-wrap test that CI leaves out"
 	@echo "make test-long the long tests alone, which make regress also runs"
-	@echo "make test-wrap top_epoch_wrap, a day of simulation, which no other target runs"
+	@echo "make test-wrap top_epoch_wrap alone, which make regress runs with a one-hour limit"
 	@echo "make accuracy  correction limits of the min-sum and sum-product models"
 	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
@@ -97,7 +98,7 @@ test:
 test_order = $(filter $(1),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(1))
 
 test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) $(if $(TEST_PYTEST), \
-  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none))
+  $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none) test-codegen)
 
 test-bench-%:
 	+dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
@@ -108,6 +109,20 @@ test-pytest/none:
 
 test-pytest/%:
 	dv/scripts/pytest.sh $(BUILD)/test/pytest/$* $*
+
+# the committed code files and constant table against the code generator
+.PHONY: test-codegen
+test-codegen:
+	rm -rf $(BUILD)/test/codegen
+	mkdir -p $(BUILD)/test/codegen
+	if (cd dv/model && python3 -m ugr_model.codegen --check) </dev/null \
+	  >$(BUILD)/test/codegen/run.log 2>&1; then \
+	  echo PASS >$(BUILD)/test/codegen/result; \
+	else \
+	  echo "FAIL generated files differ, see $(BUILD)/test/codegen/run.log" \
+	    >$(BUILD)/test/codegen/result; \
+	  exit 1; \
+	fi
 
 elab:
 	dv/scripts/elab.sh $(BUILD)/elab $(ELAB_F) $(ELAB_TOPS)
@@ -149,15 +164,18 @@ mutants:
 	MUTANT_SET=$(MUTANT_SET) dv/mutants/run.sh $(BUILD)/mutants $(BUILD)/test
 
 # What CI leaves out because it would take a two-core machine past the CI time limit: seeds 2 and
-# 3 of the top-level tests and the long tests. Both parts run and report, and any failure fails
-# the target.
+# 3 of the top-level tests, the long tests and top_epoch_wrap. Every part runs and reports, and
+# any failure fails the target.
 REGRESS := $(BUILD)/regress
+REGRESS_WRAP_TIMEOUT := 3600
 
 regress:
 	status=0; \
 	$(MAKE) --no-print-directory test BUILD=$(REGRESS) TOP_SEEDS="2 3" TEST_SELECT="top_%" \
 	  TEST_PYTEST= COVERAGE_FLAGS= || status=1; \
 	$(MAKE) --no-print-directory test-long BUILD=$(REGRESS) COVERAGE_FLAGS= || status=1; \
+	$(MAKE) --no-print-directory test-wrap BUILD=$(REGRESS) COVERAGE_FLAGS= \
+	  top_epoch_wrap_TIMEOUT=$(REGRESS_WRAP_TIMEOUT) || status=1; \
 	exit $$status
 
 clean:

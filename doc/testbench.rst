@@ -175,11 +175,17 @@ Running
 
 ``make test`` builds the testbench once in ``build/top`` and runs the default list below, each test
 in ``build/test/top_<name>/1``, together with the rest of the project's tests. ``make test-long``
-runs the long list, and ``make test-wrap`` runs top_epoch_wrap, which no other target runs. One test
-alone runs with ``make test-bench-top_<name>``. A test passes when the simulation exits cleanly,
-prints a PASS line and no line that starts with ERROR or contains FAIL or ``%Error``. A test prints PASS only when
-every check passed and at least one job completed. A case generation error or a build error fails
-every affected test.
+runs the long list, and ``make test-wrap`` runs top_epoch_wrap alone. ``make regress`` runs it as
+well, after the long tests, with a time limit of one hour. One test alone runs with
+``make test-bench-top_<name>``, which exits non-zero when a seed fails, and so does the target of an
+unknown name. A test passes when the simulation exits cleanly, prints a PASS line and no line that
+starts with ERROR or contains FAIL or ``%Error``. The unit testbenches are judged by the same rule
+(``dv/scripts/verdict.sh``). A test prints PASS only when every check passed and at least one job
+completed. A case generation error, a build error or a build that left no simulator binary fails
+every affected test. ``make test`` also runs the check of the code generator
+(``python3 -m ugr_model.codegen --check``), which fails when ``code_r16.txt``, ``code_r20.txt`` or
+``ugr_code_rom.sv`` differ from what the generator writes. The two code files begin with a comment
+line that names the generator, and every reader skips it.
 
 Further plusargs override settings for experiments: ``+tr_min`` and ``+tr_max`` (cycles),
 ``+dram_ready_pct``, ``+cpl_ready_pct``, ``+order_random``, ``+soft_lead`` (top_latency_soft_four)
@@ -215,13 +221,14 @@ through ccache, whose cache is kept in ``build/ccache`` because CI runs with an 
 follow ``nproc``.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
-top-level tests and the long tests. On commit f914837, ``make regress JOBS=2`` took
-2,278 s on 2 processes at a one-minute load average (``uptime``) between about 7 and 15, its own
-processes included. The testbench build and the case generation took 698 s of it, the seeds 1,198 s
-and the long tests 382 s. Every run passed except the known top_latency_soft_cluster, whose slowest
-hard codeword took 2,428 and 2,331 cycles against 1,500. The earlier run on commit 3b00cdb had no
-runs of top_retired_ahead, top_latency_soft_four, top_throughput_rated and top_soft_long_tr, and
-every figure that this chapter quoted from it is the same in the run on commit f914837.
+top-level tests, the long tests and top_epoch_wrap. On commit f914837, before top_epoch_wrap joined
+it, ``make regress JOBS=2`` took 2,278 s on 2 processes at a one-minute load average (``uptime``)
+between about 7 and 15, its own processes included. The testbench build and the case generation took
+698 s of it, the seeds 1,198 s and the long tests 382 s. Every run passed except the known
+top_latency_soft_cluster, whose slowest hard codeword took 2,428 and 2,331 cycles against 1,500. The
+earlier run on commit 3b00cdb had no runs of top_retired_ahead, top_latency_soft_four,
+top_throughput_rated and top_soft_long_tr, and every figure that this chapter quoted from it is the
+same in the run on commit f914837.
 
 ==================================  ====  ======  ======================================
 Part                                Runs  Passed  Failed
@@ -282,18 +289,21 @@ of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the 
 
 ``dv/mutants/waivers.tsv`` holds at most two waived rows, each proved equivalent by
 ``dv/mutants/equiv.sh`` (chapter Formal verification, section Mutant equivalence).
-``dv/mutants/known_survivors.tsv`` lists survivors that still need a test, and the report names them
-without failing. A new row from ``dv/mutants/draw.sh`` starts with seed 1, and another seed of its
-test is entered when seed 1 does not kill it. Every row was written by ``dv/mutants/draw.sh``
-except M032 to M035, which were added by hand on lines of the min-sum arithmetic.
+``dv/mutants/known_survivors.tsv`` lists the mutants proved equivalent by eqy that the two waivers
+leave over, and the report names them without failing. A new row from ``dv/mutants/draw.sh`` starts
+with seed 1, and another seed of its test is entered when seed 1 does not kill it. Every row was
+written by ``dv/mutants/draw.sh`` except M032 to M035, which were added by hand on lines of the
+min-sum arithmetic.
 
 On commit f914837, ``make mutants`` killed 31 of the 34 rows. M012 and M027 are waived and M028 is
 listed as a known survivor, and all three are proved equivalent by eqy. Of the 30 drawn rows, 27 are
 killed, and the four rows added by hand are killed. Row M013 is absent. It left the table when its
-line moved by two lines, although the line is still there, so it was never run. In the run of
-``.ci/run`` on two cores with no other build or simulation on the machine, a row took 4 to 52 s on a
-unit bench and 53 to 89 s on the top-level bench (build and run, wall time), and 197 s for M025, a
-fault that changes the model header.
+line moved by two lines, although the line is still there. Applied to that line (now line 394 of
+``ugr_intake.sv``), it does not build, because Verilator rejects the narrower cast in the sum as a
+WIDTHEXPAND warning, so by the rule of the table it stays out. In the run of ``.ci/run`` on two
+cores with no other build or simulation on the machine, a row took 4 to 52 s on a unit bench and 53
+to 89 s on the top-level bench (build and run, wall time), and 197 s for M025, a fault that changes
+the model header.
 
 Tests
 -----

@@ -26,7 +26,7 @@ module ugr_track_hist
   localparam int unsigned KEY_W = DIE_W + PTYPE_W + BLOCK_W;
   localparam int unsigned RANK_W = $clog2(HIST_WAYS);
   localparam int unsigned WAY_W = $clog2(HIST_WAYS);
-  localparam int unsigned WORD_W = 256;
+  localparam int unsigned WORD_W = LINE_W;
   localparam int unsigned SET_HIGH_W = DIE_W + PTYPE_W;
   localparam int unsigned SET_LOW_W = HIST_SET_W - SET_HIGH_W;
 
@@ -41,6 +41,7 @@ module ugr_track_hist
     offsets_t offsets;
   } entry_t;
 
+  // a set padded to one line
   localparam int unsigned SPARE_W = WORD_W - HIST_WAYS * ($bits(entry_t) + RANK_W);
 
   typedef struct packed {
@@ -291,8 +292,10 @@ module ugr_track_hist
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_s3 && op_s3.kind == OP_LOOKUP) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp <= '0;
+    end else if (valid_s3 && op_s3.kind == OP_LOOKUP) begin
       rsp.tag <= op_s3.tag;
       rsp.hit <= hit && !op_s3.during_clear;
       rsp.offsets <= hit && !op_s3.during_clear ? base.way[hit_way].offsets : '0;
