@@ -140,10 +140,14 @@ module ugr_code
   logic  compile_pending_q;
   slot_t compile_slot_q;
   logic  compile_start;
+  logic  compile_skip;
+  logic  compile_run;
+  logic  compile_finished;
   logic  compile_done;
   logic  compile_pending_en;
 
   assign compile_start      = state_q == CODE_IDLE && compile_pending_q;
+  assign compile_run        = compile_start && !compile_skip;
   assign compile_pending_en = regs_code_compile_valid || compile_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -184,7 +188,7 @@ module ugr_code
           col: regs_code_shadow_req.col,
           entry: '{
               valid: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_VALID_LSB],
-              shift: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_SHIFT_LSB+:SHIFT_W]
+              shift: regs_code_shadow_req.wdata[UGR_CODE_ENTRY_SHIFT_LSB+:UGR_CODE_ENTRY_SHIFT_W]
           }
       };
     end
@@ -197,12 +201,26 @@ module ugr_code
 
   // settings writes
   logic settings_write;
+  logic [BF_THRESHOLDS-1:0][BF_THRESH_W-1:0] bf_thresh_wdata;
   logic dim_en;
   logic bf_en;
   logic bf_thresh_en;
   logic ms_en;
 
   assign settings_write = access_take && regs_code_shadow_req.write;
+
+  if (UGR_CODE_BF_THRESH_COUNT != BF_THRESHOLDS) begin : g_bad_thresholds
+    $error(
+        "CODE_BF_THRESH holds %0d thresholds, the decoder %0d",
+        UGR_CODE_BF_THRESH_COUNT,
+        BF_THRESHOLDS
+    );
+  end
+
+  for (genvar k = 0; k < UGR_CODE_BF_THRESH_COUNT; k++) begin : g_thresh_wdata
+    assign bf_thresh_wdata[k] = regs_code_shadow_req.wdata[k*UGR_CODE_BF_THRESH_STRIDE+
+        UGR_CODE_BF_THRESH_T_LSB+:UGR_CODE_BF_THRESH_T_W];
+  end
   assign dim_en = settings_write && regs_code_shadow_req.sel == CODE_SHADOW_DIM;
   assign bf_en = settings_write && regs_code_shadow_req.sel == CODE_SHADOW_BF &&
       !regs_code_shadow_req.bf_thresh;
@@ -212,7 +230,8 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dim_rows_q <= ROW_W'(ROWS_DEFAULT);
-    else if (dim_en) dim_rows_q <= regs_code_shadow_req.wdata[UGR_CODE_DIM_ROWS_LSB+:ROW_W];
+    else if (dim_en)
+      dim_rows_q <= regs_code_shadow_req.wdata[UGR_CODE_DIM_ROWS_LSB+:UGR_CODE_DIM_ROWS_W];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,14 +239,14 @@ module ugr_code
       bf_iter_q   <= BF_ITER_W'(BF_ITER_LIMIT_DEFAULT);
       bf_weight_q <= BF_WEIGHT_W'(BF_WEIGHT_DEFAULT);
     end else if (bf_en) begin
-      bf_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_BF_ITER_LSB+:BF_ITER_W];
-      bf_weight_q <= regs_code_shadow_req.wdata[UGR_CODE_BF_WEIGHT_LSB+:BF_WEIGHT_W];
+      bf_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_BF_ITER_LSB+:UGR_CODE_BF_ITER_W];
+      bf_weight_q <= regs_code_shadow_req.wdata[UGR_CODE_BF_WEIGHT_LSB+:UGR_CODE_BF_WEIGHT_W];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bf_thresh_q <= BF_THRESH_DEFAULT;
-    else if (bf_thresh_en) bf_thresh_q <= regs_code_shadow_req.wdata[$bits(bf_thresh_q)-1:0];
+    else if (bf_thresh_en) bf_thresh_q <= bf_thresh_wdata;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,8 +255,8 @@ module ugr_code
       ms_offset_q <= MS_OFFSET_W'(MS_OFFSET_DEFAULT);
       ms_fixed_q  <= 1'b0;
     end else if (ms_en) begin
-      ms_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_MS_ITER_LSB+:MS_ITER_W];
-      ms_offset_q <= regs_code_shadow_req.wdata[UGR_CODE_MS_OFFSET_LSB+:MS_OFFSET_W];
+      ms_iter_q   <= regs_code_shadow_req.wdata[UGR_CODE_MS_ITER_LSB+:UGR_CODE_MS_ITER_W];
+      ms_offset_q <= regs_code_shadow_req.wdata[UGR_CODE_MS_OFFSET_LSB+:UGR_CODE_MS_OFFSET_W];
       ms_fixed_q  <= regs_code_shadow_req.wdata[UGR_CODE_MS_FIXED_LSB];
     end
   end
@@ -251,19 +270,22 @@ module ugr_code
   always_comb begin
     settings_rdata = '0;
     case (regs_code_shadow_req.sel)
-      CODE_SHADOW_DIM: settings_rdata[UGR_CODE_DIM_ROWS_LSB+:ROW_W] = dim_rows_q;
+      CODE_SHADOW_DIM: settings_rdata[UGR_CODE_DIM_ROWS_LSB+:UGR_CODE_DIM_ROWS_W] = dim_rows_q;
       CODE_SHADOW_BF: begin
         if (regs_code_shadow_req.bf_thresh) begin
-          settings_rdata[$bits(bf_thresh_q)-1:0] = bf_thresh_q;
+          for (int k = 0; k < UGR_CODE_BF_THRESH_COUNT; k++) begin
+            settings_rdata[k*UGR_CODE_BF_THRESH_STRIDE+UGR_CODE_BF_THRESH_T_LSB+:
+                UGR_CODE_BF_THRESH_T_W] = bf_thresh_q[k];
+          end
         end else begin
-          settings_rdata[UGR_CODE_BF_ITER_LSB+:BF_ITER_W]     = bf_iter_q;
-          settings_rdata[UGR_CODE_BF_WEIGHT_LSB+:BF_WEIGHT_W] = bf_weight_q;
+          settings_rdata[UGR_CODE_BF_ITER_LSB+:UGR_CODE_BF_ITER_W]     = bf_iter_q;
+          settings_rdata[UGR_CODE_BF_WEIGHT_LSB+:UGR_CODE_BF_WEIGHT_W] = bf_weight_q;
         end
       end
       CODE_SHADOW_MS: begin
-        settings_rdata[UGR_CODE_MS_ITER_LSB+:MS_ITER_W]     = ms_iter_q;
-        settings_rdata[UGR_CODE_MS_OFFSET_LSB+:MS_OFFSET_W] = ms_offset_q;
-        settings_rdata[UGR_CODE_MS_FIXED_LSB]               = ms_fixed_q;
+        settings_rdata[UGR_CODE_MS_ITER_LSB+:UGR_CODE_MS_ITER_W]     = ms_iter_q;
+        settings_rdata[UGR_CODE_MS_OFFSET_LSB+:UGR_CODE_MS_OFFSET_W] = ms_offset_q;
+        settings_rdata[UGR_CODE_MS_FIXED_LSB]                        = ms_fixed_q;
       end
       default:         settings_rdata = '0;
     endcase
@@ -276,7 +298,7 @@ module ugr_code
       rvalid_d = 1'b1;
       rdata_d = '0;
       rdata_d[UGR_CODE_ENTRY_VALID_LSB] = shadow_rdata[access_q.row].valid;
-      rdata_d[UGR_CODE_ENTRY_SHIFT_LSB+:SHIFT_W] = shadow_rdata[access_q.row].shift;
+      rdata_d[UGR_CODE_ENTRY_SHIFT_LSB+:UGR_CODE_ENTRY_SHIFT_W] = shadow_rdata[access_q.row].shift;
     end else if (access_take && !access_matrix && !regs_code_shadow_req.write) begin
       rvalid_d = 1'b1;
     end
@@ -310,26 +332,28 @@ module ugr_code
   logic       [       CIRC_W-1:0] layers_entries;
 
   ugr_code_compile u_compile (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (compile_start),
-      .slot        (compile_slot_q),
-      .rows        (dim_rows_q),
-      .bf_weight   (bf_weight_q),
-      .bf_thresh   (bf_thresh_q),
-      .shadow_en   (compile_ram_en),
-      .shadow_addr (compile_ram_addr),
-      .shadow_rdata(shadow_rdata),
-      .list_wr_en  (list_wr_en),
-      .list_wr_addr(list_wr_addr),
-      .list_wr_data(list_wr_data),
-      .done        (columns_done),
-      .error       (compile_error),
-      .circs       (compile_circs)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (compile_run),
+      .slot         (compile_slot_q),
+      .rows         (dim_rows_q),
+      .bf_weight    (bf_weight_q),
+      .bf_thresh    (bf_thresh_q),
+      .ms_iter_limit(ms_iter_q),
+      .shadow_en    (compile_ram_en),
+      .shadow_addr  (compile_ram_addr),
+      .shadow_rdata (shadow_rdata),
+      .list_wr_en   (list_wr_en),
+      .list_wr_addr (list_wr_addr),
+      .list_wr_data (list_wr_data),
+      .done         (columns_done),
+      .error        (compile_error),
+      .circs        (compile_circs)
   );
 
   assign layers_start = columns_done && compile_error == CODE_ERR_NONE;
-  assign compile_done = (columns_done && compile_error != CODE_ERR_NONE) || layers_done;
+  assign compile_finished = (columns_done && compile_error != CODE_ERR_NONE) || layers_done;
+  assign compile_done = compile_finished || compile_skip;
 
   ugr_code_layers u_layers (
       .clk                (clk),
@@ -381,11 +405,11 @@ module ugr_code
     case (state_q)
       CODE_INIT: if (init_last) state_d = CODE_IDLE;
       CODE_IDLE: begin
-        if (compile_start) state_d = CODE_COMPILE;
+        if (compile_run) state_d = CODE_COMPILE;
         else if (access_en) state_d = CODE_ACCESS;
       end
       CODE_ACCESS: state_d = CODE_IDLE;
-      default: if (compile_done) state_d = CODE_IDLE;
+      default: if (compile_finished) state_d = CODE_IDLE;
     endcase
   end
 
@@ -400,7 +424,7 @@ module ugr_code
   logic      compile_ok;
   code_cfg_t compile_cfg;
 
-  assign compile_ok = compile_done && compile_error == CODE_ERR_NONE;
+  assign compile_ok = compile_finished && compile_error == CODE_ERR_NONE;
   assign compile_cfg = '{
           rows: dim_rows_q,
           cols: COL_W'(dim_rows_q) + COL_W'(INFO_COLS),
@@ -431,7 +455,26 @@ module ugr_code
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) code_regs_compile_error <= CODE_ERR_NONE;
-    else if (compile_done) code_regs_compile_error <= compile_error;
+    else if (compile_done) code_regs_compile_error <= compile_skip ? CODE_ERR_NONE : compile_error;
+  end
+
+  // A slot keeps the result of the last compile until the shadow changes. A request for a slot
+  // that still holds it is answered at once with no error, and the slot settings and lists are
+  // left as they are. Any accepted shadow write counts as a change, also one of the same value.
+  logic [NUM_SLOTS-1:0] slot_current_q;
+  logic                 shadow_changed;
+  logic                 slot_current_en;
+
+  assign shadow_changed  = access_take && regs_code_shadow_req.write;
+  assign slot_current_en = shadow_changed || compile_finished;
+  assign compile_skip    = compile_start && slot_current_q[compile_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_current_q <= '0;
+    else if (slot_current_en) begin
+      if (shadow_changed) slot_current_q <= '0;
+      else slot_current_q[compile_slot_q] <= compile_error == CODE_ERR_NONE;
+    end
   end
 
   // column lists
