@@ -536,10 +536,13 @@ admitted before the next commit. The reads of channel 1 are held from its jobs o
 so epoch 0 must show 65,535 draining with live jobs and read RETIRED 0 for it, and the commit of
 epoch 1 must wait until the hold is released. Each phase must complete in its own epoch, and the
 held jobs of epoch 65,535 must complete after the swap to epoch 0, which the polls of COMMIT_STATUS
-must have seen. Every commit compiles the code,
-so the run-up takes 2,685 cycles a commit and the test about 176 million cycles. The first 2,048
-commits took 5.5 million cycles and about 48 minutes of CPU time (plain build, shared machine), so
-a whole run needs about 26 hours. Its cycle limit is 400 million, and it has not yet completed.
+must have seen. The run-up leaves the CODE shadow unchanged, so its commits skip the compile
+(Interface chapter, section Commit and epochs) and take about 141 cycles each, of which the test's
+own accesses (the commit write, the last poll of COMMIT_STATUS and the check of EPOCH) take about 9.
+The whole test therefore runs about 9.3 million cycles. With the compile on every commit it took
+2,684 cycles a commit. The first 2,048 commits took 299,678 cycles and 137 s on the build with line
+coverage, beside two other simulations, which gives about 70 minutes for the whole run on that
+build. The test has not been run to the end, and its cycle limit is 400 million.
 
 In top_malformed and top_sense_timeout the failed reads are those of ``fail.txt``, so the model gives
 the whole completion of each such job, sense_error included. Some expectations are derived in the
