@@ -44,21 +44,17 @@ module ugr_intake_chk
     input logic          [  NUM_CHANS-1:0][LIVE_W-1:0] aborted_q
 );
 
-  logic checking_q;
+  logic armed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checking_q <= 1'b0;
-    end else if (!checking_q) begin
-      checking_q <= 1'b1;
-    end
-  end
+  ugr_chk_arm u_arm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .armed(armed)
+  );
 
-  // A synchronized reset that starts low never falls, so checking_q and the unit keep their
-  // random initial state until the first clock edge. The reset level disables the checks too.
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n || !checking_q);
+  default disable iff (!armed);
 
   // acceptance and admission rates
   ugr_intake_one_accept :
@@ -131,7 +127,7 @@ module ugr_intake_chk
   assert property (intake_sbuf_reserve_valid |->
       intake_sbuf_reserve.tag == intake_seq_admit_job.req.tag);
 
-  // fields that only pass through
+  // request fields that pass through without a check
   logic unused;
   assign unused = ^{intake_seq_admit_job, s1_req};
 
@@ -178,6 +174,7 @@ module ugr_intake_chk
   logic                               model_en;
   tag_t                               admit_job_tag;
   tag_vec_t                           lookup_new;
+  tag_vec_t                           model_abort_now;
 
   always_comb begin
     accept_chan = '0;
@@ -246,9 +243,18 @@ module ugr_intake_chk
   ugr_intake_insert_rule :
   assert property (insert == (accept_q && !accept_dup_q));
 
+  // an abort shows in the cycle of its command for every tag already in the table
+  always_comb begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      model_abort_now[tag] = model_inflight_q[tag] && !lookup_new[tag] &&
+          regs_intake_chan_cmd.abort_jobs[model_chan_q[tag]];
+    end
+  end
+
   ugr_intake_table_model :
   assert property (((inflight_q | lookup_new) == model_inflight_q) &&
-                   (intake_abort_vec == model_abort_q) && ((inflight_q & lookup_new) == '0));
+                   (intake_abort_vec == (model_abort_q | model_abort_now)) &&
+                   ((inflight_q & lookup_new) == '0));
 
   // channels accept only while enabled by command
   logic [NUM_CHANS-1:0] model_enabled_q;
