@@ -3631,8 +3631,8 @@ module ugr_top_test;
       wait_retired(3, retired_at, live_at, polls);
     join
     for (int i = LINES; i < 2 * LINES; i++) tb.g_seq[HELD].u_bfm.pass[line_tag(HELD, i)] = 0;
-    $display("FIGURE retired_ahead epoch_3 retired_at %0d polls %0d last_live_poll %0d", retired_at,
-             polls, live_at);
+    $display("FIGURE retired_ahead epoch_3 retired_at %0d polls %0d last_live_poll %0d",
+             retired_at, polls, live_at);
     if (polls == 0) tb_error("epoch 3 retired before its first RETIRED poll");
     retired_around(4, -1, "epoch 4 with epoch 3 retired");
 
@@ -3697,7 +3697,8 @@ module ugr_top_test;
     commit_refused(CODE_ERR_MS_LIMIT, epoch_before, drain_before, "min-sum limit 0");
 
     // causes that come before it
-    tb.u_apb.write(UGR_REG_CODE_BF, (bf & ~BF_WEIGHT_FIELD) | (APB_DATA_W'(3) << UGR_CODE_BF_WEIGHT_LSB));
+    tb.u_apb.write(UGR_REG_CODE_BF,
+                   (bf & ~BF_WEIGHT_FIELD) | (APB_DATA_W'(3) << UGR_CODE_BF_WEIGHT_LSB));
     commit_refused(CODE_ERR_THRESH, epoch_before, drain_before, "weight 3 and min-sum limit 0");
     tb.u_apb.write(UGR_REG_CODE_BF, bf);
     tb.u_apb.write(UGR_REG_CODE_DIM, APB_DATA_W'(ROWS_OVER));
@@ -3708,8 +3709,12 @@ module ugr_top_test;
     if (in_flight == 0) tb_error("no job is in flight after the refused commits");
     for (int c = 0; c < NUM_CHANS; c++)
       if (req_lines[c].size() != NOISE_LINES + 1)
-        tb_error($sformatf("channel %0d has %0d request lines, expected %0d", c,
-                           req_lines[c].size(), NOISE_LINES + 1));
+        tb_error($sformatf(
+                 "channel %0d has %0d request lines, expected %0d",
+                 c,
+                 req_lines[c].size(),
+                 NOISE_LINES + 1
+                 ));
 
     // epoch 2 at a fixed 63 iterations, in the staging slot of the refused commits
     commit_next(2, refused);
@@ -3730,27 +3735,40 @@ module ugr_top_test;
       found = 0;
       foreach (tb.u_sb.expects[c][NOISE_LINES][i]) begin
         if (tb.u_sb.expects[c][NOISE_LINES][i].epoch != 2) continue;
-        exp = tb.u_sb.expects[c][NOISE_LINES][i];
+        exp   = tb.u_sb.expects[c][NOISE_LINES][i];
         found = 1;
       end
       if (!found || exp.status != CPL_SOFT || exp.iterations != FIXED_LIMIT ||
           !exp.care[CARE_ITERATIONS])
         tb_error($sformatf(
                  "channel %0d line %0d has no SOFT line at %0d iterations in epoch 2 of the model",
-                 c, NOISE_LINES + 1, FIXED_LIMIT));
+                 c,
+                 NOISE_LINES + 1,
+                 FIXED_LIMIT
+                 ));
       found = 0;
       foreach (tb.u_sb.cpl_log[k]) begin
         if (tb.u_sb.cpl_log[k].chan != c || tb.u_sb.cpl_log[k].index != NOISE_LINES) continue;
         found = 1;
         if (tb.u_sb.cpl_log[k].epoch != 2 || tb.u_sb.cpl_log[k].status != CPL_SOFT)
-          tb_error($sformatf("channel %0d soft job completed %s in epoch %0d", c, status_name(
-                   tb.u_sb.cpl_log[k].status), tb.u_sb.cpl_log[k].epoch));
+          tb_error($sformatf(
+                   "channel %0d soft job completed %s in epoch %0d",
+                   c,
+                   status_name(
+                       tb.u_sb.cpl_log[k].status
+                   ),
+                   tb.u_sb.cpl_log[k].epoch
+                   ));
       end
       $display("FIGURE commit_ms_limit channel %0d soft_iterations %0d", c, cpl_iterations_seen[t]);
       if (!found) tb_error($sformatf("channel %0d soft job did not complete", c));
       if (cpl_iterations_seen[t] != FIXED_LIMIT)
-        tb_error($sformatf("channel %0d soft job reported %0d iterations, expected %0d", c,
-                           cpl_iterations_seen[t], FIXED_LIMIT));
+        tb_error($sformatf(
+                 "channel %0d soft job reported %0d iterations, expected %0d",
+                 c,
+                 cpl_iterations_seen[t],
+                 FIXED_LIMIT
+                 ));
     end
   endtask
 
@@ -3883,7 +3901,11 @@ module ugr_top_test;
             late_reads++;
             tb_error($sformatf(
                      "channel %0d tag %0d: READ first presented at cycle %0d, abort access cycle %0d",
-                     c, t, cycle, window_abort_at[c]));
+                     c,
+                     t,
+                     cycle,
+                     window_abort_at[c]
+                     ));
           end
         end
         if (tb.rd_valid[c] && tb.rd_ready[c] && tb.rd_data[c].cmd == RD_READ) begin
@@ -3975,17 +3997,23 @@ module ugr_top_test;
       presented = (read_presented[t] >= accepted) ? read_presented[t] : -1;
       count = line_completions(CHAN, i, status);
       if (count != 1 || status != CPL_ABORTED)
-        tb_error($sformatf("line %0d: %0d completions, the last %s, expected one ABORTED", i + 1,
-                           count, status_name(status)));
+        tb_error($sformatf(
+                 "line %0d: %0d completions, the last %s, expected one ABORTED",
+                 i + 1,
+                 count,
+                 status_name(
+                     status
+                 )
+                 ));
       if (presented >= 0 && presented <= abort_at + 1) begin
         with_read++;
         if (first_with_read < 0) first_with_read = int'(abort_at - accepted);
         if (read_taken[t] < presented)
-          tb_error($sformatf("line %0d: the READ presented at %0d was never taken", i + 1,
-                             presented));
+          tb_error($sformatf("line %0d: the READ presented at %0d was never taken", i + 1, presented
+                   ));
         else if (cancel_cycle[CHAN][t] <= read_taken[t])
-          tb_error($sformatf("line %0d: the READ taken at %0d was never cancelled", i + 1,
-                             read_taken[t]));
+          tb_error($sformatf(
+                   "line %0d: the READ taken at %0d was never cancelled", i + 1, read_taken[t]));
       end else if (presented < 0) begin
         without_read++;
         last_without_read = int'(abort_at - accepted);
@@ -3997,10 +4025,10 @@ module ugr_top_test;
       wait_cycles(4);
     end
 
-    $display("FIGURE abort_window read_presented %0d no_read %0d void %0d late %0d", with_read, without_read,
-             void_trials, late_reads);
-    $display("FIGURE abort_window last_k_without_read %0d first_k_with_read %0d", last_without_read,
-             first_with_read);
+    $display("FIGURE abort_window read_presented %0d no_read %0d void %0d late %0d", with_read,
+             without_read, void_trials, late_reads);
+    $display("FIGURE abort_window last_k_without_read %0d first_k_with_read %0d",
+             last_without_read, first_with_read);
     if (with_read == 0) tb_error("no abort came after the READ of its job was presented");
     if (without_read == 0) tb_error("no abort came before the READ of its job was presented");
     tb.u_req.hold_from[CHAN] = -1;
