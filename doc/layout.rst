@@ -40,7 +40,8 @@ The runs below were made on an eight-core machine shared with other jobs, so the
 long. The load average was 30 to 45 for the first ugr_llr and ugr_intake runs, 7 to 25 for the
 first ugr_track run, 9 to 12 for the ugr_out run of commit f914837 and 8 to 14 for the ugr_llr and
 ugr_intake runs of that commit. The run time and peak memory are those of the whole ``make pnr``,
-synthesis included. The ugr_llr and ugr_intake rows are those of commit f914837.
+synthesis included. The ugr_llr and ugr_intake rows are those of commit f914837, and the ugr_track
+row is that of commit 0b4186b (release 1.0), with a load average of 7 to 30.
 
 ========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
 Unit       Cells  Macros Die (um)    Util.  Routed Unrouted Router Setup WC Hold WC Run     Peak
@@ -51,8 +52,8 @@ ugr_llr    29,539 none   91.8 x 91.8 43 %   29,919 0        0      +770 /   +72 
                                                                    +979     +30
 ugr_intake 26,912 none   98.1 x 98.1 42 %   26,449 0        0      +356 /   +81 /   119 min 9.0 GiB
                                                                    +733     +35
-ugr_track  20,784 6      185.7 x     42 %   19,807 0        0      +824 /   +61 /   133 min 11.7 GiB
-                         185.7                                     +975     -0.4
+ugr_track  20,784 6      185.7 x     42 %   19,669 0        0      +527 /   +71 /   116 min 10.1 GiB
+                         185.7                                     +788     +18
 ugr_out    34,094 28     183.4 x     32.0 % 27,227 0        0      +391 /   +84 /   152 min 14.4 GiB
                          183.4                                     +732     +35
 ========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
@@ -71,6 +72,7 @@ ugr_intake ``make pnr UNIT=ugr_intake NUM_CORES=3``   f914837      no macros    
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=5``    8dacb1e      present rule    fails hold at BC
 ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=4``    3b00cdb      present rule    cut off in
                                                                                    detailed routing
+ugr_track  ``make pnr UNIT=ugr_track NUM_CORES=3``    0b4186b      present rule    pass
 ugr_regs   ``make pnr UNIT=ugr_regs``                 not recorded same under both stopped in
                                                                    rules           detailed routing
 ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=5``     8dacb1e      same under both stopped in
@@ -104,14 +106,22 @@ The first layouts of both units, with the former constraints, also passed. ugr_l
 recorded) had +951 ps of setup and +29 ps of hold slack, and ugr_intake (commit ffe68d3) +557 ps and
 +35 ps, each the worse of the two corners.
 
-ugr_track routes every net with no DRC violation and meets setup at both corners, but misses hold
-at the fast corner by 0.4 ps, so ``make pnr UNIT=ugr_track`` fails. The violating path runs from the
-history walk register ``u_hist.walk_set[9]`` through three gates to the chip enable of one
+ugr_track passes ``make pnr UNIT=ugr_track NUM_CORES=3`` on commit 0b4186b, with the hold margin of
+20 ps and the present constraints. Synthesis gave 14,601 cells with +919 ps of setup and +75 ps of
+hold slack at the slow corner. The hold repair after clock tree synthesis inserted 2,217 buffers.
+Detailed routing took 96 of the 116 minutes and converged from 4,093 violations after its first pass
+to 634, 329, 2 and none after its fifth, and it alone reached the peak memory. The RTL of ugr_track
+has changed since that commit by renames, named widths and the reset of the history response fields
+(chapter Formal verification), and the layout has not been repeated on it.
+
+The first ugr_track layout (commit 8dacb1e) routed every net with no DRC violation and met setup at
+both corners (+824 ps and +975 ps), but missed hold at the fast corner by 0.4 ps. The violating
+path runs from the history walk register ``u_hist.walk_set[9]`` through three gates to the chip enable of one
 fakeram7_256x256 of the history RAM. The macro's clock arrives 77 ps after that of the register and
 the macro has a hold time of 50 ps. The flow repairs hold after clock tree synthesis with a margin
 of 0 ps (2,345 hold buffers in this run), and the parasitics of the detailed route then took what
-was left. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps. The one ugr_track run
-with that margin was cut off in detailed routing (see below). Synthesis gave 14,601 cells with
+was left. ``syn/config.mk`` therefore sets ``HOLD_SLACK_MARGIN`` to 20 ps, and the third layout
+above, the first with that margin to finish, meets hold at both corners. Synthesis gave 14,601 cells with
 +919 ps of setup and +75 ps of hold slack at the slow corner. Detailed routing took 80 of the 133
 minutes and converged from 3,979 violations after its first pass to 595, 336, 3 and none after its
 fifth. The run shared the machine with other synthesis, simulation and model jobs. ugr_regs was
@@ -134,9 +144,8 @@ jobs. Both were stopped in detailed routing before they finished, and their buil
 kept. ugr_track had run for about three hours and was in the second pass of the detailed router,
 with 1,555 violations to repair. ugr_regs had run for about 1 hour 45 minutes and was in the third
 pass, with 291 violations to repair. Neither reached the finish step, so neither has setup, hold or
-DRC figures after routing. Each of the two units has had two attempts, and each is a listed miss
-with its best figures: for ugr_track the first layout above, which misses hold at the fast corner,
-and for ugr_regs the global routing of its first attempt (Not run).
+DRC figures after routing. ugr_regs has had two attempts and is a listed miss with the best figures
+of the global routing of its first attempt (Not run). ugr_track passed in its third layout, above.
 
 ugr_code was run once, on commit f914837 with the present constraints, the halo of 6 um on every
 side and 20 %, which give the die of the second placement in section Macro placement. The layout has
@@ -269,9 +278,10 @@ minimum input delay of the unit that receives them.
 The second ``make pnr UNIT=ugr_out NUM_CORES=3`` (commit 0471570, with the changed constraints)
 found no hold and no setup violation after clock tree synthesis. It was stopped in the first pass
 of detailed routing, when three detailed routers on the machine had used up its memory, and it does
-not count as an attempt. The ugr_out, ugr_code, ugr_llr and ugr_intake runs of commit f914837 use
-the present constraints. The first ugr_llr and ugr_intake layouts, both ugr_track layouts and both
-ugr_regs layouts were made with the former constraints, in which hold repair padded the input
+not count as an attempt. The ugr_out, ugr_code, ugr_llr and ugr_intake runs of commit f914837 and
+the ugr_track run of commit 0b4186b use the present constraints. The first ugr_llr and ugr_intake
+layouts, the first two ugr_track layouts and both ugr_regs layouts were made with the former
+constraints, in which hold repair padded the input
 paths instead, as in the first ugr_track layout.
 
 Large units
@@ -300,12 +310,11 @@ Not run
 
 The following were not run:
 
-- Detailed routing to the end for ugr_track with the hold margin of 20 ps, for ugr_regs with the
-  6 um halo, and for ugr_code, as described above. The first ugr_regs attempt, with the former halo
+- Detailed routing to the end for ugr_regs with the 6 um halo and for ugr_code, as described above. The first ugr_regs attempt, with the former halo
   and utilization (16,149 cells, 92.4 x 92.4 um, 41.5 %), was stopped in detailed routing (section
   Macro placement). After global routing it had +454 ps of setup slack and +0.14 ps of hold slack
   at the slow corner, its best figures.
-- Layouts of ugr_track and ugr_regs with the present constraints.
+- A layout of ugr_regs with the present constraints, and a layout of ugr_track on its present RTL.
 - The large units above, at reduced size or submodule by submodule.
 
 Reset from unknown values
@@ -428,6 +437,9 @@ ugr_track   ``make pnr``  100,000         0 to 99,999 and      9 of 9   pass   9
             6 macros
 ugr_track   the same      60,000          0 to 59,999 and      9 of 9   pass   105 and
                                           624,420 to 630,467                   91
+ugr_track   ``make pnr``  100,000         0 to 99,999 and      9 of 9   pass   96 and
+            at 0b4186b,                   624,420 to 630,467                   74
+            6 macros
 ugr_intake  ``make pnr``  3,000           0 to 2,999           11 of 11 pass   not
             at ffe68d3,                                                        recorded
             no macro
@@ -446,9 +458,10 @@ ugr_intake  ``make pnr``  0 (whole run)   0 to 30,001          11 of 11 pass   6
             no macro
 =========== ============= =============== ==================== ======== ====== =========
 
-The routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which finished
-routing with no unrouted net and no router DRC violation but failed hold at the fast corner
-(Results). Its cell count is that of the netlist, macros included, whose buffers and resized
+The first routed ugr_track netlist is that of ``make pnr UNIT=ugr_track NUM_CORES=5``, which
+finished routing with no unrouted net and no router DRC violation but failed hold at the fast corner
+(Results), and the second that of the passing layout of commit 0b4186b, replayed from the same
+commit. Its cell count is that of the netlist, macros included, whose buffers and resized
 cells come from the layout and which holds no fill or tap cell. The first routed ugr_intake
 netlist is that of its layout on commit ffe68d3, made with the former constraints. The routed
 ugr_out, ugr_llr and ugr_intake netlists of commit f914837 are those of the passing layouts under

@@ -1,6 +1,30 @@
 Release notes
 =============
 
+Changes on main after release 1.0
+---------------------------------
+
+These changes are on main and are not part of a release yet. Three of them change what firmware and
+the channel controllers see at the ports, as the chapter Interface now states.
+
+- A min-sum iteration limit of 0 in CODE_MS is refused at commit with cause 6 (CODE_ERR_MS_LIMIT),
+  so the min-sum decoder runs 1 to 63 iterations and a decode that runs the whole limit reports the
+  limit. Release 1.0 took a limit of 0 as 64 and reported such a decode as 0 iterations.
+- Every quiesce or abort that acts on an idle channel raises CHAN_IDLE, also when the channel was
+  already quiescing. Release 1.0 raised none in that case.
+- An abort drops a READ of the channel's jobs that is still inside the block, so no READ of a job in
+  flight at the abort is first presented on ``rd`` later than the cycle after the abort write's
+  access cycle. In release 1.0 such a READ could be presented a few cycles later and then cancelled.
+- A commit whose CODE shadow is unchanged since the last compile, and whose staging slot holds that
+  compile, skips the compile (132 cycles against 2,677 for the default code, measured by
+  ``make test-bench-regs_code``).
+- The register header no longer carries the reset values of the register map, which the chapter
+  Interface gives in its register table, and the register map in ``ugr_pkg`` is the one that
+  ``ugr_regs_apb`` decodes.
+- The code-read findings of the chapter Design review are applied, except the rows that its section
+  Findings of the code read still lists, and the build scripts fail a single bench target on a
+  build error, a failing seed or an unknown name.
+
 Release 1.0
 -----------
 

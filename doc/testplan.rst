@@ -58,7 +58,7 @@ Features
      - tb_out, top_axi_error, top_xfer_multi, top_random, top_commit_cpl_hold
      -
    * - registers, shadow tables, code compile and epoch commit
-     - regs, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
+     - regs, regs_code, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
        top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
        top_commit_ms_limit, top_epoch_wrap (make test-wrap and make regress, not run to the end)
      - cov_commit_swap_live

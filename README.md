@@ -71,20 +71,22 @@ The tests need Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys wi
 bitwuzla solvers, eqy and Icarus Verilog on PATH, and Python 3.11 or later with NumPy and pytest.
 `make synth`, `make pnr` and `make gate` also need the OpenROAD flow scripts with the ASAP7
 platform, found through `FLOW_HOME`. The continuous-integration script `.ci/run` installs the Debian
-and Python packages (ccache among them) and checks that Verilator 5, slang, Verible, Yosys,
-SymbiYosys and Icarus Verilog are on PATH.
+and Python packages (ccache among them), checks that Verilator 5, slang, Verible, Yosys,
+SymbiYosys, eqy and Icarus Verilog are on PATH, that every solver named by the proof configs is
+there, and that Python is 3.11 or later.
 
 | Command | What it does |
 | --- | --- |
 | `make -k -j3 --output-sync=target lint test elab` | the test command, which runs lint, every test and Yosys elaboration side by side. `.ci/run` runs it beside `make formal` and then runs `make coverage` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on every shipped file list, Verible format check |
-| `make test` | unit testbenches and the testbench self-test on three seeds, top-level tests on seed 1 and the pytest files of the model, the cases and the register header, every bench built with line and user coverage |
+| `make test` | unit testbenches and the testbench self-test on three seeds, top-level tests on seed 1, the pytest files of the model, the cases and the register header, and the code generator's check of the committed code files, every bench built with line and user coverage |
+| `make test-bench-<name>` | one bench on its seeds, exiting non-zero on a build error, a failing seed or an unknown name |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
 | `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
-| `make regress` | seeds 2 and 3 of the top-level tests and `make test-long`, the long tests (outside CI) |
-| `make test-wrap` | top_epoch_wrap, about 176 million cycles (outside CI and `make regress`) |
+| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` (the long tests) and `make test-wrap` with a time limit of one hour (outside CI) |
+| `make test-wrap` | top_epoch_wrap alone, 65,538 commits (outside CI) |
 | `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7. `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
@@ -176,15 +178,16 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to
   a narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the
   same value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The
-  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI. The header of
-  `known_survivors.tsv` calls its rows survivors that still need a killing test, although its one
-  row is proved equivalent.
-- The mutant table breaks its own rules in two places. Row M013 (a cast of a one-bit operand in
-  ugr_intake to a narrower width, the form of M027) left the table when its line moved by two lines,
-  although the line is still there, so it was never run and is likely a fourth equivalent mutant.
-  Rows M032 to M035 were added by hand on lines of the min-sum arithmetic, not drawn by
-  `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and the three above are
-  equivalent. The four added rows are killed.
+  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI. The reason of M028 still names
+  the signal `level`, which is now `est_level`.
+- Rows M032 to M035 of the mutant table were added by hand on lines of the min-sum arithmetic, not
+  drawn by `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and three are the
+  equivalent mutants above. The four added rows are killed. Row M013, the cast of a one-bit operand
+  in ugr_intake that left the table when its line moved, was run again on its line
+  (`order_count_q <= order_push_at + (TAG_W + 1)'(order_push);`). It does not build, because the
+  narrower cast is a width warning that the test build treats as an error, so by the table's own
+  rule it stays out of the table. `dv/mutants/equiv.sh M013` proves it equivalent. Row M002 followed
+  its text into the pointer step of the shared `ugr_fifo`, so it now breaks every FIFO of its bench.
 - The whole design has no timing figure after buffering. On commit e1f0ec0, `make synth
   UNIT=ugr_top` synthesized every unit, the glue with the units as black boxes, and joined them
   (1,977,873 cells, 807 macros with the former RAM tiling, 468,137 um2), because one Yosys run over
@@ -200,34 +203,34 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   widths in ugr_bf_dec are proved equivalent to commit 8dacb1e by eqy (chapter Formal verification),
   but the drain FIFO and line helpers now shared with ugr_ms have no equivalence proof in any
   chapter or make target.
-- Layout misses. ugr_track routes every net with no DRC violation and meets setup at both corners in
-  its first layout (commit 8dacb1e, `make pnr UNIT=ugr_track NUM_CORES=5`, +824 ps setup, hold +61
-  ps at WC), but misses hold at the fast corner by 0.4 ps on the chip enable of a history RAM macro.
-  Its routed netlist passes `make gate UNIT=ugr_track NETLIST=<routed 6_final.v> GATE_CYCLES=100000`
-  (100,000 cycles and a reset window, 9 of 9 outputs). Its second layout, with a hold margin of 20
-  ps, and the second ugr_regs layout, with a wider macro halo, were stopped in detailed routing
-  before they finished (1,555 and 291 violations left to repair). The best ugr_regs figures are
-  those of global routing in its first attempt, whose commit was not recorded (+454 ps setup, +0.14
-  ps hold at the slow corner). The detailed router of ugr_code (326.7 um die, 81 macros) held 24 GiB
-  at 10 % of its first pass, all the memory of the machine of these runs, and was stopped there.
-  After global routing it had +263 ps of setup and +29.6 ps of hold slack. ugr_seq, ugr_sbuf,
-  ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after synthesis) are beyond what a 24 GiB
-  machine can route, and ugr_top has no layout. ugr_track and ugr_regs were laid out with the former
-  input delays, counted from the ideal clock edge (chapter Layout, section Input delays).
+- Layout misses. The second ugr_regs layout, with a wider macro halo, was stopped in detailed
+  routing before it finished (291 violations left to repair). The best ugr_regs figures are those
+  of global routing in its first attempt, whose commit was not recorded (+454 ps setup, +0.14 ps
+  hold at the slow corner), and both ugr_regs layouts used the former input delays, counted from
+  the ideal clock edge (chapter Layout, section Input delays). The detailed router of ugr_code
+  (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
+  these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
+  hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
+  synthesis) are beyond what a 24 GiB machine can route, and ugr_top has no layout. The layouts
+  that pass were made on the RTL of earlier commits (ugr_track on 0b4186b, the others on f914837),
+  and the units have changed since by the refactors of the code-read findings.
 - Gate level. The replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
-  (f914837) have been replayed in whole and that of ugr_track (8dacb1e) in part. No top-level test
-  has been run on a netlist.
-- ugr_code_layers gates the write enables of its two list RAMs with `rst_n`, so the reset net
-  reaches a data path. The flops that drive those enables are already held low by the asynchronous
-  reset, and the gate keeps the random state of simulation before the first clock edge from writing
-  the RAMs. It was kept because the equivalence setup cannot prove its removal.
-- The findings of the code reads are not applied in release 1.0, because a change to the RTL would
-  invalidate the measured results. The chapter Design review, section Findings of the code read,
-  lists them. They concern repeated code and constants, unused constants and outputs, names, widths
-  and comments outside the house style, input-to-output paths that the unit chapters do not state,
-  the names of checker assertions, a lint waiver that covers every file, a flop array in place of a
-  RAM wrapper and the verdict rule of the unit testbenches.
+  (f914837) have been replayed in whole and those of ugr_track (8dacb1e and 0b4186b) in part. No
+  top-level test has been run on a netlist, and the synthesized netlists have not been replayed on
+  the present RTL.
+- The findings of the code reads are applied, except the rows that the chapter Design review,
+  section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
+  rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
+  timing run; pairs of constants with one meaning remain in `ugr_pkg`; stage flops of ugr_intake
+  and the ugr_sbuf read ports are named `s1_*`; and about 57 % of the RTL comments are short labels
+  against roughly three quarters in the house style. Three equivalence proofs of the refactors are
+  not closed (chapter Formal verification): the ugr_ms drain proof differs by the new reset of one
+  register, one partition of ugr_ms and three of ugr_ms_phase2 were stopped or timed out.
+- The write stage of the layer-list RAMs in ugr_code_layers has enables held low by the reset. In
+  simulation they are random until the first clock edge, so that edge can write one stray entry,
+  which the first compile into the slot rewrites or which lies beyond the layer lists that are read.
+  The change has no equivalence proof, and the unit and top-level tests cover it.
 - The per-die statistics are 4,096 flops with a write enable per die rather than a RAM, because the
   update pipeline and the APB read each need a read port in the same cycle and reset must clear them
   without a walk.
@@ -246,11 +249,9 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   stimulus, and only top_history_order has meetings whose outcome does not depend on order. The
   tb_sbuf release and read-end monitors and the tb_ms abort placement read internal signals.
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation, and a
-  pytest check fails if a model change loses it. Several of the FIFO underflow assertions added to
-  the checkers of ugr_out, ugr_bf and ugr_ms restate the pop logic they check. In top_retired_ahead,
-  epoch 3 has retired before its first RETIRED poll, so the check of DRAIN while it drains does not
-  run there, and epochs 2 and 4 have the same tables, so a copy of the epoch 4 tables into the
-  draining slot would go unseen.
+  pytest check fails if a model change loses it. top_abort_window drives the drop of a READ in the
+  issue pipeline only through the timing of its aborts, and no cover point shows that the drop
+  path, rather than the earlier grant mask, removed a READ.
 - Unmeasured figures. The hard-latency figure that every top-level test prints is checked against
   1,500 cycles only in the latency and throughput tests, and it is no target in tests with commits,
   held reads or soft work, where it reaches 16,257 cycles in top_commit_shadow (seed 1 in `.ci/run`
@@ -258,34 +259,15 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   measures the longest tR at which the hard path keeps full rate (the throughput tests run tR of at
   most 3,000). No chapter states the worst-case hard latency as a function of the iteration limit
   (the ugr_bf chapter gives only the decode time at the limit). No top-level test commits new
-  decoder settings (CODE_BF, CODE_BF_THRESH or CODE_MS) under traffic. `sw/test_ugr_regs.py` checks
-  the register header against the register map of ugr_pkg, which the RTL does not use for its
-  decode, so the header could disagree with the RTL without a failure.
+  decoder settings CODE_BF or CODE_BF_THRESH under traffic (top_commit_ms_limit commits CODE_MS).
 - Behaviour at the ports that the interface chapter states but a user may not expect, each read
-  from the RTL and left for a later change. A min-sum iteration limit of 0 is accepted by a commit
-  and runs as 64 iterations, and a decode that runs all 64 reports 0 iterations (the Algorithms
-  chapter gives 1 to 63). A quiesce or abort of a channel that is already quiescing and idle raises
-  no CHAN_IDLE. An abort does not stop a READ already in the issue pipeline, which is presented a
-  few cycles later and then cancelled. Write responses are matched to writes in address order with
+  from the RTL and left for a later change. Write responses are matched to writes in address order with
   `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
   that write. A cancel or flush marker with `tlast` low discards the beats that follow it up to the
   next `tlast`. A failed read whose end is taken after the job's abort does not set sense_error.
-- The reference model refuses an iteration limit of 0 in the decoder settings of a commit, which the
-  RTL accepts as the interface chapter states. No case uses a limit of 0, so no test compares the
-  two. The comment at the top of `dv/tests/cases/smoke.toml` says that the case holds every job
-  kind, but it has no placed job.
-- Build scripts. A single bench target (`make test-bench-<name>`) writes FAIL into its result files
-  but exits 0 on a build error, a failing seed or an unknown bench name, so only `make test`, whose
-  summary step reads those files, fails on them. The figures of the table above were read from the
-  result files of those targets. The code files `dv/tests/cases/code_r16.txt` and `code_r20.txt` are
-  written by the model's code generator but do not say so, and the check that they match it
-  (`python3 -m ugr_model.codegen --check`) is in no make target. Six scripts set `TMPDIR` to the
-  system temporary folder, a workaround for ABC inside Yosys that the scripts do not explain.
-  `dv/tests/build.sh` records a build as passed without checking that the simulator binary exists,
-  so a build interrupted after Verilator (as under `make -n`) is kept as passed, and every test run
-  on it then fails with a missing executable. `.ci/run` installs the Debian and Python packages, but
-  it only checks that the other tools are on PATH and does not check the solvers or the Python
-  version, whose absence fails later in a target.
+- Build scripts. Under `make -n`, the build lines of the benches still run Verilator, because they
+  draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
+  only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
   60 minutes on a two-core machine, with 90 minutes as its limit. On commit f914837, on a clean
   clone with an empty HOME held to two cores (`taskset -c 0,1`) and no other build or simulation on
