@@ -221,20 +221,20 @@ through ccache, whose cache is kept in ``build/ccache`` because CI runs with an 
 follow ``nproc``.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
-top-level tests, the long tests and top_epoch_wrap. On commit f914837, before top_epoch_wrap joined
-it, ``make regress JOBS=2`` took 2,278 s on 2 processes at a one-minute load average (``uptime``)
-between about 7 and 15, its own processes included. The testbench build and the case generation took
-698 s of it, the seeds 1,198 s and the long tests 382 s. Every run passed except the known
-top_latency_soft_cluster, whose slowest hard codeword took 2,428 and 2,331 cycles against 1,500. The
-earlier run on commit 3b00cdb had no runs of top_retired_ahead, top_latency_soft_four,
-top_throughput_rated and top_soft_long_tr, and every figure that this chapter quoted from it is the
-same in the run on commit f914837.
+top-level tests, the long tests and top_epoch_wrap. On commit b50e183, ``make regress JOBS=4`` held
+to four cores (``taskset -c 2-5``), beside a run of ``.ci/run`` on two other cores and synthesis on
+the last two, built the testbench in 6 minutes, ran the seeds in 12 and the long tests in 5. Every
+run passed except the known top_latency_soft_cluster, whose slowest hard codeword took 2,428 and
+2,331 cycles against 1,500, and top_epoch_wrap, which its limit of 3,600 s stopped before its end
+(Known issues in the README). The earlier run on commit f914837 took 2,278 s with ``JOBS=2`` and
+gave the same figures for every test that both runs contain.
 
 ==================================  ====  ======  ======================================
 Part                                Runs  Passed  Failed
 ==================================  ====  ======  ======================================
-top-level tests on seeds 2 and 3    118   116     top_latency_soft_cluster on both seeds
+top-level tests on seeds 2 and 3    124   122     top_latency_soft_cluster on both seeds
 long tests                          3     3       none
+top_epoch_wrap                      1     0       stopped by its time limit
 ==================================  ====  ======  ======================================
 
 Mutants

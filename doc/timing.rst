@@ -165,6 +165,43 @@ Setup and hold slack are the worst at the slow corner, after the buffering step 
 The run time is that of the whole make target and peak memory is the largest resident size of one
 process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 
+The RTL changed after release 1.0 (chapter Release notes), and every unit except ugr_reset_sync
+was synthesized again on commit b4c8f09, whose RTL is that of main. The runs were made two at a
+time, held to one or two cores, beside a continuous-integration run and a regression on the other
+cores (a load average of about 10). ugr_ms and ugr_bf were run with ``SYNTH_HIERARCHICAL=1
+ABC_AREA=1``, as ``syn/top.sh`` runs them, and ugr_bf with ``NUM_CORES=2`` under ``nice -n 5``. Every unit meets 450 MHz, and the smallest margin is now that of
+ugr_seq, whose worst path runs from its abort-vector input, which ugr_intake now drives from the
+channel command of the same cycle, to the cancel registers of a read port.
+
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
+Unit           make target               Commit  Cells   Macros                  Area    Setup  Hold  Run   Peak
+                                                                                 (um2)   slack  slack time  memory
+                                                                                         (ps)   (ps)  (min) (GiB)
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
+ugr_regs       ``synth UNIT=ugr_regs``   b4c8f09 13,702  5 fakeregfile_128x64    3,285   +798   +75   1.5   0.3
+ugr_intake     ``synth UNIT=ugr_intake`` b4c8f09 26,600  none                    3,689   +652   +78   2.1   0.4
+ugr_seq        ``synth UNIT=ugr_seq``    b4c8f09 162,043 none                    21,459  +600   +74   15    0.8
+ugr_track      ``synth UNIT=ugr_track``  b4c8f09 14,466  4 fakeram7_256x256,     13,487  +1,063 +75   1.4   0.3
+                                                         2 fakeregfile_64x64
+ugr_ms         ``synth UNIT=ugr_ms``     b4c8f09 452,474 160 fakeregfile_128x64, 121,757 +653   +76   21    3.0
+               ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
+               ``ABC_AREA=1``                            65 fakeregfile_64x64
+ugr_sbuf       ``synth UNIT=ugr_sbuf``   b4c8f09 114,169 32 fakeram7_256x256,    107,071 +747   +58   8.0   0.7
+                                                         1 fakeregfile_128x64,
+                                                         9 fakeregfile_64x64
+ugr_llr        ``synth UNIT=ugr_llr``    b4c8f09 27,018  none                    3,226   +1,090 +72   1.8   0.4
+ugr_code       ``synth UNIT=ugr_code``   b4c8f09 19,287  60 fakeregfile_128x64,  21,170  +1,014 +75   1.9   0.4
+                                                         21 fakeram7_64x28
+ugr_verify     ``synth UNIT=ugr_verify`` b4c8f09 155,823 none                    20,931  +672   +72   13    0.9
+ugr_out        ``synth UNIT=ugr_out``    b4c8f09 20,461  24 fakeregfile_128x64,  9,852   +859   +76   1.7   0.4
+                                                         4 fakeregfile_32x46
+ugr_bf         ``synth UNIT=ugr_bf``     b4c8f09 913,144 40 fakeregfile_128x64,  129,254 +941   +76   59    4.4
+               ``SYNTH_HIERARCHICAL=1``                  32 fakeram7_128x64
+               ``ABC_AREA=1``
+============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
+
+The table below, and the sections after it, give the runs of release 1.0.
+
 The runs on commit f914837 were made one at a time under ``nice -n 10``, with the default
 ``NUM_CORES`` and no address-space limit, on an eight-core machine shared with two layouts, a
 continuous-integration run and model jobs (a load average of 4 to 15). ugr_ms was run with
@@ -242,6 +279,8 @@ ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                 
 ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
               ``SYN_F=rtl/ugr_ms.f``       efe85ce
 ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` f914837 118,891 none                  +501   15
+              ``SYN_F=rtl/ugr_ms.f``
+ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` b4c8f09 118,891 none                  +501   13
               ``SYN_F=rtl/ugr_ms.f``
 ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
               ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
@@ -516,7 +555,8 @@ Not run
 -------
 
 Placement and routing (``make pnr``) are described in the chapter Layout, in which ugr_out, ugr_llr
-and ugr_intake pass and ugr_track, ugr_regs and ugr_code are misses. The fast corner and hold after
+and ugr_intake pass on commit f914837, ugr_track on commit 0b4186b, and ugr_regs and ugr_code are
+misses. The fast corner and hold after
 clock tree synthesis were not run for the figures of this chapter. Every figure in this
 chapter is taken without wire parasitics and with an ideal clock. No timing exception is set other
 than the two reset false paths before placement.
@@ -534,6 +574,7 @@ netlist after 33 minutes of processor time, and the flat synthesis has not been 
 after 15 minutes to keep memory free for a layout that was routing on the same machine. By then ABC
 had mapped the logic of ugr_bf outside the decode engines and had spent 5 minutes on the first
 engine (``ugr_bf_dec``), and its process had grown to 4.5 GiB at more than 1 GiB a minute, with
-4.1 GiB of the machine left available. ``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not
+4.1 GiB of the machine left available. The same hierarchical run finished on commit b4c8f09
+(Results). ``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not
 run on commit f914837, and neither were the other module runs of the second table in Results apart
 from ugr_ms_phase2. ugr_top has not been joined again since commit e1f0ec0.

@@ -94,11 +94,10 @@ there, and that Python is 3.11 or later.
 | `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
-of the top-level tests and the long tests are left to `make regress`, to keep `.ci/run` within its
-time aims. On commit f914837 `make
-regress` passed 116 of 118 seeded runs and the three long tests. The two failures are seeds 2 and 3
-of top_latency_soft_cluster (known issue). top_epoch_wrap runs only under `make test-wrap` and has
-not been run to the end.
+of the top-level tests, the long tests and top_epoch_wrap are left to `make regress`, to keep
+`.ci/run` within its time aims. On commit b50e183 `make regress` passed 122 of 124 seeded runs and
+the three long tests. The two failures are seeds 2 and 3 of top_latency_soft_cluster (known issue),
+and top_epoch_wrap did not finish within its limit of one hour (known issue).
 
 ## Documents
 
@@ -109,17 +108,16 @@ contains, what is known not to work in it and what it leaves out.
 
 ## Measured results
 
-Every figure below was taken on commit f914837, by the make target in the last column. The best
-figures of the targets missed on earlier commits (the ugr_bf synthesis, the whole-design timing and
-the ugr_track and ugr_regs layouts) are given, with their commits, under Known issues. The
-simulation figures of seed 1, coverage, the mutants and the proofs come from the runs of `.ci/run`
-on clean clones of that commit, which gave the same results (Known issues, last item). The rows
-marked `regress` and the figures of seeds 2 and 3 come from `make regress` on the same commit.
-Commits after f914837 change only the documents and the help text of the Makefile. The RTL of
-f914837 is that of commit 3b00cdb. Between the two, the top-level testbench gained tests, and among
-the inputs of synthesis and layout only the constraints of `syn/constraint.sdc` and the macro halo
-and utilization of ugr_code in `syn/config.mk` differ. The chapters Top-level testbench, Reference
-model, Timing and Layout give the details.
+The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
+on a clean clone of commit 9471325, and the rows marked `regress` and the figures of seeds 2 and 3
+from `make regress` on commit b50e183, whose code differs from 9471325 only in the Verible
+formatting of the top-level test module. The synthesis figures come from `make synth` on commit
+b4c8f09, whose RTL is that of 9471325. Commits after 9471325 change only documents and the reason
+text of one listed mutant. The figures of layout and gate-level replay name their own commits,
+because those runs were made on the RTL of release 1.0 and have not been repeated on the present
+RTL. The best figures of the targets missed (the whole-design timing and the ugr_regs and ugr_code
+layouts) are given, with their commits, under Known issues. The chapters
+Top-level testbench, Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -132,26 +130,28 @@ model, Timing and Layout give the details.
 | the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 841 over 253 hard codewords | `test-bench-top_latency_soft` |
 | the fourth of four hard pages landing while ugr_ms drains a soft decode of 10 iterations | at most 1,500 | 1,034 | `test-bench-top_latency_soft_four` |
 | soft decode, fixed 10 iterations, default code, 16 soft jobs submitted at once to keep the four soft slots full, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
-| the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,376 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
+| the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,377 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
 | min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685, the min-sum limit with the earlier magnitude cap of 15) | none set (aim none) | 0, 0 and 0 | `floor` |
-| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.55 % higher (38,091 cycles against 38,300) | `test-bench-top_commit_rate` |
-| the same over 800 codewords, 19 commits | within 2 % | 0.13 % higher (177,232 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
+| throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.56 % higher (38,088 cycles against 38,300) | `test-bench-top_commit_rate` |
+| the same over 800 codewords, 19 commits | within 2 % | 0.15 % higher (177,199 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
-| code compile, longest of 54 compiles (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +592 ps (ugr_ms), then ugr_intake +648, ugr_seq +666 and ugr_verify +693 ps, and every other unit +762 ps or more. ugr_bf was not run on f914837 (known issue) | `synth UNIT=<unit>` (ugr_ms with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
+| commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +600 ps (ugr_seq), then ugr_intake +652, ugr_ms +653 and ugr_verify +672 ps, and every other unit +747 ps or more | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 537 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared, over the whole testbench run for four units and over 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
+| the same for ugr_track, on commit 0b4186b (release 1.0) | 0, 0, 0 or more | 0, 0, setup +527 ps (WC) and +788 ps (BC), hold +71 ps (WC) and +18 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,055 of 5,070), 99.1 % branches (2,792 of 2,818), 22 of 22 cover points | `coverage` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (4,982 of 4,998), 99.1 % branches (2,749 of 2,773), 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores, no other build or simulation on the machine) | none set | 4 to 52 s on a unit bench, 53 to 89 s on the top-level bench, and 197 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 9 of 9 (three unbounded proofs, three bounded at depths 9 to 15, three covers) | `formal` |
@@ -178,8 +178,7 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   waivers. M012 (a forced enable of the tag-table entries) and M027 (a cast of a one-bit operand to
   a narrower width) are waived with their eqy proofs, and M028 (a clamp comparison that gives the
   same value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The
-  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI. The reason of M028 still names
-  the signal `level`, which is now `est_level`.
+  three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
 - Rows M032 to M035 of the mutant table were added by hand on lines of the min-sum arithmetic, not
   drawn by `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and three are the
   equivalent mutants above. The four added rows are killed. Row M013, the cast of a one-bit operand
@@ -196,13 +195,9 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   +755 ps or more and every path between two units has +880 ps or more, but one unbuffered macro
   write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run). Two attempts have been
   made, and the timing chapter has the figures, which no make target measures.
-- ugr_bf keeps the synthesis figure of commit e1f0ec0 (`make synth UNIT=ugr_bf`, 882,967 cells,
-  +967 ps). A flat run on commit 8dacb1e was stopped in ABC after 41 minutes, and a hierarchical run
-  with `ABC_AREA=1` on commit 3b00cdb was stopped in ABC to keep memory free for a layout. After
-  those two attempts it was not run on commit f914837. ugr_bf has changed since e1f0ec0. Its named
-  widths in ugr_bf_dec are proved equivalent to commit 8dacb1e by eqy (chapter Formal verification),
-  but the drain FIFO and line helpers now shared with ugr_ms have no equivalence proof in any
-  chapter or make target.
+- The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
+  made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
+  hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
 - Layout misses. The second ugr_regs layout, with a wider macro halo, was stopped in detailed
   routing before it finished (291 violations left to repair). The best ugr_regs figures are those
   of global routing in its first attempt, whose commit was not recorded (+454 ps setup, +0.14 ps
@@ -239,11 +234,13 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   segment count of the sense buffer has no proof. Under load, two proofs need more than the default
   limit of 480 s per proof, and CI runs them with a longer limit.
 - top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are
-  live) needs about 176 million cycles, more than a day of simulation, and has not been run to the
-  end. Every commit compiles the code (about 2,700 cycles) even when the code is unchanged, which
-  the interface allows and which sets the length of that test. The interface chapter's rules for
-  EPOCH.valid at the epoch wrap and for the cycles from an epoch's last completion to RETIRED and
-  DRAIN were read from the RTL, and no test checks them.
+  live) misses its aim of running to its end in `make regress` within an hour. A commit with the
+  compile skipped takes about 141 cycles of the test against 2,684 with the compile, and in
+  `make regress` on commit b50e183 the test reached epoch EPOCH_REACHED when its limit of 3,600 s
+  stopped it, about 880 commits a minute on a machine shared with a `.ci/run` and synthesis. This is
+  the first attempt at that aim. The interface chapter's rules for EPOCH.valid at the epoch wrap and
+  for the cycles from an epoch's last completion to RETIRED and DRAIN were read from the RTL, and no
+  test checks them.
 - Test limitations. The soft-load cycle count is measured only in the ugr_sbuf testbench.
   top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
   stimulus, and only top_history_order has meetings whose outcome does not depend on order. The
