@@ -415,6 +415,12 @@ commit, that of ugr_code at the reset in the middle of a compile, and that of ug
 second reset of its testbench. The same six runs also passed on the netlists of commit 8dacb1e, in
 which ugr_code had 18,730 cells and the other units the counts above.
 
+On commit b4c8f09, whose RTL is that of main, the netlists of ugr_regs (13,702 cells), ugr_out
+(20,461 cells) and ugr_intake (26,600 cells) were replayed over their whole testbench runs in the
+same way and passed, with 26 of 26, 23 of 23 and 11 of 11 outputs compared, beside a
+continuous-integration run and a regression. The other three units have not been replayed on that
+commit.
+
 Every output of the six units was compared. The whole runs of ugr_regs and ugr_llr reach the first
 statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161 requests) and the
 soft loads of ugr_llr (``llr_regs_table_req`` from cycle 48,793 and ``llr_ms_col`` from cycle

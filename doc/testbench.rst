@@ -542,7 +542,9 @@ own accesses (the commit write, the last poll of COMMIT_STATUS and the check of 
 The whole test therefore runs about 9.3 million cycles. With the compile on every commit it took
 2,684 cycles a commit. The first 2,048 commits took 299,678 cycles and 137 s on the build with line
 coverage, beside two other simulations, which gives about 70 minutes for the whole run on that
-build. The test has not been run to the end, and its cycle limit is 400 million.
+build. In ``make regress`` on commit b50e183, on the build without coverage and beside a run of
+``.ci/run`` and synthesis, it had reached epoch 51,200 when its limit of 3,600 s stopped it, so it
+has not been run to the end. Its cycle limit is 400 million.
 
 In top_malformed and top_sense_timeout the failed reads are those of ``fail.txt``, so the model gives
 the whole completion of each such job, sense_error included. Some expectations are derived in the

@@ -60,7 +60,7 @@ Features
    * - registers, shadow tables, code compile and epoch commit
      - regs, regs_code, code, top_commit, top_commit_rate, top_soft_commit, top_commit_code,
        top_commit_shadow, top_commit_cpl_hold, top_commit_error, top_retired_ahead,
-       top_commit_ms_limit, top_epoch_wrap (make test-wrap and make regress, not run to the end)
+       top_commit_ms_limit, top_epoch_wrap (make test-wrap and make regress, stopped by its time limit of one hour)
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,

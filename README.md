@@ -144,7 +144,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +600 ps (ugr_seq), then ugr_intake +652, ugr_ms +653 and ugr_verify +672 ps, and every other unit +747 ps or more | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 537 | `elab` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | all six pass with every output compared, over the whole testbench run for four units and over 20,000 cycles and a reset window for ugr_code and ugr_track | `gate UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit b4c8f09, ugr_regs, ugr_out and ugr_intake pass over their whole testbench runs with every output compared (26, 23 and 11 outputs); ugr_llr, ugr_code and ugr_track were replayed on commit f914837 only, where all six passed | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
@@ -153,7 +153,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (4,982 of 4,998), 99.1 % branches (2,749 of 2,773), 22 of 22 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 31 of 34 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
-| cost of one mutant (build and run, wall time on two cores, no other build or simulation on the machine) | none set | 4 to 52 s on a unit bench, 53 to 89 s on the top-level bench, and 197 s for a fault that changes the model header (M025) | `mutants` |
+| cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 9 of 9 (three unbounded proofs, three bounded at depths 9 to 15, three covers) | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
@@ -212,8 +212,8 @@ whole, and no top-level test has been run on a netlist. The items below give eac
 - Gate level. The replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
   (f914837) have been replayed in whole and those of ugr_track (8dacb1e and 0b4186b) in part. No
-  top-level test has been run on a netlist, and the synthesized netlists have not been replayed on
-  the present RTL.
+  top-level test has been run on a netlist. Of the synthesized netlists of the present RTL, only
+  those of ugr_regs, ugr_out and ugr_intake have been replayed.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
   section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
   rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
@@ -236,8 +236,9 @@ whole, and no top-level test has been run on a netlist. The items below give eac
 - top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are
   live) misses its aim of running to its end in `make regress` within an hour. A commit with the
   compile skipped takes about 141 cycles of the test against 2,684 with the compile, and in
-  `make regress` on commit b50e183 the test reached epoch EPOCH_REACHED when its limit of 3,600 s
-  stopped it, about 880 commits a minute on a machine shared with a `.ci/run` and synthesis. This is
+  `make regress` on commit b50e183 the test had reached epoch 51,200 (its last progress note) when its limit
+  of 3,600 s stopped it, about 850 commits a minute on a machine shared with a `.ci/run` and
+  synthesis. It is listed in `dv/known_failing.txt`. This is
   the first attempt at that aim. The interface chapter's rules for EPOCH.valid at the epoch wrap and
   for the cycles from an epoch's last completion to RETIRED and DRAIN were read from the RTL, and no
   test checks them.
@@ -266,10 +267,9 @@ whole, and no top-level test has been run on a netlist. The items below give eac
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
-  60 minutes on a two-core machine, with 90 minutes as its limit. On commit f914837, on a clean
-  clone with an empty HOME held to two cores (`taskset -c 0,1`) and no other build or simulation on
-  the machine, it took 36 minutes (2,164 s), with the results above (114 passed and 1 failed, the
-  known top_latency_soft_cluster). The mutants took about 13 minutes of it, and a top-level row that
-  changes the model's header rebuilds the whole top-level bench. Two earlier runs of the same commit
-  on two cores, while layouts, synthesis and simulation ran on the rest of the machine, took 88.5
-  and 96 minutes with the same results.
+  60 minutes on a two-core machine, with 90 minutes as its limit. On commit 9471325, on a clean
+  clone with an empty HOME held to two cores (`taskset -c 0,1`), it passed in 76 minutes (4,539 s)
+  with the results above (122 passed and 1 failed, the known top_latency_soft_cluster), while
+  `make regress`, synthesis and gate-level replays ran on the other six cores. It has not been timed
+  on this code with the rest of the machine quiet. On commit f914837 the same run with no other
+  build on the machine took 36 minutes (2,164 s).
