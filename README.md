@@ -1,6 +1,6 @@
 # Ugra-LDPC
 
-Version 1.0
+Version 1.0, with the changes on main after it that the chapter Release notes lists
 
 Ugra-LDPC is a NAND read-recovery and LDPC decoding subsystem for an enterprise SSD controller,
 written in SystemVerilog. One instance serves four NAND channels and keeps up to 64 codewords in
@@ -112,12 +112,14 @@ The simulation figures of seed 1, coverage, the mutants and the proofs below com
 on a clean clone of commit 9471325, and the rows marked `regress` and the figures of seeds 2 and 3
 from `make regress` on commit b50e183, whose code differs from 9471325 only in the Verible
 formatting of the top-level test module. The synthesis figures come from `make synth` on commit
-b4c8f09, whose RTL is that of 9471325. Commits after 9471325 change only documents and the reason
-text of one listed mutant. The figures of layout and gate-level replay name their own commits,
-because those runs were made on the RTL of release 1.0 and have not been repeated on the present
-RTL. The best figures of the targets missed (the whole-design timing and the ugr_regs and ugr_code
-layouts) are given, with their commits, under Known issues. The chapters
-Top-level testbench, Reference model, Timing and Layout give the details.
+b4c8f09, whose RTL is that of 9471325. Commits after 9471325 change only documents, the reason
+text of one listed mutant and the known-failure list, to which top_epoch_wrap was added. The layout
+figures name their own commits, because those layouts were made on earlier RTL and have not been
+repeated on the present RTL, and so do the gate-level replays. The correction limit and the floor
+are those of commit f914837, because the arithmetic of the model's fixed-point decoder has not changed since.
+The best figures of the targets missed (the whole-design timing and the ugr_regs and ugr_code
+layouts) are given, with their commits, under Known issues. The chapters Top-level testbench,
+Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -161,9 +163,10 @@ The synthesis figures are without placement or wire parasitics.
 ## Known issues
 
 Each item is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-does not meet the release criteria of the specification in full. Only ugr_out, ugr_llr and
-ugr_intake pass `make pnr`, the design has no layout and no timing figure after buffering as a
-whole, and no top-level test has been run on a netlist. The items below give each of these.
+and the main branch after it do not meet the release criteria of the specification in full. Only
+ugr_out, ugr_llr, ugr_intake and ugr_track pass `make pnr`, each on earlier RTL, the design has no
+layout and no timing figure after buffering as a whole, and no top-level test has been run on a
+netlist. The items below give each of these.
 
 - top_latency_soft_cluster fails. When the decodes of eight soft-bound jobs at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
