@@ -320,7 +320,7 @@ the refusal of a min-sum limit of 0, the compile skip, CHAN_IDLE on every quiesc
 channel, the abort of a READ in the issue pipeline, the reset of the list, layer and history response
 fields, the reset of the drain's landing register in ugr_ms and the enable flops of the layer-list
 writes. Each of these is covered by the unit and top-level tests named in the chapter Test plan. The
-results below were taken on the helper branches of each unit before they were merged, with the RTL
+results below were taken on the branches of each unit before they were merged, with the RTL
 that main now holds for that unit.
 
 =====================  =========================================================================
