@@ -100,8 +100,10 @@ Requests
 --------
 
 ``req_t`` holds, from the most significant field: tag (6 bits), die (3), plane (2), block (12), page
-(12), ptype (2) and bucket (3). Bucket (0 to 7) selects the LLR entry of the job's page type that the
-soft decode uses, and it has no other effect. Tags form one namespace shared by the four channels. A tag
+(12), ptype (2), bucket (3) and stripe (8). Bucket (0 to 7) selects the LLR entry of the job's page
+type that the soft decode uses, and it has no other effect. ``stripe_t`` holds role (2 bits, NONE = 0,
+MEMBER = 1, PARITY = 2, TARGET = 3), slot (2) and generation (4), and section Stripes gives its rules.
+A request with role NONE ignores slot and generation. Tags form one namespace shared by the four channels. A tag
 is in flight from the acceptance of its request until the handshake of its completion.
 
 A request is accepted when its channel is enabled. At most one request is accepted per cycle, chosen
@@ -122,7 +124,7 @@ Completions
 
 ``cpl_t`` holds, from the most significant field: tag (6 bits), status (3), corrected_bits (16),
 iterations (8), steps (6), final_offsets (four signed bytes, level 3 in the most significant byte),
-epoch (16) and flags {xfer_error, sense_error}.
+epoch (16) and flags {parity_assist, stripe_error, xfer_error, sense_error}.
 
 ==============  =====  ===================================================================
 Status          Value  Meaning
@@ -134,6 +136,7 @@ SOFT            3      corrected by the soft decoder
 UNCORRECTABLE   4      every stage failed, or a decode converged to a miscorrection
 ERASED          5      the stage H page was erased
 ABORTED         6      the job's channel was aborted
+PARITY          7      a stripe target rebuilt exactly from its members (section Stripes)
 ==============  =====  ===================================================================
 
 The fields are defined in the Escalation section of the Algorithms chapter. An ERASED job reports the
@@ -143,7 +146,7 @@ issued, which are zero when it issued none. xfer_error can be set only for a job
 is set by a sense timeout of the job and by any other failed read whose end is taken before the job's
 abort, and it stays set when the job is then aborted. A read that ends failed after the abort does not
 set it. A job with status
-CLEAN, HARD, RETRY or SOFT has written its data before its completion is presented. Jobs with other
+CLEAN, HARD, RETRY, SOFT or PARITY has written its data before its completion is presented. Jobs with other
 statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
 free with respect to submission order and tags, and a stalled completion port holds back only its own
 channel. The completion records are held per tag and the queue of each channel has room for all 64 tags,
@@ -294,7 +297,7 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only
-register, a shadow write (RETRY_CFG, LLR_CFG and the CODE registers included) while a commit is copying,
+register, a shadow write (RETRY_CFG, LLR_CFG, LLR_PRIOR and the CODE registers included) while a commit is copying,
 a commit request while one is pending and a write of an out-of-range value listed below end with
 ``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no error. Reads of
 write-only registers return zero. Bits that no field names read as zero and ignore writes. RETIRED [16]
@@ -314,7 +317,8 @@ that change together change at the same edge, so two reads never show them out o
 are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit of IRQ_STATUS. The statistics window is sampled
 later, as its section states.
 
-The plain registers (those of the table below other than the CODE registers), RETRY_CFG, LLR_CFG, writes
+The plain registers (those of the table below other than the CODE registers), RETRY_CFG, LLR_CFG,
+LLR_PRIOR, writes
 to the RETRY, LLR and statistics windows and refused accesses complete without wait states. The other
 accesses insert wait states (access cycles with ``apb_pready`` low) as follows. A read of the RETRY or
 LLR window takes 3, and a RETRY read one more for every cycle in which the block reads the RETRY table
@@ -324,7 +328,7 @@ statistics window takes 4. During a commit copy, a read of the RETRY or CODE win
 register is also held until the copy of its table has ended, which is no later than the cycle in which
 COMMIT_STATUS.copying clears. A read of the LLR window is held only in the cycles in which the copy
 reads the LLR shadow, so it can complete before the LLR copy has ended, and it returns the shadow either
-way. Reads of RETRY_CFG and LLR_CFG are not held.
+way. Reads of RETRY_CFG, LLR_CFG and LLR_PRIOR are not held.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
@@ -371,6 +375,12 @@ Offset      Name                 Type  Reset       Fields
 0x008C      ERR_SENSE_TIMEOUT    WC    0           [15:0] sense timeouts
 0x0090      ERR_CANCEL_TIMEOUT   WC    0           [15:0] cancel timeouts
 0x0094      ERR_XFER             WC    0           [15:0] write responses other than OKAY
+0x0098      ERR_STRIPE           WC    0           [15:0] completions with stripe_error
+0x00A0      STRIPE_OPEN          RW    0           one per slot s at 0x00A0 + s x 4, write
+                                                   [4:0] N to open the slot, read [3:0] the
+                                                   generation of its present opening
+0x00B0      STRIPE_STATUS        RO    0           one per slot s at 0x00B0 + s x 4, below
+0x00C0      STRIPE_CLOSE         WO    0           [3:0] write 1 to close a slot
 0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows (C = R + 129)
 0x1604      CODE_BF              RW    0x10A       [5:0] iteration limit, [9:8] weight W
 0x1608      CODE_BF_THRESH       RW    0x6DB6E5    T[k] in bits [3k+2:3k], k = 0 to 7
@@ -398,6 +408,7 @@ Bit    Interrupt        Cause
 6      CHAN_IDLE        a quiesced or aborted channel is idle
 7      FLUSH_DONE       a channel's flush marker returned
 8      STALE_PAGE       a stale page was discarded
+9      STRIPE_ERROR     a completion carried stripe_error
 =====  ===============  ==========================================================================
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set.
@@ -421,31 +432,36 @@ Address                                     Contents
                                             LLR, bits [7:5] read as zero
 0x1500 + ptype x 4                          LLR_CFG, [1:0] strobe pairs P (1 to 3, others refused),
                                             [15:8] strobe step in unsigned DAC steps
-0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, below. A read
-                                            leaves the counters unchanged, and a write of any
-                                            value completes without error and clears all 16
-                                            counters of the die
+0x1510 + ptype x 4                          LLR_PRIOR, parity prior magnitude A[k] in bits
+                                            [4k - 1:4k - 4] for k = 1 to 4 (unsigned)
+0x2000 + die x 0x40 + counter x 4           per-die statistics of die 0 to 7, counters 0 to 15
+                                            below. A read leaves the counters unchanged, and a
+                                            write of any value completes without error and
+                                            clears all 17 counters of the die
+0x2200 + die x 4                            counter 16 (PARITY) of die 0 to 7, read and cleared
+                                            in the same way
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
 ==========================================  ============================================================
 
 The RETRY, LLR and CODE shadows reset to the values that the post-reset initialization loads, which
-are RETRY rows, row counts, estimator gains, estimator limits and LLR entries of zero, P = 1 with
-step 0, and the default code. The default code is the R = 16 base matrix of the Code section of the
+are RETRY rows, row counts, estimator gains, estimator limits, LLR entries and parity priors of zero,
+P = 1 with step 0, and the default code. The default code is the R = 16 base matrix of the Code section of the
 Reference model chapter. Its circulants lie in block rows 0 to 15 and block columns 0 to 144, five to a
 column, and every other CODE entry reads as zero.
 
 Statistics
 ----------
 
-ugr_verify keeps 16 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
+ugr_verify keeps 17 counters per die, each 32 bits and saturating at 0xFFFFFFFF. Every completion of a
 job of the die counts, whatever its status. Completions are counted one at a time, at most one per
 cycle, and each before it is presented on its port, so a read whose access phase begins after the first
 cycle in which a completion is presented includes it. A read samples the counter in its third access
 cycle. The corrected-bit and iteration counters (1 to 8) take the completion's reported
 ``corrected_bits`` and ``iterations`` and count only completions with status CLEAN, HARD, RETRY, SOFT or
-UNCORRECTABLE, so an ERASED or ABORTED completion adds only to CODEWORDS and to its status counter.
+UNCORRECTABLE, so an ERASED, ABORTED or PARITY completion adds only to CODEWORDS and to its status
+counter. The die of a completion is the die of its request, whatever its channel.
 
 =======  ================  =======================================================================
 Counter  Name              Contents
@@ -466,6 +482,7 @@ Counter  Name              Contents
 13       UNCORRECTABLE     status UNCORRECTABLE
 14       ERASED            status ERASED
 15       ABORTED           status ABORTED
+16       PARITY            status PARITY
 =======  ================  =======================================================================
 
 Commit and epochs
@@ -533,7 +550,7 @@ each is an epoch active from the job's acceptance to the handshake of its first 
 
 Every read, LLR lookup and decode of a job uses the slot of its epoch. That slot holds the RETRY rows,
 the row count and estimator settings of RETRY_CFG, the LLR entries, the strobe pairs and step of
-LLR_CFG, the CODE entries and the settings of CODE_DIM (and with it cols and the page length),
+LLR_CFG, the parity priors of LLR_PRIOR, the CODE entries and the settings of CODE_DIM (and with it cols and the page length),
 CODE_BF, CODE_BF_THRESH and CODE_MS. The other settings are live and are read when they are used.
 ERASED_THRESH is compared with the zero count of the stage-H page, taken over all its C x 256 bits,
 when that count is complete during the load of its decode. A new threshold therefore applies to the
@@ -683,6 +700,132 @@ jobs' completion commands, which is the order of their DRAM writes. When two job
 or SOFT verdicts close together, the entry therefore ends with the offsets of the job whose writes were
 issued later.
 
+Stripes
+-------
+
+Firmware protects pages across dies with stripes. A stripe is N data pages on different dies (N from 1
+to 31, on any of the four channels) and a parity page whose every bit, CRC field included, is the XOR
+of the same bit of the N data codewords. The XOR of any N members of a stripe is therefore the
+remaining one. The block keeps four stripe slots, each with an accumulator of C columns. A data page
+that firmware wants to recover (the target) is rebuilt from the other N - 1 data pages and the parity
+page (the members), or, when some members fail, decoded with the accumulated XOR as a prior.
+
+A slot is free, open, ready or broken. A write of N to STRIPE_OPEN of a free slot opens it. The open
+clears the slot's counts, die mask and target, advances its 4-bit generation by one (modulo 16, from 0
+after reset, so the first opening is 1) and shows the new generation in STRIPE_OPEN and STRIPE_STATUS
+from the next access on. The write is refused with PSLVERR, and has no effect, when the slot is not
+free, when its live count is not zero, or when N is 0 or above 31. A write of 1 to a slot's bit of
+STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
+
+Firmware puts the slot and its generation in every request of the stripe: role MEMBER for a data page,
+PARITY for the parity page, TARGET for the data page to recover. The slot's expected count N is the
+number of members, the parity page included, and is the number of data pages of the stripe. A request
+with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free and the
+request's generation equals the slot's. Each bound job counts in the slot's live count from the cycle
+after its acceptance until its completion command is sent, which is no later than its completion being
+queued. Because an open is refused while the live count is not zero, a bound job always belongs to the
+slot's present opening. A job with a role that is not bound is stale. A stale job is never
+accumulated, counted or served. A request accepted in the access cycle of the STRIPE_OPEN write or
+earlier sees the slot as it was before the open.
+
+================  ==============  ===========================================================
+Field             Bits            Meaning
+================  ==============  ===========================================================
+state             [1:0]           0 free, 1 open, 2 ready, 3 broken
+target            [2]             a target is recorded for the present opening
+generation        [7:4]           generation of the present opening
+expected          [12:8]          N of the present opening
+accumulated       [17:13]         members counted, at their verdicts
+failed            [22:18]         counted members whose verdict was not a success
+live              [29:23]         bound jobs not yet completed
+================  ==============  ===========================================================
+
+The table gives STRIPE_STATUS. Counts, mask, target and state are those of the present opening and
+keep their values after the slot is freed, until the next open clears them. Reset frees every slot and
+sets every generation to 0.
+
+Members
+~~~~~~~
+
+A MEMBER or PARITY job escalates as any job and writes its data when it succeeds. Its final decode (the
+decode of stage S, or an earlier decode that converged) drains through the verifier whether or not it
+converged, and a drain that did not converge writes nothing. The first pair of a member's drain is its
+point of no return. There the member is checked against its slot, and an accepted member reserves a
+count and sets its die (channel x 8 + die) in the slot's 32-bit die mask. Every pair of an accepted
+member is XORed into the accumulator, except that the first member accepted in an opening is written
+instead. At the member's verdict the accumulated count rises by one, and the failed count too unless the
+verdict is a success (converged, syndrome zero and CRC correct). The slot becomes ready when the
+accumulated count reaches N. A member whose drain has begun is never aborted. It completes with the
+status its verdict gives (UNCORRECTABLE when its final decode did not converge or its verdict failed),
+so an ABORTED member was never counted, and firmware resubmits exactly those.
+
+=====================================================  =============================================
+Member                                                 Slot and completion
+=====================================================  =============================================
+bound, slot open, fewer than N reserved, die not in    accepted, XORed in, counted at its verdict
+the mask, C equal to that of the first accepted
+member (or the first one)
+ABORTED (only before its drain)                        untouched, no stripe_error
+ERASED, or no final decode because its last read       broken when the member is bound and the slot
+failed                                                 open, stripe_error
+C differs from that of the first accepted member       broken when the slot is open, not accumulated,
+                                                       stripe_error
+stale, slot not open (free, ready or broken), N        not accumulated, slot untouched,
+already reserved, or its die already in the mask       stripe_error
+=====================================================  =============================================
+
+A PARITY job's CRC is checked against its own bytes 0 to 4,123 as for any page when N is odd. When it is
+bound and N is even, the stored CRC is compared with that CRC XOR 0xC382593F, the CRC-32C of 4,124 zero
+bytes, because the CRC field of the parity page is the XOR of N data CRCs. A stale PARITY job is
+checked as a plain page. stripe_error never changes a member's status.
+
+Targets
+~~~~~~~
+
+A TARGET request is accepted as any request. When it is bound and its slot has no target, it is
+recorded as the slot's target. A second target of the same opening and a stale target (including one
+for a free slot) are not recorded and complete UNCORRECTABLE with stripe_error without admission. A
+recorded target waits, without an epoch, a plane or a live count of an epoch, until its slot is ready,
+broken or free, and a commit never waits for it. An abort of its channel meanwhile completes it ABORTED
+as a job that was never admitted. When it leaves the wait:
+
+=====================================================  =============================================
+Slot when the target leaves its wait                   Outcome
+=====================================================  =============================================
+broken or free (closed)                                UNCORRECTABLE with stripe_error, without
+                                                       admission and without a read
+ready, no failed member                                admitted without a plane and without a read.
+                                                       The accumulator is verified as its decoded
+                                                       codeword and written, and the job completes
+                                                       PARITY, or UNCORRECTABLE when the syndrome or
+                                                       CRC check fails
+ready, m failed members                                admitted as any job, stages H, R and T as
+                                                       usual, and stage S parity-assisted
+=====================================================  =============================================
+
+An admitted target whose C (that of its epoch) differs from the slot's completes UNCORRECTABLE with
+stripe_error and issues no read. A PARITY completion reports zero corrected bits, iterations, steps
+and offsets. In a parity-assisted stage S, every channel LLR of the load gets +A where the
+accumulator bit is 0 and -A where it is 1, saturated to -16 to 15, where A = A[min(m, 4)] of LLR_PRIOR
+of the target's epoch and page type. The completion of a job whose stage S was parity-assisted
+carries parity_assist, whatever its status. Every other field follows the Escalation section of the
+Algorithms chapter. The accumulator is data, not a table, so members and target may belong to
+different epochs.
+
+A slot is freed when its target completes, whatever its status (ABORTED included), or when firmware
+closes it. It can be opened again once its live count is zero. A close after the target's admission
+does not change the target's decode. A target depends on members of other channels. A quiesce of the
+target's channel waits for the target, which waits for its members, and firmware ends that wait by
+closing the slot. An abort or quiesce of a member's channel delays a target on another channel but
+changes no other job there.
+
+Every completion with stripe_error counts in ERR_STRIPE and raises the STRIPE_ERROR interrupt, in the
+cycle its completion command is sent.
+
+An exact rebuild is verified after the decoded codewords that are ready, unless it has waited 256
+cycles, and at most one rebuild holds an output slot at a time. A single rebuild completes within 1,500
+cycles of the last member's verdict, and adds 129 beats to the AXI write channel.
+
 Requests that meet
 ------------------
 
@@ -766,4 +909,17 @@ flush write and the return of the owed marker          a write whose access cycl
 flush write and a cancel timeout of that channel       a timeout counted in the cycle of the clear
                                                        or in either of the next two cycles leaves
                                                        cancel_error set
+STRIPE_OPEN and the acceptance of a request of that    the request sees the slot before the open, so
+slot in its access cycle                               it is stale
+STRIPE_CLOSE and the acceptance of a bound request in  the request is bound and counts in the live
+the same cycle                                         count, so the slot cannot reopen before it
+                                                       completes
+STRIPE_CLOSE while a target waits                      the target completes UNCORRECTABLE with
+                                                       stripe_error
+abort of a member's channel and the start of its       a member whose final decode result has been
+drain                                                  taken drains, is checked and completes with
+                                                       its status
+two targets of one opening accepted in consecutive     the first is recorded, the second completes
+cycles                                                 UNCORRECTABLE with stripe_error
+commit while a target waits                            the commit does not wait for the target
 =====================================================  =============================================

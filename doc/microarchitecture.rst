@@ -235,3 +235,50 @@ In the cycle after the handshake of every completion command, ugr_seq pulses ``s
 (valid-only, a ``stat_event_t``) with the job's die and reported fields. ugr_regs reads or clears
 the counters of a die with ``regs_verify_stat_*`` (valid-only, a ``stat_req_t``), and
 ``verify_regs_stat_rdata`` holds the counter ``STAT_RD_LATENCY`` cycles later.
+
+Stripe slots
+------------
+
+ugr_xor holds the four stripe slots and shows them in ``xor_slot_status`` (a ``stripe_status_vec_t``
+level). A change made by an event is visible in the cycle after the event.
+
+ugr_regs decides STRIPE_OPEN and STRIPE_CLOSE from ``xor_slot_status`` in the access cycle and sends
+``regs_xor_open_*`` (valid-only, a ``stripe_open_t``) and ``regs_xor_close`` (valid-only, one bit per
+slot). A close and an open of one slot never come in the same cycle.
+
+At the acceptance of a request with a role, ugr_intake decides binding and target recording from
+``xor_slot_status``, covering its own binds of the cycle before, and pulses ``intake_xor_bind_*``
+(valid-only, a ``stripe_bind_t``) for a bound job. A TARGET is bound only when it is recorded, and its
+bind records it. ugr_intake passes over a recorded target in admission until its slot's state is ready,
+broken or free. A target refused at acceptance, or whose slot is broken or free when it leaves the
+wait, is passed to ugr_seq with ``job_t.stripe_refused`` set and no reservation or live count, as a
+job aborted before admission is. A target whose slot is ready with no failed member is admitted with
+``job_t.rebuild`` set and no plane reservation.
+
+ugr_seq sets ``drain_always`` and ``stripe.member`` in the request of a member's final decode, and
+``stripe.crc_zero_page`` for a PARITY job that is bound with an even N, which ugr_seq reads from
+``xor_slot_status`` and ``xor_seq_bound`` (one bit per tag, a level). The decoders carry ``stripe`` into
+every ``dec_pair_t`` of the drain and drain a result with ``drain_always`` set whether or not it
+converged. ugr_verify forwards every pair of a drain with ``stripe.member`` set on
+``verify_xor_pair_*`` (valid-only, a ``dec_pair_t``) in the cycle it takes the pair, and ugr_xor checks
+the member at pair 0 and answers on ``xor_seq_check_*`` (valid-only, a ``stripe_check_t``) no later than
+the member's verdict. ugr_xor counts the member when ugr_seq takes its verdict on ``verify_seq_verdict``.
+
+When ugr_seq sends the completion command of a job with a role, it pulses ``seq_xor_end_*``
+(valid-only, a ``stripe_end_t``), with ``break_slot`` set for a member that ends ERASED or without a final
+decode. ugr_xor ignores it for a tag that is not bound, and otherwise breaks an open slot when asked,
+lowers the live count and frees the slot when the tag is its target.
+
+For an admitted target ugr_seq compares the C of its epoch with ``xor_slot_status.cols``. A rebuild is
+requested on ``seq_xor_rebuild_*`` (valid/ready, a ``rebuild_req_t``), and ugr_xor streams the
+accumulator on ``xor_verify_dec_*`` (valid/ready, a ``dec_pair_t`` with ``stripe`` zero) in the format
+of the decoder drains. ugr_verify takes that stream as its fourth input.
+
+A parity-assisted decode has ``assist`` set in its ``ms_req_t``, with the stripe slot and
+``prior = min(m, 4) - 1``, and ugr_ms copies it into its ``ms_llr_table_*`` request. ugr_llr forwards
+it to ugr_regs, which returns A on ``regs_llr_prior`` with the table row, and reads the accumulator
+column of every soft column with ``llr_xor_rd_*`` (valid-only, a ``xor_rd_req_t``). The column returns on
+``xor_llr_rd_data`` exactly ``XOR_RD_LATENCY`` cycles later.
+
+``seq_regs_stripe_error`` (valid-only) pulses with every completion command whose completion carries
+stripe_error.

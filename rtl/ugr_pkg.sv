@@ -55,6 +55,22 @@ package ugr_pkg;
   localparam int unsigned TIMEOUT_W = 16;
   localparam int unsigned TIMEOUT_UNIT_CYCLES = 1024;
 
+  // stripes
+  localparam int unsigned STRIPES = 4;
+  localparam int unsigned STRIPE_W = 2;
+  localparam int unsigned STRIPE_GEN_W = 4;
+  localparam int unsigned STRIPE_COUNT_W = 5;
+  localparam int unsigned STRIPE_MEMBERS_MAX = 31;
+  localparam int unsigned STRIPE_DIES = NUM_CHANS * NUM_DIES;
+  localparam int unsigned STRIPE_DIE_W = CHAN_W + DIE_W;
+  localparam int unsigned STRIPE_LIVE_W = 7;
+  localparam int unsigned XOR_RD_LATENCY = 2;
+  localparam int unsigned PRIORS = 4;
+  localparam int unsigned PRIOR_W = 4;
+  localparam int unsigned PRIOR_SEL_W = 2;
+  localparam int unsigned REBUILD_WAIT_MAX = 256;
+  localparam logic [CRC_W-1:0] CRC_ZERO_PAGE = 32'hC382_593F;
+
   // sense buffer
   localparam int unsigned SENSE_DATA_W = 64;
   localparam int unsigned BEATS_PER_LINE = 4;
@@ -156,6 +172,11 @@ package ugr_pkg;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_ERR_SENSE_TIMEOUT = 16'h008C;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_ERR_CANCEL_TIMEOUT = 16'h0090;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_ERR_XFER = 16'h0094;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_ERR_STRIPE = 16'h0098;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_STRIPE_OPEN = 16'h00A0;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_STRIPE_STATUS = 16'h00B0;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_STRIPE_CLOSE = 16'h00C0;
+  localparam int unsigned UGR_REG_STRIPE_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_DIM = 16'h1600;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_BF = 16'h1604;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_BF_THRESH = 16'h1608;
@@ -172,9 +193,13 @@ package ugr_pkg;
   localparam int unsigned UGR_WIN_LLR_BUCKET_STRIDE = 'h8;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_LLR_CFG = 16'h1500;
   localparam int unsigned UGR_WIN_LLR_CFG_PTYPE_STRIDE = 'h4;
+  localparam logic [APB_ADDR_W-1:0] UGR_WIN_LLR_PRIOR = 16'h1510;
+  localparam int unsigned UGR_WIN_LLR_PRIOR_PTYPE_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_STATS = 16'h2000;
   localparam int unsigned UGR_WIN_STATS_DIE_STRIDE = 'h40;
   localparam int unsigned UGR_WIN_STATS_COUNTER_STRIDE = 'h4;
+  localparam logic [APB_ADDR_W-1:0] UGR_WIN_STATS_PARITY = 16'h2200;
+  localparam int unsigned UGR_WIN_STATS_PARITY_DIE_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_CODE = 16'h8000;
   localparam int unsigned UGR_WIN_CODE_ROW_STRIDE = 'h400;
   localparam int unsigned UGR_WIN_CODE_COL_STRIDE = 'h4;
@@ -219,7 +244,8 @@ package ugr_pkg;
   localparam int unsigned UGR_IRQ_CHAN_IDLE_LSB = 6;
   localparam int unsigned UGR_IRQ_FLUSH_DONE_LSB = 7;
   localparam int unsigned UGR_IRQ_STALE_PAGE_LSB = 8;
-  localparam int unsigned UGR_IRQ_W = 9;
+  localparam int unsigned UGR_IRQ_STRIPE_ERROR_LSB = 9;
+  localparam int unsigned UGR_IRQ_W = 10;
   localparam int unsigned UGR_ERR_COUNT_W = 16;
   localparam int unsigned UGR_RETRY_CFG_ROWS_LSB = 0;
   localparam int unsigned UGR_RETRY_CFG_ROWS_W = 6;
@@ -280,9 +306,32 @@ package ugr_pkg;
   localparam int unsigned UGR_LLR_ENTRY_LSB = 0;
   localparam int unsigned UGR_LLR_ENTRY_W = 5;
   localparam int unsigned UGR_LLR_ENTRY_STRIDE = 8;
+  localparam int unsigned UGR_LLR_PRIOR_A_LSB = 0;
+  localparam int unsigned UGR_LLR_PRIOR_A_W = 4;
+  localparam int unsigned UGR_LLR_PRIOR_A_STRIDE = 4;
+  localparam int unsigned UGR_STRIPE_OPEN_COUNT_LSB = 0;
+  localparam int unsigned UGR_STRIPE_OPEN_COUNT_W = 5;
+  localparam int unsigned UGR_STRIPE_OPEN_GENERATION_LSB = 0;
+  localparam int unsigned UGR_STRIPE_OPEN_GENERATION_W = 4;
+  localparam int unsigned UGR_STRIPE_CLOSE_SLOTS_LSB = 0;
+  localparam int unsigned UGR_STRIPE_CLOSE_SLOTS_W = 4;
+  localparam int unsigned UGR_STRIPE_STATUS_STATE_LSB = 0;
+  localparam int unsigned UGR_STRIPE_STATUS_STATE_W = 2;
+  localparam int unsigned UGR_STRIPE_STATUS_TARGET_LSB = 2;
+  localparam int unsigned UGR_STRIPE_STATUS_GENERATION_LSB = 4;
+  localparam int unsigned UGR_STRIPE_STATUS_GENERATION_W = 4;
+  localparam int unsigned UGR_STRIPE_STATUS_EXPECTED_LSB = 8;
+  localparam int unsigned UGR_STRIPE_STATUS_EXPECTED_W = 5;
+  localparam int unsigned UGR_STRIPE_STATUS_ACCUMULATED_LSB = 13;
+  localparam int unsigned UGR_STRIPE_STATUS_ACCUMULATED_W = 5;
+  localparam int unsigned UGR_STRIPE_STATUS_FAILED_LSB = 18;
+  localparam int unsigned UGR_STRIPE_STATUS_FAILED_W = 5;
+  localparam int unsigned UGR_STRIPE_STATUS_LIVE_LSB = 23;
+  localparam int unsigned UGR_STRIPE_STATUS_LIVE_W = 7;
 
-  // statistics counters of a die, in window order
-  localparam int unsigned UGR_STAT_COUNTERS = 16;
+  // statistics counters of a die, in window order, PARITY in its own window
+  localparam int unsigned UGR_STAT_COUNTERS = 17;
+  localparam int unsigned UGR_STAT_WINDOW_COUNTERS = 16;
   localparam int unsigned UGR_STAT_COUNT_W = 32;
   localparam int unsigned UGR_STAT_CODEWORDS = 0;
   localparam int unsigned UGR_STAT_CORR_SUM = 1;
@@ -300,6 +349,7 @@ package ugr_pkg;
   localparam int unsigned UGR_STAT_UNCORRECTABLE = 13;
   localparam int unsigned UGR_STAT_ERASED = 14;
   localparam int unsigned UGR_STAT_ABORTED = 15;
+  localparam int unsigned UGR_STAT_PARITY = 16;
 
   // reset value of ERASED_THRESH
   localparam int unsigned ERASED_THRESH_DEFAULT = 256;
@@ -311,10 +361,11 @@ package ugr_pkg;
     ERR_MALFORMED,
     ERR_SENSE_TIMEOUT,
     ERR_CANCEL_TIMEOUT,
-    ERR_XFER
+    ERR_XFER,
+    ERR_STRIPE
   } err_counter_e;
 
-  localparam int unsigned NUM_ERR_COUNTERS = 6;
+  localparam int unsigned NUM_ERR_COUNTERS = 7;
 
   // basic types
   typedef logic [TAG_W-1:0] tag_t;
@@ -337,6 +388,21 @@ package ugr_pkg;
   } epoch_t;
 
   // request and completion ports
+  typedef enum logic [1:0] {
+    ROLE_NONE   = 2'd0,
+    ROLE_MEMBER = 2'd1,
+    ROLE_PARITY = 2'd2,
+    ROLE_TARGET = 2'd3
+  } stripe_role_e;
+
+  typedef logic [STRIPE_W-1:0] stripe_slot_t;
+
+  typedef struct packed {
+    stripe_role_e             role;
+    stripe_slot_t             slot;
+    logic [STRIPE_GEN_W-1:0]  generation;
+  } stripe_t;
+
   typedef struct packed {
     tag_t                tag;
     logic [DIE_W-1:0]    die;
@@ -345,6 +411,7 @@ package ugr_pkg;
     logic [PAGE_W-1:0]   page;
     logic [PTYPE_W-1:0]  ptype;
     logic [BUCKET_W-1:0] bucket;
+    stripe_t             stripe;
   } req_t;
 
   typedef enum logic [2:0] {
@@ -354,10 +421,13 @@ package ugr_pkg;
     CPL_SOFT          = 3'd3,
     CPL_UNCORRECTABLE = 3'd4,
     CPL_ERASED        = 3'd5,
-    CPL_ABORTED       = 3'd6
+    CPL_ABORTED       = 3'd6,
+    CPL_PARITY        = 3'd7
   } cpl_status_e;
 
   typedef struct packed {
+    logic parity_assist;
+    logic stripe_error;
     logic xfer_error;
     logic sense_error;
   } cpl_flags_t;
@@ -416,6 +486,8 @@ package ugr_pkg;
     epoch_t epoch;
     age_t   age;
     logic   aborted;
+    logic   stripe_refused;
+    logic   rebuild;
   } job_t;
 
   // intake to sbuf: plane reservation at admission
@@ -473,11 +545,18 @@ package ugr_pkg;
 
   // seq to decoders and back
   typedef struct packed {
-    tag_t  tag;
-    chan_t chan;
-    slot_t slot;
-    age_t  age;
-    logic  erase_check;
+    logic member;
+    logic crc_zero_page;
+  } pair_stripe_t;
+
+  typedef struct packed {
+    tag_t         tag;
+    chan_t        chan;
+    slot_t        slot;
+    age_t         age;
+    logic         erase_check;
+    logic         drain_always;
+    pair_stripe_t stripe;
   } bf_req_t;
 
   typedef struct packed {
@@ -494,13 +573,14 @@ package ugr_pkg;
 
   // decoder drain to verify
   typedef struct packed {
-    tag_t        tag;
-    slot_t       slot;
-    age_t        age;
-    pair_t       pair;
-    pair_valid_t cols_valid;
-    logic        last;
-    pair_data_t  data;
+    tag_t         tag;
+    slot_t        slot;
+    age_t         age;
+    pair_stripe_t stripe;
+    pair_t        pair;
+    pair_valid_t  cols_valid;
+    logic         last;
+    pair_data_t   data;
   } dec_pair_t;
 
   typedef struct packed {
@@ -633,10 +713,19 @@ package ugr_pkg;
   typedef est_cfg_t [NUM_SLOTS-1:0][NUM_PTYPES-1:0] est_cfg_vec_t;
 
   typedef struct packed {
+    logic                   valid;
+    stripe_slot_t           slot;
+    logic [PRIOR_SEL_W-1:0] prior;
+  } assist_t;
+
+  typedef struct packed {
     slot_t               slot;
     logic [PTYPE_W-1:0]  ptype;
     logic [BUCKET_W-1:0] bucket;
+    assist_t             assist;
   } llr_rd_req_t;
+
+  typedef logic [PRIORS-1:0][PRIOR_W-1:0] prior_row_t;
 
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef llr_t [NUM_REGIONS-1:0] llr_row_t;
@@ -707,6 +796,9 @@ package ugr_pkg;
     logic [SOFT_SLOT_W-1:0] soft_slot;
     logic [PTYPE_W-1:0]     ptype;
     logic [BUCKET_W-1:0]    bucket;
+    logic                   drain_always;
+    pair_stripe_t           stripe;
+    assist_t                assist;
   } ms_req_t;
 
   typedef struct packed {
@@ -740,9 +832,64 @@ package ugr_pkg;
   } soft_col_t;
 
 
+  // stripe slots (ugr_xor)
+  typedef enum logic [1:0] {
+    STRIPE_FREE   = 2'd0,
+    STRIPE_OPEN   = 2'd1,
+    STRIPE_READY  = 2'd2,
+    STRIPE_BROKEN = 2'd3
+  } stripe_state_e;
+
+  typedef struct packed {
+    stripe_state_e              state;
+    logic                       target;
+    logic [STRIPE_GEN_W-1:0]    generation;
+    logic [STRIPE_COUNT_W-1:0]  expected;
+    logic [STRIPE_COUNT_W-1:0]  accumulated;
+    logic [STRIPE_COUNT_W-1:0]  failed;
+    logic [COL_W-1:0]           cols;
+    logic [STRIPE_LIVE_W-1:0]   live;
+  } stripe_status_t;
+
+  typedef stripe_status_t [STRIPES-1:0] stripe_status_vec_t;
+
+  typedef struct packed {
+    tag_t                     tag;
+    stripe_role_e             role;
+    stripe_slot_t             slot;
+    logic [STRIPE_DIE_W-1:0]  die;
+  } stripe_bind_t;
+
+  typedef struct packed {
+    stripe_slot_t              slot;
+    logic [STRIPE_COUNT_W-1:0] expected;
+  } stripe_open_t;
+
+  typedef struct packed {
+    tag_t  tag;
+    logic  stripe_error;
+  } stripe_check_t;
+
+  typedef struct packed {
+    tag_t tag;
+    logic break_slot;
+  } stripe_end_t;
+
+  typedef struct packed {
+    tag_t         tag;
+    stripe_slot_t stripe;
+    slot_t        slot;
+    age_t         age;
+  } rebuild_req_t;
+
+  typedef struct packed {
+    stripe_slot_t     slot;
+    logic [COL_W-1:0] col;
+  } xor_rd_req_t;
+
   // per-die statistics
   localparam int unsigned STAT_COUNTERS = UGR_STAT_COUNTERS;
-  localparam int unsigned STAT_COUNTER_W = 4;
+  localparam int unsigned STAT_COUNTER_W = 5;
   localparam int unsigned STAT_W = UGR_STAT_COUNT_W;
   localparam int unsigned STAT_RD_LATENCY = 2;
 
