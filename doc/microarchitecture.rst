@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-Ugra-LDPC is built from the eleven units below, which pass packed structs from ``ugr_pkg`` over
+Ugra-LDPC is built from the twelve units below, which pass packed structs from ``ugr_pkg`` over
 valid/ready or valid-only interfaces. ``ugr_top`` also holds the reset synchronizer
 ``ugr_reset_sync``. Every unit-to-unit interface follows the rules below. The port lists are in
 the unit sources, ``ugr_top`` connects them by name, and the internals of each unit are described in
@@ -27,6 +27,7 @@ ugr_bf          bit-flipping decoder: one load engine and two decode engines
 ugr_ms          layered offset min-sum decoder
 ugr_verify      syndrome recheck, CRC-32C, output slot fill
 ugr_out         AXI4 write manager and per-channel completion queues
+ugr_xor         stripe slots, accumulators, member checks, exact-rebuild stream
 ==============  ==========================================================================
 
 Conventions

@@ -65,4 +65,5 @@ rtl/ugr_verify_syndrome.sv
 rtl/ugr_verify_stats.sv
 rtl/ugr_verify.sv
 rtl/ugr_out.sv
+rtl/ugr_xor.sv
 rtl/ugr_top.sv

@@ -94,6 +94,10 @@ module ugr_top
   stat_req_t                                 regs_verify_stat_req;
   logic             [        AXI_ADDR_W-1:0] regs_out_data_base;
   logic             [        AXI_ADDR_W-1:0] regs_out_meta_base;
+  logic                                      regs_xor_open_valid;
+  stripe_open_t                              regs_xor_open;
+  logic             [           STRIPES-1:0] regs_xor_close;
+  logic             [           PRIOR_W-1:0] regs_llr_prior;
 
   // ugr_intake
   logic                                      intake_regs_admit_valid;
@@ -106,6 +110,8 @@ module ugr_top
   job_t                                      intake_seq_admit_job;
   logic             [         NUM_CHANS-1:0] intake_seq_flush;
   tag_vec_t                                  intake_abort_vec;
+  logic                                      intake_xor_bind_valid;
+  stripe_bind_t                              intake_xor_bind;
 
   // ugr_seq
   logic                                      seq_regs_retry_valid;
@@ -140,6 +146,11 @@ module ugr_top
   est_req_t                                  seq_track_est;
   logic                                      seq_verify_stat_valid;
   stat_event_t                               seq_verify_stat;
+  logic                                      seq_xor_end_valid;
+  stripe_end_t                               seq_xor_end;
+  logic                                      seq_xor_rebuild_valid;
+  rebuild_req_t                              seq_xor_rebuild;
+  logic                                      seq_regs_stripe_error;
 
   // ugr_track
   logic                                      track_regs_clear_busy;
@@ -176,6 +187,8 @@ module ugr_top
   hard_count_t                               llr_bf_count;
   logic                                      llr_ms_col_valid;
   soft_col_t                                 llr_ms_col;
+  logic                                      llr_xor_rd_valid;
+  xor_rd_req_t                               llr_xor_rd;
 
   // ugr_code
   logic                                      code_regs_shadow_ready;
@@ -214,6 +227,19 @@ module ugr_top
   verdict_t                                  verify_seq_verdict;
   logic                                      verify_ms_dec_ready;
   logic             [            STAT_W-1:0] verify_regs_stat_rdata;
+  logic                                      verify_xor_pair_valid;
+  dec_pair_t                                 verify_xor_pair;
+  logic                                      verify_xor_dec_ready;
+
+  // ugr_xor
+  stripe_status_vec_t                        xor_slot_status;
+  tag_vec_t                                  xor_seq_bound;
+  logic                                      xor_seq_check_valid;
+  stripe_check_t                             xor_seq_check;
+  logic                                      xor_seq_rebuild_ready;
+  logic                                      xor_verify_dec_valid;
+  dec_pair_t                                 xor_verify_dec;
+  line_t                                     xor_llr_rd_data;
 
   // ugr_ms
   logic                                      ms_seq_req_ready;
@@ -307,7 +333,13 @@ module ugr_top
       .regs_verify_stat_req   (regs_verify_stat_req),
       .verify_regs_stat_rdata (verify_regs_stat_rdata),
       .regs_out_data_base     (regs_out_data_base),
-      .regs_out_meta_base     (regs_out_meta_base)
+      .regs_out_meta_base     (regs_out_meta_base),
+      .xor_slot_status        (xor_slot_status),
+      .regs_xor_open_valid    (regs_xor_open_valid),
+      .regs_xor_open          (regs_xor_open),
+      .regs_xor_close         (regs_xor_close),
+      .regs_llr_prior         (regs_llr_prior),
+      .seq_regs_stripe_error  (seq_regs_stripe_error)
   );
 
   ugr_intake u_intake (
@@ -332,7 +364,10 @@ module ugr_top
       .intake_seq_admit_job     (intake_seq_admit_job),
       .intake_seq_flush         (intake_seq_flush),
       .intake_abort_vec         (intake_abort_vec),
-      .out_intake_tag_free      (out_intake_tag_free)
+      .out_intake_tag_free      (out_intake_tag_free),
+      .xor_slot_status          (xor_slot_status),
+      .intake_xor_bind_valid    (intake_xor_bind_valid),
+      .intake_xor_bind          (intake_xor_bind)
   );
 
   ugr_seq u_seq (
@@ -408,7 +443,17 @@ module ugr_top
       .seq_verify_stat           (seq_verify_stat),
       .seq_out_cmd_valid         (seq_out_cmd_valid),
       .seq_out_cmd               (seq_out_cmd),
-      .out_seq_cmd_ready         (out_seq_cmd_ready)
+      .out_seq_cmd_ready         (out_seq_cmd_ready),
+      .xor_slot_status           (xor_slot_status),
+      .xor_seq_bound             (xor_seq_bound),
+      .xor_seq_check_valid       (xor_seq_check_valid),
+      .xor_seq_check             (xor_seq_check),
+      .seq_xor_end_valid         (seq_xor_end_valid),
+      .seq_xor_end               (seq_xor_end),
+      .seq_xor_rebuild_valid     (seq_xor_rebuild_valid),
+      .xor_seq_rebuild_ready     (xor_seq_rebuild_ready),
+      .seq_xor_rebuild           (seq_xor_rebuild),
+      .seq_regs_stripe_error     (seq_regs_stripe_error)
   );
 
   ugr_track u_track (
@@ -526,7 +571,11 @@ module ugr_top
       .sbuf_llr_soft_rsp_valid(sbuf_llr_soft_rsp_valid),
       .sbuf_llr_soft_rsp      (sbuf_llr_soft_rsp),
       .llr_ms_col_valid       (llr_ms_col_valid),
-      .llr_ms_col             (llr_ms_col)
+      .llr_ms_col             (llr_ms_col),
+      .regs_llr_prior         (regs_llr_prior),
+      .llr_xor_rd_valid       (llr_xor_rd_valid),
+      .llr_xor_rd             (llr_xor_rd),
+      .xor_llr_rd_data        (xor_llr_rd_data)
   );
 
   ugr_code u_code (
@@ -611,7 +660,43 @@ module ugr_top
       .seq_verify_stat         (seq_verify_stat),
       .regs_verify_stat_valid  (regs_verify_stat_valid),
       .regs_verify_stat_req    (regs_verify_stat_req),
-      .verify_regs_stat_rdata  (verify_regs_stat_rdata)
+      .verify_regs_stat_rdata  (verify_regs_stat_rdata),
+      .xor_verify_dec_valid    (xor_verify_dec_valid),
+      .xor_verify_dec          (xor_verify_dec),
+      .verify_xor_dec_ready    (verify_xor_dec_ready),
+      .verify_xor_pair_valid   (verify_xor_pair_valid),
+      .verify_xor_pair         (verify_xor_pair)
+  );
+
+  ugr_xor u_xor (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .code_slot_cfg           (code_slot_cfg),
+      .xor_slot_status         (xor_slot_status),
+      .xor_seq_bound           (xor_seq_bound),
+      .regs_xor_open_valid     (regs_xor_open_valid),
+      .regs_xor_open           (regs_xor_open),
+      .regs_xor_close          (regs_xor_close),
+      .intake_xor_bind_valid   (intake_xor_bind_valid),
+      .intake_xor_bind         (intake_xor_bind),
+      .verify_xor_pair_valid   (verify_xor_pair_valid),
+      .verify_xor_pair         (verify_xor_pair),
+      .xor_seq_check_valid     (xor_seq_check_valid),
+      .xor_seq_check           (xor_seq_check),
+      .verify_seq_verdict_valid(verify_seq_verdict_valid),
+      .verify_seq_verdict      (verify_seq_verdict),
+      .seq_verify_verdict_ready(seq_verify_verdict_ready),
+      .seq_xor_end_valid       (seq_xor_end_valid),
+      .seq_xor_end             (seq_xor_end),
+      .seq_xor_rebuild_valid   (seq_xor_rebuild_valid),
+      .xor_seq_rebuild_ready   (xor_seq_rebuild_ready),
+      .seq_xor_rebuild         (seq_xor_rebuild),
+      .xor_verify_dec_valid    (xor_verify_dec_valid),
+      .xor_verify_dec          (xor_verify_dec),
+      .verify_xor_dec_ready    (verify_xor_dec_ready),
+      .llr_xor_rd_valid        (llr_xor_rd_valid),
+      .llr_xor_rd              (llr_xor_rd),
+      .xor_llr_rd_data         (xor_llr_rd_data)
   );
 
   ugr_out u_out (
