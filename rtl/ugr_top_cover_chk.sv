@@ -50,7 +50,13 @@ module ugr_top_cover_chk
     input logic verdict_crc_ok,
 
     input logic regs_verify_stat_valid,
-    input logic regs_verify_stat_clear
+    input logic regs_verify_stat_clear,
+
+    input stripe_status_vec_t                  xor_slot_status,
+    input logic                                xor_verify_dec_valid,
+    input logic                                verify_xor_dec_ready,
+    input logic               [BF_ENGINES-1:0] bf_verify_dec_valid,
+    input logic                                ms_verify_dec_valid
 );
 
   function automatic logic [NUM_CHANS-1:0] status_match(input cpl_t [NUM_CHANS-1:0] data,
@@ -98,6 +104,8 @@ module ugr_top_cover_chk
   cover property (|(cpl_fire & status_match(cpl_data, CPL_ERASED)));
   cov_cpl_aborted :
   cover property (|(cpl_fire & status_match(cpl_data, CPL_ABORTED)));
+  cov_cpl_parity :
+  cover property (|(cpl_fire & status_match(cpl_data, CPL_PARITY)));
 
   // reads by strobe count, and stage-T reads after a failed one
   logic [NUM_CHANS-1:0] rd_fire;
@@ -179,6 +187,34 @@ module ugr_top_cover_chk
   cov_stats_read :
   cover property (regs_verify_stat_valid && !regs_verify_stat_clear);
 
+  // stripes
+  logic [NUM_CHANS-1:0] cpl_assist;
+  logic [NUM_CHANS-1:0] cpl_stripe_error;
+  logic [  STRIPES-1:0] stripe_broken;
+  logic [  STRIPES-1:0] stripe_ready;
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_cpl_flags
+    assign cpl_assist[chan] = cpl_fire[chan] && cpl_data[chan].flags.parity_assist;
+    assign cpl_stripe_error[chan] = cpl_fire[chan] && cpl_data[chan].flags.stripe_error;
+  end
+
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_stripe_state
+    assign stripe_broken[slot] = xor_slot_status[slot].state == STRIPE_BROKEN;
+    assign stripe_ready[slot]  = xor_slot_status[slot].state == STRIPE_READY;
+  end
+
+  cov_cpl_parity_assist :
+  cover property (|cpl_assist);
+  cov_cpl_stripe_error :
+  cover property (|cpl_stripe_error);
+  cov_stripe_broken :
+  cover property (|stripe_broken);
+  cov_stripe_all_ready :
+  cover property (&stripe_ready);
+  cov_rebuild_behind_decode :
+  cover property (
+      xor_verify_dec_valid && !verify_xor_dec_ready && (|bf_verify_dec_valid || ms_verify_dec_valid));
+
 endmodule
 
 bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
@@ -220,5 +256,10 @@ bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
     .verdict_syndrome_ok       (verify_seq_verdict.syndrome_ok),
     .verdict_crc_ok            (verify_seq_verdict.crc_ok),
     .regs_verify_stat_valid    (regs_verify_stat_valid),
-    .regs_verify_stat_clear    (regs_verify_stat_req.clear)
+    .regs_verify_stat_clear    (regs_verify_stat_req.clear),
+    .xor_slot_status           (xor_slot_status),
+    .xor_verify_dec_valid      (xor_verify_dec_valid),
+    .verify_xor_dec_ready      (verify_xor_dec_ready),
+    .bf_verify_dec_valid       (bf_verify_dec_valid),
+    .ms_verify_dec_valid       (ms_verify_dec_valid)
 );
