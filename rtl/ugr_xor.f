@@ -1,0 +1,2 @@
+rtl/ugr_pkg.sv
+rtl/ugr_xor.sv
