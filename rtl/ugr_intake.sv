@@ -33,6 +33,11 @@ module ugr_intake
     // per-tag abort, seen by every unit that holds a job
     output tag_vec_t intake_abort_vec,
 
+    // stripe slots and binds to ugr_xor
+    input  stripe_status_vec_t xor_slot_status,
+    output logic               intake_xor_bind_valid,
+    output stripe_bind_t       intake_xor_bind,
+
     // tag release at the completion handshake
     input tag_vec_t out_intake_tag_free
 );
@@ -42,6 +47,24 @@ module ugr_intake
   localparam int unsigned NEED_SUM_W = COL_W + 1;
 
   localparam int unsigned FIELDS_W = $bits(req_t) - TAG_W;
+  localparam int unsigned REFUSED_W = CHAN_W + TAG_W;
+
+  typedef struct packed {
+    logic                    in_use;
+    logic                    target;
+    logic [STRIPE_GEN_W-1:0] generation;
+  } slot_view_t;
+
+  typedef enum logic [1:0] {
+    EXIT_REFUSED,
+    EXIT_REBUILD,
+    EXIT_PLANE
+  } exit_kind_e;
+
+  typedef struct packed {
+    chan_t chan;
+    tag_t  tag;
+  } refused_t;
 
   // channel state
   logic [NUM_CHANS-1:0] enabled_q;
@@ -65,6 +88,49 @@ module ugr_intake
   logic s1_en;
   logic dup;
   logic insert;
+  slot_view_t [STRIPES-1:0] s1_view_q;
+
+  // stripe binding at the lookup stage
+  stripe_t s1_stripe;
+  slot_view_t s1_view;
+  logic s1_target;
+  logic s1_bound;
+  logic target_taken;
+  logic record;
+  logic refuse;
+  logic bound;
+  logic queued;
+
+  // recorded targets, one per stripe slot
+  logic [STRIPES-1:0] target_valid_q;
+  tag_t [STRIPES-1:0] target_tag_q;
+  chan_t [STRIPES-1:0] target_chan_q;
+  logic [STRIPES-1:0] target_aborted_q;
+  logic [STRIPES-1:0] target_leave;
+  logic [STRIPES-1:0] target_pick;
+
+  // targets refused at the lookup stage
+  logic refused_head_valid;
+  refused_t refused_head;
+  logic refused_pop;
+  logic [LIVE_W-1:0] refused_count;
+
+  // stripe job leaving towards ugr_seq
+  logic exit_valid_q;
+  tag_t exit_tag_q;
+  chan_t exit_chan_q;
+  exit_kind_e exit_kind_q;
+  logic exit_aborted_q;
+  logic exit_load;
+  logic exit_en;
+  tag_t exit_tag;
+  chan_t exit_chan;
+  exit_kind_e exit_kind;
+  logic exit_aborted;
+  logic exit_plane;
+  logic exit_first;
+  logic exit_ready;
+  logic exit_take;
 
   // tag table
   tag_vec_t inflight_q;
@@ -113,12 +179,17 @@ module ugr_intake
   logic normal;
   logic admit;
   logic admit_aborted;
+  logic from_queue;
+  logic reserve_go;
+  chan_t queue_chan;
   chan_t admit_chan;
   tag_t admit_tag_id;
 
   // admission outputs, one cycle after the decision
   logic out_valid_q;
   logic out_aborted_q;
+  logic out_refused_q;
+  logic out_rebuild_q;
   tag_t out_tag_q;
   chan_t out_chan_q;
   age_t age_q;
@@ -159,15 +230,25 @@ module ugr_intake
   // the tag is looked up in the cycle after acceptance
   assign s1_en = accept || s1_valid;
 
+  // The slots are sampled in the acceptance cycle, so a request accepted in the access cycle of
+  // an open sees the slot as it was before the open.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s1_req   <= '0;
-      s1_chan  <= '0;
+      s1_valid  <= 1'b0;
+      s1_req    <= '0;
+      s1_chan   <= '0;
+      s1_view_q <= '0;
     end else if (s1_en) begin
       s1_valid <= accept;
       s1_req   <= req_data[accept_chan];
       s1_chan  <= accept_chan;
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        s1_view_q[slot] <= '{
+            in_use: xor_slot_status[slot].state != STRIPE_FREE,
+            target: xor_slot_status[slot].target,
+            generation: xor_slot_status[slot].generation
+        };
+      end
     end
   end
 
@@ -185,6 +266,31 @@ module ugr_intake
   assign dup = inflight_q[s1_req.tag] || free_q[s1_req.tag];
   assign insert = s1_valid && !dup;
   assign intake_regs_dup_tag = s1_valid && dup;
+
+  // stripe binding
+  assign s1_stripe = s1_req.stripe;
+  assign s1_view = s1_view_q[s1_stripe.slot];
+  assign s1_target = s1_stripe.role == ROLE_TARGET;
+  assign s1_bound = (s1_stripe.role != ROLE_NONE) && s1_view.in_use &&
+      (s1_view.generation == s1_stripe.generation);
+
+  // The slot shows a bind from the cycle after it, so the view sampled at acceptance misses a
+  // target recorded in the previous cycle. That target is still in its entry here, because an
+  // entry is held for at least the cycle after its recording.
+  assign target_taken = s1_view.target || target_valid_q[s1_stripe.slot];
+
+  assign record = insert && s1_target && s1_bound && !target_taken;
+  assign refuse = insert && s1_target && !record;
+  assign bound = insert && s1_bound && !(s1_target && target_taken);
+  assign queued = insert && !s1_target;
+
+  assign intake_xor_bind_valid = bound;
+  assign intake_xor_bind = '{
+          tag: s1_req.tag,
+          role: s1_stripe.role,
+          slot: s1_stripe.slot,
+          die: {s1_chan, s1_req.die}
+      };
 
   // tag table
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
@@ -242,7 +348,7 @@ module ugr_intake
     logic [LIVE_W-1:0] count_next;
     logic              aborted_en;
 
-    assign push[chan] = insert && (s1_chan == chan_t'(chan));
+    assign push[chan] = queued && (s1_chan == chan_t'(chan));
 
     ugr_intake_queue #(
         .WIDTH(TAG_W)
@@ -275,6 +381,106 @@ module ugr_intake
     end
 
     assign head_aborted[chan] = aborted_q[chan] != '0;
+  end
+
+  // recorded targets wait here, out of the channel queues and the acceptance order
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_target
+    logic record_here;
+    logic entry_en;
+
+    assign record_here = record && (s1_stripe.slot == stripe_slot_t'(slot));
+    assign entry_en = record_here || target_valid_q[slot];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        target_valid_q[slot]   <= 1'b0;
+        target_aborted_q[slot] <= 1'b0;
+      end else if (entry_en) begin
+        target_valid_q[slot] <= record_here || !(exit_load && target_pick[slot]);
+        target_aborted_q[slot] <= record_here ? regs_intake_chan_cmd.abort_jobs[s1_chan] :
+            target_aborted_q[slot] || regs_intake_chan_cmd.abort_jobs[target_chan_q[slot]];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        target_tag_q[slot]  <= '0;
+        target_chan_q[slot] <= '0;
+      end else if (record_here) begin
+        target_tag_q[slot]  <= s1_req.tag;
+        target_chan_q[slot] <= s1_chan;
+      end
+    end
+
+    assign target_leave[slot] = target_valid_q[slot] && (target_aborted_q[slot] ||
+        regs_intake_chan_cmd.abort_jobs[target_chan_q[slot]] ||
+        (xor_slot_status[slot].state != STRIPE_OPEN));
+  end
+
+  assign target_pick = target_leave & ~(target_leave - STRIPES'(1));
+
+  // targets refused at the lookup stage, in acceptance order
+  ugr_intake_queue #(
+      .WIDTH(REFUSED_W)
+  ) u_refused (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (refuse),
+      .push_data ({s1_chan, s1_req.tag}),
+      .pop       (refused_pop),
+      .head_valid(refused_head_valid),
+      .head_data (refused_head),
+      .count     (refused_count)
+  );
+
+  // One stripe job at a time is staged for the admission decision. It is loaded only while the
+  // stage is empty, so the decision never feeds back into the pick.
+  assign exit_load   = !exit_valid_q && ((target_leave != '0) || refused_head_valid);
+  assign refused_pop = exit_load && (target_leave == '0);
+
+  always_comb begin
+    exit_tag = refused_head.tag;
+    exit_chan = refused_head.chan;
+    exit_kind = EXIT_REFUSED;
+    exit_aborted = abort_q[refused_head.tag] || regs_intake_chan_cmd.abort_jobs[refused_head.chan];
+    for (int slot = STRIPES - 1; slot >= 0; slot--) begin
+      if (target_leave[slot]) begin
+        exit_tag = target_tag_q[slot];
+        exit_chan = target_chan_q[slot];
+        exit_aborted = target_aborted_q[slot] ||
+            regs_intake_chan_cmd.abort_jobs[target_chan_q[slot]];
+        if (xor_slot_status[slot].state != STRIPE_READY) begin
+          exit_kind = EXIT_REFUSED;
+        end else if (xor_slot_status[slot].failed == '0) begin
+          exit_kind = EXIT_REBUILD;
+        end else begin
+          exit_kind = EXIT_PLANE;
+        end
+      end
+    end
+  end
+
+  assign exit_en = exit_load || exit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_valid_q   <= 1'b0;
+      exit_tag_q     <= '0;
+      exit_chan_q    <= '0;
+      exit_kind_q    <= EXIT_REFUSED;
+      exit_aborted_q <= 1'b0;
+    end else if (exit_en) begin
+      if (exit_load) begin
+        exit_valid_q   <= 1'b1;
+        exit_tag_q     <= exit_tag;
+        exit_chan_q    <= exit_chan;
+        exit_kind_q    <= exit_kind;
+        exit_aborted_q <= exit_aborted;
+      end else begin
+        exit_valid_q   <= !exit_take;
+        exit_aborted_q <= exit_aborted_q || regs_intake_chan_cmd.abort_jobs[exit_chan_q];
+      end
+    end
   end
 
   // planes per slot, settled long before a slot becomes active
@@ -321,13 +527,13 @@ module ugr_intake
     end
   end
 
-  assign normal_recent_en = order_pop || (normal_recent_q != '0);
+  assign normal_recent_en = reserve_go || (normal_recent_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       normal_recent_q <= '0;
     end else if (normal_recent_en) begin
-      normal_recent_q <= {normal_recent_q[0], order_pop};
+      normal_recent_q <= {normal_recent_q[0], reserve_go};
     end
   end
 
@@ -353,9 +559,9 @@ module ugr_intake
     end
   end
 
-  assign order_pop = normal && !admit_aborted;
+  assign order_pop = normal && !admit_aborted && !exit_first;
   assign order_close = !order_pop && order_hole_seen[NUM_TAGS-1];
-  assign order_push = insert;
+  assign order_push = queued;
   assign order_push_at = order_count_q - (TAG_W + 1)'(order_pop || order_close);
 
   for (genvar entry = 0; entry < NUM_TAGS; entry++) begin : g_order
@@ -409,15 +615,25 @@ module ugr_intake
     end
   end
 
+  // A stripe job that needs a plane goes ahead of the normal head, so that the normal stream
+  // cannot starve it of room. Every other stripe job takes a cycle left free by both queues.
   assign normal = order_head_valid && head_valid[order_head_chan] &&
       !head_aborted[order_head_chan] && room;
   assign admit_aborted = aborted_heads != '0;
-  assign admit = admit_aborted || normal;
-  assign admit_chan = admit_aborted ? aborted_chan : order_head_chan;
-  assign admit_tag_id = head[admit_chan];
+  assign exit_plane = (exit_kind_q == EXIT_PLANE) && !exit_aborted_q;
+  assign exit_first = exit_valid_q && exit_plane && room;
+  assign exit_ready = exit_valid_q && (exit_plane ? room :
+      exit_aborted_q || (exit_kind_q == EXIT_REFUSED) || regs_epoch_valid);
+  assign admit = admit_aborted || normal || exit_ready;
+  assign from_queue = admit_aborted || (normal && !exit_first);
+  assign exit_take = admit && !from_queue;
+  assign reserve_go = order_pop || (exit_take && exit_plane);
+  assign queue_chan = admit_aborted ? aborted_chan : order_head_chan;
+  assign admit_chan = from_queue ? queue_chan : exit_chan_q;
+  assign admit_tag_id = from_queue ? head[queue_chan] : exit_tag_q;
 
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_pop
-    assign pop[chan] = admit && (admit_chan == chan_t'(chan));
+    assign pop[chan] = from_queue && (queue_chan == chan_t'(chan));
   end
 
   always_comb begin
@@ -435,11 +651,15 @@ module ugr_intake
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
       out_aborted_q <= 1'b0;
+      out_refused_q <= 1'b0;
+      out_rebuild_q <= 1'b0;
       out_tag_q     <= '0;
       out_chan_q    <= '0;
     end else if (out_en) begin
       out_valid_q   <= admit;
-      out_aborted_q <= admit_aborted;
+      out_aborted_q <= admit_aborted || (exit_take && exit_aborted_q);
+      out_refused_q <= exit_take && !exit_aborted_q && (exit_kind_q == EXIT_REFUSED);
+      out_rebuild_q <= exit_take && !exit_aborted_q && (exit_kind_q == EXIT_REBUILD);
       out_tag_q     <= admit_tag_id;
       out_chan_q    <= admit_chan;
     end
@@ -459,11 +679,13 @@ module ugr_intake
           chan: out_chan_q,
           epoch: regs_epoch_active,
           age: age_q,
-          aborted: out_aborted_q
+          aborted: out_aborted_q,
+          stripe_refused: out_refused_q,
+          rebuild: out_rebuild_q
       };
-  assign intake_regs_admit_valid = out_valid_q && !out_aborted_q;
+  assign intake_regs_admit_valid = out_valid_q && !out_aborted_q && !out_refused_q;
   assign intake_regs_admit_slot = regs_epoch_active.slot;
-  assign intake_sbuf_reserve_valid = out_valid_q && !out_aborted_q;
+  assign intake_sbuf_reserve_valid = intake_regs_admit_valid && !out_rebuild_q;
   assign intake_sbuf_reserve = '{tag: out_tag_q, segs: need_active};
 
   // channel state; abort implies quiesce, enable clears both
@@ -499,6 +721,10 @@ module ugr_intake
             idle: !chan_busy[chan]
         };
   end
+
+  // counts and sizes of the slots are read by ugr_seq and ugr_xor, not here
+  logic unused_status;
+  assign unused_status = ^{xor_slot_status, refused_count};
 
   // flush goes straight on to the sequencer
   assign flush_en = (regs_intake_chan_cmd.flush != '0) || (flush_q != '0);

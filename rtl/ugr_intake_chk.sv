@@ -1,47 +1,52 @@
 module ugr_intake_chk
   import ugr_pkg::*;
 (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic          [  NUM_CHANS-1:0]             req_valid,
-    input logic          [  NUM_CHANS-1:0]             req_ready,
-    input req_t          [  NUM_CHANS-1:0]             req_data,
-    input logic                                        top_init_done,
-    input chan_cmd_t                                   regs_intake_chan_cmd,
-    input epoch_t                                      regs_epoch_active,
-    input code_cfg_vec_t                               code_slot_cfg,
-    input logic                                        intake_regs_dup_tag,
-    input slot_t                                       intake_regs_admit_slot,
-    input tag_vec_t                                    intake_abort_vec,
-    input logic          [  NUM_CHANS-1:0]             enabled_q,
-    input chan_t         [   NUM_TAGS-1:0]             tag_chan_q,
-    input logic                                        regs_epoch_valid,
-    input logic          [SEG_COUNT_W-1:0]             sbuf_intake_free_segs,
-    input logic                                        intake_sbuf_reserve_valid,
-    input sbuf_reserve_t                               intake_sbuf_reserve,
-    input logic                                        intake_seq_admit_valid,
-    input job_t                                        intake_seq_admit_job,
-    input logic                                        intake_regs_admit_valid,
-    input tag_vec_t                                    out_intake_tag_free,
-    input logic                                        insert,
-    input req_t                                        s1_req,
-    input chan_t                                       s1_chan,
-    input logic          [  NUM_CHANS-1:0]             pop,
-    input tag_vec_t                                    inflight_q,
-    input tag_vec_t                                    admitted_q,
-    input tag_vec_t                                    abort_q,
-    input logic          [  NUM_CHANS-1:0]             head_valid,
-    input logic          [  NUM_CHANS-1:0]             head_aborted,
-    input tag_t          [  NUM_CHANS-1:0]             head,
-    input logic                                        admit,
-    input tag_t                                        admit_tag_id,
-    input logic          [        TAG_W:0]             order_count_q,
-    input logic                                        order_push,
-    input logic                                        order_pop,
-    input logic                                        order_close,
-    input chan_t                                       order_head_chan,
-    input logic          [  NUM_CHANS-1:0][LIVE_W-1:0] count,
-    input logic          [  NUM_CHANS-1:0][LIVE_W-1:0] aborted_q
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic               [  NUM_CHANS-1:0]             req_valid,
+    input logic               [  NUM_CHANS-1:0]             req_ready,
+    input req_t               [  NUM_CHANS-1:0]             req_data,
+    input logic                                             top_init_done,
+    input chan_cmd_t                                        regs_intake_chan_cmd,
+    input epoch_t                                           regs_epoch_active,
+    input code_cfg_vec_t                                    code_slot_cfg,
+    input logic                                             intake_regs_dup_tag,
+    input slot_t                                            intake_regs_admit_slot,
+    input tag_vec_t                                         intake_abort_vec,
+    input logic               [  NUM_CHANS-1:0]             enabled_q,
+    input chan_t              [   NUM_TAGS-1:0]             tag_chan_q,
+    input logic                                             regs_epoch_valid,
+    input logic               [SEG_COUNT_W-1:0]             sbuf_intake_free_segs,
+    input logic                                             intake_sbuf_reserve_valid,
+    input sbuf_reserve_t                                    intake_sbuf_reserve,
+    input logic                                             intake_seq_admit_valid,
+    input job_t                                             intake_seq_admit_job,
+    input logic                                             intake_regs_admit_valid,
+    input tag_vec_t                                         out_intake_tag_free,
+    input logic                                             insert,
+    input req_t                                             s1_req,
+    input chan_t                                            s1_chan,
+    input logic               [  NUM_CHANS-1:0]             pop,
+    input tag_vec_t                                         inflight_q,
+    input tag_vec_t                                         admitted_q,
+    input tag_vec_t                                         abort_q,
+    input logic               [  NUM_CHANS-1:0]             head_valid,
+    input logic               [  NUM_CHANS-1:0]             head_aborted,
+    input tag_t               [  NUM_CHANS-1:0]             head,
+    input logic                                             admit,
+    input tag_t                                             admit_tag_id,
+    input logic               [        TAG_W:0]             order_count_q,
+    input logic                                             order_push,
+    input logic                                             order_pop,
+    input logic                                             order_close,
+    input chan_t                                            order_head_chan,
+    input logic               [  NUM_CHANS-1:0][LIVE_W-1:0] count,
+    input logic               [  NUM_CHANS-1:0][LIVE_W-1:0] aborted_q,
+    input stripe_status_vec_t                               xor_slot_status,
+    input logic                                             intake_xor_bind_valid,
+    input stripe_bind_t                                     intake_xor_bind,
+    input logic                                             exit_take,
+    input logic               [     LIVE_W-1:0]             refused_count
 );
 
   logic armed;
@@ -64,7 +69,7 @@ module ugr_intake_chk
   assert property ($onehot0(pop));
 
   ugr_intake_pop_admits :
-  assert property ((pop != '0) == admit);
+  assert property ((pop != '0) == (admit && !exit_take));
 
   ugr_intake_order_bounded :
   assert property (32'(order_count_q) <= NUM_TAGS);
@@ -118,10 +123,11 @@ module ugr_intake_chk
 
   ugr_intake_admit_live :
   assert property (intake_regs_admit_valid == (intake_seq_admit_valid &&
-                                               !intake_seq_admit_job.aborted));
+      !intake_seq_admit_job.aborted && !intake_seq_admit_job.stripe_refused));
 
   ugr_intake_reserve_with_live :
-  assert property (intake_sbuf_reserve_valid == intake_regs_admit_valid);
+  assert property (intake_sbuf_reserve_valid == (intake_regs_admit_valid &&
+                                                 !intake_seq_admit_job.rebuild));
 
   ugr_intake_reserve_tag :
   assert property (intake_sbuf_reserve_valid |->
@@ -163,6 +169,7 @@ module ugr_intake_chk
   tag_vec_t                           model_abort_past_q;
   chan_t    [NUM_TAGS-1:0]            model_chan_q;
   req_t     [NUM_TAGS-1:0]            model_req_q;
+  tag_vec_t                           model_target_q;
   logic     [NUM_TAGS-1:0][SEQ_W-1:0] model_seq_q;
   logic     [   SEQ_W-1:0]            seq_q;
   logic                               accept;
@@ -199,6 +206,7 @@ module ugr_intake_chk
       model_abort_past_q <= '0;
       model_chan_q       <= '0;
       model_req_q        <= '0;
+      model_target_q     <= '0;
       model_seq_q        <= '0;
       seq_q              <= '0;
       accept_q           <= 1'b0;
@@ -214,6 +222,7 @@ module ugr_intake_chk
             model_inflight_q[tag] <= 1'b1;
             model_chan_q[tag]     <= accept_chan;
             model_req_q[tag]      <= req_data[accept_chan];
+            model_target_q[tag]   <= req_data[accept_chan].stripe.role == ROLE_TARGET;
             model_seq_q[tag]      <= seq_q;
           end
           if (intake_seq_admit_valid && (admit_job_tag == tag_t'(tag))) begin
@@ -315,6 +324,7 @@ module ugr_intake_chk
     older_waiting = 1'b0;
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       if (model_inflight_q[tag] && !model_admitted_q[tag] && !model_abort_past_q[tag] &&
+          !model_target_q[tag] &&
           ((model_seq_q[tag] - model_seq_q[admit_job_tag]) >= SEQ_HALF)) begin
         older_waiting = 1'b1;
       end
@@ -322,7 +332,7 @@ module ugr_intake_chk
   end
 
   ugr_intake_admit_order :
-  assert property (intake_regs_admit_valid |-> !older_waiting);
+  assert property (intake_regs_admit_valid && !model_target_q[admit_job_tag] |-> !older_waiting);
 
   // a normal admission takes the epoch and plane size of the cycle in which it is counted live
   logic [PLANE_SEGS_W-1:0] plane_segs;
@@ -333,8 +343,10 @@ module ugr_intake_chk
   ugr_intake_admit_epoch :
   assert property (intake_regs_admit_valid |-> regs_epoch_valid &&
       (intake_seq_admit_job.epoch == regs_epoch_active) &&
-      (intake_regs_admit_slot == regs_epoch_active.slot) &&
-      (intake_sbuf_reserve.segs == plane_segs));
+      (intake_regs_admit_slot == regs_epoch_active.slot));
+
+  ugr_intake_reserve_segs :
+  assert property (intake_sbuf_reserve_valid |-> intake_sbuf_reserve.segs == plane_segs);
 
   // nothing lost: every waiting tag of a channel sits in that channel's queue
   tag_vec_t waiting;
@@ -345,7 +357,7 @@ module ugr_intake_chk
     tag_vec_t mine;
 
     for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_mine
-      assign mine[tag] = waiting[tag] && (tag_chan_q[tag] == chan_t'(chan));
+      assign mine[tag] = waiting[tag] && !model_target_q[tag] && (tag_chan_q[tag] == chan_t'(chan));
     end
 
     ugr_intake_queue_holds_waiting :
@@ -361,7 +373,8 @@ module ugr_intake_chk
   logic                             admit_may_go;
   logic                             wait_en;
 
-  assign admit_may_go = ((model_inflight_q & ~model_admitted_q & ~model_abort_q) != '0) &&
+  assign admit_may_go = ((model_inflight_q & ~model_admitted_q & ~model_abort_q &
+                          ~model_target_q) != '0) &&
       regs_epoch_valid && (regs_intake_chan_cmd == '0) &&
       (sbuf_intake_free_segs >= SEG_COUNT_W'(plane_segs)) && !intake_regs_admit_valid;
   assign wait_en = (req_valid != '0) || (accept_wait_q != '0) || admit_may_go ||
@@ -401,7 +414,7 @@ module ugr_intake_chk
   ugr_intake_admit_progress :
   assert property ((admit_wait_q == '0) || (admit_wait_q <= admit_budget_q));
 
-  // each channel queue hands out its tags in the order they were written
+  // each channel queue hands out its tags in the order they were written, targets aside
   tag_t model_fifo [NUM_CHANS] [$];
   tag_t model_front[NUM_CHANS];
 
@@ -411,7 +424,9 @@ module ugr_intake_chk
     end else if (insert || (pop != '0)) begin
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
         if (pop[chan] && (model_fifo[chan].size() != 0)) void'(model_fifo[chan].pop_front());
-        if (insert && (s1_chan == chan_t'(chan))) model_fifo[chan].push_back(s1_req.tag);
+        if (insert && (s1_req.stripe.role != ROLE_TARGET) && (s1_chan == chan_t'(chan))) begin
+          model_fifo[chan].push_back(s1_req.tag);
+        end
       end
     end
   end
@@ -427,6 +442,112 @@ module ugr_intake_chk
     assert property (pop[chan] |-> (model_fifo[chan].size() != 0) &&
                      (head[chan] == model_front[chan]));
   end
+
+  // stripe binding, from the slots as the ports showed them in the acceptance cycle
+  typedef struct packed {
+    logic                    in_use;
+    logic                    target;
+    logic [STRIPE_GEN_W-1:0] generation;
+  } view_t;
+
+  view_t   [STRIPES-1:0] accept_view_q;
+  logic    [STRIPES-1:0] slot_target_q;
+  logic    [STRIPES-1:0] slot_target_set;
+  logic    [STRIPES-1:0] slot_opened;
+  stripe_t               accept_stripe_q;
+  view_t                 lookup_view;
+  logic                  lookup_bound;
+  logic                  lookup_target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_view_q   <= '0;
+      accept_stripe_q <= '0;
+    end else if (accept || accept_q) begin
+      accept_stripe_q <= req_data[accept_chan].stripe;
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        accept_view_q[slot] <= '{
+            in_use: xor_slot_status[slot].state != STRIPE_FREE,
+            target: xor_slot_status[slot].target,
+            generation: xor_slot_status[slot].generation
+        };
+      end
+    end
+  end
+
+  assign lookup_view = accept_view_q[accept_stripe_q.slot];
+  assign lookup_bound = (accept_stripe_q.role != ROLE_NONE) && lookup_view.in_use &&
+      (lookup_view.generation == accept_stripe_q.generation);
+  assign lookup_target = accept_stripe_q.role == ROLE_TARGET;
+
+  // A target bound by the unit belongs to its slot until the next open, which is seen as a new
+  // generation on the status.
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_slot_target
+    logic [STRIPE_GEN_W-1:0] generation_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        generation_q <= '0;
+      end else if (generation_q != xor_slot_status[slot].generation) begin
+        generation_q <= xor_slot_status[slot].generation;
+      end
+    end
+
+    assign slot_opened[slot] = generation_q != xor_slot_status[slot].generation;
+    assign slot_target_set[slot] = intake_xor_bind_valid &&
+        (intake_xor_bind.role == ROLE_TARGET) && (intake_xor_bind.slot == stripe_slot_t'(slot));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_target_q <= '0;
+    end else if ((slot_target_set != '0) || (slot_opened != '0)) begin
+      slot_target_q <= slot_target_set | (slot_target_q & ~slot_opened);
+    end
+  end
+
+  ugr_intake_bind_rule :
+  assert property (intake_xor_bind_valid |-> insert && lookup_bound &&
+      (intake_xor_bind.tag == s1_req.tag) && (intake_xor_bind.role == s1_req.stripe.role) &&
+      (intake_xor_bind.slot == s1_req.stripe.slot) &&
+      (intake_xor_bind.die == {s1_chan, s1_req.die}));
+
+  ugr_intake_bind_member :
+  assert property (insert && lookup_bound && !lookup_target |-> intake_xor_bind_valid);
+
+  ugr_intake_bind_target_once :
+  assert property (intake_xor_bind_valid && lookup_target |->
+      !lookup_view.target && !slot_target_q[accept_stripe_q.slot]);
+
+  ugr_intake_bind_target_first :
+  assert property (insert && lookup_bound && lookup_target && !lookup_view.target &&
+      !slot_target_q[accept_stripe_q.slot] |-> intake_xor_bind_valid);
+
+  // a target leaves its wait only with its slot ready, broken or free
+  ugr_intake_target_admit_slot :
+  assert property (intake_regs_admit_valid &&
+      (intake_seq_admit_job.req.stripe.role == ROLE_TARGET) |->
+      xor_slot_status[intake_seq_admit_job.req.stripe.slot].state != STRIPE_OPEN);
+
+  ugr_intake_refused_target :
+  assert property (intake_seq_admit_valid && intake_seq_admit_job.stripe_refused |->
+      (intake_seq_admit_job.req.stripe.role == ROLE_TARGET) && !intake_seq_admit_job.aborted);
+
+  ugr_intake_rebuild_target :
+  assert property (intake_seq_admit_valid && intake_seq_admit_job.rebuild |->
+      (intake_seq_admit_job.req.stripe.role == ROLE_TARGET) && !intake_seq_admit_job.aborted &&
+      !intake_seq_admit_job.stripe_refused);
+
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_no_target
+    tag_t head_tag;
+    assign head_tag = head[chan];
+
+    ugr_intake_queue_no_target :
+    assert property (pop[chan] |-> !model_target_q[head_tag]);
+  end
+
+  ugr_intake_refused_bounded :
+  assert property (32'(refused_count) <= NUM_TAGS);
 
 endmodule
 
@@ -471,5 +592,10 @@ bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
     .order_close              (order_close),
     .order_head_chan          (order_head_chan),
     .count                    (count),
-    .aborted_q                (aborted_q)
+    .aborted_q                (aborted_q),
+    .xor_slot_status          (xor_slot_status),
+    .intake_xor_bind_valid    (intake_xor_bind_valid),
+    .intake_xor_bind          (intake_xor_bind),
+    .exit_take                (exit_take),
+    .refused_count            (refused_count)
 );

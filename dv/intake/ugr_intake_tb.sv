@@ -5,6 +5,7 @@ module ugr_intake_tb
   localparam int unsigned CYCLES = 30000;
   localparam int unsigned ADMIT_DELAY = 2;
   localparam int unsigned POOL_SEGS = 70;
+  localparam int unsigned TARGET_WAIT_MAX = 400;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -33,6 +34,9 @@ module ugr_intake_tb
   logic [NUM_CHANS-1:0] intake_seq_flush;
   tag_vec_t intake_abort_vec;
   tag_vec_t out_intake_tag_free = '0;
+  stripe_status_vec_t xor_slot_status = '0;
+  logic intake_xor_bind_valid;
+  stripe_bind_t intake_xor_bind;
 
   ugr_intake u_dut (.*);
 
@@ -72,11 +76,57 @@ module ugr_intake_tb
     tag_t        tag;
     chan_t       chan;
     bit          aborted;
+    bit          refused;
+    bit          rebuild;
     epoch_t      epoch;
     int unsigned segs;
   } decision_t;
 
-  decision_t pending = '{valid: 1'b0, tag: '0, chan: '0, aborted: 1'b0, epoch: '0, segs: 0};
+  decision_t pending = '{
+      valid: 1'b0,
+      tag: '0,
+      chan: '0,
+      aborted: 1'b0,
+      refused: 1'b0,
+      rebuild: 1'b0,
+      epoch: '0,
+      segs: 0
+  };
+
+  // model of the stripe slots as ugr_xor shows them, one cycle after each event
+  typedef enum int {
+    TARGET_NONE,
+    TARGET_REFUSED,
+    TARGET_RECORDED
+  } target_kind_e;
+
+  stripe_state_e slot_state[STRIPES];
+  logic [STRIPE_GEN_W-1:0] slot_generation[STRIPES];
+  bit slot_target[STRIPES];
+  bit slot_expect_target[STRIPES];
+  int unsigned slot_failed[STRIPES];
+  int unsigned slot_live[STRIPES];
+  bit bound[NUM_TAGS];
+  stripe_slot_t bound_slot[NUM_TAGS];
+  target_kind_e target_kind[NUM_TAGS];
+  bit target_released[NUM_TAGS];
+  stripe_state_e target_release_state[NUM_TAGS];
+  int unsigned target_release_failed[NUM_TAGS];
+  int unsigned target_release_cycle[NUM_TAGS];
+  bit bind_expected = 1'b0;
+  stripe_bind_t bind_expected_data = '0;
+  int unsigned last_apb_cycle = 0;
+
+  int unsigned binds = 0;
+  int unsigned stale = 0;
+  int unsigned second_targets = 0;
+  int unsigned recorded_targets = 0;
+  int unsigned passed_while_waiting = 0;
+  int unsigned refused_broken = 0;
+  int unsigned refused_closed = 0;
+  int unsigned rebuilds = 0;
+  int unsigned plane_targets = 0;
+  int unsigned aborted_targets = 0;
   bit enabled[NUM_CHANS];
   bit quiescing[NUM_CHANS];
   bit aborting[NUM_CHANS];
@@ -96,6 +146,116 @@ module ugr_intake_tb
     return (int'(code_slot_cfg[slot].cols) + SEG_LINES - 1) / SEG_LINES;
   endfunction
 
+  // binding at acceptance, from the slots as shown in the acceptance cycle
+  task automatic accept_stripe(input tag_t tag, input chan_t chan, input req_t req,
+                               input int unsigned cycle);
+    automatic stripe_t stripe = req.stripe;
+    automatic stripe_status_t view = xor_slot_status[stripe.slot];
+    automatic
+    bit
+    is_bound = (stripe.role != ROLE_NONE) && (view.state != STRIPE_FREE) &&
+        (view.generation == stripe.generation);
+    if (stripe.role != ROLE_NONE && !is_bound) stale++;
+    if (stripe.role == ROLE_TARGET) begin
+      if (is_bound && !slot_expect_target[stripe.slot]) begin
+        target_kind[tag] = TARGET_RECORDED;
+        slot_expect_target[stripe.slot] = 1'b1;
+        recorded_targets++;
+        if (view.state != STRIPE_OPEN) begin
+          target_released[tag] = 1'b1;
+          target_release_state[tag] = view.state;
+          target_release_failed[tag] = slot_failed[stripe.slot];
+          target_release_cycle[tag] = cycle;
+        end
+      end else begin
+        target_kind[tag] = TARGET_REFUSED;
+        if (is_bound) second_targets++;
+        is_bound = 1'b0;
+      end
+    end
+    if (is_bound) begin
+      bind_expected = 1'b1;
+      bind_expected_data = '{
+          tag: tag,
+          role: stripe.role,
+          slot: stripe.slot,
+          die: {chan, req.die}
+      };
+      binds++;
+    end
+  endtask
+
+  // firmware opens and closes slots at most every second cycle, as APB accesses do, and ugr_xor
+  // makes an open slot ready or broken
+  task automatic stripe_events(input int unsigned cycle);
+    automatic int slot = $urandom_range(0, STRIPES - 1);
+    automatic bit waiting = 1'b0;
+    automatic bit apb_free = cycle >= last_apb_cycle + 2;
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (inflight[tag] && !admitted[tag] && target_kind[tag] == TARGET_RECORDED && request_slot(
+              tag
+          ) == stripe_slot_t'(slot)) begin
+        waiting = 1'b1;
+      end
+    end
+    if ($urandom_range(0, 99) >= 3) return;
+    case (slot_state[slot])
+      STRIPE_FREE: begin
+        if (apb_free && slot_live[slot] == 0) begin
+          slot_state[slot] = STRIPE_OPEN;
+          slot_generation[slot] = slot_generation[slot] + 1'b1;
+          slot_target[slot] = 1'b0;
+          slot_expect_target[slot] = 1'b0;
+          slot_failed[slot] = 0;
+          last_apb_cycle = cycle;
+        end
+      end
+      STRIPE_OPEN: begin
+        case ($urandom_range(
+            0, 9
+        ))
+          0, 1, 2, 3: begin
+            slot_state[slot]  = STRIPE_READY;
+            slot_failed[slot] = ($urandom_range(0, 1) != 0) ? 0 : $urandom_range(1, 3);
+          end
+          4, 5: slot_state[slot] = STRIPE_BROKEN;
+          6: begin
+            if (apb_free) begin
+              slot_state[slot] = STRIPE_FREE;
+              last_apb_cycle   = cycle;
+            end
+          end
+          default: ;
+        endcase
+      end
+      default: begin
+        // a ready or broken slot is closed only once its target has left its wait
+        if (apb_free && !waiting && $urandom_range(0, 3) == 0) begin
+          slot_state[slot] = STRIPE_FREE;
+          last_apb_cycle   = cycle;
+        end
+      end
+    endcase
+  endtask
+
+  function automatic stripe_slot_t request_slot(input int tag);
+    return tag_req[tag].stripe.slot;
+  endfunction
+
+  // a recorded target is released by the first state other than open that its slot shows
+  task automatic release_targets(input int unsigned cycle);
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      automatic stripe_slot_t slot = request_slot(tag);
+      if (inflight[tag] && !admitted[tag] && target_kind[tag] == TARGET_RECORDED &&
+          !target_released[tag] && slot_state[slot] != STRIPE_OPEN) begin
+        target_released[tag] = 1'b1;
+        target_release_state[tag] = slot_state[slot];
+        target_release_failed[tag] = slot_failed[slot];
+        target_release_cycle[tag] = cycle + 1;
+      end
+    end
+  endtask
+
   function automatic req_t random_req();
     req_t req;
     req.tag = tag_t'($urandom_range(0, NUM_TAGS - 1));
@@ -105,6 +265,17 @@ module ugr_intake_tb
     req.page = 12'($urandom());
     req.ptype = 2'($urandom());
     req.bucket = 3'($urandom());
+    req.stripe.slot = stripe_slot_t'($urandom());
+    case ($urandom_range(
+        0, 19
+    ))
+      0, 1, 2: req.stripe.role = ROLE_MEMBER;
+      3, 4: req.stripe.role = ROLE_PARITY;
+      5, 6, 7, 8: req.stripe.role = ROLE_TARGET;
+      default: req.stripe.role = ROLE_NONE;
+    endcase
+    req.stripe.generation = ($urandom_range(0, 3) != 0) ? slot_generation[req.stripe.slot] :
+        STRIPE_GEN_W'($urandom());
     return req;
   endfunction
 
@@ -160,6 +331,18 @@ module ugr_intake_tb
         if (admitted[tag] && ($urandom_range(0, 99) < 25)) out_intake_tag_free[tag] = 1'b1;
       end
       sbuf_intake_free_segs = SEG_COUNT_W'(free_segs);
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        xor_slot_status[slot] = '{
+            state: slot_state[slot],
+            target: slot_target[slot],
+            generation: slot_generation[slot],
+            expected: STRIPE_COUNT_W'(3),
+            accumulated: '0,
+            failed: STRIPE_COUNT_W'(slot_failed[slot]),
+            cols: code_slot_cfg[0].cols,
+            live: STRIPE_LIVE_W'(slot_live[slot])
+        };
+      end
       #1;
 
       // acceptance: the first candidate after the last port taken
@@ -181,6 +364,11 @@ module ugr_intake_tb
       end
 
       check(intake_regs_dup_tag == dup_expected, "dup report");
+      check(intake_xor_bind_valid == bind_expected, "bind pulse");
+      if (intake_xor_bind_valid && bind_expected) begin
+        check(intake_xor_bind == bind_expected_data, $sformatf(
+              "bind of tag %0d, expected tag %0d", intake_xor_bind.tag, bind_expected_data.tag));
+      end
       check(intake_seq_flush == flush_expected, "flush pass-through");
       // a tag inserted in the last cycle is not in the table yet and shows its abort a cycle later
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
@@ -216,16 +404,21 @@ module ugr_intake_tb
             pending.chan
             ));
         check(intake_seq_admit_job.aborted == pending.aborted, "aborted flag of the admission");
+        check(intake_seq_admit_job.stripe_refused == pending.refused, $sformatf(
+              "stripe_refused of tag %0d", pending.tag));
+        check(intake_seq_admit_job.rebuild == pending.rebuild, $sformatf(
+              "rebuild of tag %0d", pending.tag));
         // the epoch and plane size are those of the output cycle, when the live count is taken
         pending.epoch = regs_epoch_active;
         pending.segs  = need_of(regs_epoch_active.slot);
         check(intake_seq_admit_job.epoch == pending.epoch, "captured epoch");
         check(
-            intake_regs_admit_valid == !pending.aborted &&
-                  intake_sbuf_reserve_valid == !pending.aborted,
+            intake_regs_admit_valid == !(pending.aborted || pending.refused) &&
+                  intake_sbuf_reserve_valid == !(pending.aborted || pending.refused ||
+                                                 pending.rebuild),
             "live count and reservation of the admission");
         check(intake_regs_admit_slot == pending.epoch.slot, "live count slot");
-        if (!pending.aborted) begin
+        if (!(pending.aborted || pending.refused || pending.rebuild)) begin
           check(
               intake_sbuf_reserve.tag == pending.tag &&
                     32'(intake_sbuf_reserve.segs) == pending.segs,
@@ -246,6 +439,14 @@ module ugr_intake_tb
         automatic bit room = regs_epoch_valid && (free_seen >= need) && (normal_history == '0);
         automatic bit normal_ready;
         automatic bit decided = u_dut.admit;
+        automatic bit stripe_taken = u_dut.exit_take;
+        automatic bit plane_taken = 1'b0;
+        automatic bit waiting_target = 1'b0;
+        for (int tag = 0; tag < NUM_TAGS; tag++) begin
+          if (inflight[tag] && !admitted[tag] && target_kind[tag] == TARGET_RECORDED) begin
+            waiting_target = 1'b1;
+          end
+        end
         for (int chan = NUM_CHANS - 1; chan >= 0; chan--) begin
           if (queue[chan].size() != 0 && queue[chan][0].cycle + ADMIT_DELAY <= cycle &&
               aborted[queue[chan][0].tag]) begin
@@ -254,11 +455,47 @@ module ugr_intake_tb
         end
         normal_ready = (best < 0) && room && (order.size() != 0) &&
             (order[0].cycle + ADMIT_DELAY <= cycle);
+        pending.refused = 1'b0;
+        pending.rebuild = 1'b0;
         if (best >= 0) begin
-          check(decided, $sformatf("aborted head of channel %0d not admitted", best));
+          check(decided && !stripe_taken, $sformatf("aborted head of channel %0d not admitted", best
+                ));
+          stripe_taken = 1'b0;
+        end else if (decided && stripe_taken) begin
+          // a target or refused job leaves: its outcome comes from the slot as it was released
+          automatic tag_t tag = u_dut.exit_tag_q;
+          automatic
+          bit
+          leaving = inflight[tag] && !admitted[tag] && !inserted_last[tag] &&
+              (target_kind[tag] == TARGET_REFUSED || aborted[tag] || target_released[tag]);
+          check(leaving, $sformatf("stripe job of tag %0d leaves before it may", tag));
+          pending.tag = tag;
+          pending.chan = tag_chan[tag];
+          pending.aborted = aborted[tag];
+          if (!aborted[tag]) begin
+            if (target_kind[tag] == TARGET_REFUSED ||
+                target_release_state[tag] != STRIPE_READY) begin
+              pending.refused = 1'b1;
+            end else if (target_release_failed[tag] == 0) begin
+              pending.rebuild = 1'b1;
+              check(regs_epoch_valid, "rebuild admitted without an epoch");
+            end else begin
+              plane_taken = 1'b1;
+              check(room, "target admitted with a plane but no room");
+            end
+          end
+          if (target_kind[tag] == TARGET_RECORDED) begin
+            if (aborted[tag]) aborted_targets++;
+            else if (pending.refused && target_release_state[tag] == STRIPE_BROKEN)
+              refused_broken++;
+            else if (pending.refused) refused_closed++;
+            else if (pending.rebuild) rebuilds++;
+            else plane_targets++;
+          end
         end else if (decided) begin
           check(normal_ready, "admission of a job that may not go");
           if (normal_ready) best = int'(tag_chan[order[0].tag]);
+          if (waiting_target) passed_while_waiting++;
         end
         if (normal_ready && !decided) begin
           normal_stall++;
@@ -266,10 +503,18 @@ module ugr_intake_tb
         end else begin
           normal_stall = 0;
         end
-        pending.valid = decided && (best >= 0);
-        normal_history = {normal_history[0], decided && normal_ready};
+        pending.valid = decided && (best >= 0 || stripe_taken);
+        normal_history = {
+          normal_history[0], (decided && !stripe_taken && normal_ready) || plane_taken
+        };
         free_seen = int'(sbuf_intake_free_segs);
-        if (pending.valid) begin
+        if (pending.valid && stripe_taken) begin
+          pending.epoch = regs_epoch_active;
+          pending.segs  = need;
+          if (pending.aborted) aborted_admits++;
+          admitted[pending.tag] = 1'b1;
+          admits++;
+        end else if (pending.valid) begin
           pending.tag = queue[best][0].tag;
           pending.chan = chan_t'(best);
           pending.aborted = aborted[pending.tag];
@@ -283,8 +528,19 @@ module ugr_intake_tb
         end
       end
 
+      // a target whose slot has been released leaves in bounded time, unless it needs room
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (inflight[tag] && !admitted[tag] && target_kind[tag] == TARGET_RECORDED &&
+            target_released[tag] && !(target_release_state[tag] == STRIPE_READY &&
+                                      target_release_failed[tag] != 0)) begin
+          check(cycle - target_release_cycle[tag] <= TARGET_WAIT_MAX, $sformatf(
+                "released target of tag %0d still waits", tag));
+        end
+      end
+
       // model update at the coming edge: dup lookup sees the tags freed in this cycle
-      dup_expected = 1'b0;
+      dup_expected  = 1'b0;
+      bind_expected = 1'b0;
       for (int chan = 0; chan < NUM_CHANS; chan++) accepted_last[chan] = accepted[chan];
       for (int tag = 0; tag < NUM_TAGS; tag++) inserted_last[tag] = 1'b0;
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
@@ -300,14 +556,26 @@ module ugr_intake_tb
             tag_chan[tag] = chan_t'(chan);
             tag_req[tag] = req_data[chan];
             inserted_last[tag] = 1'b1;
-            queue[chan].push_back('{tag: tag, cycle: cycle});
-            order.push_back('{tag: tag, cycle: cycle});
+            target_kind[tag] = TARGET_NONE;
+            target_released[tag] = 1'b0;
+            accept_stripe(tag, chan_t'(chan), req_data[chan], cycle);
+            if (target_kind[tag] == TARGET_NONE) begin
+              queue[chan].push_back('{tag: tag, cycle: cycle});
+              order.push_back('{tag: tag, cycle: cycle});
+            end
           end
         end
       end
+      stripe_events(cycle);
       for (int tag = 0; tag < NUM_TAGS; tag++) begin
         if (out_intake_tag_free[tag]) begin
           frees++;
+          if (bound[tag]) begin
+            slot_live[bound_slot[tag]]--;
+            if (target_kind[tag] == TARGET_RECORDED) slot_state[bound_slot[tag]] = STRIPE_FREE;
+          end
+          bound[tag] = 1'b0;
+          target_kind[tag] = TARGET_NONE;
           if (reserved[tag]) free_segs += tag_segs[tag];
           inflight[tag] = 1'b0;
           admitted[tag] = 1'b0;
@@ -336,8 +604,36 @@ module ugr_intake_tb
         end
       end
       flush_expected = regs_intake_chan_cmd.flush;
+      if (intake_xor_bind_valid) begin
+        bound[intake_xor_bind.tag] = 1'b1;
+        bound_slot[intake_xor_bind.tag] = intake_xor_bind.slot;
+        slot_live[intake_xor_bind.slot]++;
+        if (intake_xor_bind.role == ROLE_TARGET) slot_target[intake_xor_bind.slot] = 1'b1;
+      end
+      release_targets(cycle);
     end
 
+    check(
+        binds > 100 && stale > 50 && second_targets > 10 && recorded_targets > 30 &&
+              passed_while_waiting > 100 && rebuilds > 3 && plane_targets > 3 &&
+              aborted_targets > 0 && refused_broken > 0 &&
+              refused_closed > 0,
+        $sformatf(
+        "too few stripe cases: %0d binds, %0d stale, %0d second targets, %0d recorded, %0d %s",
+        binds,
+        stale,
+        second_targets,
+        recorded_targets,
+        passed_while_waiting,
+        $sformatf(
+            "passed, %0d rebuilds, %0d with a plane, %0d aborted, %0d broken, %0d closed",
+            rebuilds,
+            plane_targets,
+            aborted_targets,
+            refused_broken,
+            refused_closed
+        )
+        ));
     check(accepts > 1000 && dups > 50 && admits > 500 && aborted_admits > 10 && frees > 300,
           $sformatf(
           "too little traffic: %0d accepted, %0d dups, %0d admitted, %0d aborted, %0d freed",
@@ -353,6 +649,10 @@ module ugr_intake_tb
     end
     $display("ugr_intake_tb PASS, %0d checks, %0d accepted, %0d dups, %0d admitted, %0d aborted",
              checks, accepts, dups, admits, aborted_admits);
+    $display("ugr_intake_tb stripes: %0d binds, %0d stale, %0d second targets, %0d recorded, %s",
+             binds, stale, second_targets, recorded_targets,
+             $sformatf("%0d rebuilds, %0d with a plane, %0d aborted, %0d broken, %0d closed",
+                       rebuilds, plane_targets, aborted_targets, refused_broken, refused_closed));
     $finish;
   end
 
