@@ -10,5 +10,6 @@ rtl/ugr_seq_track.sv
 rtl/ugr_seq_slot.sv
 rtl/ugr_seq_dispatch.sv
 rtl/ugr_seq_cpl.sv
+rtl/ugr_seq_stripe.sv
 rtl/ugr_seq_ctx.sv
 rtl/ugr_seq.sv

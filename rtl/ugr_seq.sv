@@ -93,6 +93,18 @@ module ugr_seq
     output logic        seq_verify_stat_valid,
     output stat_event_t seq_verify_stat,
 
+    // stripe slots
+    input  stripe_status_vec_t xor_slot_status,
+    input  tag_vec_t           xor_seq_bound,
+    input  logic               xor_seq_check_valid,
+    input  stripe_check_t      xor_seq_check,
+    output logic               seq_xor_end_valid,
+    output stripe_end_t        seq_xor_end,
+    output logic               seq_xor_rebuild_valid,
+    output rebuild_req_t       seq_xor_rebuild,
+    input  logic               xor_seq_rebuild_ready,
+    output logic               seq_regs_stripe_error,
+
     // completions
     output logic     seq_out_cmd_valid,
     output out_cmd_t seq_out_cmd,
@@ -167,21 +179,58 @@ module ugr_seq
   assign seq_sbuf_flush = flush_now;
 
   // admission
-  job_t      admit_job;
-  tag_t      admit_tag;
-  logic      admit_real;
-  seq_addr_t admit_addr;
+  job_t        admit_job;
+  tag_t        admit_tag;
+  logic        admit_real;
+  logic        admit_read;
+  logic        admit_refuse;
+  logic        admit_rebuild;
+  seq_phase_e  admit_phase;
+  cpl_status_e admit_status;
+  seq_addr_t   admit_addr;
 
-  assign admit_job        = intake_seq_admit_job;
-  assign admit_tag        = admit_job.req.tag;
-  assign admit_real       = intake_seq_admit_valid && !admit_job.aborted;
-  assign admit_addr.die   = admit_job.req.die;
+  assign admit_job = intake_seq_admit_job;
+  assign admit_tag = admit_job.req.tag;
+  assign admit_real = intake_seq_admit_valid && !admit_job.aborted && !admit_job.stripe_refused;
+  assign admit_read = admit_real && !admit_refuse && !admit_rebuild;
+  assign admit_addr.die = admit_job.req.die;
   assign admit_addr.plane = admit_job.req.plane;
   assign admit_addr.block = admit_job.req.block;
-  assign admit_addr.page  = admit_job.req.page;
+  assign admit_addr.page = admit_job.req.page;
+
+  // A refused target, or one whose C differs from its slot, completes without a read. A rebuild
+  // goes straight to the dispatch, which sends it to ugr_xor.
+  always_comb begin
+    admit_status = CPL_UNCORRECTABLE;
+    if (admit_job.aborted) begin
+      admit_phase  = PH_CPL_WANT;
+      admit_status = CPL_ABORTED;
+    end else if (admit_refuse) begin
+      admit_phase = PH_CPL_WANT;
+    end else if (admit_rebuild) begin
+      admit_phase = PH_DEC_WANT;
+    end else begin
+      admit_phase = PH_RD_WANT;
+    end
+  end
+
+  // stripe state of every job
+  tag_vec_t                    member;
+  tag_vec_t                    has_role;
+  tag_vec_t                    assist_want;
+  tag_vec_t                    crc_zero_page;
+  stripe_slot_t [NUM_TAGS-1:0] stripe_slot_q;
+  tag_vec_t                    rebuild_q;
+  tag_vec_t                    unconverged_q;
+  tag_vec_t                    assisted_q;
+  tag_vec_t                    break_slot;
+  tag_vec_t                    stripe_error;
+  logic                        drain_valid;
+  logic                        assist_fire;
+  tag_t                        assist_fire_tag;
 
   // age order, shared by the read, decode and completion arbiters
-  tag_vec_t [NUM_TAGS-1:0] elders;
+  tag_vec_t     [NUM_TAGS-1:0] elders;
 
   ugr_seq_age u_age (
       .clk        (clk),
@@ -382,29 +431,40 @@ module ugr_seq
   tag_vec_t dec_fire_hit;
 
   ugr_seq_dispatch u_dispatch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .elders          (elders),
-      .intake_abort_vec(intake_abort_vec),
-      .admit_real      (admit_real),
-      .admit_tag       (admit_tag),
-      .admit_age       (admit_job.age),
-      .admit_bucket    (admit_job.req.bucket),
-      .in_dec_want     (in_dec_want),
-      .in_stage_h      (in_stage_h),
-      .in_stage_s      (in_stage_s),
-      .chan_q          (chan_q),
-      .slot_q          (slot_q),
-      .ptype_q         (ptype_q),
-      .soft_slot_q     (soft_slot_q),
-      .dispatch_hit    (dispatch_hit),
-      .fire_hit        (dec_fire_hit),
-      .seq_bf_req_valid(seq_bf_req_valid),
-      .seq_bf_req      (seq_bf_req),
-      .bf_seq_req_ready(bf_seq_req_ready),
-      .seq_ms_req_valid(seq_ms_req_valid),
-      .seq_ms_req      (seq_ms_req),
-      .ms_seq_req_ready(ms_seq_req_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .elders               (elders),
+      .intake_abort_vec     (intake_abort_vec),
+      .admit_real           (admit_real),
+      .admit_tag            (admit_tag),
+      .admit_age            (admit_job.age),
+      .admit_bucket         (admit_job.req.bucket),
+      .in_dec_want          (in_dec_want),
+      .in_stage_h           (in_stage_h),
+      .in_stage_s           (in_stage_s),
+      .chan_q               (chan_q),
+      .slot_q               (slot_q),
+      .ptype_q              (ptype_q),
+      .soft_slot_q          (soft_slot_q),
+      .xor_slot_status      (xor_slot_status),
+      .member               (member),
+      .assist_want          (assist_want),
+      .crc_zero_page        (crc_zero_page),
+      .stripe_slot_q        (stripe_slot_q),
+      .rebuild_q            (rebuild_q),
+      .dispatch_hit         (dispatch_hit),
+      .fire_hit             (dec_fire_hit),
+      .assist_fire          (assist_fire),
+      .assist_fire_tag      (assist_fire_tag),
+      .seq_bf_req_valid     (seq_bf_req_valid),
+      .seq_bf_req           (seq_bf_req),
+      .bf_seq_req_ready     (bf_seq_req_ready),
+      .seq_ms_req_valid     (seq_ms_req_valid),
+      .seq_ms_req           (seq_ms_req),
+      .ms_seq_req_ready     (ms_seq_req_ready),
+      .seq_xor_rebuild_valid(seq_xor_rebuild_valid),
+      .seq_xor_rebuild      (seq_xor_rebuild),
+      .xor_seq_rebuild_ready(xor_seq_rebuild_ready)
   );
 
   // decode results
@@ -419,6 +479,7 @@ module ugr_seq
   seq_phase_e     r1_phase;
   cpl_status_e    r1_status;
   logic           r1_esc_we;
+  logic           r1_forced;
   seq_dec_stats_t r1_stats;
 
   // ugr_ms waits a cycle when both decoders deliver together, so one stage serves both
@@ -441,11 +502,14 @@ module ugr_seq
   assign r1_decoded = r1_valid_q && !r1_q.aborted;
   assign r1_hit = tag_bit(r1_valid_q, r1_tag);
   assign r1_observe = r1_decoded && !r1_q.erased && !in_stage_t[r1_tag] && !in_stage_s[r1_tag];
+  assign r1_forced = member[r1_tag] && in_stage_s[r1_tag];
+  assign drain_valid = r1_decoded && !r1_q.erased && (r1_q.converged || r1_forced);
   // an erased page reports no decode figures
   assign r1_stats.iterations = r1_q.erased ? '0 : r1_q.iterations;
   assign r1_stats.corrected_bits = r1_q.erased ? '0 : r1_q.corrected_bits;
 
-  // a converged decode is past its verdict and ignores a later abort
+  // A decode that drains is past its verdict and ignores a later abort. The stage-S decode of a
+  // member drains even when it did not converge.
   always_comb begin
     r1_esc_we = 1'b0;
     r1_phase  = PH_CPL_WANT;
@@ -454,7 +518,7 @@ module ugr_seq
       r1_status = CPL_ABORTED;
     end else if (r1_q.erased) begin
       r1_status = CPL_ERASED;
-    end else if (r1_q.converged) begin
+    end else if (r1_q.converged || r1_forced) begin
       r1_phase = PH_VERDICT;
     end else if (r1_abort) begin
       r1_status = CPL_ABORTED;
@@ -469,6 +533,7 @@ module ugr_seq
   verdict_t    v1_q;
   tag_t        v1_tag;
   logic        v1_pass;
+  logic        v1_write;
   tag_vec_t    v1_hit;
   cpl_status_e v1_status;
 
@@ -484,14 +549,19 @@ module ugr_seq
     end
   end
 
-  assign v1_tag  = v1_q.tag;
-  assign v1_pass = v1_q.syndrome_ok && v1_q.crc_ok;
-  assign v1_hit  = tag_bit(v1_valid_q, v1_tag);
+  assign v1_tag   = v1_q.tag;
+  assign v1_pass  = v1_q.syndrome_ok && v1_q.crc_ok;
+  assign v1_hit   = tag_bit(v1_valid_q, v1_tag);
+
+  // a drain that did not converge writes nothing whatever the checks say
+  assign v1_write = v1_pass && !unconverged_q[v1_tag];
 
   // a miscorrection ends the job at once
   always_comb begin
-    if (!v1_pass) begin
+    if (!v1_write) begin
       v1_status = CPL_UNCORRECTABLE;
+    end else if (rebuild_q[v1_tag]) begin
+      v1_status = CPL_PARITY;
     end else if (esc_q[v1_tag].stage == STAGE_S) begin
       v1_status = CPL_SOFT;
     end else if (esc_q[v1_tag].stage != STAGE_H) begin
@@ -532,6 +602,11 @@ module ugr_seq
       .sense_error_q         (sense_error_q),
       .slot_valid_q          (slot_valid_q),
       .write_data_q          (write_data_q),
+      .has_role              (has_role),
+      .break_slot            (break_slot),
+      .stripe_error          (stripe_error),
+      .assisted_q            (assisted_q),
+      .rebuild_q             (rebuild_q),
       .admit_valid           (intake_seq_admit_valid),
       .admit_real            (admit_real),
       .admit_tag             (admit_tag),
@@ -552,6 +627,9 @@ module ugr_seq
       .out_seq_cmd_ready     (out_seq_cmd_ready),
       .seq_sbuf_release_valid(seq_sbuf_release_valid),
       .seq_sbuf_release_tag  (seq_sbuf_release_tag),
+      .seq_xor_end_valid     (seq_xor_end_valid),
+      .seq_xor_end           (seq_xor_end),
+      .seq_regs_stripe_error (seq_regs_stripe_error),
       .seq_track_update_valid(seq_track_update_valid),
       .track_seq_update_ready(track_seq_update_ready),
       .seq_track_update      (seq_track_update),
@@ -564,7 +642,9 @@ module ugr_seq
       .rst_n            (rst_n),
       .admit_valid      (intake_seq_admit_valid),
       .admit_tag        (admit_tag),
-      .admit_aborted    (admit_job.aborted),
+      .admit_admitted   (admit_real),
+      .admit_phase      (admit_phase),
+      .admit_status     (admit_status),
       .admit_chan       (admit_job.chan),
       .admit_slot       (admit_job.epoch.slot),
       .admit_ptype      (admit_job.req.ptype),
@@ -600,7 +680,7 @@ module ugr_seq
       .r1_clean         (r1_q.clean),
       .v1_hit           (v1_hit),
       .v1_status        (v1_status),
-      .v1_pass          (v1_pass),
+      .v1_write         (v1_write),
       .v1_out_slot      (v1_q.out_slot),
       .cpl_grant_hit    (cpl_grant_hit),
       .out_fire_hit     (out_fire_hit),
@@ -645,7 +725,7 @@ module ugr_seq
       .clk                       (clk),
       .rst_n                     (rst_n),
       .admit_valid               (intake_seq_admit_valid),
-      .admit_real                (admit_real),
+      .admit_real                (admit_read),
       .admit_tag                 (admit_tag),
       .admit_die                 (admit_job.req.die),
       .admit_block               (admit_job.req.block),
@@ -696,6 +776,41 @@ module ugr_seq
       .seq_sbuf_slot_claim      (seq_sbuf_slot_claim),
       .slot_held_q              (slot_held_q),
       .soft_slot_q              (soft_slot_q)
+  );
+
+  ugr_seq_stripe u_stripe (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .admit_valid        (intake_seq_admit_valid),
+      .admit_tag          (admit_tag),
+      .admit_role         (admit_job.req.stripe.role),
+      .admit_stripe       (admit_job.req.stripe.slot),
+      .admit_slot         (admit_job.epoch.slot),
+      .admit_aborted      (admit_job.aborted),
+      .admit_refused      (admit_job.stripe_refused),
+      .admit_rebuild_req  (admit_job.rebuild),
+      .code_slot_cfg      (code_slot_cfg),
+      .admit_refuse       (admit_refuse),
+      .admit_rebuild      (admit_rebuild),
+      .xor_slot_status    (xor_slot_status),
+      .xor_seq_bound      (xor_seq_bound),
+      .xor_seq_check_valid(xor_seq_check_valid),
+      .xor_seq_check      (xor_seq_check),
+      .drain_valid        (drain_valid),
+      .drain_tag          (r1_tag),
+      .drain_converged    (r1_q.converged),
+      .assist_valid       (assist_fire),
+      .assist_tag         (assist_fire_tag),
+      .member             (member),
+      .has_role           (has_role),
+      .assist_want        (assist_want),
+      .crc_zero_page      (crc_zero_page),
+      .stripe_slot_q      (stripe_slot_q),
+      .rebuild_q          (rebuild_q),
+      .unconverged_q      (unconverged_q),
+      .assisted_q         (assisted_q),
+      .break_slot         (break_slot),
+      .stripe_error       (stripe_error)
   );
 
 endmodule

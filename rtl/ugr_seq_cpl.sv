@@ -27,6 +27,13 @@ module ugr_seq_cpl
     input tag_vec_t                                slot_valid_q,
     input tag_vec_t                                write_data_q,
 
+    // stripe state
+    input tag_vec_t has_role,
+    input tag_vec_t break_slot,
+    input tag_vec_t stripe_error,
+    input tag_vec_t assisted_q,
+    input tag_vec_t rebuild_q,
+
     // report fields written along the way
     input logic                         admit_valid,
     input logic                         admit_real,
@@ -52,6 +59,11 @@ module ugr_seq_cpl
     input  logic     out_seq_cmd_ready,
     output logic     seq_sbuf_release_valid,
     output tag_t     seq_sbuf_release_tag,
+
+    // stripe end events and errors
+    output logic        seq_xor_end_valid,
+    output stripe_end_t seq_xor_end,
+    output logic        seq_regs_stripe_error,
 
     // history update and statistics
     output logic         seq_track_update_valid,
@@ -83,6 +95,11 @@ module ugr_seq_cpl
     out_slot_t          out_slot;
     logic               offsets_valid;
     logic               stats_valid;
+    logic               plane;
+    logic               stripe_end;
+    logic               break_slot;
+    logic               stripe_error;
+    logic               parity_assist;
   } ctx_t;
 
   tag_vec_t                       req_vec;
@@ -111,6 +128,9 @@ module ugr_seq_cpl
   logic                           release_valid_q;
   tag_t                           release_tag_q;
   logic           [    DIE_W-1:0] out_die_q;
+  logic                           out_plane_q;
+  logic                           out_end_q;
+  logic                           out_break_q;
   logic                           update_valid_q;
   hist_update_t                   update_q;
   logic                           update_fire;
@@ -162,6 +182,11 @@ module ugr_seq_cpl
     c1_ctx.out_slot      = out_slot_q[c1_tag_q];
     c1_ctx.offsets_valid = c1_aborted ? issued_q[c1_tag_q] : decoded_q[c1_tag_q];
     c1_ctx.stats_valid   = !c1_aborted && decoded_q[c1_tag_q];
+    c1_ctx.plane         = !rebuild_q[c1_tag_q];
+    c1_ctx.stripe_end    = has_role[c1_tag_q];
+    c1_ctx.break_slot    = !c1_aborted && break_slot[c1_tag_q];
+    c1_ctx.stripe_error  = !c1_aborted && stripe_error[c1_tag_q];
+    c1_ctx.parity_assist = assisted_q[c1_tag_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,21 +259,23 @@ module ugr_seq_cpl
 
   // a job that was never admitted reports the epoch active now
   always_comb begin
-    c2_cmd                       = '0;
-    c2_cmd.cpl.tag               = c2_ctx_q.tag;
-    c2_cmd.cpl.status            = c2_ctx_q.status;
-    c2_cmd.cpl.corrected_bits    = c2_ctx_q.stats_valid ? c2_stats.corrected_bits : '0;
-    c2_cmd.cpl.iterations        = c2_ctx_q.stats_valid ? c2_stats.iterations : '0;
-    c2_cmd.cpl.steps             = c2_ctx_q.steps;
-    c2_cmd.cpl.final_offsets     = c2_ctx_q.offsets_valid ? offsets_t'(c2_offsets) : '0;
-    c2_cmd.cpl.epoch             = c2_ctx_q.admitted ? c2_epoch : regs_epoch_active.number;
-    c2_cmd.cpl.flags.sense_error = c2_ctx_q.sense_error;
-    c2_cmd.chan                  = c2_ctx_q.chan;
-    c2_cmd.epoch_slot            = c2_ctx_q.slot;
-    c2_cmd.admitted              = c2_ctx_q.admitted;
-    c2_cmd.slot_valid            = c2_ctx_q.slot_valid;
-    c2_cmd.write_data            = c2_ctx_q.write_data;
-    c2_cmd.out_slot              = c2_ctx_q.out_slot;
+    c2_cmd                         = '0;
+    c2_cmd.cpl.tag                 = c2_ctx_q.tag;
+    c2_cmd.cpl.status              = c2_ctx_q.status;
+    c2_cmd.cpl.corrected_bits      = c2_ctx_q.stats_valid ? c2_stats.corrected_bits : '0;
+    c2_cmd.cpl.iterations          = c2_ctx_q.stats_valid ? c2_stats.iterations : '0;
+    c2_cmd.cpl.steps               = c2_ctx_q.steps;
+    c2_cmd.cpl.final_offsets       = c2_ctx_q.offsets_valid ? offsets_t'(c2_offsets) : '0;
+    c2_cmd.cpl.epoch               = c2_ctx_q.admitted ? c2_epoch : regs_epoch_active.number;
+    c2_cmd.cpl.flags.sense_error   = c2_ctx_q.sense_error;
+    c2_cmd.cpl.flags.stripe_error  = c2_ctx_q.stripe_error;
+    c2_cmd.cpl.flags.parity_assist = c2_ctx_q.parity_assist;
+    c2_cmd.chan                    = c2_ctx_q.chan;
+    c2_cmd.epoch_slot              = c2_ctx_q.slot;
+    c2_cmd.admitted                = c2_ctx_q.admitted;
+    c2_cmd.slot_valid              = c2_ctx_q.slot_valid;
+    c2_cmd.write_data              = c2_ctx_q.write_data;
+    c2_cmd.out_slot                = c2_ctx_q.out_slot;
   end
 
   assign out_fire     = out_valid_q && out_seq_cmd_ready;
@@ -259,23 +286,36 @@ module ugr_seq_cpl
       out_valid_q <= 1'b0;
       out_cmd_q   <= '0;
       out_die_q   <= '0;
+      out_plane_q <= 1'b0;
+      out_end_q   <= 1'b0;
+      out_break_q <= 1'b0;
     end else if (c2_valid_q || out_fire) begin
       out_valid_q <= c2_valid_q;
       out_cmd_q   <= c2_cmd;
       out_die_q   <= c2_key.die;
+      out_plane_q <= c2_ctx_q.plane;
+      out_end_q   <= c2_ctx_q.stripe_end;
+      out_break_q <= c2_ctx_q.break_slot;
     end
   end
 
-  assign seq_out_cmd_valid = out_valid_q;
-  assign seq_out_cmd       = out_cmd_q;
+  assign seq_out_cmd_valid      = out_valid_q;
+  assign seq_out_cmd            = out_cmd_q;
 
-  // the segments go back once the completion has been handed over
+  // stripe end and error, in the cycle of the handshake
+  assign seq_xor_end_valid      = out_fire && out_end_q;
+  assign seq_xor_end.tag        = out_cmd_q.cpl.tag;
+  assign seq_xor_end.break_slot = out_break_q;
+  assign seq_regs_stripe_error  = out_fire && out_cmd_q.cpl.flags.stripe_error;
+
+  // the segments go back once the completion has been handed over, except for a rebuild, which
+  // reserved none
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid_q <= 1'b0;
       release_tag_q   <= '0;
     end else if (out_fire || release_valid_q) begin
-      release_valid_q <= out_fire && out_cmd_q.admitted;
+      release_valid_q <= out_fire && out_cmd_q.admitted && out_plane_q;
       release_tag_q   <= out_cmd_q.cpl.tag;
     end
   end

@@ -6,12 +6,14 @@ module ugr_seq_ctx
     input logic rst_n,
 
     // admission
-    input logic                admit_valid,
-    input tag_t                admit_tag,
-    input logic                admit_aborted,
-    input chan_t               admit_chan,
-    input slot_t               admit_slot,
-    input logic  [PTYPE_W-1:0] admit_ptype,
+    input logic                      admit_valid,
+    input tag_t                      admit_tag,
+    input logic                      admit_admitted,
+    input seq_phase_e                admit_phase,
+    input cpl_status_e               admit_status,
+    input chan_t                     admit_chan,
+    input slot_t                     admit_slot,
+    input logic        [PTYPE_W-1:0] admit_ptype,
 
     // reads
     input tag_vec_t               read_grant_hit,
@@ -50,7 +52,7 @@ module ugr_seq_ctx
     input logic        r1_clean,
     input tag_vec_t    v1_hit,
     input cpl_status_e v1_status,
-    input logic        v1_pass,
+    input logic        v1_write,
     input out_slot_t   v1_out_slot,
 
     // completions
@@ -105,7 +107,7 @@ module ugr_seq_ctx
     phase_d = phase_q;
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
       if (admit_hit[t]) begin
-        phase_d[t] = admit_aborted ? PH_CPL_WANT : PH_RD_WANT;
+        phase_d[t] = admit_phase;
       end
       if (read_grant_hit[t]) begin
         phase_d[t] = PH_RD_PREP;
@@ -185,7 +187,7 @@ module ugr_seq_ctx
       chan_q[admit_tag]     <= admit_chan;
       slot_q[admit_tag]     <= admit_slot;
       ptype_q[admit_tag]    <= admit_ptype;
-      admitted_q[admit_tag] <= !admit_aborted;
+      admitted_q[admit_tag] <= admit_admitted;
     end
   end
 
@@ -247,7 +249,7 @@ module ugr_seq_ctx
           decoded_q[t]     <= 1'b0;
           clean_q[t]       <= 1'b0;
           sense_error_q[t] <= 1'b0;
-          status_q[t]      <= admit_aborted ? CPL_ABORTED : CPL_UNCORRECTABLE;
+          status_q[t]      <= admit_status;
           slot_valid_q[t]  <= 1'b0;
           write_data_q[t]  <= 1'b0;
         end else if (e1_hit[t]) begin
@@ -263,7 +265,7 @@ module ugr_seq_ctx
         end else if (v1_hit[t]) begin
           status_q[t]     <= v1_status;
           slot_valid_q[t] <= 1'b1;
-          write_data_q[t] <= v1_pass;
+          write_data_q[t] <= v1_write;
           out_slot_q[t]   <= v1_out_slot;
         end
       end
