@@ -63,38 +63,73 @@ module ugr_seq_chk
 
     input logic     seq_out_cmd_valid,
     input out_cmd_t seq_out_cmd,
-    input logic     out_seq_cmd_ready
+    input logic     out_seq_cmd_ready,
+
+    input code_cfg_vec_t      code_slot_cfg,
+    input stripe_status_vec_t xor_slot_status,
+    input tag_vec_t           xor_seq_bound,
+    input logic               xor_seq_check_valid,
+    input stripe_check_t      xor_seq_check,
+    input logic               seq_xor_end_valid,
+    input stripe_end_t        seq_xor_end,
+    input logic               seq_xor_rebuild_valid,
+    input rebuild_req_t       seq_xor_rebuild,
+    input logic               xor_seq_rebuild_ready,
+    input logic               seq_regs_stripe_error
 );
 
   // reference state of every tag, kept from the ports alone
-  tag_vec_t                               live_q;
-  tag_vec_t                               real_q;
-  logic        [ NUM_TAGS-1:0][DIE_W-1:0] die_q;
-  slot_t       [ NUM_TAGS-1:0]            slot_q;
-  tag_vec_t                               reading_q;
-  chan_t       [ NUM_TAGS-1:0]            read_chan_q;
-  tag_vec_t                               gen_seen_q;
-  logic        [ NUM_TAGS-1:0][GEN_W-1:0] gen_q;
-  tag_vec_t                               decoding_q;
-  tag_vec_t                               verdict_due_q;
-  logic        [NUM_CHANS-1:0]            port_flushed_q;
-  tag_vec_t                               noticed_q;
-  logic                                   release_due_q;
-  tag_t                                   release_tag_q;
-  logic                                   stat_due_q;
-  stat_event_t                            stat_q;
+  tag_vec_t                                live_q;
+  tag_vec_t                                real_q;
+  logic         [ NUM_TAGS-1:0][DIE_W-1:0] die_q;
+  slot_t        [ NUM_TAGS-1:0]            slot_q;
+  tag_vec_t                                reading_q;
+  chan_t        [ NUM_TAGS-1:0]            read_chan_q;
+  tag_vec_t                                gen_seen_q;
+  logic         [ NUM_TAGS-1:0][GEN_W-1:0] gen_q;
+  tag_vec_t                                decoding_q;
+  tag_vec_t                                verdict_due_q;
+  logic         [NUM_CHANS-1:0]            port_flushed_q;
+  tag_vec_t                                noticed_q;
+  logic                                    release_due_q;
+  tag_t                                    release_tag_q;
+  logic                                    stat_due_q;
+  stat_event_t                             stat_q;
 
-  logic        [NUM_CHANS-1:0]            read_fire;
-  logic        [NUM_CHANS-1:0]            cancel_fire;
-  logic                                   bf_fire;
-  logic                                   ms_fire;
-  logic                                   result_fire;
-  logic                                   ms_result_fire;
-  logic                                   verdict_fire;
-  logic                                   out_fire;
-  tag_t                                   admit_tag;
-  tag_t                                   out_tag;
-  logic                                   result_converged;
+  logic         [NUM_CHANS-1:0]            read_fire;
+  logic         [NUM_CHANS-1:0]            cancel_fire;
+  logic                                    bf_fire;
+  logic                                    ms_fire;
+  logic                                    result_fire;
+  logic                                    ms_result_fire;
+  logic                                    verdict_fire;
+  logic                                    out_fire;
+  tag_t                                    admit_tag;
+  tag_t                                    out_tag;
+  logic                                    result_converged;
+  logic                                    rebuild_fire;
+  logic                                    ms_drain;
+  tag_vec_t                                rebuild_job_q;
+
+  // stripe jobs as the ports show them
+  stripe_role_e [ NUM_TAGS-1:0]            role_q;
+  stripe_slot_t [ NUM_TAGS-1:0]            stripe_slot_q;
+  tag_vec_t                                aborted_q;
+  tag_vec_t                                refused_q;
+  tag_vec_t                                mismatch_q;
+  tag_vec_t                                no_read_q;
+  tag_vec_t                                ms_drain_always_q;
+  tag_vec_t                                past_return_q;
+  tag_vec_t                                unconverged_q;
+  tag_vec_t                                rebuild_sent_q;
+  tag_vec_t                                check_error_q;
+  tag_vec_t                                assisted_q;
+  tag_vec_t                                is_member;
+  tag_vec_t                                is_target;
+  stripe_role_e                            admit_role;
+  stripe_slot_t                            admit_stripe_slot;
+  logic                                    admit_admitted;
+  logic                                    admit_mismatch;
 
   assign admit_tag = intake_seq_admit_job.req.tag;
   assign out_tag = seq_out_cmd.cpl.tag;
@@ -106,6 +141,9 @@ module ugr_seq_chk
   assign out_fire = seq_out_cmd_valid && out_seq_cmd_ready;
   assign result_converged = bf_seq_result.converged && !bf_seq_result.erased &&
       !bf_seq_result.aborted;
+  assign rebuild_fire = seq_xor_rebuild_valid && xor_seq_rebuild_ready;
+  assign ms_drain = !ms_seq_result.aborted &&
+      (ms_seq_result.converged || ms_drain_always_q[ms_seq_result.tag]);
 
   for (genvar c = 0; c < NUM_CHANS; c++) begin : g_fire
     assign read_fire[c]   = rd_valid[c] && rd_ready[c] && rd_data[c].cmd == RD_READ;
@@ -127,7 +165,7 @@ module ugr_seq_chk
     end else begin
       if (intake_seq_admit_valid) begin
         live_q[admit_tag] <= 1'b1;
-        real_q[admit_tag] <= !intake_seq_admit_job.aborted;
+        real_q[admit_tag] <= !intake_seq_admit_job.aborted && !intake_seq_admit_job.stripe_refused;
         die_q[admit_tag]  <= intake_seq_admit_job.req.die;
         slot_q[admit_tag] <= intake_seq_admit_job.epoch.slot;
       end
@@ -143,7 +181,10 @@ module ugr_seq_chk
       end
       if (ms_result_fire) begin
         decoding_q[ms_seq_result.tag]    <= 1'b0;
-        verdict_due_q[ms_seq_result.tag] <= ms_seq_result.converged && !ms_seq_result.aborted;
+        verdict_due_q[ms_seq_result.tag] <= ms_drain;
+      end
+      if (rebuild_fire) begin
+        verdict_due_q[seq_xor_rebuild.tag] <= 1'b1;
       end
       if (verdict_fire) begin
         verdict_due_q[verify_seq_verdict.tag] <= 1'b0;
@@ -151,7 +192,7 @@ module ugr_seq_chk
       if (out_fire) begin
         live_q[out_tag] <= 1'b0;
       end
-      release_due_q <= out_fire && seq_out_cmd.admitted;
+      release_due_q <= out_fire && seq_out_cmd.admitted && !rebuild_job_q[out_tag];
       release_tag_q <= out_tag;
       stat_due_q <= out_fire;
       stat_q <= '{
@@ -310,7 +351,7 @@ module ugr_seq_chk
 
   ugr_seq_chk_cmd_data :
   assert property (      seq_out_cmd_valid && seq_out_cmd.write_data |-> seq_out_cmd.slot_valid &&
-      seq_out_cmd.cpl.status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT});
+      seq_out_cmd.cpl.status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT, CPL_PARITY});
 
   ugr_seq_chk_release :
   assert property (      seq_sbuf_release_valid |-> release_due_q && seq_sbuf_release_tag == release_tag_q);
@@ -513,14 +554,184 @@ module ugr_seq_chk
   end
 
   ugr_seq_chk_abort_status :
-  assert property (out_fire && (abort_before_read_q[out_tag] || !real_q[out_tag]) |->
-      seq_out_cmd.cpl.status == CPL_ABORTED);
+  assert property (out_fire && ((abort_before_read_q[out_tag] && !no_read_q[out_tag]) ||
+      aborted_q[out_tag]) |-> seq_out_cmd.cpl.status == CPL_ABORTED);
 
   ugr_seq_chk_abort_no_decode :
   assert property (bf_fire |-> !abort_before_read_q[seq_bf_req.tag]);
 
   ugr_seq_chk_abort_no_soft_decode :
   assert property (ms_fire |-> !abort_before_read_q[seq_ms_req.tag]);
+
+  // stripe state of every tag
+  assign admit_role = intake_seq_admit_job.req.stripe.role;
+  assign admit_stripe_slot = intake_seq_admit_job.req.stripe.slot;
+  assign admit_admitted = !intake_seq_admit_job.aborted && !intake_seq_admit_job.stripe_refused;
+  assign admit_mismatch = admit_admitted && admit_role == ROLE_TARGET &&
+      code_slot_cfg[intake_seq_admit_job.epoch.slot].cols != xor_slot_status[admit_stripe_slot].cols;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      is_member[t] = role_q[t] == ROLE_MEMBER || role_q[t] == ROLE_PARITY;
+      is_target[t] = role_q[t] == ROLE_TARGET;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      role_q            <= {NUM_TAGS{ROLE_NONE}};
+      stripe_slot_q     <= '0;
+      aborted_q         <= '0;
+      refused_q         <= '0;
+      mismatch_q        <= '0;
+      no_read_q         <= '0;
+      rebuild_job_q     <= '0;
+      ms_drain_always_q <= '0;
+      past_return_q     <= '0;
+      unconverged_q     <= '0;
+      rebuild_sent_q    <= '0;
+      check_error_q     <= '0;
+      assisted_q        <= '0;
+    end else begin
+      if (intake_seq_admit_valid) begin
+        role_q[admit_tag] <= admit_role;
+        stripe_slot_q[admit_tag] <= admit_stripe_slot;
+        aborted_q[admit_tag] <= intake_seq_admit_job.aborted;
+        refused_q[admit_tag]      <= !intake_seq_admit_job.aborted &&
+            intake_seq_admit_job.stripe_refused;
+        mismatch_q[admit_tag] <= admit_mismatch;
+        no_read_q[admit_tag]      <= intake_seq_admit_job.stripe_refused || admit_mismatch ||
+            intake_seq_admit_job.rebuild;
+        rebuild_job_q[admit_tag] <= admit_admitted && intake_seq_admit_job.rebuild;
+        past_return_q[admit_tag] <= 1'b0;
+        unconverged_q[admit_tag] <= 1'b0;
+        rebuild_sent_q[admit_tag] <= 1'b0;
+        check_error_q[admit_tag] <= 1'b0;
+        assisted_q[admit_tag] <= 1'b0;
+      end
+      if (ms_fire) begin
+        ms_drain_always_q[seq_ms_req.tag] <= seq_ms_req.drain_always;
+        if (seq_ms_req.assist.valid) begin
+          assisted_q[seq_ms_req.tag] <= 1'b1;
+        end
+      end
+      if (result_fire && result_converged) begin
+        past_return_q[bf_seq_result.tag] <= 1'b1;
+      end
+      if (ms_result_fire && ms_drain) begin
+        past_return_q[ms_seq_result.tag] <= 1'b1;
+        unconverged_q[ms_seq_result.tag] <= !ms_seq_result.converged;
+      end
+      if (rebuild_fire) begin
+        past_return_q[seq_xor_rebuild.tag]  <= 1'b1;
+        rebuild_sent_q[seq_xor_rebuild.tag] <= 1'b1;
+      end
+      if (xor_seq_check_valid && xor_seq_check.stripe_error) begin
+        check_error_q[xor_seq_check.tag] <= 1'b1;
+      end
+    end
+  end
+
+  // a job whose final decode drained, or whose rebuild went out, is never aborted
+  ugr_seq_chk_no_abort_past_return :
+  assert property (out_fire && past_return_q[out_tag] |-> seq_out_cmd.cpl.status != CPL_ABORTED);
+
+  ugr_seq_chk_unconverged_drain :
+  assert property (out_fire && unconverged_q[out_tag] |->
+      seq_out_cmd.cpl.status == CPL_UNCORRECTABLE && seq_out_cmd.slot_valid &&
+      !seq_out_cmd.write_data);
+
+  // decode requests carry the member rules
+  ugr_seq_chk_bf_stripe :
+  assert property (bf_fire |-> !seq_bf_req.drain_always &&
+      seq_bf_req.stripe.member == is_member[seq_bf_req.tag] &&
+      seq_bf_req.stripe.crc_zero_page == (role_q[seq_bf_req.tag] == ROLE_PARITY &&
+      xor_seq_bound[seq_bf_req.tag] && !xor_slot_status[stripe_slot_q[seq_bf_req.tag]].expected[0]));
+
+  ugr_seq_chk_ms_stripe :
+  assert property (ms_fire |-> seq_ms_req.drain_always == is_member[seq_ms_req.tag] &&
+      seq_ms_req.stripe.member == is_member[seq_ms_req.tag] &&
+      seq_ms_req.stripe.crc_zero_page == (role_q[seq_ms_req.tag] == ROLE_PARITY &&
+      xor_seq_bound[seq_ms_req.tag] && !xor_slot_status[stripe_slot_q[seq_ms_req.tag]].expected[0]));
+
+  ugr_seq_chk_assist :
+  assert property (ms_fire && seq_ms_req.assist.valid |-> is_target[seq_ms_req.tag] &&
+      !rebuild_job_q[seq_ms_req.tag] && seq_ms_req.assist.slot == stripe_slot_q[seq_ms_req.tag] &&
+      32'(seq_ms_req.assist.prior) + 1 == ((32'(xor_slot_status[seq_ms_req.assist.slot].failed) > PRIORS) ?
+      PRIORS : 32'(xor_slot_status[seq_ms_req.assist.slot].failed)));
+
+  ugr_seq_chk_assist_target :
+  assert property (ms_fire && is_target[seq_ms_req.tag] |-> seq_ms_req.assist.valid);
+
+  // rebuilds only for rebuild jobs, once each, and never a read or decode for them
+  ugr_seq_chk_rebuild_job :
+  assert property (seq_xor_rebuild_valid |-> live_q[seq_xor_rebuild.tag] &&
+      rebuild_job_q[seq_xor_rebuild.tag] && !rebuild_sent_q[seq_xor_rebuild.tag] &&
+      seq_xor_rebuild.slot == slot_q[seq_xor_rebuild.tag] &&
+      seq_xor_rebuild.stripe == stripe_slot_q[seq_xor_rebuild.tag]);
+
+  ugr_seq_chk_rebuild_stable :
+  assert property (seq_xor_rebuild_valid && !xor_seq_rebuild_ready |=> seq_xor_rebuild_valid &&
+      $stable(
+      seq_xor_rebuild
+  ));
+
+  ugr_seq_chk_no_read_job :
+  assert property (seq_sbuf_read_valid |-> !no_read_q[seq_sbuf_read.id.tag]);
+
+  ugr_seq_chk_rebuild_no_decode :
+  assert property (bf_fire || ms_fire |-> !rebuild_job_q[bf_fire?seq_bf_req.tag : seq_ms_req.tag]);
+
+  // outcomes of targets
+  ugr_seq_chk_refused :
+  assert property (out_fire && refused_q[out_tag] |-> seq_out_cmd.cpl.status == CPL_UNCORRECTABLE &&
+      seq_out_cmd.cpl.flags.stripe_error && !seq_out_cmd.admitted);
+
+  ugr_seq_chk_mismatch :
+  assert property (out_fire && mismatch_q[out_tag] |->
+      seq_out_cmd.cpl.status == CPL_UNCORRECTABLE && seq_out_cmd.cpl.flags.stripe_error &&
+      seq_out_cmd.admitted && !seq_out_cmd.slot_valid);
+
+  ugr_seq_chk_parity :
+  assert property (out_fire && seq_out_cmd.cpl.status == CPL_PARITY |-> rebuild_job_q[out_tag] &&
+      rebuild_sent_q[out_tag] && seq_out_cmd.write_data && seq_out_cmd.cpl.corrected_bits == '0 &&
+      seq_out_cmd.cpl.iterations == '0 && seq_out_cmd.cpl.steps == '0 &&
+      seq_out_cmd.cpl.final_offsets == '0);
+
+  ugr_seq_chk_parity_assist :
+  assert property (out_fire |-> seq_out_cmd.cpl.flags.parity_assist == assisted_q[out_tag]);
+
+  // stripe_error and the end event of every job with a role
+  ugr_seq_chk_stripe_error_aborted :
+  assert property (out_fire && seq_out_cmd.cpl.status == CPL_ABORTED |->
+      !seq_out_cmd.cpl.flags.stripe_error);
+
+  ugr_seq_chk_stripe_error_cause :
+  assert property (out_fire && seq_out_cmd.cpl.flags.stripe_error |-> check_error_q[out_tag] ||
+      refused_q[out_tag] || mismatch_q[out_tag] || (is_member[out_tag] && !past_return_q[out_tag]));
+
+  ugr_seq_chk_stripe_error_check :
+  assert property (out_fire && check_error_q[out_tag] && seq_out_cmd.cpl.status != CPL_ABORTED |->
+      seq_out_cmd.cpl.flags.stripe_error);
+
+  ugr_seq_chk_stripe_error_pulse :
+  assert property (seq_regs_stripe_error == (out_fire && seq_out_cmd.cpl.flags.stripe_error));
+
+  ugr_seq_chk_end_with_cmd :
+  assert property (seq_xor_end_valid |-> out_fire && seq_xor_end.tag == out_tag &&
+      role_q[out_tag] != ROLE_NONE);
+
+  ugr_seq_chk_end_due :
+  assert property (out_fire && role_q[out_tag] != ROLE_NONE |-> seq_xor_end_valid);
+
+  // a member breaks its slot exactly when it ends, not aborted, without a drain
+  ugr_seq_chk_end_break :
+  assert property (seq_xor_end_valid |-> seq_xor_end.break_slot == (is_member[out_tag] &&
+      !past_return_q[out_tag] && seq_out_cmd.cpl.status != CPL_ABORTED));
+
+  ugr_seq_chk_break_error :
+  assert property (seq_xor_end_valid && seq_xor_end.break_slot |->
+      seq_out_cmd.cpl.flags.stripe_error);
 
   // payload fields that no check compares
   logic unused;
@@ -589,5 +800,16 @@ bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
     .seq_verify_stat          (seq_verify_stat),
     .seq_out_cmd_valid        (seq_out_cmd_valid),
     .seq_out_cmd              (seq_out_cmd),
-    .out_seq_cmd_ready        (out_seq_cmd_ready)
+    .out_seq_cmd_ready        (out_seq_cmd_ready),
+    .code_slot_cfg            (code_slot_cfg),
+    .xor_slot_status          (xor_slot_status),
+    .xor_seq_bound            (xor_seq_bound),
+    .xor_seq_check_valid      (xor_seq_check_valid),
+    .xor_seq_check            (xor_seq_check),
+    .seq_xor_end_valid        (seq_xor_end_valid),
+    .seq_xor_end              (seq_xor_end),
+    .seq_xor_rebuild_valid    (seq_xor_rebuild_valid),
+    .seq_xor_rebuild          (seq_xor_rebuild),
+    .xor_seq_rebuild_ready    (xor_seq_rebuild_ready),
+    .seq_regs_stripe_error    (seq_regs_stripe_error)
 );
