@@ -3,5 +3,6 @@ rtl/ugr_pkg.sv
 rtl/ugr_regs_epoch.sv
 rtl/ugr_regs_tables.sv
 rtl/ugr_regs_events.sv
+rtl/ugr_regs_stripe.sv
 rtl/ugr_regs_apb.sv
 rtl/ugr_regs.sv

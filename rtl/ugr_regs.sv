@@ -63,6 +63,7 @@ module ugr_regs
     input  logic                          llr_regs_table_valid,
     input  llr_rd_req_t                   llr_regs_table_req,
     output llr_row_t                      regs_llr_table_row,
+    output logic        [    PRIOR_W-1:0] regs_llr_prior,
     output logic        [BIT_COUNT_W-1:0] regs_llr_erased_thresh,
 
     // level tracking settings and history clear
@@ -70,6 +71,13 @@ module ugr_regs
     output est_cfg_vec_t                          regs_track_est_cfg,
     output logic                                  regs_track_clear,
     input  logic                                  track_regs_clear_busy,
+
+    // stripe slots
+    input  stripe_status_vec_t               xor_slot_status,
+    output logic                             regs_xor_open_valid,
+    output stripe_open_t                     regs_xor_open,
+    output logic               [STRIPES-1:0] regs_xor_close,
+    input  logic                             seq_regs_stripe_error,
 
     // per-die statistics
     output logic                   regs_verify_stat_valid,
@@ -88,83 +96,96 @@ module ugr_regs
   localparam logic [BIT_COUNT_W-1:0] ERASED_THRESH_RESET = BIT_COUNT_W'(ERASED_THRESH_DEFAULT);
 
   // register write strobes
-  logic                                                  wr_commit;
-  logic                                                  wr_retired;
-  logic                                                  wr_irq_status;
-  logic                                                  wr_irq_enable;
-  logic                                                  wr_data_base_lo;
-  logic                                                  wr_data_base_hi;
-  logic                                                  wr_meta_base_lo;
-  logic                                                  wr_meta_base_hi;
-  logic                                                  wr_sense_timeout;
-  logic                                                  wr_cancel_timeout;
-  logic                                                  wr_erased_thresh;
-  logic                                                  wr_hist_cfg;
-  logic      [NUM_ERR_COUNTERS-1:0]                      wr_err;
-  chan_cmd_t                                             chan_cmd_d;
-  logic                                                  chan_cmd_en;
-  logic                                                  track_clear_en;
+  logic                                                   wr_commit;
+  logic                                                   wr_retired;
+  logic                                                   wr_irq_status;
+  logic                                                   wr_irq_enable;
+  logic                                                   wr_data_base_lo;
+  logic                                                   wr_data_base_hi;
+  logic                                                   wr_meta_base_lo;
+  logic                                                   wr_meta_base_hi;
+  logic                                                   wr_sense_timeout;
+  logic                                                   wr_cancel_timeout;
+  logic                                                   wr_erased_thresh;
+  logic                                                   wr_hist_cfg;
+  logic       [NUM_ERR_COUNTERS-1:0]                      wr_err;
+  chan_cmd_t                                              chan_cmd_d;
+  logic                                                   chan_cmd_en;
+  logic                                                   track_clear_en;
 
   // registers
-  logic      [         EPOCH_W-1:0]                      retired_epoch_q;
-  logic      [      APB_DATA_W-1:0]                      data_base_lo_q;
-  logic      [       BASE_HI_W-1:0]                      data_base_hi_q;
-  logic      [      APB_DATA_W-1:0]                      meta_base_lo_q;
-  logic      [       BASE_HI_W-1:0]                      meta_base_hi_q;
-  timeout_t                                              sense_timeout_q;
-  timeout_t                                              cancel_timeout_q;
-  logic      [     BIT_COUNT_W-1:0]                      erased_thresh_q;
-  logic      [      HIST_CFG_W-1:0]                      hist_cfg_q;
-  logic      [NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] err_count_q;
-  logic      [       NUM_CHANS-1:0]                      cancel_error_q;
-  logic      [       UGR_IRQ_W-1:0]                      irq_status_q;
-  logic      [       UGR_IRQ_W-1:0]                      irq_enable_q;
+  logic       [         EPOCH_W-1:0]                      retired_epoch_q;
+  logic       [      APB_DATA_W-1:0]                      data_base_lo_q;
+  logic       [       BASE_HI_W-1:0]                      data_base_hi_q;
+  logic       [      APB_DATA_W-1:0]                      meta_base_lo_q;
+  logic       [       BASE_HI_W-1:0]                      meta_base_hi_q;
+  timeout_t                                               sense_timeout_q;
+  timeout_t                                               cancel_timeout_q;
+  logic       [     BIT_COUNT_W-1:0]                      erased_thresh_q;
+  logic       [      HIST_CFG_W-1:0]                      hist_cfg_q;
+  logic       [NUM_ERR_COUNTERS-1:0][UGR_ERR_COUNT_W-1:0] err_count_q;
+  logic       [       NUM_CHANS-1:0]                      cancel_error_q;
+  logic       [       UGR_IRQ_W-1:0]                      irq_status_q;
+  logic       [       UGR_IRQ_W-1:0]                      irq_enable_q;
 
   // epochs and commit
-  logic                                                  epoch_busy;
-  logic                                                  epoch_copying;
-  logic                                                  epoch_waiting;
-  logic                                                  epoch_error;
-  code_err_e                                             epoch_cause;
-  logic                                                  epoch_done_pulse;
-  logic                                                  epoch_error_pulse;
-  logic                                                  epoch_tables_copy_start;
-  slot_t                                                 epoch_tables_copy_slot;
-  epoch_t                                                epoch_active;
-  logic                                                  epoch_valid;
-  slot_t                                                 epoch_slot_draining;
-  slot_t                                                 epoch_slot_staging;
-  logic      [         EPOCH_W-1:0]                      epoch_drain_number;
-  logic      [          LIVE_W-1:0]                      epoch_drain_live;
-  logic      [       NUM_SLOTS-1:0][         LIVE_W-1:0] epoch_live;
-  logic                                                  epoch_swap;
-  logic                                                  retired_flag;
+  logic                                                   epoch_busy;
+  logic                                                   epoch_copying;
+  logic                                                   epoch_waiting;
+  logic                                                   epoch_error;
+  code_err_e                                              epoch_cause;
+  logic                                                   epoch_done_pulse;
+  logic                                                   epoch_error_pulse;
+  logic                                                   epoch_tables_copy_start;
+  slot_t                                                  epoch_tables_copy_slot;
+  epoch_t                                                 epoch_active;
+  logic                                                   epoch_valid;
+  slot_t                                                  epoch_slot_draining;
+  slot_t                                                  epoch_slot_staging;
+  logic       [         EPOCH_W-1:0]                      epoch_drain_number;
+  logic       [          LIVE_W-1:0]                      epoch_drain_live;
+  logic       [       NUM_SLOTS-1:0][         LIVE_W-1:0] epoch_live;
+  logic                                                   epoch_swap;
+  logic                                                   retired_flag;
 
   // tables
-  logic                                                  tables_init_done;
-  logic                                                  tables_epoch_copy_done;
-  logic                                                  tables_apb_read_grant;
-  logic      [      APB_DATA_W-1:0]                      tables_apb_rdata;
-  logic      [      NUM_PTYPES-1:0][  RETRY_COUNT_W-1:0] tables_apb_retry_rows;
-  est_cfg_t  [      NUM_PTYPES-1:0]                      tables_apb_est_cfg;
-  soft_cfg_t [      NUM_PTYPES-1:0]                      tables_apb_soft_cfg;
-  logic                                                  apb_tables_retry_write;
-  logic                                                  apb_tables_retry_read;
-  logic                                                  apb_tables_llr_write;
-  logic                                                  apb_tables_llr_read;
-  logic                                                  apb_tables_retry_cfg_write;
-  logic                                                  apb_tables_llr_cfg_write;
-  logic      [         PTYPE_W-1:0]                      apb_tables_ptype;
-  logic      [     RETRY_ROW_W-1:0]                      apb_tables_row;
-  logic      [        BUCKET_W-1:0]                      apb_tables_bucket;
-  logic                                                  apb_tables_half;
+  logic                                                   tables_init_done;
+  logic                                                   tables_epoch_copy_done;
+  logic                                                   tables_apb_read_grant;
+  logic       [      APB_DATA_W-1:0]                      tables_apb_rdata;
+  logic       [      NUM_PTYPES-1:0][  RETRY_COUNT_W-1:0] tables_apb_retry_rows;
+  est_cfg_t   [      NUM_PTYPES-1:0]                      tables_apb_est_cfg;
+  soft_cfg_t  [      NUM_PTYPES-1:0]                      tables_apb_soft_cfg;
+  logic                                                   apb_tables_retry_write;
+  logic                                                   apb_tables_retry_read;
+  logic                                                   apb_tables_llr_write;
+  logic                                                   apb_tables_llr_read;
+  logic                                                   apb_tables_retry_cfg_write;
+  logic                                                   apb_tables_llr_cfg_write;
+  logic                                                   apb_tables_llr_prior_write;
+  prior_row_t [      NUM_PTYPES-1:0]                      tables_apb_prior;
 
-  logic                                                  unused;
+  // stripe registers
+  logic                                                   apb_stripe_open_write;
+  logic                                                   apb_stripe_close_write;
+  logic       [        STRIPE_W-1:0]                      apb_stripe_slot;
+  logic                                                   stripe_apb_open_refused;
+  logic       [      APB_DATA_W-1:0]                      stripe_apb_open_rdata;
+  logic       [      APB_DATA_W-1:0]                      stripe_apb_status_rdata;
+  logic       [         PTYPE_W-1:0]                      apb_tables_ptype;
+  logic       [     RETRY_ROW_W-1:0]                      apb_tables_row;
+  logic       [        BUCKET_W-1:0]                      apb_tables_bucket;
+  logic                                                   apb_tables_half;
 
-  // strobes and protection are ignored, the slot roles, live counts and swap feed the checker
+  logic                                                   unused;
+
+  // Strobes and protection are ignored, and the slot roles, live counts and swap feed the
+  // checker. ugr_llr alone acts on the assist flag and stripe slot of a table read.
   assign unused = ^{
     apb_pstrb,
     apb_pprot,
+    llr_regs_table_req.assist.valid,
+    llr_regs_table_req.assist.slot,
     epoch_slot_draining,
     epoch_slot_staging,
     epoch_live,
@@ -341,6 +362,7 @@ module ugr_regs
       .apb_tables_llr_read          (apb_tables_llr_read),
       .apb_tables_retry_cfg_write   (apb_tables_retry_cfg_write),
       .apb_tables_llr_cfg_write     (apb_tables_llr_cfg_write),
+      .apb_tables_llr_prior_write   (apb_tables_llr_prior_write),
       .apb_tables_ptype             (apb_tables_ptype),
       .apb_tables_row               (apb_tables_row),
       .apb_tables_bucket            (apb_tables_bucket),
@@ -350,6 +372,13 @@ module ugr_regs
       .tables_apb_retry_rows        (tables_apb_retry_rows),
       .tables_apb_est_cfg           (tables_apb_est_cfg),
       .tables_apb_soft_cfg          (tables_apb_soft_cfg),
+      .tables_apb_prior             (tables_apb_prior),
+      .apb_stripe_open_write        (apb_stripe_open_write),
+      .apb_stripe_close_write       (apb_stripe_close_write),
+      .apb_stripe_slot              (apb_stripe_slot),
+      .stripe_apb_open_refused      (stripe_apb_open_refused),
+      .stripe_apb_open_rdata        (stripe_apb_open_rdata),
+      .stripe_apb_status_rdata      (stripe_apb_status_rdata),
       .regs_code_shadow_valid       (regs_code_shadow_valid),
       .regs_code_shadow_req         (regs_code_shadow_req),
       .code_regs_shadow_ready       (code_regs_shadow_ready),
@@ -405,6 +434,7 @@ module ugr_regs
       .apb_tables_llr_read       (apb_tables_llr_read),
       .apb_tables_retry_cfg_write(apb_tables_retry_cfg_write),
       .apb_tables_llr_cfg_write  (apb_tables_llr_cfg_write),
+      .apb_tables_llr_prior_write(apb_tables_llr_prior_write),
       .apb_tables_ptype          (apb_tables_ptype),
       .apb_tables_row            (apb_tables_row),
       .apb_tables_bucket         (apb_tables_bucket),
@@ -415,6 +445,7 @@ module ugr_regs
       .tables_apb_retry_rows     (tables_apb_retry_rows),
       .tables_apb_est_cfg        (tables_apb_est_cfg),
       .tables_apb_soft_cfg       (tables_apb_soft_cfg),
+      .tables_apb_prior          (tables_apb_prior),
       .epoch_tables_copy_start   (epoch_tables_copy_start),
       .epoch_tables_copy_slot    (epoch_tables_copy_slot),
       .tables_epoch_copy_done    (tables_epoch_copy_done),
@@ -424,9 +455,24 @@ module ugr_regs
       .llr_regs_table_valid      (llr_regs_table_valid),
       .llr_regs_table_req        (llr_regs_table_req),
       .regs_llr_table_row        (regs_llr_table_row),
+      .regs_llr_prior            (regs_llr_prior),
       .regs_seq_retry_rows       (regs_seq_retry_rows),
       .regs_seq_soft_cfg         (regs_seq_soft_cfg),
       .regs_track_est_cfg        (regs_track_est_cfg)
+  );
+
+  ugr_regs_stripe u_stripe (
+      .apb_stripe_open_write  (apb_stripe_open_write),
+      .apb_stripe_close_write (apb_stripe_close_write),
+      .apb_stripe_slot        (apb_stripe_slot),
+      .apb_stripe_wdata       (apb_pwdata),
+      .stripe_apb_open_refused(stripe_apb_open_refused),
+      .stripe_apb_open_rdata  (stripe_apb_open_rdata),
+      .stripe_apb_status_rdata(stripe_apb_status_rdata),
+      .xor_slot_status        (xor_slot_status),
+      .regs_xor_open_valid    (regs_xor_open_valid),
+      .regs_xor_open          (regs_xor_open),
+      .regs_xor_close         (regs_xor_close)
   );
 
   ugr_regs_events u_events (
@@ -448,6 +494,7 @@ module ugr_regs
       .seq_regs_flush_done        (seq_regs_flush_done),
       .sbuf_regs_stale            (sbuf_regs_stale),
       .sbuf_regs_malformed        (sbuf_regs_malformed),
+      .seq_regs_stripe_error      (seq_regs_stripe_error),
       .events_irq_status          (irq_status_q),
       .events_irq_enable          (irq_enable_q),
       .events_err_count           (err_count_q),

@@ -64,21 +64,31 @@ module ugr_regs_apb
     input logic                    epoch_retired,
 
     // retry and llr shadows
-    output logic                                           apb_tables_retry_write,
-    output logic                                           apb_tables_retry_read,
-    output logic                                           apb_tables_llr_write,
-    output logic                                           apb_tables_llr_read,
-    output logic                                           apb_tables_retry_cfg_write,
-    output logic                                           apb_tables_llr_cfg_write,
-    output logic      [    PTYPE_W-1:0]                    apb_tables_ptype,
-    output logic      [RETRY_ROW_W-1:0]                    apb_tables_row,
-    output logic      [   BUCKET_W-1:0]                    apb_tables_bucket,
-    output logic                                           apb_tables_half,
-    input  logic                                           tables_apb_read_grant,
-    input  logic      [ APB_DATA_W-1:0]                    tables_apb_rdata,
-    input  logic      [ NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] tables_apb_retry_rows,
-    input  est_cfg_t  [ NUM_PTYPES-1:0]                    tables_apb_est_cfg,
-    input  soft_cfg_t [ NUM_PTYPES-1:0]                    tables_apb_soft_cfg,
+    output logic                                            apb_tables_retry_write,
+    output logic                                            apb_tables_retry_read,
+    output logic                                            apb_tables_llr_write,
+    output logic                                            apb_tables_llr_read,
+    output logic                                            apb_tables_retry_cfg_write,
+    output logic                                            apb_tables_llr_cfg_write,
+    output logic                                            apb_tables_llr_prior_write,
+    output logic       [    PTYPE_W-1:0]                    apb_tables_ptype,
+    output logic       [RETRY_ROW_W-1:0]                    apb_tables_row,
+    output logic       [   BUCKET_W-1:0]                    apb_tables_bucket,
+    output logic                                            apb_tables_half,
+    input  logic                                            tables_apb_read_grant,
+    input  logic       [ APB_DATA_W-1:0]                    tables_apb_rdata,
+    input  logic       [ NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] tables_apb_retry_rows,
+    input  est_cfg_t   [ NUM_PTYPES-1:0]                    tables_apb_est_cfg,
+    input  soft_cfg_t  [ NUM_PTYPES-1:0]                    tables_apb_soft_cfg,
+    input  prior_row_t [ NUM_PTYPES-1:0]                    tables_apb_prior,
+
+    // stripe slots
+    output logic                  apb_stripe_open_write,
+    output logic                  apb_stripe_close_write,
+    output logic [  STRIPE_W-1:0] apb_stripe_slot,
+    input  logic                  stripe_apb_open_refused,
+    input  logic [APB_DATA_W-1:0] stripe_apb_open_rdata,
+    input  logic [APB_DATA_W-1:0] stripe_apb_status_rdata,
 
     // code shadow
     output logic                              regs_code_shadow_valid,
@@ -103,16 +113,23 @@ module ugr_regs_apb
   localparam int unsigned LLR_BUCKET_LSB = $clog2(UGR_WIN_LLR_BUCKET_STRIDE);
   localparam int unsigned LLR_HALF_LSB = WORD_LSB;
   localparam int unsigned LLR_CFG_PTYPE_LSB = $clog2(UGR_WIN_LLR_CFG_PTYPE_STRIDE);
+  localparam int unsigned LLR_PRIOR_PTYPE_LSB = $clog2(UGR_WIN_LLR_PRIOR_PTYPE_STRIDE);
   localparam int unsigned CODE_ROW_LSB = $clog2(UGR_WIN_CODE_ROW_STRIDE);
   localparam int unsigned CODE_COL_LSB = $clog2(UGR_WIN_CODE_COL_STRIDE);
   localparam int unsigned RETRY_SPAN = NUM_PTYPES * UGR_WIN_RETRY_PTYPE_STRIDE;
   localparam int unsigned RETRY_CFG_SPAN = NUM_PTYPES * UGR_WIN_RETRY_CFG_PTYPE_STRIDE;
   localparam int unsigned LLR_SPAN = NUM_PTYPES * UGR_WIN_LLR_PTYPE_STRIDE;
   localparam int unsigned LLR_CFG_SPAN = NUM_PTYPES * UGR_WIN_LLR_CFG_PTYPE_STRIDE;
+  localparam int unsigned LLR_PRIOR_SPAN = NUM_PTYPES * UGR_WIN_LLR_PRIOR_PTYPE_STRIDE;
   localparam int unsigned CODE_SPAN = ROWS_MAX * UGR_WIN_CODE_ROW_STRIDE;
   localparam int unsigned STATS_DIE_LSB = $clog2(UGR_WIN_STATS_DIE_STRIDE);
   localparam int unsigned STATS_COUNTER_LSB = $clog2(UGR_WIN_STATS_COUNTER_STRIDE);
   localparam int unsigned STATS_SPAN = NUM_DIES * UGR_WIN_STATS_DIE_STRIDE;
+  localparam int unsigned STATS_WINDOW_COUNTER_W = $clog2(UGR_STAT_WINDOW_COUNTERS);
+  localparam int unsigned STATS_PARITY_DIE_LSB = $clog2(UGR_WIN_STATS_PARITY_DIE_STRIDE);
+  localparam int unsigned STATS_PARITY_SPAN = NUM_DIES * UGR_WIN_STATS_PARITY_DIE_STRIDE;
+  localparam int unsigned STRIPE_SLOT_LSB = $clog2(UGR_REG_STRIPE_STRIDE);
+  localparam int unsigned STRIPE_SPAN = STRIPES * UGR_REG_STRIPE_STRIDE;
   localparam int unsigned STAT_WAIT_W = $clog2(STAT_RD_LATENCY + 1);
 
   typedef enum logic [2:0] {
@@ -130,6 +147,11 @@ module ugr_regs_apb
     logic             shadow;
     logic             retry_cfg;
     logic             llr_cfg;
+    logic             llr_prior;
+    logic             stripe_open;
+    logic             stripe_status;
+    logic             stripe_close;
+    logic             stat_parity;
     logic             commit;
     code_shadow_sel_e code_sel;
     logic             code_thresh;
@@ -146,26 +168,27 @@ module ugr_regs_apb
     APB_DONE
   } apb_state_e;
 
-  apb_state_e                         apb_state_q;
-  apb_state_e                         apb_state_d;
-  logic                               apb_state_en;
-  apb_decode_t                        decode;
-  apb_decode_t                        decode_q;
-  logic             [ APB_ADDR_W-1:0] addr_q;
-  logic             [ APB_DATA_W-1:0] read_data;
-  logic             [ APB_DATA_W-1:0] rdata_q;
-  logic                               rdata_en;
-  logic                               capture;
-  logic                               access;
-  logic                               range_bad;
-  logic                               refused;
-  logic                               immediate;
-  logic                               write_en;
-  code_shadow_req_t                   code_req_q;
-  logic                               code_req_en;
-  logic                               stat_req_en;
-  logic             [STAT_WAIT_W-1:0] stat_wait_q;
-  logic                               stat_wait_en;
+  apb_state_e                            apb_state_q;
+  apb_state_e                            apb_state_d;
+  logic                                  apb_state_en;
+  apb_decode_t                           decode;
+  apb_decode_t                           decode_q;
+  logic             [    APB_ADDR_W-1:0] addr_q;
+  logic             [    APB_DATA_W-1:0] read_data;
+  logic             [    APB_DATA_W-1:0] rdata_q;
+  logic                                  rdata_en;
+  logic                                  capture;
+  logic                                  access;
+  logic                                  range_bad;
+  logic                                  refused;
+  logic                                  immediate;
+  logic                                  write_en;
+  code_shadow_req_t                      code_req_q;
+  logic                                  code_req_en;
+  logic                                  stat_req_en;
+  logic             [   STAT_WAIT_W-1:0] stat_wait_q;
+  logic                                  stat_wait_en;
+  logic             [STAT_COUNTER_W-1:0] stat_counter;
 
   function automatic logic in_window(input logic [APB_ADDR_W-1:0] addr,
                                      input logic [APB_ADDR_W-1:0] base, input int unsigned span);
@@ -189,6 +212,11 @@ module ugr_regs_apb
         shadow: 1'b0,
         retry_cfg: 1'b0,
         llr_cfg: 1'b0,
+        llr_prior: 1'b0,
+        stripe_open: 1'b0,
+        stripe_status: 1'b0,
+        stripe_close: 1'b0,
+        stat_parity: 1'b0,
         commit: 1'b0,
         code_sel: CODE_SHADOW_MATRIX,
         code_thresh: 1'b0
@@ -211,8 +239,25 @@ module ugr_regs_apb
       decode.target  = TARGET_REG;
       decode.shadow  = 1'b1;
       decode.llr_cfg = 1'b1;
+    end else if (in_window(apb_paddr, UGR_WIN_LLR_PRIOR, LLR_PRIOR_SPAN)) begin
+      decode.target    = TARGET_REG;
+      decode.shadow    = 1'b1;
+      decode.llr_prior = 1'b1;
     end else if (in_window(apb_paddr, UGR_WIN_STATS, STATS_SPAN)) begin
       decode.target = TARGET_STATS;
+    end else if (in_window(apb_paddr, UGR_WIN_STATS_PARITY, STATS_PARITY_SPAN)) begin
+      decode.target      = TARGET_STATS;
+      decode.stat_parity = 1'b1;
+    end else if (in_window(apb_paddr, UGR_REG_STRIPE_OPEN, STRIPE_SPAN)) begin
+      decode.target      = TARGET_REG;
+      decode.stripe_open = 1'b1;
+    end else if (in_window(apb_paddr, UGR_REG_STRIPE_STATUS, STRIPE_SPAN)) begin
+      decode.target        = TARGET_REG;
+      decode.read_only     = 1'b1;
+      decode.stripe_status = 1'b1;
+    end else if (is_reg(apb_paddr, UGR_REG_STRIPE_CLOSE)) begin
+      decode.target       = TARGET_REG;
+      decode.stripe_close = 1'b1;
     end else if (in_window(apb_paddr, UGR_WIN_CODE, CODE_SPAN)) begin
       if (32'(code_row) < ROWS_MAX && 32'(code_col) < COLS_MAX) begin
         decode.target = TARGET_CODE;
@@ -295,6 +340,8 @@ module ugr_regs_apb
             apb_paddr, UGR_REG_ERR_CANCEL_TIMEOUT
         ) || is_reg(
             apb_paddr, UGR_REG_ERR_XFER
+        ) || is_reg(
+            apb_paddr, UGR_REG_ERR_STRIPE
         )) begin
       decode.target = TARGET_REG;
     end
@@ -305,10 +352,12 @@ module ugr_regs_apb
   always_comb begin
     logic [PTYPE_W-1:0] retry_cfg_ptype;
     logic [PTYPE_W-1:0] llr_cfg_ptype;
+    logic [PTYPE_W-1:0] llr_prior_ptype;
 
     read_data = '0;
     retry_cfg_ptype = addr_q[RETRY_CFG_PTYPE_LSB+:PTYPE_W];
     llr_cfg_ptype = addr_q[LLR_CFG_PTYPE_LSB+:PTYPE_W];
+    llr_prior_ptype = addr_q[LLR_PRIOR_PTYPE_LSB+:PTYPE_W];
     if (decode_q.retry_cfg) begin
       read_data[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W] =
           tables_apb_retry_rows[retry_cfg_ptype];
@@ -321,6 +370,15 @@ module ugr_regs_apb
     end else if (decode_q.llr_cfg) begin
       read_data[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W] = tables_apb_soft_cfg[llr_cfg_ptype].pairs;
       read_data[UGR_LLR_CFG_STEP_LSB+:UGR_LLR_CFG_STEP_W] = tables_apb_soft_cfg[llr_cfg_ptype].step;
+    end else if (decode_q.llr_prior) begin
+      for (int prior = 0; prior < PRIORS; prior++) begin
+        read_data[prior*UGR_LLR_PRIOR_A_STRIDE+UGR_LLR_PRIOR_A_LSB+:UGR_LLR_PRIOR_A_W] =
+            tables_apb_prior[llr_prior_ptype][prior];
+      end
+    end else if (decode_q.stripe_open) begin
+      read_data = stripe_apb_open_rdata;
+    end else if (decode_q.stripe_status) begin
+      read_data = stripe_apb_status_rdata;
     end else if (is_reg(addr_q, UGR_REG_ID)) begin
       read_data = UGR_ID_VALUE;
     end else if (is_reg(addr_q, UGR_REG_STATUS)) begin
@@ -391,6 +449,8 @@ module ugr_regs_apb
       read_data[UGR_ERR_COUNT_W-1:0] = events_err_count[ERR_CANCEL_TIMEOUT];
     end else if (is_reg(addr_q, UGR_REG_ERR_XFER)) begin
       read_data[UGR_ERR_COUNT_W-1:0] = events_err_count[ERR_XFER];
+    end else if (is_reg(addr_q, UGR_REG_ERR_STRIPE)) begin
+      read_data[UGR_ERR_COUNT_W-1:0] = events_err_count[ERR_STRIPE];
     end
   end
 
@@ -405,6 +465,8 @@ module ugr_regs_apb
       range_bad = 32'(apb_pwdata[UGR_RETRY_CFG_ROWS_LSB+:UGR_RETRY_CFG_ROWS_W]) > UGR_RETRY_CFG_ROWS_MAX;
     end else if (decode_q.llr_cfg) begin
       range_bad = apb_pwdata[UGR_LLR_CFG_PAIRS_LSB+:UGR_LLR_CFG_PAIRS_W] == '0;
+    end else if (decode_q.stripe_open) begin
+      range_bad = stripe_apb_open_refused;
     end
   end
 
@@ -519,6 +581,15 @@ module ugr_regs_apb
   assign stat_req_en = (apb_state_q == APB_DECODED) && access && !refused &&
       (decode_q.target == TARGET_STATS);
 
+  always_comb begin
+    stat_counter = STAT_COUNTER_W'(addr_q[STATS_COUNTER_LSB+:STATS_WINDOW_COUNTER_W]);
+    if (apb_pwrite) begin
+      stat_counter = '0;
+    end else if (decode_q.stat_parity) begin
+      stat_counter = STAT_COUNTER_W'(UGR_STAT_PARITY);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_verify_stat_valid <= 1'b0;
@@ -528,8 +599,13 @@ module ugr_regs_apb
       if (stat_req_en) begin
         regs_verify_stat_req <= '{
             clear: apb_pwrite,
-            die: addr_q[STATS_DIE_LSB+:DIE_W],
-            counter: apb_pwrite ? '0 : addr_q[STATS_COUNTER_LSB+:STAT_COUNTER_W]
+            die:
+            decode_q.stat_parity
+            ?
+            addr_q[STATS_PARITY_DIE_LSB+:DIE_W]
+            :
+            addr_q[STATS_DIE_LSB+:DIE_W],
+            counter: stat_counter
         };
       end
     end
@@ -553,6 +629,7 @@ module ugr_regs_apb
   assign apb_tables_llr_read = (apb_state_q == APB_TABLE_READ) && (decode_q.target == TARGET_LLR);
   assign apb_tables_retry_cfg_write = write_en && decode_q.retry_cfg;
   assign apb_tables_llr_cfg_write = write_en && decode_q.llr_cfg;
+  assign apb_tables_llr_prior_write = write_en && decode_q.llr_prior;
   assign apb_tables_row = addr_q[RETRY_ROW_LSB+:RETRY_ROW_W];
   assign apb_tables_bucket = addr_q[LLR_BUCKET_LSB+:BUCKET_W];
   assign apb_tables_half = addr_q[LLR_HALF_LSB];
@@ -565,8 +642,15 @@ module ugr_regs_apb
       apb_tables_ptype = addr_q[RETRY_CFG_PTYPE_LSB+:PTYPE_W];
     end else if (decode_q.llr_cfg) begin
       apb_tables_ptype = addr_q[LLR_CFG_PTYPE_LSB+:PTYPE_W];
+    end else if (decode_q.llr_prior) begin
+      apb_tables_ptype = addr_q[LLR_PRIOR_PTYPE_LSB+:PTYPE_W];
     end
   end
+
+  // stripe slots, decided by ugr_xor state in the access cycle
+  assign apb_stripe_open_write = write_en && decode_q.stripe_open;
+  assign apb_stripe_close_write = write_en && decode_q.stripe_close;
+  assign apb_stripe_slot = addr_q[STRIPE_SLOT_LSB+:STRIPE_W];
 
   // register writes
   assign apb_epoch_commit = write_en && decode_q.commit && apb_pwdata[UGR_COMMIT_REQUEST_LSB];
@@ -591,6 +675,7 @@ module ugr_regs_apb
       addr_q, UGR_REG_ERR_CANCEL_TIMEOUT
   );
   assign apb_events_err_write[ERR_XFER] = write_en && is_reg(addr_q, UGR_REG_ERR_XFER);
+  assign apb_events_err_write[ERR_STRIPE] = write_en && is_reg(addr_q, UGR_REG_ERR_STRIPE);
 
   // channel commands
   always_comb begin

@@ -1,55 +1,62 @@
 module ugr_regs_chk
   import ugr_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          top_init_done,
-    input logic             [APB_ADDR_W-1:0]             apb_paddr,
-    input logic                                          apb_psel,
-    input logic                                          apb_penable,
-    input logic                                          apb_pwrite,
-    input logic             [APB_DATA_W-1:0]             apb_pwdata,
-    input logic                                          apb_pready,
-    input logic                                          apb_pslverr,
-    input logic                                          regs_code_shadow_valid,
-    input code_shadow_req_t                              regs_code_shadow_req,
-    input logic                                          code_regs_shadow_ready,
-    input logic                                          seq_regs_retry_valid,
-    input slot_t                                         seq_regs_retry_slot,
-    input logic                                          llr_regs_table_valid,
-    input slot_t                                         llr_regs_table_slot,
-    input logic                                          intake_regs_admit_valid,
-    input slot_t                                         intake_regs_admit_slot,
-    input logic                                          out_regs_live_dec_valid,
-    input slot_t                                         out_regs_live_dec_slot,
-    input logic                                          wr_commit,
-    input logic                                          apb_tables_retry_write,
-    input logic                                          apb_tables_llr_write,
-    input logic                                          apb_tables_retry_cfg_write,
-    input logic                                          apb_tables_llr_cfg_write,
-    input logic                                          epoch_busy,
-    input logic                                          epoch_copying,
-    input logic                                          epoch_tables_copy_start,
-    input slot_t                                         epoch_tables_copy_slot,
-    input logic                                          tables_epoch_copy_done,
-    input slot_t                                         regs_code_compile_slot,
-    input logic                                          code_regs_compile_done,
-    input code_err_e                                     code_regs_compile_error,
-    input logic                                          epoch_error_pulse,
-    input logic             [   EPOCH_W-1:0]             epoch_drain_number,
-    input logic                                          regs_code_compile_valid,
-    input logic                                          epoch_waiting,
-    input logic                                          epoch_swap,
-    input epoch_t                                        epoch_active,
-    input logic                                          epoch_valid,
-    input slot_t                                         epoch_slot_draining,
-    input slot_t                                         epoch_slot_staging,
-    input logic             [ NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live,
-    input logic             [    LIVE_W-1:0]             epoch_drain_live,
-    input logic             [   EPOCH_W-1:0]             retired_number,
-    input logic                                          epoch_retired,
-    input logic                                          regs_track_clear,
-    input logic                                          regs_verify_stat_valid
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            top_init_done,
+    input logic               [APB_ADDR_W-1:0]             apb_paddr,
+    input logic                                            apb_psel,
+    input logic                                            apb_penable,
+    input logic                                            apb_pwrite,
+    input logic               [APB_DATA_W-1:0]             apb_pwdata,
+    input logic                                            apb_pready,
+    input logic                                            apb_pslverr,
+    input logic                                            regs_code_shadow_valid,
+    input code_shadow_req_t                                regs_code_shadow_req,
+    input logic                                            code_regs_shadow_ready,
+    input logic                                            seq_regs_retry_valid,
+    input slot_t                                           seq_regs_retry_slot,
+    input logic                                            llr_regs_table_valid,
+    input slot_t                                           llr_regs_table_slot,
+    input logic                                            intake_regs_admit_valid,
+    input slot_t                                           intake_regs_admit_slot,
+    input logic                                            out_regs_live_dec_valid,
+    input slot_t                                           out_regs_live_dec_slot,
+    input logic                                            wr_commit,
+    input logic                                            apb_tables_retry_write,
+    input logic                                            apb_tables_llr_write,
+    input logic                                            apb_tables_retry_cfg_write,
+    input logic                                            apb_tables_llr_cfg_write,
+    input logic                                            epoch_busy,
+    input logic                                            epoch_copying,
+    input logic                                            epoch_tables_copy_start,
+    input slot_t                                           epoch_tables_copy_slot,
+    input logic                                            tables_epoch_copy_done,
+    input slot_t                                           regs_code_compile_slot,
+    input logic                                            code_regs_compile_done,
+    input code_err_e                                       code_regs_compile_error,
+    input logic                                            epoch_error_pulse,
+    input logic               [   EPOCH_W-1:0]             epoch_drain_number,
+    input logic                                            regs_code_compile_valid,
+    input logic                                            epoch_waiting,
+    input logic                                            epoch_swap,
+    input epoch_t                                          epoch_active,
+    input logic                                            epoch_valid,
+    input slot_t                                           epoch_slot_draining,
+    input slot_t                                           epoch_slot_staging,
+    input logic               [ NUM_SLOTS-1:0][LIVE_W-1:0] epoch_live,
+    input logic               [    LIVE_W-1:0]             epoch_drain_live,
+    input logic               [   EPOCH_W-1:0]             retired_number,
+    input logic                                            epoch_retired,
+    input logic                                            regs_track_clear,
+    input logic                                            regs_verify_stat_valid,
+    input logic                                            apb_pwrite_ok,
+    input stripe_status_vec_t                              xor_slot_status,
+    input logic                                            regs_xor_open_valid,
+    input stripe_open_t                                    regs_xor_open,
+    input logic               [   STRIPES-1:0]             regs_xor_close,
+    input llr_row_t                                        regs_llr_table_row,
+    input logic               [   PRIOR_W-1:0]             regs_llr_prior
 );
 
   logic armed;
@@ -293,6 +300,28 @@ module ugr_regs_chk
   ugr_regs_stat_pulse :
   assert property (regs_verify_stat_valid |=> !regs_verify_stat_valid);
 
+  // stripe opens and closes
+  ugr_regs_stripe_open_by_write :
+  assert property (regs_xor_open_valid |-> apb_pwrite_ok);
+
+  ugr_regs_stripe_close_by_write :
+  assert property ((regs_xor_close != '0) |-> apb_pwrite_ok && !regs_xor_open_valid);
+
+  ugr_regs_stripe_open_free :
+  assert property (regs_xor_open_valid |->
+      (xor_slot_status[regs_xor_open.slot].state == STRIPE_FREE) &&
+      (xor_slot_status[regs_xor_open.slot].live == '0) && (regs_xor_open.expected != '0));
+
+  // llr row and prior change only as a read returns
+  ugr_regs_llr_row_held :
+  assert property (!$past(
+      llr_regs_table_valid, LLR_RD_LATENCY
+  ) |-> $stable(
+      regs_llr_table_row
+  ) && $stable(
+      regs_llr_prior
+  ));
+
   ugr_regs_error_keeps_epoch :
   assert property (epoch_error_pulse |-> epoch_copying && !epoch_swap &&
                    (model_error_q != CODE_ERR_NONE));
@@ -348,5 +377,12 @@ bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
     .retired_number            (retired_epoch_q),
     .epoch_retired             (retired_flag),
     .regs_track_clear          (regs_track_clear),
-    .regs_verify_stat_valid    (regs_verify_stat_valid)
+    .regs_verify_stat_valid    (regs_verify_stat_valid),
+    .apb_pwrite_ok             (apb_pready && apb_pwrite && !apb_pslverr),
+    .xor_slot_status           (xor_slot_status),
+    .regs_xor_open_valid       (regs_xor_open_valid),
+    .regs_xor_open             (regs_xor_open),
+    .regs_xor_close            (regs_xor_close),
+    .regs_llr_table_row        (regs_llr_table_row),
+    .regs_llr_prior            (regs_llr_prior)
 );

@@ -23,6 +23,7 @@ module ugr_regs_events
     input logic            [NUM_CHANS-1:0] seq_regs_flush_done,
     input logic            [NUM_CHANS-1:0] sbuf_regs_stale,
     input logic            [NUM_CHANS-1:0] sbuf_regs_malformed,
+    input logic                            seq_regs_stripe_error,
 
     // state
     output logic [       UGR_IRQ_W-1:0]                      events_irq_status,
@@ -34,10 +35,10 @@ module ugr_regs_events
 
   localparam int unsigned EVENT_COUNT_W = $clog2(NUM_CHANS + 1);
 
-  if (int'(ERR_XFER) + 1 != NUM_ERR_COUNTERS) begin : g_bad_err_count
+  if (int'(ERR_STRIPE) + 1 != NUM_ERR_COUNTERS) begin : g_bad_err_count
     $error(
         "err_counter_e names %0d counters, NUM_ERR_COUNTERS is %0d",
-        int'(ERR_XFER) + 1,
+        int'(ERR_STRIPE) + 1,
         NUM_ERR_COUNTERS
     );
   end
@@ -106,6 +107,7 @@ module ugr_regs_events
     irq_event[UGR_IRQ_CHAN_IDLE_LSB] = chan_idle_raise != '0;
     irq_event[UGR_IRQ_FLUSH_DONE_LSB] = seq_regs_flush_done != '0;
     irq_event[UGR_IRQ_STALE_PAGE_LSB] = sbuf_regs_stale != '0;
+    irq_event[UGR_IRQ_STRIPE_ERROR_LSB] = seq_regs_stripe_error;
   end
 
   assign irq_status_en = apb_events_irq_status_write || (irq_event != '0);
@@ -144,6 +146,7 @@ module ugr_regs_events
   assign err_events[ERR_SENSE_TIMEOUT] = EVENT_COUNT_W'(seq_regs_sense_timeout);
   assign err_events[ERR_CANCEL_TIMEOUT] = ones(seq_regs_cancel_timeout);
   assign err_events[ERR_XFER] = EVENT_COUNT_W'(out_regs_xfer_error);
+  assign err_events[ERR_STRIPE] = EVENT_COUNT_W'(seq_regs_stripe_error);
 
   for (genvar index = 0; index < NUM_ERR_COUNTERS; index++) begin : g_err
     logic                       count_en;

@@ -12,6 +12,7 @@ module ugr_regs_tables
     input  logic                   apb_tables_llr_read,
     input  logic                   apb_tables_retry_cfg_write,
     input  logic                   apb_tables_llr_cfg_write,
+    input  logic                   apb_tables_llr_prior_write,
     input  logic [    PTYPE_W-1:0] apb_tables_ptype,
     input  logic [RETRY_ROW_W-1:0] apb_tables_row,
     input  logic [   BUCKET_W-1:0] apb_tables_bucket,
@@ -21,9 +22,10 @@ module ugr_regs_tables
     output logic [ APB_DATA_W-1:0] tables_apb_rdata,
 
     // shadow settings per page type
-    output logic      [NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] tables_apb_retry_rows,
-    output est_cfg_t  [NUM_PTYPES-1:0]                    tables_apb_est_cfg,
-    output soft_cfg_t [NUM_PTYPES-1:0]                    tables_apb_soft_cfg,
+    output logic       [NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] tables_apb_retry_rows,
+    output est_cfg_t   [NUM_PTYPES-1:0]                    tables_apb_est_cfg,
+    output soft_cfg_t  [NUM_PTYPES-1:0]                    tables_apb_soft_cfg,
+    output prior_row_t [NUM_PTYPES-1:0]                    tables_apb_prior,
 
     // commit copy into the staging slot
     input  logic  epoch_tables_copy_start,
@@ -31,12 +33,13 @@ module ugr_regs_tables
     output logic  tables_epoch_copy_done,
 
     // slot reads
-    input  logic          seq_regs_retry_valid,
-    input  retry_rd_req_t seq_regs_retry_req,
-    output offsets_t      regs_seq_retry_offsets,
-    input  logic          llr_regs_table_valid,
-    input  llr_rd_req_t   llr_regs_table_req,
-    output llr_row_t      regs_llr_table_row,
+    input  logic                        seq_regs_retry_valid,
+    input  retry_rd_req_t               seq_regs_retry_req,
+    output offsets_t                    regs_seq_retry_offsets,
+    input  logic                        llr_regs_table_valid,
+    input  llr_rd_req_t                 llr_regs_table_req,
+    output llr_row_t                    regs_llr_table_row,
+    output logic          [PRIOR_W-1:0] regs_llr_prior,
 
     // slot settings
     output retry_rows_t   regs_seq_retry_rows,
@@ -124,6 +127,12 @@ module ugr_regs_tables
   logic        [      NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] shadow_rows_q;
   est_cfg_t    [      NUM_PTYPES-1:0]                    shadow_est_q;
   soft_cfg_t   [      NUM_PTYPES-1:0]                    shadow_soft_q;
+  prior_row_t  [      NUM_PTYPES-1:0]                    shadow_prior_q;
+
+  // parity priors of the slots
+  prior_row_t  [       NUM_SLOTS-1:0][   NUM_PTYPES-1:0] slot_prior_q;
+  logic        [         PRIOR_W-1:0]                    prior_pick;
+  logic        [         PRIOR_W-1:0]                    prior_s1_q;
 
   // slot read outputs
   logic                                                  retry_s1_valid_q;
@@ -327,9 +336,11 @@ module ugr_regs_tables
   for (genvar ptype = 0; ptype < NUM_PTYPES; ptype++) begin : g_shadow_cfg
     logic retry_cfg_en;
     logic llr_cfg_en;
+    logic llr_prior_en;
 
     assign retry_cfg_en = apb_tables_retry_cfg_write && (apb_tables_ptype == PTYPE_W'(ptype));
     assign llr_cfg_en   = apb_tables_llr_cfg_write && (apb_tables_ptype == PTYPE_W'(ptype));
+    assign llr_prior_en = apb_tables_llr_prior_write && (apb_tables_ptype == PTYPE_W'(ptype));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -355,11 +366,23 @@ module ugr_regs_tables
         };
       end
     end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_prior_q[ptype] <= '0;
+      end else if (llr_prior_en) begin
+        for (int prior = 0; prior < PRIORS; prior++) begin
+          shadow_prior_q[ptype][prior] <=
+              apb_tables_wdata[prior*UGR_LLR_PRIOR_A_STRIDE+UGR_LLR_PRIOR_A_LSB+:UGR_LLR_PRIOR_A_W];
+        end
+      end
+    end
   end
 
   assign tables_apb_retry_rows = shadow_rows_q;
   assign tables_apb_est_cfg = shadow_est_q;
   assign tables_apb_soft_cfg = shadow_soft_q;
+  assign tables_apb_prior = shadow_prior_q;
 
   // slot settings stay in flops
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
@@ -372,10 +395,12 @@ module ugr_regs_tables
         regs_seq_retry_rows[slot] <= '0;
         regs_track_est_cfg[slot]  <= '0;
         regs_seq_soft_cfg[slot]   <= {NUM_PTYPES{SOFT_CFG_RESET}};
+        slot_prior_q[slot]        <= '0;
       end else if (cfg_en) begin
         regs_seq_retry_rows[slot] <= shadow_rows_q;
         regs_track_est_cfg[slot]  <= shadow_est_q;
         regs_seq_soft_cfg[slot]   <= shadow_soft_q;
+        slot_prior_q[slot]        <= shadow_prior_q;
       end
     end
   end
@@ -406,6 +431,32 @@ module ugr_regs_tables
       regs_llr_table_row <= '0;
     end else if (llr_s1_valid_q) begin
       regs_llr_table_row <= llr_slot_rd_data;
+    end
+  end
+
+  // parity prior A[prior + 1], staged beside the table row
+  always_comb begin
+    prior_pick = '0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (llr_regs_table_req.slot == slot_t'(slot)) begin
+        prior_pick = slot_prior_q[slot][llr_regs_table_req.ptype][llr_regs_table_req.assist.prior];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_s1_q <= '0;
+    end else if (llr_regs_table_valid) begin
+      prior_s1_q <= prior_pick;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_llr_prior <= '0;
+    end else if (llr_s1_valid_q) begin
+      regs_llr_prior <= prior_s1_q;
     end
   end
 

@@ -33,6 +33,10 @@ module ugr_regs_code_tb
   timeout_t                                  regs_seq_sense_timeout;
   timeout_t                                  regs_seq_cancel_timeout;
   llr_row_t                                  regs_llr_table_row;
+  logic             [           PRIOR_W-1:0] regs_llr_prior;
+  logic                                      regs_xor_open_valid;
+  stripe_open_t                              regs_xor_open;
+  logic             [           STRIPES-1:0] regs_xor_close;
   logic             [       BIT_COUNT_W-1:0] regs_llr_erased_thresh;
   logic             [HIST_GROUP_SHIFT_W-1:0] regs_track_group_shift;
   est_cfg_vec_t                              regs_track_est_cfg;
@@ -111,6 +115,7 @@ module ugr_regs_code_tb
       .llr_regs_table_valid   (1'b0),
       .llr_regs_table_req     ('0),
       .regs_llr_table_row     (regs_llr_table_row),
+      .regs_llr_prior         (regs_llr_prior),
       .regs_llr_erased_thresh (regs_llr_erased_thresh),
       .regs_track_group_shift (regs_track_group_shift),
       .regs_track_est_cfg     (regs_track_est_cfg),
@@ -118,6 +123,11 @@ module ugr_regs_code_tb
       .track_regs_clear_busy  (1'b0),
       .regs_verify_stat_valid (regs_verify_stat_valid),
       .regs_verify_stat_req   (regs_verify_stat_req),
+      .xor_slot_status        ('0),
+      .regs_xor_open_valid    (regs_xor_open_valid),
+      .regs_xor_open          (regs_xor_open),
+      .regs_xor_close         (regs_xor_close),
+      .seq_regs_stripe_error  (1'b0),
       .verify_regs_stat_rdata ('0),
       .regs_out_data_base     (regs_out_data_base),
       .regs_out_meta_base     (regs_out_meta_base)

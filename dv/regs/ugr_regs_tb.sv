@@ -80,6 +80,12 @@ module ugr_regs_tb
   logic [STAT_W-1:0] verify_regs_stat_rdata = '0;
   logic [AXI_ADDR_W-1:0] regs_out_data_base;
   logic [AXI_ADDR_W-1:0] regs_out_meta_base;
+  logic [PRIOR_W-1:0] regs_llr_prior;
+  stripe_status_vec_t xor_slot_status;
+  logic regs_xor_open_valid;
+  stripe_open_t regs_xor_open;
+  logic [STRIPES-1:0] regs_xor_close;
+  logic seq_regs_stripe_error = 1'b0;
 
   logic [NUM_CHANS-1:0] chan_enabled = '0;
   logic [NUM_CHANS-1:0] chan_quiescing = '0;
@@ -255,6 +261,59 @@ module ugr_regs_tb
     verify_regs_stat_rdata = (cycle_count == stat_due) ? stat_value : $urandom();
   end
 
+  // Behavioural ugr_xor: the slot state that STRIPE_STATUS shows, changed by the open and close
+  // pulses at the edge that ends their cycle. Each pulse must fall in the access cycle of an
+  // accepted write to its register.
+  stripe_status_t xor_model[STRIPES];
+  int unsigned xor_opens = 0;
+  int unsigned xor_close_pulses = 0;
+  stripe_open_t xor_last_open;
+  logic [STRIPES-1:0] xor_last_close;
+
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_xor_status
+    assign xor_slot_status[slot] = xor_model[slot];
+  end
+
+  task automatic xor_reset();
+    foreach (xor_model[slot]) xor_model[slot] = '0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && regs_xor_open_valid) begin
+      automatic int slot = int'(regs_xor_open.slot);
+      check(
+          apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
+                apb_paddr == 16'h00A0 + 16'(4 * slot),
+          "stripe open outside the access cycle of its STRIPE_OPEN write");
+      check(xor_model[slot].state == STRIPE_FREE && xor_model[slot].live == '0, $sformatf(
+            "stripe slot %0d opened while not free or with live jobs", slot));
+      xor_opens++;
+      xor_last_open = regs_xor_open;
+      xor_model[slot].state = STRIPE_OPEN;
+      xor_model[slot].generation = xor_model[slot].generation + 1'b1;
+      xor_model[slot].expected = regs_xor_open.expected;
+      xor_model[slot].accumulated = '0;
+      xor_model[slot].failed = '0;
+      xor_model[slot].target = 1'b0;
+    end
+    if (rst_n && regs_xor_close != '0) begin
+      check(
+          apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
+                apb_paddr == 16'h00C0 && !regs_xor_open_valid,
+          "stripe close outside the access cycle of its STRIPE_CLOSE write");
+      xor_close_pulses++;
+      xor_last_close = regs_xor_close;
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        if (regs_xor_close[slot]) xor_model[slot].state = STRIPE_FREE;
+      end
+    end
+  end
+
+  function automatic logic [15:0] stat_addr(input int die, input int counter);
+    if (counter == 16) return 16'h2200 + 16'(die * 4);
+    return 16'h2000 + 16'(die * 'h40 + counter * 4);
+  endfunction
+
   // apb manager
   int unsigned last_waits;
 
@@ -327,12 +386,14 @@ module ugr_regs_tb
   logic [LLR_W-1:0] llr_model[NUM_PTYPES][NUM_BUCKETS][NUM_REGIONS];
   logic [31:0] retry_cfg_model[NUM_PTYPES];
   logic [31:0] llr_cfg_model[NUM_PTYPES];
+  logic [31:0] prior_model[NUM_PTYPES];
 
   typedef struct {
     logic [31:0] retry[NUM_PTYPES][RETRY_ROWS_MAX];
     logic [LLR_W-1:0] llr[NUM_PTYPES][NUM_BUCKETS][NUM_REGIONS];
     logic [31:0] retry_cfg[NUM_PTYPES];
     logic [31:0] llr_cfg[NUM_PTYPES];
+    logic [31:0] prior[NUM_PTYPES];
   } snapshot_t;
 
   snapshot_t slot_model[NUM_SLOTS];
@@ -360,6 +421,7 @@ module ugr_regs_tb
     foreach (llr_model[ptype, bucket, region]) llr_model[ptype][bucket][region] = '0;
     foreach (retry_cfg_model[ptype]) retry_cfg_model[ptype] = '0;
     foreach (llr_cfg_model[ptype]) llr_cfg_model[ptype] = 32'h1;
+    foreach (prior_model[ptype]) prior_model[ptype] = '0;
   endtask
 
   task automatic write_retry(input int ptype, input int row, input logic [31:0] value);
@@ -395,7 +457,14 @@ module ugr_regs_tb
       write_ok(UGR_WIN_LLR_CFG + 16'(4 * ptype), llr_cfg);
       retry_cfg_model[ptype] = retry_cfg;
       llr_cfg_model[ptype]   = llr_cfg;
+      write_prior(ptype, $urandom());
     end
+  endtask
+
+  // LLR_PRIOR keeps A[1] to A[4] in bits [15:0]
+  task automatic write_prior(input int ptype, input logic [31:0] value);
+    write_ok(16'h1510 + 16'(4 * ptype), value);
+    prior_model[ptype] = value & 32'hFFFF;
   endtask
 
   task automatic check_shadow();
@@ -410,6 +479,8 @@ module ugr_regs_tb
       end
       read_expect(UGR_WIN_RETRY_CFG + 16'(4 * ptype), retry_cfg_model[ptype]);
       read_expect(UGR_WIN_LLR_CFG + 16'(4 * ptype), llr_cfg_model[ptype]);
+      read_expect(16'h1510 + 16'(4 * ptype), prior_model[ptype]);
+      check(last_waits == 0, "LLR_PRIOR read with wait states");
     end
   endtask
 
@@ -419,11 +490,18 @@ module ugr_regs_tb
     snap.llr = llr_model;
     snap.retry_cfg = retry_cfg_model;
     snap.llr_cfg = llr_cfg_model;
+    snap.prior = prior_model;
     return snap;
   endfunction
 
   // slot contents through the ugr_seq and ugr_llr read ports
+  logic [PRIOR_W-1:0] prior_held;
+  llr_row_t row_held;
+
   task automatic check_slot(input int slot);
+    @(negedge clk);
+    prior_held = regs_llr_prior;
+    row_held   = regs_llr_table_row;
     for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
       check(regs_seq_retry_rows[slot][ptype] == slot_model[slot].retry_cfg[ptype][5:0], $sformatf(
             "slot %0d ptype %0d row count", slot, ptype));
@@ -454,14 +532,23 @@ module ugr_regs_tb
       end
       for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
         llr_row_t expected;
+        int prior = bucket % PRIORS;
+        logic [3:0] prior_expected = slot_model[slot].prior[ptype][4*prior+:4];
         for (int region = 0; region < NUM_REGIONS; region++) begin
           expected[region] = slot_model[slot].llr[ptype][bucket][region];
         end
         @(negedge clk);
         llr_regs_table_valid = 1'b1;
-        llr_regs_table_req   = '{slot: slot_t'(slot), ptype: 2'(ptype), bucket: 3'(bucket)};
+        llr_regs_table_req = '{
+            slot: slot_t'(slot),
+            ptype: 2'(ptype),
+            bucket: 3'(bucket),
+            assist: '{valid: 1'($urandom), slot: 2'($urandom), prior: 2'(prior)}
+        };
         @(negedge clk);
         llr_regs_table_valid = 1'b0;
+        check(regs_llr_prior == prior_held && regs_llr_table_row == row_held,
+              "llr row or prior changed before the read latency");
         @(negedge clk);
         check(regs_llr_table_row == expected, $sformatf(
               "slot %0d llr %0d/%0d = %h, expected %h",
@@ -471,6 +558,16 @@ module ugr_regs_tb
               regs_llr_table_row,
               expected
               ));
+        check(regs_llr_prior == prior_expected, $sformatf(
+              "slot %0d prior A[%0d] of ptype %0d = %0d, expected %0d",
+              slot,
+              prior + 1,
+              ptype,
+              regs_llr_prior,
+              prior_expected
+              ));
+        prior_held = regs_llr_prior;
+        row_held   = regs_llr_table_row;
       end
     end
   endtask
@@ -622,6 +719,130 @@ module ugr_regs_tb
     slot_model[new_slot] = pending_snapshot;
   endtask
 
+  // STRIPE_STATUS as the interface chapter places its fields
+  function automatic logic [31:0] stripe_word(input stripe_status_t status);
+    logic [31:0] word = '0;
+    word[1:0]   = status.state;
+    word[2]     = status.target;
+    word[7:4]   = status.generation;
+    word[12:8]  = status.expected;
+    word[17:13] = status.accumulated;
+    word[22:18] = status.failed;
+    word[29:23] = status.live;
+    return word;
+  endfunction
+
+  task automatic stripe_open_refused(input int slot, input logic [31:0] value, input string why);
+    int unsigned opens_before = xor_opens;
+    write_refused(16'h00A0 + 16'(4 * slot), value);
+    check(xor_opens == opens_before, $sformatf("refused STRIPE_OPEN (%s) opened the slot", why));
+  endtask
+
+  task automatic check_stripe_reads(input int slot);
+    read_expect(16'h00A0 + 16'(4 * slot), {28'h0, xor_model[slot].generation});
+    check(last_waits == 0, "STRIPE_OPEN read with wait states");
+    read_expect(16'h00B0 + 16'(4 * slot), stripe_word(xor_model[slot]));
+    check(last_waits == 0, "STRIPE_STATUS read with wait states");
+  endtask
+
+  task automatic test_stripes();
+    int unsigned expected_gen[STRIPES];
+    int unsigned count[STRIPES];
+    logic [31:0] status;
+    logic [31:0] rdata;
+
+    // reset values
+    for (int slot = 0; slot < STRIPES; slot++) begin
+      read_expect(16'h00A0 + 16'(4 * slot), 32'h0);
+      read_expect(16'h00B0 + 16'(4 * slot), 32'h0);
+      expected_gen[slot] = 0;
+    end
+    read_expect(16'h00C0, 32'h0);
+
+    // every slot opens with its own N, the bits above [4:0] ignored
+    for (int slot = 0; slot < STRIPES; slot++) begin
+      int unsigned opens_before = xor_opens;
+      count[slot] = (slot == 3) ? 31 : $urandom_range(1, 30);
+      write_ok(16'h00A0 + 16'(4 * slot), {27'($urandom), 5'(count[slot])});
+      check(last_waits == 0, "STRIPE_OPEN write with wait states");
+      check(xor_opens == opens_before + 1, "STRIPE_OPEN write did not open once");
+      check(xor_last_open.slot == 2'(slot) && 32'(xor_last_open.expected) == count[slot], $sformatf(
+            "open of slot %0d sent slot %0d N %0d", slot, xor_last_open.slot, xor_last_open.expected
+            ));
+      expected_gen[slot]++;
+      read_expect(16'h00A0 + 16'(4 * slot), 32'(expected_gen[slot]));
+      read_expect(16'h00B0 + 16'(4 * slot), 32'(count[slot] << 8 | expected_gen[slot] << 4 | 1));
+    end
+
+    // refusals: open, ready or broken slots, live jobs on a free slot, N = 0
+    stripe_open_refused(1, 32'd4, "slot open");
+    write_ok(16'h00C0, 32'b0101);
+    check(xor_last_close == 4'b0101, "STRIPE_CLOSE mask");
+    read_expect(16'h00B0, 32'(count[0] << 8 | expected_gen[0] << 4));
+    read_expect(16'h00B0 + 16'd8, 32'(count[2] << 8 | expected_gen[2] << 4));
+    read_expect(16'h00B0 + 16'd4, 32'(count[1] << 8 | expected_gen[1] << 4 | 1));
+    stripe_open_refused(0, 32'd0, "N = 0");
+    stripe_open_refused(0, 32'hFFFF_FFE0, "N = 0 with upper bits set");
+    @(negedge clk);
+    xor_model[0].live = 7'd1;
+    stripe_open_refused(0, 32'd2, "live count 1");
+    @(negedge clk);
+    xor_model[0].live = 7'd64;
+    stripe_open_refused(0, 32'd2, "live count 64");
+    @(negedge clk);
+    xor_model[0].live  = '0;
+    xor_model[2].state = STRIPE_READY;
+    stripe_open_refused(2, 32'd2, "slot ready");
+    @(negedge clk);
+    xor_model[2].state = STRIPE_BROKEN;
+    stripe_open_refused(2, 32'd2, "slot broken");
+    read_expect(16'h00B0 + 16'd8, 32'(count[2] << 8 | expected_gen[2] << 4 | 3));
+    write_ok(16'h00C0, 32'b0100);
+    write_refused(16'h00B0, 32'h1);
+    write_refused(16'h00BC, 32'h0);
+
+    // reopen after the close, then a close of every slot at once
+    write_ok(16'h00A0, 32'd9);
+    expected_gen[0]++;
+    read_expect(16'h00A0, 32'(expected_gen[0]));
+    read_expect(16'h00B0, 32'(9 << 8 | expected_gen[0] << 4 | 1));
+    write_ok(16'h00C0, 32'hFFFF_FFFF);
+    check(xor_last_close == 4'b1111, "STRIPE_CLOSE of every slot");
+    write_ok(16'h00C0, 32'h0);
+    check(xor_last_close == 4'b1111, "STRIPE_CLOSE of no slot sent a pulse");
+
+    // the generation wraps after 16 openings
+    for (int round = 0; round < 16; round++) begin
+      write_ok(16'h00A0 + 16'd12, 32'd1);
+      expected_gen[3] = (expected_gen[3] + 1) % 16;
+      read_expect(16'h00A0 + 16'd12, 32'(expected_gen[3]));
+      write_ok(16'h00C0, 32'b1000);
+    end
+
+    // every field of STRIPE_STATUS in its place
+    for (int round = 0; round < 24; round++) begin
+      int slot = $urandom_range(0, STRIPES - 1);
+      logic [63:0] random_status = {$urandom(), $urandom()};
+      @(negedge clk);
+      xor_model[slot] = random_status[$bits(stripe_status_t)-1:0];
+      check_stripe_reads(slot);
+    end
+    @(negedge clk);
+    xor_reset();
+
+    // STRIPE_OPEN is no shadow and is taken while a commit copies
+    pending_snapshot = take_snapshot();
+    compile_cycles   = 400;
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    write_ok(16'h00A0 + 16'd4, 32'd3);
+    check(xor_model[1].state == STRIPE_OPEN, "STRIPE_OPEN refused during a commit copy");
+    wait_commit(status);
+    read(UGR_REG_EPOCH, rdata);
+    slot_model[int'(rdata[17:16])] = pending_snapshot;
+    compile_cycles = 150;
+    write_ok(16'h00C0, 32'b0010);
+  endtask
+
   initial begin
     logic [31:0] rdata;
     logic [31:0] status;
@@ -630,6 +851,7 @@ module ugr_regs_tb
     int slots_seen[NUM_SLOTS];
 
     reset_model();
+    xor_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -678,7 +900,7 @@ module ugr_regs_tb
           32'hFFFF,
           32'hFFFF,
           32'hF,
-          32'h1FF
+          32'h3FF
       };
       logic [31:0] values[9];
       foreach (addrs[index]) begin
@@ -700,27 +922,34 @@ module ugr_regs_tb
     begin
       automatic
       logic [15:0]
-      unmapped[10] = '{
+      unmapped[13] = '{
           16'h0008,
           16'h0024,
-          16'h0098,
+          16'h009C,
+          16'h00C4,
+          16'h00D0,
           16'h1210,
-          16'h1510,
+          16'h1520,
           16'h1610,
-          16'h2200,
+          16'h2220,
+          16'h2400,
           16'h8000 + 16'd20 * 16'h400,
           16'h8000 + 16'd149 * 4,
           16'hFFFC
       };
       automatic
       logic [15:0]
-      read_only[6] = '{
+      read_only[10] = '{
           UGR_REG_ID,
           UGR_REG_STATUS,
           UGR_REG_COMMIT_STATUS,
           UGR_REG_EPOCH,
           UGR_REG_DRAIN,
-          UGR_REG_CHAN_STATUS
+          UGR_REG_CHAN_STATUS,
+          16'h00B0,
+          16'h00B4,
+          16'h00B8,
+          16'h00BC
       };
       foreach (unmapped[index]) begin
         read_refused(unmapped[index]);
@@ -776,6 +1005,9 @@ module ugr_regs_tb
     write_refused(llr_addr(2, 3, 1), 32'h0101_0101);
     write_refused(UGR_WIN_RETRY_CFG + 16'd8, 32'd3);
     write_refused(UGR_WIN_LLR_CFG, 32'd2);
+    write_refused(16'h1510 + 16'd8, 32'h4321);
+    read_expect(16'h1510 + 16'd8, prior_model[2]);
+    check(last_waits == 0, "LLR_PRIOR read held in a copy");
     write_refused(UGR_REG_COMMIT, 32'h1);
     write_refused(UGR_REG_CODE_DIM, 32'd17);
     write_refused(16'h8000, 32'h1FF);
@@ -980,6 +1212,34 @@ module ugr_regs_tb
       read_expect(UGR_REG_IRQ_STATUS, 32'hC0);
     end
 
+    // ERR_STRIPE and STRIPE_ERROR count every completion command with stripe_error
+    write_ok(UGR_REG_IRQ_STATUS, 32'h3FF);
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h0);
+    write_ok(16'h0098, 32'h0);
+    read_expect(16'h0098, 32'h0);
+    @(negedge clk);
+    seq_regs_stripe_error = 1'b1;
+    cycles(2);
+    seq_regs_stripe_error = 1'b0;
+    cycles(3);
+    seq_regs_stripe_error = 1'b1;
+    @(negedge clk);
+    seq_regs_stripe_error = 1'b0;
+    read_expect(16'h0098, 32'd3);
+    read_expect(UGR_REG_IRQ_STATUS, 32'h200);
+    check(!irq, "irq with STRIPE_ERROR disabled");
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h200);
+    check(irq, "irq with STRIPE_ERROR enabled");
+    write_ok(UGR_REG_IRQ_STATUS, 32'h200);
+    check(!irq, "irq after the STRIPE_ERROR clear");
+    read_expect(16'h0098, 32'd3);
+    write_ok(16'h0098, 32'h5);
+    read_expect(16'h0098, 32'h0);
+    write_ok(UGR_REG_IRQ_ENABLE, 32'h0);
+
+    // stripe slots
+    test_stripes();
+
     // history clear: one pulse per write of bit 8, bit 9 follows the walk
     begin
       automatic int unsigned clears_before = track_clears;
@@ -996,30 +1256,34 @@ module ugr_regs_tb
       read_expect(UGR_REG_HIST_CFG, 32'h0000_0003);
     end
 
-    // statistics window: reads wait for the counter, a write clears the die
+    // Statistics: reads wait for the counter, a write clears the die. Counters 0 to 15 sit at
+    // 0x2000 + die x 0x40 + counter x 4 and counter 16 (PARITY) at 0x2200 + die x 4.
     begin
-      logic [15:0] stat_addr;
       foreach (stat_model[die, counter]) stat_model[die][counter] = $urandom();
       for (int die = 0; die < NUM_DIES; die++) begin
-        for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
-          stat_addr = UGR_WIN_STATS + 16'(die * UGR_WIN_STATS_DIE_STRIDE +
-                                          counter * UGR_WIN_STATS_COUNTER_STRIDE);
-          read_expect(stat_addr, stat_model[die][counter]);
+        for (int counter = 0; counter < 17; counter++) begin
+          read_expect(stat_addr(die, counter), stat_model[die][counter]);
           check(last_waits > STAT_RD_LATENCY, $sformatf("statistics read in %0d waits", last_waits
                 ));
         end
       end
-      write_ok(UGR_WIN_STATS + 16'(3 * UGR_WIN_STATS_DIE_STRIDE + 5 * 4), 32'h1234);
+      write_ok(stat_addr(3, 5), 32'h1234);
       check(last_waits == 0, "statistics clear with wait states");
       cycles(2);
       check(stat_clears == 1, "statistics write did not clear once");
-      for (int counter = 0; counter < STAT_COUNTERS; counter++) begin
-        read_expect(UGR_WIN_STATS + 16'(3 * UGR_WIN_STATS_DIE_STRIDE + counter * 4), 32'h0);
-        read_expect(UGR_WIN_STATS + 16'(4 * UGR_WIN_STATS_DIE_STRIDE + counter * 4),
-                    stat_model[4][counter]);
+      for (int counter = 0; counter < 17; counter++) begin
+        read_expect(stat_addr(3, counter), 32'h0);
+        read_expect(stat_addr(4, counter), stat_model[4][counter]);
       end
-      check(stat_reads == NUM_DIES * STAT_COUNTERS + 2 * STAT_COUNTERS,
-            "statistics reads forwarded once each");
+      write_ok(stat_addr(5, 16), 32'hFFFF_FFFF);
+      check(last_waits == 0, "PARITY counter clear with wait states");
+      cycles(2);
+      check(stat_clears == 2, "PARITY counter write did not clear once");
+      for (int counter = 0; counter < 17; counter++) begin
+        read_expect(stat_addr(5, counter), 32'h0);
+        read_expect(stat_addr(6, counter), stat_model[6][counter]);
+      end
+      check(stat_reads == NUM_DIES * 17 + 4 * 17, "statistics reads forwarded once each");
     end
 
     // An admission in the swap cycle makes the newly draining epoch live. RETIRED and DRAIN
@@ -1091,6 +1355,7 @@ module ugr_regs_tb
     @(negedge clk);
     rst_n = 1'b0;
     reset_model();
+    xor_reset();
     cycles(3);
     rst_n = 1'b1;
     epoch_seen = 0;
