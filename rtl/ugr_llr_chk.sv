@@ -14,7 +14,10 @@ module ugr_llr_chk
     input logic                        sbuf_llr_soft_rsp_valid,
     input logic [COL_W+TAG_W+LINE_W:0] sbuf_llr_soft_rsp_fields,
     input logic                        llr_ms_col_valid,
-    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields
+    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields,
+    input logic [           COL_W-1:0] sbuf_llr_soft_rsp_col,
+    input logic                        llr_xor_rd_valid,
+    input logic [           COL_W-1:0] llr_xor_rd_col
 );
 
   logic armed;
@@ -30,6 +33,7 @@ module ugr_llr_chk
   default disable iff (!armed);
 
   localparam int unsigned COUNT_LATENCY = 5;
+  localparam int unsigned SOFT_LATENCY = 1 + XOR_RD_LATENCY;
 
   ugr_llr_pair_passed :
   assert property (sbuf_llr_rd_valid |=> llr_bf_pair_valid && llr_bf_pair == $past(
@@ -48,14 +52,20 @@ module ugr_llr_chk
       llr_bf_pair_valid && llr_bf_pair.last, COUNT_LATENCY
   ));
 
-  // soft columns leave one cycle after they arrive, in order
+  // soft columns leave after the accumulator read, in order
   ugr_llr_col_passed :
-  assert property (sbuf_llr_soft_rsp_valid |=> llr_ms_col_valid && llr_ms_col_fields == $past(
-      sbuf_llr_soft_rsp_fields
+  assert property (sbuf_llr_soft_rsp_valid |-> ##SOFT_LATENCY llr_ms_col_valid &&
+      llr_ms_col_fields == $past(
+      sbuf_llr_soft_rsp_fields, SOFT_LATENCY
   ));
 
   ugr_llr_col_only_passed :
-  assert property (llr_ms_col_valid |-> $past(sbuf_llr_soft_rsp_valid));
+  assert property (llr_ms_col_valid |-> $past(sbuf_llr_soft_rsp_valid, SOFT_LATENCY));
+
+  // accumulator reads only for arriving soft columns, at their column
+  ugr_llr_xor_rd_with_col :
+  assert property (llr_xor_rd_valid |-> sbuf_llr_soft_rsp_valid &&
+      (llr_xor_rd_col == sbuf_llr_soft_rsp_col));
 
   ugr_llr_table_forwarded :
   assert property (llr_regs_table_valid == ms_llr_table_valid);
@@ -77,5 +87,8 @@ bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
       sbuf_llr_soft_rsp.tag, sbuf_llr_soft_rsp.col, sbuf_llr_soft_rsp.last, sbuf_llr_soft_rsp.hard
     }),
     .llr_ms_col_valid(llr_ms_col_valid),
-    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard})
+    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard}),
+    .sbuf_llr_soft_rsp_col(sbuf_llr_soft_rsp.col),
+    .llr_xor_rd_valid(llr_xor_rd_valid),
+    .llr_xor_rd_col(llr_xor_rd.col)
 );

@@ -97,8 +97,12 @@ module tb_sbuf;
   logic regs_table_valid;
   llr_rd_req_t regs_table_req;
   llr_row_t regs_table_row = '0;
+  logic [PRIOR_W-1:0] regs_prior = '0;
   logic col_valid;
   soft_col_t col_out;
+  logic xor_rd_valid;
+  xor_rd_req_t xor_rd;
+  line_t xor_rd_data = '0;
 
   // testbench state
   logic rd_accepted;
@@ -136,6 +140,13 @@ module tb_sbuf;
   llr_row_t llr_table[NUM_SLOTS][NUM_PTYPES][NUM_BUCKETS];
   logic table_rd_valid_d1 = 1'b0;
   llr_rd_req_t table_rd_req_d1 = '0;
+  logic [PRIOR_W-1:0] prior_table[NUM_SLOTS][NUM_PTYPES][PRIORS];
+  line_t accumulator[STRIPES][COLS];
+  line_t xor_due_data[$];
+  longint xor_due_cycle[$];
+  int xor_reads = 0;
+  int assisted_cols = 0;
+  int saturated_lanes = 0;
   soft_expect_t soft_expect[$];
   soft_expect_t col_expect[$];
   longint last_col_cycle = 0;
@@ -205,10 +216,14 @@ module tb_sbuf;
       .llr_regs_table_valid   (regs_table_valid),
       .llr_regs_table_req     (regs_table_req),
       .regs_llr_table_row     (regs_table_row),
+      .regs_llr_prior         (regs_prior),
       .sbuf_llr_soft_rsp_valid(soft_rsp_valid),
       .sbuf_llr_soft_rsp      (soft_rsp),
       .llr_ms_col_valid       (col_valid),
-      .llr_ms_col             (col_out)
+      .llr_ms_col             (col_out),
+      .llr_xor_rd_valid       (xor_rd_valid),
+      .llr_xor_rd             (xor_rd),
+      .xor_llr_rd_data        (xor_rd_data)
   );
 
   // llr table of ugr_regs: the row follows the request by LLR_RD_LATENCY cycles and is held
@@ -217,8 +232,36 @@ module tb_sbuf;
     table_rd_req_d1   <= regs_table_req;
     if (table_rd_valid_d1) begin
       regs_table_row <= llr_table[table_rd_req_d1.slot][table_rd_req_d1.ptype][table_rd_req_d1.bucket];
+      regs_prior <= prior_table[table_rd_req_d1.slot][table_rd_req_d1.ptype][table_rd_req_d1.assist.prior];
     end
   end
+
+  // Stripe accumulator of ugr_xor: a column read returns exactly XOR_RD_LATENCY cycles later, and
+  // every other cycle carries random data.
+  always @(posedge clk) begin
+    if (xor_rd_valid && rst_n && in_reset_seen) begin
+      xor_due_data.push_back(accumulator[xor_rd.slot][xor_rd.col]);
+      xor_due_cycle.push_back(cycle + longint'(XOR_RD_LATENCY));
+      xor_reads++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (xor_due_cycle.size() != 0 && xor_due_cycle[0] == cycle) begin
+      xor_rd_data = xor_due_data.pop_front();
+      void'(xor_due_cycle.pop_front());
+    end else begin
+      xor_rd_data = {8{$urandom()}};
+    end
+  end
+
+  // llr of a parity-assisted lane: +A for an accumulator 0, -A for a 1, within -16 to 15
+  function automatic llr_t assisted_llr(llr_t llr, logic parity_bit, logic [PRIOR_W-1:0] prior);
+    int sum = int'(llr) + (parity_bit ? -int'(prior) : int'(prior));
+    if (sum > 15) return llr_t'(15);
+    if (sum < -16) return llr_t'(-16);
+    return llr_t'(sum);
+  endfunction
 
   // sense data, independent of the design
   function automatic logic [63:0] mix64(logic [63:0] value);
@@ -396,6 +439,17 @@ module tb_sbuf;
           fail($sformatf(
                "soft response d word of slot %0d column %0d", expect_entry.slot, expect_entry.col));
         end
+        if (xor_rd_valid != expect_entry.table_req.assist.valid || (xor_rd_valid &&
+            (xor_rd.slot != expect_entry.table_req.assist.slot || xor_rd.col != soft_rsp.col))) begin
+          fail($sformatf(
+               "accumulator read valid %0d slot %0d column %0d for column %0d of an assist %p",
+               xor_rd_valid,
+               xor_rd.slot,
+               xor_rd.col,
+               soft_rsp.col,
+               expect_entry.table_req.assist
+               ));
+        end
       end
     end
     if (col_valid && in_reset_seen) begin
@@ -412,8 +466,20 @@ module tb_sbuf;
           automatic
           llr_t
           llr_expected = llr_table[table_entry.slot][table_entry.ptype][table_entry.bucket][4*h+d];
+          if (table_entry.assist.valid) begin
+            automatic
+            logic [PRIOR_W-1:0]
+            prior = prior_table[table_entry.slot][table_entry.ptype][table_entry.assist.prior];
+            automatic llr_t plain = llr_expected;
+            llr_expected = assisted_llr(
+                plain, accumulator[table_entry.assist.slot][expect_entry.col][lane], prior);
+            if (int'(plain) + int'(prior) > 15 || int'(plain) - int'(prior) < -16) begin
+              saturated_lanes++;
+            end
+          end
           if (col_out.llr[lane] != llr_expected) wrong_lanes++;
         end
+        if (table_entry.assist.valid) assisted_cols++;
         if (col_out.tag != TAG_W'(expect_entry.tag) || col_out.col != COL_W'(expect_entry.col) ||
             col_out.last != (expect_entry.col == COLS - 1) ||
             col_out.hard != model_plane[expect_entry.tag][expect_entry.col] || wrong_lanes != 0) begin
@@ -1137,12 +1203,14 @@ module tb_sbuf;
     cycles = last_col_cycle - start + 1;
   endtask
 
+  // half the loads are parity-assisted
   function automatic llr_rd_req_t random_table();
     return
     '{
         slot: slot_t'($urandom_range(NUM_SLOTS - 1)),
         ptype: PTYPE_W'($urandom),
-        bucket: BUCKET_W'($urandom)
+        bucket: BUCKET_W'($urandom),
+        assist: '{valid: 1'($urandom), slot: STRIPE_W'($urandom), prior: PRIOR_SEL_W'($urandom)}
     }
     ;
   endfunction
@@ -1384,6 +1452,14 @@ module tb_sbuf;
         llr_table[slot][ptype][bucket][region] = llr_t'($urandom);
       end
     end
+    foreach (prior_table[slot, ptype, prior]) begin
+      prior_table[slot][ptype][prior] = PRIOR_W'($urandom);
+    end
+    prior_table[0][0][3] = 4'd15;
+    prior_table[1][1][0] = 4'd0;
+    foreach (accumulator[stripe, col]) begin
+      accumulator[stripe][col] = {8{$urandom()}};
+    end
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       walked[tag] = 1'b0;
       read_ended[tag] = 1'b0;
@@ -1443,6 +1519,10 @@ module tb_sbuf;
     $display(
         "soft load of %0d columns, first request to last llr column: %0d cycles alone, %0d cycles at most beside hard plane reads",
         COLS, load_alone, load_shared);
+    $display("parity-assisted llr columns: %0d, accumulator reads %0d, lanes at a limit %0d",
+             assisted_cols, xor_reads, saturated_lanes);
+    check(assisted_cols > 0 && saturated_lanes > 0, "no parity-assisted column was checked");
+    check(xor_reads == assisted_cols, "accumulator reads differ from the assisted columns");
     check(merge_stalls == 0, "tready went low while four channels merged strobes");
     check(merge_beats > 0, "no strobe beats were counted");
     check(rated_stalls == 0, "tready went low at rated load");
