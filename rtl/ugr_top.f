@@ -3,6 +3,7 @@ rtl/ugr_seq_pkg.sv
 rtl/ugr_line_pkg.sv
 rtl/ugr_bf_pkg.sv
 rtl/ugr_ms_pkg.sv
+rtl/ugr_xor_pkg.sv
 rtl/ugr_ram_pkg.sv
 rtl/ugr_ram_sp.sv
 rtl/ugr_ram_sp_macro.sv
@@ -66,5 +67,6 @@ rtl/ugr_verify_syndrome.sv
 rtl/ugr_verify_stats.sv
 rtl/ugr_verify.sv
 rtl/ugr_out.sv
+rtl/ugr_xor_rebuild.sv
 rtl/ugr_xor.sv
 rtl/ugr_top.sv

@@ -695,7 +695,7 @@ module ugr_top
       .xor_verify_dec          (xor_verify_dec),
       .verify_xor_dec_ready    (verify_xor_dec_ready),
       .llr_xor_rd_valid        (llr_xor_rd_valid),
-      .llr_xor_rd              (llr_xor_rd),
+      .llr_xor_rd_req          (llr_xor_rd),
       .xor_llr_rd_data         (xor_llr_rd_data)
   );
 
