@@ -48,7 +48,8 @@ DRAIN           one drain stream            its last pair is taken by ugr_verify
 ==============  ==========================  ================================================
 
 A request is accepted when the load engine is idle and a buffer is free, into the lowest free buffer.
-A result without a drain (erased, aborted or not converged) frees the buffer when it is taken.
+A result without a drain frees the buffer when it is taken. That is a result that is erased or
+aborted, or one that did not converge and whose request has ``drain_always`` clear.
 
 Load engine
 -----------
@@ -134,6 +135,14 @@ payload while ``verify_bf_dec_ready`` is low. A decoded codeword uses the stream
 clean codeword the first idle stream. The drain starts only after the result of that codeword has
 been taken, so ugr_seq always sees the result before the first pair.
 
+A request with ``drain_always`` set (the final decode of a stripe member) is drained whether or not
+it converged, unless it is erased or aborted. A decode that ends at the iteration limit then drains
+the hard decisions of its last pass, that is y XOR the difference memory as the engine left it. The
+``stripe`` field of the request (``pair_stripe_t``) is kept with the buffer and placed in every
+``dec_pair_t`` of its drain, and it is zero for a request without one. ugr_bf_drain registers it
+when its stream starts and overrides the zero that ``ugr_drain`` gives, so the shared drain stream
+and its FIFO are unchanged.
+
 Results leave one at a time from the buffers in the RESULT state, in rotating order. A decode engine
 hands its outcome to its buffer and is idle again at once, so a stalled result or drain never holds
 up an engine, and a codeword at the iteration limit holds up only its own engine.
@@ -172,15 +181,16 @@ Verification
 
 The checker ``ugr_bf_chk`` is bound into every instance. It checks the valid/ready rules of every
 port, that each accepted request gets one result before its tag is used again, that a drain comes
-only after a converged result that was neither erased nor aborted and exactly once, that drained
-pairs are in order with ``last`` on the last pair, that pairs and counts from ugr_llr arrive only for
-the codeword being loaded and in order, that every engine and stream owns exactly the buffer it works
-on, and that no decode runs longer than 63 passes of the largest code. The checker
+only after a result that was converged or had ``drain_always`` set and was neither erased nor
+aborted, and exactly once, that every drained pair carries the ``stripe`` flags of its request, that
+drained pairs are in order with ``last`` on the last pair, that pairs and counts from ugr_llr arrive
+only for the codeword being loaded and in order, that every engine and stream owns exactly the
+buffer it works on, and that no decode runs longer than 63 passes of the largest code. The checker
 ``ugr_drain_fifo_chk`` is bound into the output FIFO of every drain, in ugr_bf and ugr_ms. It checks
-that a landing read always finds a free entry, that the room signal reserves one and that the head is
-held while ready is low. ``ugr_fifo_chk`` checks the count and overflow of every ``ugr_fifo``. Every
-assertion is named with the prefix of its checker (for example ``ugr_bf_drain_order``), and every
-checker is armed by ``ugr_chk_arm`` from the first clock edge with reset released.
+that a landing read always finds a free entry, that the room signal reserves one and that the head
+is held while ready is low. ``ugr_fifo_chk`` checks the count and overflow of every ``ugr_fifo``.
+Every assertion is named with the prefix of its checker (for example ``ugr_bf_drain_order``), and
+every checker is armed by ``ugr_chk_arm`` from the first clock edge with reset released.
 
 The testbench ``tb_bf`` (in ``dv/bf``) drives ugr_bf with models of ugr_code, ugr_sbuf with ugr_llr,
 ugr_seq and ugr_verify, and compares every result field and every drained word with the reference
@@ -192,15 +202,22 @@ stop must wait for a flip decided three slots earlier, and random pages at raw e
 to 0.5 % issued back to back. A last group of jobs is cut by a reset while they load, decode and drain,
 and is then issued again from the first cycle after the reset. ugr_sbuf and ugr_llr return pairs
 after random delays, with garbage in the column beyond C, and the result and drain sides apply random
-ready. The test fails unless both engines were busy while a drain was stalled, a mid-pass stop was
-timed and a decode ran to the limit.
+ready.
+
+Six directed jobs have ``drain_always`` set: two decodes at the limit, a converging page, a clean
+page, an erased page and an abort during the decode. About 40 % of the random pages have it too, with
+random stripe flags. Their pages come from a generator of their own, so the other jobs keep the pages
+they had. Every drained pair must carry the flags of its request, and a drain of a decode that did
+not converge must equal the model's final word. The test fails unless both engines were busy while a
+drain was stalled, a mid-pass stop was timed, a decode ran to the limit and an unconverged decode was
+drained.
 
 Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass
 in the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside
 ``make mutants``, each failed the test. They had a stop rule that looks back two slots, the stop
 check one stage early, stops only at pass boundaries, an abort seen only before the first pass, a
 wrong corrected-bit sum, a drain without the decisions, or a drain of a decode that did not
-converge.
+converge. Those copies predate ``drain_always``.
 
 The shared drain stream and the FIFOs built on ``ugr_fifo`` are proved equivalent to commit 3e0a2b2
 with eqy (``dv/formal/equiv.sh drain_bf bf``). Both proofs close, ugr_bf_drain in 21 partitions and

@@ -275,8 +275,9 @@ module ugr_bf
     end
   end
 
-  assign res_fire  = bf_seq_result_valid && seq_bf_result_ready;
-  assign res_drain = res_q.converged && !res_q.erased && !res_q.aborted;
+  assign res_fire = bf_seq_result_valid && seq_bf_result_ready;
+  assign res_drain = (res_q.converged || buf_job_q[res_buf_q].drain_always) && !res_q.erased &&
+      !res_q.aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,23 +339,24 @@ module ugr_bf
     end
 
     ugr_bf_drain u_drain (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .pool_drain_start_valid(drain_start[s]),
-        .pool_drain_start_tag  (buf_job_q[drain_pick[s]].tag),
-        .pool_drain_start_slot (buf_job_q[drain_pick[s]].slot),
-        .pool_drain_start_age  (buf_job_q[drain_pick[s]].age),
-        .pool_drain_start_cols (code_slot_cfg[buf_job_q[drain_pick[s]].slot].cols),
-        .drain_pool_idle       (drain_idle[s]),
-        .drain_pool_done_valid (drain_done[s]),
-        .drain_buf_rd_en       (drain_rd_en[s]),
-        .drain_buf_y_rd_addr   (drain_y_rd_addr[s]),
-        .drain_buf_d_rd_addr   (drain_d_rd_addr[s]),
-        .buf_drain_y_rd_data   (buf_y_rd_data[drain_buf_q[s]]),
-        .buf_drain_d_rd_data   (buf_d_rd_data[drain_buf_q[s]]),
-        .bf_verify_dec_valid   (bf_verify_dec_valid[s]),
-        .bf_verify_dec         (bf_verify_dec[s]),
-        .verify_bf_dec_ready   (verify_bf_dec_ready[s])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .pool_drain_start_valid (drain_start[s]),
+        .pool_drain_start_tag   (buf_job_q[drain_pick[s]].tag),
+        .pool_drain_start_slot  (buf_job_q[drain_pick[s]].slot),
+        .pool_drain_start_age   (buf_job_q[drain_pick[s]].age),
+        .pool_drain_start_stripe(buf_job_q[drain_pick[s]].stripe),
+        .pool_drain_start_cols  (code_slot_cfg[buf_job_q[drain_pick[s]].slot].cols),
+        .drain_pool_idle        (drain_idle[s]),
+        .drain_pool_done_valid  (drain_done[s]),
+        .drain_buf_rd_en        (drain_rd_en[s]),
+        .drain_buf_y_rd_addr    (drain_y_rd_addr[s]),
+        .drain_buf_d_rd_addr    (drain_d_rd_addr[s]),
+        .buf_drain_y_rd_data    (buf_y_rd_data[drain_buf_q[s]]),
+        .buf_drain_d_rd_data    (buf_d_rd_data[drain_buf_q[s]]),
+        .bf_verify_dec_valid    (bf_verify_dec_valid[s]),
+        .bf_verify_dec          (bf_verify_dec[s]),
+        .verify_bf_dec_ready    (verify_bf_dec_ready[s])
     );
   end
 

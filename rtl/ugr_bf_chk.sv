@@ -62,15 +62,18 @@ module ugr_bf_chk
   logic res_drains;
   tag_vec_t tag_busy_q;
   tag_vec_t drain_ok_q;
+  tag_vec_t tag_always_q;
+  pair_stripe_t [NUM_TAGS-1:0] tag_stripe_q;
   logic [BF_ENGINES-1:0] dec_fire;
   pair_t [BF_ENGINES-1:0] drain_pair_q;
   logic [BF_ENGINES-1:0][BUSY_W-1:0] dec_busy_q;
   pair_t arrive_pair_q;
 
-  assign req_fire   = seq_bf_req_valid && bf_seq_req_ready;
-  assign res_fire   = bf_seq_result_valid && seq_bf_result_ready;
-  assign res_drains = bf_seq_result.converged && !bf_seq_result.erased && !bf_seq_result.aborted;
-  assign dec_fire   = bf_verify_dec_valid & verify_bf_dec_ready;
+  assign req_fire = seq_bf_req_valid && bf_seq_req_ready;
+  assign res_fire = bf_seq_result_valid && seq_bf_result_ready;
+  assign res_drains = (bf_seq_result.converged || tag_always_q[bf_seq_result.tag]) &&
+      !bf_seq_result.erased && !bf_seq_result.aborted;
+  assign dec_fire = bf_verify_dec_valid & verify_bf_dec_ready;
 
   // handshakes
   ugr_bf_req_stable :
@@ -120,6 +123,10 @@ module ugr_bf_chk
 
     ugr_bf_drain_tag :
     assert property (bf_verify_dec_valid[s] |-> bf_verify_dec[s].tag == buf_job_q[drain_buf_q[s]].tag);
+
+    ugr_bf_drain_stripe :
+    assert property (bf_verify_dec_valid[s] |->
+        bf_verify_dec[s].stripe == tag_stripe_q[bf_verify_dec[s].tag]);
   end
 
   // one result per request
@@ -136,6 +143,17 @@ module ugr_bf_chk
     end
   end
 
+  // request flags per tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_always_q <= '0;
+      tag_stripe_q <= '0;
+    end else if (req_fire) begin
+      tag_always_q[seq_bf_req.tag] <= seq_bf_req.drain_always;
+      tag_stripe_q[seq_bf_req.tag] <= seq_bf_req.stripe;
+    end
+  end
+
   ugr_bf_req_tag_free :
   assert property (req_fire |-> !tag_busy_q[seq_bf_req.tag]);
 
@@ -147,7 +165,7 @@ module ugr_bf_chk
       !(bf_seq_result.converged && bf_seq_result.erased) &&
       (!bf_seq_result.clean || (bf_seq_result.converged && bf_seq_result.iterations == '0)));
 
-  // a drain is owed exactly when a converged result was taken
+  // a drain is owed exactly when a converged or drain-always result was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_ok_q <= '0;

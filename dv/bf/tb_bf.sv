@@ -29,6 +29,9 @@ module tb_bf;
     int unsigned ones;
     int unsigned stop_slot;
     int unsigned drains;
+    bit          drain_always;
+    bit          member;
+    bit          crc_zero_page;
   } job_t;
 
   logic clk;
@@ -77,6 +80,7 @@ module tb_bf;
   longint unsigned both_busy_stalled;
   int unsigned limit_jobs;
   int unsigned midpass_jobs;
+  int unsigned unconverged_drains;
   int unsigned iteration_sum;
   int unsigned iteration_jobs;
   longint unsigned reset_cycle;
@@ -155,7 +159,7 @@ module tb_bf;
       job_t job;
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               job.tag,
               job.slot,
               job.erase_check,
@@ -171,8 +175,11 @@ module tb_bf;
               job.weight,
               job.ones,
               job.stop_slot,
-              job.drains
-          ) != 16) begin
+              job.drains,
+              job.drain_always,
+              job.member,
+              job.crc_zero_page
+          ) != 19) begin
         $fatal(1, "tb_bf: bad jobs.txt line %0d", j + 1);
       end
       if (job.tag != j) $fatal(1, "tb_bf: job %0d has tag %0d", j, job.tag);
@@ -215,6 +222,10 @@ module tb_bf;
       count_cycle[llr_bf_count.tag] <= cycle;
     end
   end
+
+  function automatic pair_stripe_t stripe_of(int unsigned j);
+    return '{member: jobs[j].member, crc_zero_page: jobs[j].crc_zero_page};
+  endfunction
 
   // results against the model
   task automatic check_result(dec_result_t result);
@@ -300,6 +311,9 @@ module tb_bf;
           if (col < COLS_MAX) drain_cols[s][col] = beat.data[h];
         end
         if (beat.age != AGE_W'(j)) fail($sformatf("tag %0d drained with age %0d", j, beat.age));
+        if (j < job_count && beat.stripe != stripe_of(j)) begin
+          fail($sformatf("tag %0d drained with stripe flags %b", j, beat.stripe));
+        end
         if (beat.last) begin
           checks++;
           if (j >= job_count || jobs[j].drains == 0) begin
@@ -312,6 +326,7 @@ module tb_bf;
                 fail($sformatf("tag %0d column %0d decoded word differs from the model", j, c));
               end
             end
+            if (!jobs[j].converged) unconverged_drains++;
           end
           drains_seen[j]++;
         end
@@ -342,6 +357,8 @@ module tb_bf;
     seq_bf_req.slot = SLOT_W'(job.slot);
     seq_bf_req.age = AGE_W'(j);
     seq_bf_req.erase_check = job.erase_check;
+    seq_bf_req.drain_always = job.drain_always;
+    seq_bf_req.stripe = stripe_of(j);
     do @(negedge clk); while (!req_taken);
     seq_bf_req_valid = 1'b0;
     if (job.abort_mode == 2) abort_cycle[j] = cycle + longint'(ABORT_DELAY);
@@ -378,6 +395,7 @@ module tb_bf;
     both_busy_stalled = 0;
     limit_jobs = 0;
     midpass_jobs = 0;
+    unconverged_drains = 0;
     iteration_sum = 0;
     iteration_jobs = 0;
     reset_results = 0;
@@ -444,12 +462,14 @@ module tb_bf;
     if (both_busy_stalled == 0) fail("both engines never busy under drain backpressure");
     if (midpass_jobs == 0) fail("no decode stopped in mid-pass");
     if (limit_jobs == 0) fail("no decode ran to the iteration limit");
+    if (unconverged_drains == 0) fail("no unconverged decode was drained");
     $display("tb_bf: %0d jobs, %0d checks, %0d decodes averaging %0d.%0d iterations", job_count,
              checks, iteration_jobs, iteration_sum / iteration_jobs,
              (10 * iteration_sum / iteration_jobs) % 10);
     $display("tb_bf: %0d mid-pass stops checked, %0d at the limit, %0d cycles both engines busy",
              midpass_jobs, limit_jobs, both_busy_cycles);
     $display("tb_bf: %0d results before the reset in mid-traffic", reset_results);
+    $display("tb_bf: %0d unconverged drains compared", unconverged_drains);
     if (errors != 0) begin
       $display("tb_bf: FAIL with %0d errors", errors);
       $fatal(1);
