@@ -29,7 +29,7 @@ Port                               Dir   Use
 ``code_slot_cfg``                  in    C, R, ``ms_slots``, offset, limit and fixed flag per slot
 ``ms_code_layer_*``                out   layer list read, valid-only, ``CODE_LIST_LATENCY`` cycles
 ``code_ms_layer``                  in    the ``layer_slot_t`` of that read
-``ms_llr_table_*``                 out   LLR table row of the job, valid-only
+``ms_llr_table_*``                 out   LLR table row and assist of the job, valid-only
 ``ms_sbuf_soft_rd_*``              out   soft column read (``soft_rd_req_t``), valid/ready
 ``llr_ms_col_*``                   in    mapped column (``soft_col_t``), valid-only
 ``ms_sbuf_slot_release_*``         out   soft slot of a finished load, valid-only
@@ -61,20 +61,21 @@ DRAIN           drain stream                its last pair is taken by ugr_verify
 
 Requests, decodes, results and drains all take the sets in turn, which keeps results in request
 order. A request is accepted when the load engine is idle and the next set is free. A result that is
-aborted or not converged frees its set when it is taken.
+aborted, or not converged with ``drain_always`` clear in its request, frees its set when it is taken.
 
 Load
 ----
 
-The load engine sends the job's ``llr_rd_req_t`` on ``ms_llr_table`` and, three cycles later
-(``LLR_RD_LATENCY`` + 1), starts the soft reads of columns 0 to C - 1, one per cycle while
-``sbuf_ms_soft_rd_ready`` is high. Each column that arrives on ``llr_ms_col`` is registered and
-written in the next cycle with its posteriors clamped to -15 to 15 and its hard bits, and its frame is
-set to 0. The release of the soft slot is given in the cycle after the last column arrives. The load
-also counts the lanes whose channel decision differs from h, which is where the corrected-bit count
-of the decode starts, and it completes three cycles after its last column arrives. The next table
-request is sent only after the last column of the load before it has arrived, so ugr_llr never maps a
-column with the wrong row.
+The load engine sends the job's ``llr_rd_req_t`` on ``ms_llr_table``, with ``assist`` copied from
+the ``ms_req_t`` of the job so that ugr_llr can apply the prior of a parity-assisted decode, and,
+three cycles later (``LLR_RD_LATENCY`` + 1), starts the soft reads of columns 0 to C - 1, one per
+cycle while ``sbuf_ms_soft_rd_ready`` is high. Each column that arrives on ``llr_ms_col`` is
+registered and written in the next cycle with its posteriors clamped to -15 to 15 and its hard bits,
+and its frame is set to 0. The release of the soft slot is given in the cycle after the last column
+arrives. The load also counts the lanes whose channel decision differs from h, which is where the
+corrected-bit count of the decode starts, and it completes three cycles after its last column
+arrives. The next table request is sent only after the last column of the load before it has
+arrived, so ugr_llr never maps a column with the wrong row.
 
 Layer pipeline
 --------------
@@ -176,6 +177,11 @@ two columns per cycle from pair 0, with ``last`` on the last pair, the column be
 and zero. The stream reads one pair ahead into a two-entry FIFO and holds its payload while
 ``verify_ms_dec_ready`` is low. It starts only after the result has been taken.
 
+A request with ``drain_always`` set is drained whether or not it converged, unless it is aborted. A
+decode at the limit then drains the signs of its last posteriors. The ``stripe`` field of the
+request is placed in every ``dec_pair_t`` of the drain (zero for a request without one), from a
+register that ugr_ms_drain loads when the stream starts.
+
 Throughput and latency
 ----------------------
 
@@ -269,7 +275,9 @@ no more requests are open than there are sets, that soft columns arrive in order
 set being loaded and with ``last`` on column C - 1, that the table request never coincides with a soft
 read, that a request never names a slot with an iteration limit of 0, that a result is never both
 converged and aborted, that an aborted one reports nothing and any other at least one iteration, that
-a drain comes only after a converged result and in pair order with ``last`` on the last pair, and that
+a drain comes only after a converged or drain-always result that was not aborted and in pair
+order, that every drained pair carries the ``stripe`` flags of its request, that the table request
+carries the slot, page type, bucket and assist of the job being loaded, with ``last`` on the last pair, and that
 the load engine, the decode engine and the drain stream each own the set they work on. The checker
 ``ugr_ms_issue_chk`` is bound into the issue stage. It checks that an issued column has no write in
 flight and that every write clears a pending column, that only entries of the front layer issue and a
@@ -286,11 +294,15 @@ shows. The assertions are named with the prefix of their checker (``ugr_ms_``, `
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
-soft read after a random delay and checks the table request, the read order and the slot release),
+soft read after a random delay and checks the table request with its assist, the read order and
+the slot release),
 and of ugr_seq and ugr_verify. It compares every result field and every drained word with the
 reference model (``ugr_model.ms``). The generator ``dv/ms/gen_ms.py`` writes the lists, the LLR and
 hard pages and the expected results. Its lists are built by the generator itself, not read from
-ugr_code.
+ugr_code. Two jobs in three have ``drain_always`` set, and every job has stripe flags and four in
+five an assist, all chosen by index so that the random draws of the phases below stay as they were.
+A drain of a decode that did not converge must equal the model's final word, and the test fails
+unless at least one was compared.
 
 ==========  ====================================================================================
 Phase       Jobs
@@ -322,7 +334,8 @@ and one with a two-entry summary FIFO fails the checker on the code of uneven la
 the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverged after 10
 iterations with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311.
 It also differs on the decode at the limit. The bench stops at the first result that has not
-converged where the model drains, because that drain would never come. A copy that leaves the offset
+converged where the model drains and the request has no ``drain_always``, because that drain would
+never come. A copy that leaves the offset
 out of the message fails ``ugr_ms_phase1_message_cap`` in the first decode.
 
 The refactors of the unit are compared with commit 3e0a2b2 by eqy (``dv/formal/equiv.sh``), with the

@@ -128,6 +128,7 @@ module ugr_ms
       .pool_load_start_soft_slot (seq_ms_req.soft_slot),
       .pool_load_start_ptype     (seq_ms_req.ptype),
       .pool_load_start_bucket    (seq_ms_req.bucket),
+      .pool_load_start_assist    (seq_ms_req.assist),
       .pool_load_start_cols      (code_slot_cfg[seq_ms_req.slot].cols),
       .load_pool_idle            (load_idle),
       .ms_llr_table_valid        (ms_llr_table_valid),
@@ -200,7 +201,8 @@ module ugr_ms
   assign ms_seq_result_valid = (set_state_q[res_ptr_q] == SET_RESULT);
   assign ms_seq_result = set_result_q[res_ptr_q];
   assign res_fire = ms_seq_result_valid && seq_ms_result_ready;
-  assign res_drains = ms_seq_result.converged && !ms_seq_result.aborted;
+  assign res_drains = (ms_seq_result.converged || set_job_q[res_ptr_q].drain_always) &&
+      !ms_seq_result.aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,6 +246,7 @@ module ugr_ms
       .pool_drain_start_tag     (set_job_q[queue_head].tag),
       .pool_drain_start_slot    (set_job_q[queue_head].slot),
       .pool_drain_start_age     (set_job_q[queue_head].age),
+      .pool_drain_start_stripe  (set_job_q[queue_head].stripe),
       .pool_drain_start_cols    (code_slot_cfg[set_job_q[queue_head].slot].cols),
       .drain_pool_idle          (drain_idle),
       .drain_pool_done_valid    (drain_done),

@@ -14,6 +14,7 @@ module ugr_ms_chk
     input dec_result_t   ms_seq_result,
     input code_cfg_vec_t code_slot_cfg,
     input logic          ms_llr_table_valid,
+    input llr_rd_req_t   ms_llr_table_req,
     input logic          ms_sbuf_soft_rd_valid,
     input logic          sbuf_ms_soft_rd_ready,
     input soft_rd_req_t  ms_sbuf_soft_rd_req,
@@ -55,6 +56,8 @@ module ugr_ms_chk
   logic [COL_W-1:0] col_next_q;
   logic [$clog2(MS_SETS+1)-1:0] open_q;
   tag_vec_t drain_ok_q;
+  tag_vec_t tag_always_q;
+  pair_stripe_t [NUM_TAGS-1:0] tag_stripe_q;
   pair_t drain_pair_q;
 
   assign res_fire = ms_seq_result_valid && seq_ms_result_ready;
@@ -119,6 +122,18 @@ module ugr_ms_chk
   ugr_ms_table_idle :
   assert property (ms_llr_table_valid |-> !ms_sbuf_soft_rd_valid);
 
+  llr_rd_req_t table_expected;
+
+  assign table_expected = '{
+          slot: set_job_q[load_set_q].slot,
+          ptype: set_job_q[load_set_q].ptype,
+          bucket: set_job_q[load_set_q].bucket,
+          assist: set_job_q[load_set_q].assist
+      };
+
+  ugr_ms_table_request :
+  assert property (ms_llr_table_valid |-> ms_llr_table_req == table_expected);
+
   // result fields
   ugr_ms_result_fields :
   assert property (ms_seq_result_valid |-> !(ms_seq_result.converged && ms_seq_result.aborted) &&
@@ -133,7 +148,18 @@ module ugr_ms_chk
   ugr_ms_result_iterations :
   assert property (ms_seq_result_valid && !ms_seq_result.aborted |-> ms_seq_result.iterations != '0);
 
-  // a drain is owed exactly when a converged result was taken
+  // request flags per tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_always_q <= '0;
+      tag_stripe_q <= '0;
+    end else if (req_fire) begin
+      tag_always_q[seq_ms_req.tag] <= seq_ms_req.drain_always;
+      tag_stripe_q[seq_ms_req.tag] <= seq_ms_req.stripe;
+    end
+  end
+
+  // a drain is owed exactly when a converged or drain-always result was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_ok_q <= '0;
@@ -141,7 +167,8 @@ module ugr_ms_chk
       if (dec_fire && ms_verify_dec.last) begin
         drain_ok_q[ms_verify_dec.tag] <= 1'b0;
       end
-      if (res_fire && ms_seq_result.converged && !ms_seq_result.aborted) begin
+      if (res_fire && (ms_seq_result.converged || tag_always_q[ms_seq_result.tag]) &&
+          !ms_seq_result.aborted) begin
         drain_ok_q[ms_seq_result.tag] <= 1'b1;
       end
     end
@@ -157,6 +184,9 @@ module ugr_ms_chk
 
   ugr_ms_drain_converged :
   assert property (ms_verify_dec_valid |-> drain_ok_q[ms_verify_dec.tag]);
+
+  ugr_ms_drain_stripe :
+  assert property (ms_verify_dec_valid |-> ms_verify_dec.stripe == tag_stripe_q[ms_verify_dec.tag]);
 
   ugr_ms_drain_order :
   assert property (ms_verify_dec_valid |-> ms_verify_dec.pair == drain_pair_q);

@@ -7,13 +7,14 @@ module ugr_ms_drain
     input logic rst_n,
 
     // codeword from the set pool
-    input  logic              pool_drain_start_valid,
-    input  tag_t              pool_drain_start_tag,
-    input  slot_t             pool_drain_start_slot,
-    input  age_t              pool_drain_start_age,
-    input  logic  [COL_W-1:0] pool_drain_start_cols,
-    output logic              drain_pool_idle,
-    output logic              drain_pool_done_valid,
+    input  logic                     pool_drain_start_valid,
+    input  tag_t                     pool_drain_start_tag,
+    input  slot_t                    pool_drain_start_slot,
+    input  age_t                     pool_drain_start_age,
+    input  pair_stripe_t             pool_drain_start_stripe,
+    input  logic         [COL_W-1:0] pool_drain_start_cols,
+    output logic                     drain_pool_idle,
+    output logic                     drain_pool_done_valid,
 
     // owned set
     output logic                          drain_post_rd_en,
@@ -28,6 +29,8 @@ module ugr_ms_drain
 );
 
   pair_t rd_pair;
+  dec_pair_t drain_dec;
+  pair_stripe_t stripe_q;
   pair_valid_t land_cols_valid;
   pair_data_t land_data;
   logic [1:0][SHIFT_W-1:0] land_frame_q;
@@ -47,9 +50,23 @@ module ugr_ms_drain
       .drain_mem_land_cols_valid(land_cols_valid),
       .mem_drain_land_data      (land_data),
       .drain_verify_dec_valid   (ms_verify_dec_valid),
-      .drain_verify_dec         (ms_verify_dec),
+      .drain_verify_dec         (drain_dec),
       .verify_drain_dec_ready   (verify_ms_dec_ready)
   );
+
+  // stripe flags of the codeword being drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stripe_q <= '0;
+    end else if (pool_drain_start_valid && drain_pool_idle) begin
+      stripe_q <= pool_drain_start_stripe;
+    end
+  end
+
+  always_comb begin
+    ms_verify_dec = drain_dec;
+    ms_verify_dec.stripe = stripe_q;
+  end
 
   assign drain_post_rd_addr = bank_addr_t'(rd_pair);
 

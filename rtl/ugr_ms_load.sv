@@ -7,14 +7,15 @@ module ugr_ms_load
     input logic rst_n,
 
     // job from the set pool
-    input  logic                    pool_load_start_valid,
-    input  tag_t                    pool_load_start_tag,
-    input  slot_t                   pool_load_start_slot,
-    input  logic  [SOFT_SLOT_W-1:0] pool_load_start_soft_slot,
-    input  logic  [    PTYPE_W-1:0] pool_load_start_ptype,
-    input  logic  [   BUCKET_W-1:0] pool_load_start_bucket,
-    input  logic  [      COL_W-1:0] pool_load_start_cols,
-    output logic                    load_pool_idle,
+    input  logic                      pool_load_start_valid,
+    input  tag_t                      pool_load_start_tag,
+    input  slot_t                     pool_load_start_slot,
+    input  logic    [SOFT_SLOT_W-1:0] pool_load_start_soft_slot,
+    input  logic    [    PTYPE_W-1:0] pool_load_start_ptype,
+    input  logic    [   BUCKET_W-1:0] pool_load_start_bucket,
+    input  assist_t                   pool_load_start_assist,
+    input  logic    [      COL_W-1:0] pool_load_start_cols,
+    output logic                      load_pool_idle,
 
     // soft plane reads
     output logic                     ms_llr_table_valid,
@@ -59,6 +60,7 @@ module ugr_ms_load
   logic [SOFT_SLOT_W-1:0] soft_slot_q;
   logic [PTYPE_W-1:0] ptype_q;
   logic [BUCKET_W-1:0] bucket_q;
+  assist_t assist_q;
   logic [COL_W-1:0] last_col_q;
   logic [COL_W-1:0] rd_col_q;
   logic [TABLE_WAIT_W-1:0] wait_q;
@@ -91,6 +93,7 @@ module ugr_ms_load
       soft_slot_q <= '0;
       ptype_q <= '0;
       bucket_q <= '0;
+      assist_q <= '0;
       last_col_q <= '0;
     end else if (start) begin
       tag_q <= pool_load_start_tag;
@@ -98,6 +101,7 @@ module ugr_ms_load
       soft_slot_q <= pool_load_start_soft_slot;
       ptype_q <= pool_load_start_ptype;
       bucket_q <= pool_load_start_bucket;
+      assist_q <= pool_load_start_assist;
       last_col_q <= pool_load_start_cols - 1'b1;
     end
   end
@@ -140,6 +144,7 @@ module ugr_ms_load
   assign ms_llr_table_req.slot = slot_q;
   assign ms_llr_table_req.ptype = ptype_q;
   assign ms_llr_table_req.bucket = bucket_q;
+  assign ms_llr_table_req.assist = assist_q;
 
   assign ms_sbuf_soft_rd_valid = (state_q == LOAD_READ);
   assign ms_sbuf_soft_rd_req.tag = tag_q;

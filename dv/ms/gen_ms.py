@@ -295,16 +295,31 @@ def main():
         if not any(r.iterations == limit and not r.converged for r in picked):
             sys.exit(f"gen_ms: no unconverged decode at limit {limit} in config {cfg}")
 
+    # drain-always decodes with stripe flags and an assist, chosen by index to leave the draws
+    # above unchanged
+    for j, job in enumerate(jobs):
+        job["drain_always"] = int(j % 3 != 2)
+        job["stripe"] = j % 4
+        job["assist"] = (1 << 4) | ((j >> 1) % 4 << 2) | (j >> 3) % 4 if j % 5 else 0
+    unconverged_drains = [j for j, (job, result) in enumerate(zip(jobs, results))
+                          if job["drain_always"] and not result.converged and not result.aborted]
+    aborted_always = [j for j, (job, result) in enumerate(zip(jobs, results))
+                      if job["drain_always"] and result.aborted]
+    if len(unconverged_drains) < 2 or not aborted_always:
+        sys.exit(f"gen_ms: {len(unconverged_drains)} unconverged drains and "
+                 f"{len(aborted_always)} aborted drain-always jobs")
+
     with open(out / "jobs.txt", "w") as table, open(out / "llr.hex", "w") as llr_file, \
             open(out / "hard.hex", "w") as hard_file, open(out / "words.hex", "w") as words_file:
         table.write(f"{len(jobs):x}\n")
         for j, (job, result) in enumerate(zip(jobs, results)):
-            drains = int(result.converged and not result.aborted)
+            drains = int((result.converged or job["drain_always"]) and not result.aborted)
             abort = NO_ABORT if job["abort"] is None else job["abort"]
             table.write(" ".join(f"{v:x}" for v in (
                 j, job["phase"], job["cfg"], j % TAGS, j % SOFT_SLOTS, job["gap"], abort,
                 int(result.converged), int(result.aborted), result.iterations,
-                result.corrected_bits, drains)) + "\n")
+                result.corrected_bits, drains, job["drain_always"], job["stripe"],
+                job["assist"])) + "\n")
             cols = job["llr"].shape[0]
             for c in range(COLS_MAX):
                 inside = c < cols
@@ -313,7 +328,8 @@ def main():
                 words_file.write(hex_lanes(result.word[c] if inside else np.zeros(LIFT), 1) + "\n")
 
     converged = sum(r.converged for r in results)
-    print(f"gen_ms: {len(jobs)} jobs ({converged} converge), {len(configs)} configs in {out}")
+    print(f"gen_ms: {len(jobs)} jobs ({converged} converge, {len(unconverged_drains)} unconverged "
+          f"drains), {len(configs)} configs in {out}")
 
 
 if __name__ == "__main__":

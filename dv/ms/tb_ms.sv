@@ -33,6 +33,9 @@ module tb_ms;
     int unsigned iterations;
     int unsigned corrected;
     bit          drains;
+    bit          drain_always;
+    int unsigned stripe;
+    int unsigned assist;
   } job_t;
 
   logic clk;
@@ -69,6 +72,7 @@ module tb_ms;
   longint unsigned cycle;
   int unsigned errors;
   int unsigned checks;
+  int unsigned unconverged_drains;
   int unsigned issued_queue[$];
   bit result_seen[JOBS_MAX];
   bit drain_seen[JOBS_MAX];
@@ -154,7 +158,7 @@ module tb_ms;
       job_t job;
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               job.index,
               job.phase,
               job.cfg,
@@ -166,8 +170,11 @@ module tb_ms;
               job.aborted,
               job.iterations,
               job.corrected,
-              job.drains
-          ) != 12 || job.index != j) begin
+              job.drains,
+              job.drain_always,
+              job.stripe,
+              job.assist
+          ) != 15 || job.index != j) begin
         $fatal(1, "tb_ms: bad jobs.txt line %0d", j + 2);
       end
       jobs[j] = job;
@@ -237,7 +244,7 @@ module tb_ms;
     drain_owed[job.tag] = job.drains;
 
     // A drain owed by an unconverged result never comes, so stop here rather than at the watchdog.
-    if (job.drains && !result.converged) begin
+    if (job.drains && !result.converged && !job.drain_always) begin
       $fatal(1, "tb_ms: FAIL job %0d did not converge, where the model drains it (%0d errors)", j,
              errors);
     end
@@ -279,6 +286,9 @@ module tb_ms;
         if (col < COLS_MAX) drain_cols[col] = beat.data[h];
       end
       if (beat.age != AGE_W'(j)) fail($sformatf("job %0d drained with age %0d", j, beat.age));
+      if (beat.stripe != pair_stripe_t'(jobs[j].stripe)) begin
+        fail($sformatf("job %0d drained with stripe flags %b", j, beat.stripe));
+      end
       if (beat.last) begin
         checks++;
         if (!drain_owed[beat.tag]) begin
@@ -289,6 +299,7 @@ module tb_ms;
               fail($sformatf("job %0d column %0d decoded word differs from the model", j, c));
             end
           end
+          if (!jobs[j].converged) unconverged_drains++;
         end
         drain_owed[beat.tag] = 1'b0;
         drain_seen[j] = 1'b1;
@@ -350,6 +361,9 @@ module tb_ms;
     seq_ms_req.soft_slot = SOFT_SLOT_W'(job.soft_slot);
     seq_ms_req.ptype = PTYPE_W'(j);
     seq_ms_req.bucket = BUCKET_W'(j >> 2);
+    seq_ms_req.drain_always = job.drain_always;
+    seq_ms_req.stripe = pair_stripe_t'(job.stripe);
+    seq_ms_req.assist = assist_t'(job.assist);
     u_soft.tag_req[job.tag] = seq_ms_req;
     u_soft.tag_cols[job.tag] = int'(code_slot_cfg[slot].cols);
     if (job.abort_layer == 0) intake_abort_vec[job.tag] = 1'b1;
@@ -407,6 +421,7 @@ module tb_ms;
     stall_cycles = 0;
     errors = 0;
     checks = 0;
+    unconverged_drains = 0;
     seq_ms_req_valid = 1'b0;
     seq_ms_req = '0;
     for (int j = 0; j < JOBS_MAX; j++) begin
@@ -504,9 +519,11 @@ module tb_ms;
     wait_all();
     repeat (20) @(negedge clk);
 
+    if (unconverged_drains == 0) fail("no unconverged decode was drained");
     errors += u_code.errors + u_soft.errors;
     $display("tb_ms: %0d jobs, %0d checks, %0d loads, %0d stall cycles in all", job_count, checks,
              u_soft.loads, stall_cycles);
+    $display("tb_ms: %0d unconverged drains compared", unconverged_drains);
     if (errors != 0) begin
       $display("tb_ms: FAIL with %0d errors", errors);
       $fatal(1);

@@ -98,7 +98,7 @@ module tb_ms_soft
             fail("first soft read too close to its table request");
           end
           if (table_req.slot != job.slot || table_req.ptype != job.ptype ||
-              table_req.bucket != job.bucket) begin
+              table_req.bucket != job.bucket || table_req.assist != job.assist) begin
             fail($sformatf("table request for tag %0d does not match its job", request.tag));
           end
         end
