@@ -1,13 +1,14 @@
 ugr_verify
 ==========
 
-ugr_verify checks every converged decode before its data may leave the block. It takes one decoded
-codeword at a time from the drain streams of the two ugr_bf decode engines and of ugr_ms, two
-columns per cycle, recomputes the syndrome with its own column lists and rotators, computes the
-CRC-32C of bytes 0 to 4,123, and copies the information columns into an output slot of ugr_out. It
-then gives ugr_seq a verdict with the tag, the two check results and the output slot. The rules of
-the checks are those of the chapter Algorithms, section Verification. The unit also keeps the
-per-die statistics of the chapter Interface, section Statistics.
+ugr_verify checks every drained decode before its data may leave the block. It takes one codeword
+at a time from the drain streams of the two ugr_bf decode engines, of ugr_ms and of the ugr_xor
+rebuild, two columns per cycle, recomputes the syndrome with its own column lists and rotators,
+computes the CRC-32C of bytes 0 to 4,123, and copies the information columns into an output slot of
+ugr_out. It then gives ugr_seq a verdict with the tag, the two check results and the output slot.
+The rules of the checks are those of the chapter Algorithms, section Verification. Every pair of a
+stripe member is passed on to ugr_xor as it is taken. The unit also keeps the per-die statistics of
+the chapter Interface, section Statistics.
 
 Sources: ``ugr_verify`` (arbitration, slot claim, pipeline control, verdict queue),
 ``ugr_verify_syndrome``, ``ugr_verify_crc`` and ``ugr_verify_stats``. The verdict queue is an
@@ -17,16 +18,47 @@ instance of the flop FIFO ``ugr_fifo`` with two entries. The bound checkers are 
 Codeword selection
 ------------------
 
-The unit has three inputs: decode engines 0 and 1 of ugr_bf (inputs 0 and 1) and ugr_ms (input 2).
-Between codewords the unit is idle, and it starts the next one in a cycle where at least one input
-shows a valid pair, an output slot is free and fewer than two verdicts are owed (started codewords
-whose verdict has not been taken). Among the valid inputs it picks the one with the oldest age, and
-the lower input when two ages are equal. In the same cycle it claims the lowest free slot with a
-one-cycle pulse on ``verify_out_alloc_*``. From the next cycle the ready of the picked input
-(``verify_bf_dec_ready`` or ``verify_ms_dec_ready``) is high and the others are low, and every pair is
-taken as it arrives, so a codeword of C columns takes ceil(C / 2) + 1 cycles (74 at C = 145). The
-input after its ``last`` pair is released, and the next codeword can be picked in the following
-cycle. The ugr_ms drain has the same format and the same verdict rules as the ugr_bf drains.
+The unit has four inputs: decode engines 0 and 1 of ugr_bf (inputs 0 and 1), ugr_ms (input 2) and
+the rebuild stream of ugr_xor (input 3, ``xor_verify_dec_*``). Inputs 0 to 2 are the decoder
+inputs. Between codewords the unit is idle, and it starts the next one in a cycle where an input may
+start, an output slot is free and fewer than two verdicts are owed (started codewords whose verdict
+has not been taken). Among the valid decoder inputs it picks the one with the oldest age, and the
+lower input when two ages are equal. In the same cycle it claims the lowest free slot with a
+one-cycle pulse on ``verify_out_alloc_*``. From the next cycle the ready of the picked input is high
+and the others are low, and every pair is taken as it arrives, so a codeword of C columns takes
+ceil(C / 2) + 1 cycles (74 at C = 145). The input after its ``last`` pair is released, and the next
+codeword can be picked in the following cycle. The ugr_ms drain and the rebuild stream have the same
+format and the same verdict rules as the ugr_bf drains.
+
+A rebuild is picked instead of the decoder inputs when no decoder input is valid, or when its first
+pair has been waiting for ``REBUILD_WAIT_MAX`` = 256 cycles. A 9-bit counter counts the cycles in
+which the first pair of a rebuild is valid and not started, saturates at 256 and clears when the
+rebuild starts or its input is not valid. The age of a rebuild plays no part in the choice.
+
+At most one rebuild holds an output slot. The slot claimed for a rebuild is recorded, and no other
+rebuild may start until ``out_verify_slot_free`` shows that slot free again, which ugr_out does
+only after the verdict. ugr_out shows a claim from the cycle after it, so the record is
+released in the cycle after the slot is seen free. A held rebuild does not stop the decoder inputs,
+and its wait counter keeps running, so it starts as soon as the hold ends.
+
+=========================  ========================================================================
+Port                       Use
+=========================  ========================================================================
+``xor_verify_dec_valid``   first or next pair of a rebuild, ``stripe`` zero
+``xor_verify_dec``         ``dec_pair_t`` in the format of the decoder drains
+``verify_xor_dec_ready``   high while the rebuild is the active input
+``verify_xor_pair_valid``  a pair of a drain with ``stripe.member`` set is taken in this cycle
+``verify_xor_pair``        that pair (``dec_pair_t``), valid only with ``verify_xor_pair_valid``
+=========================  ========================================================================
+
+Stripe members
+--------------
+
+The decoders carry ``pair_stripe_t`` in every pair of a drain. When ``stripe.member`` is set, the
+pair goes out on ``verify_xor_pair_*`` in the cycle it is taken, with every field as it came in,
+whether the codeword later passes or fails. The output comes from the input multiplexer without a
+register, so ugr_xor sees each pair in the cycle it is taken. A member
+drain whose decode did not converge is verified like any other, and its verdict decides its status.
 
 Pipeline
 --------
@@ -78,16 +110,24 @@ placed at the end of the block, where leading zeros leave D unchanged, and the s
 the matrix of 224 zero bits instead of 512. One cycle later the complemented state is compared with
 lanes 224 to 255 of column 128, the stored CRC.
 
+A bound PARITY page of an even member count arrives with ``stripe.crc_zero_page`` set. Its stored
+CRC is the XOR of an even number of data CRCs, which equals the CRC of its own bytes XOR
+``CRC_ZERO_PAGE`` (0xC382593F, the CRC-32C of 4,124 zero bytes). The flag is registered with the
+pair in stage 1, and the constant is XORed into the stored value as it is captured, so the compare
+itself is unchanged.
+
 Statistics
 ----------
 
-The 8 x 16 counters of 32 bits are flops with a write enable per die, not a RAM behind the wrappers.
-The update pipeline and a register read each need a read port in the same cycle, the array is no
-larger than the 4,096 bits that the wrappers keep in flops anyway, and the reset must clear every
-counter without a walk, so the unit needs no post-reset initialization.
+The 8 x 17 counters of 32 bits are flops with a write enable per die, not a RAM behind the wrappers.
+The update pipeline and a register read each need a read port in the same cycle, the array of
+4,352 bits is close to what the wrappers keep in flops anyway, and the reset must clear every
+counter without a walk, so the unit needs no post-reset initialization. Counter 16 counts status
+PARITY (``UGR_STAT_PARITY``), and a PARITY completion adds only to it and to CODEWORDS. The
+counter index of ``stat_req_t`` is 5 bits wide, and an index of 17 or more reads zero.
 
 An event on ``seq_verify_stat_*`` and a request on ``regs_verify_stat_*`` are registered (stage 1).
-In stage 1 the event reads the 16 counters of its die, and in stage 2 the new values are computed and
+In stage 1 the event reads the 17 counters of its die, and in stage 2 the new values are computed and
 written back. A request to clear a die is registered in the same way and writes zeros in stage 2.
 The stage-1 read takes the value that the pipeline is about to write, so back-to-back updates of one
 die are never lost.
@@ -113,48 +153,69 @@ Checker
 
 ``ugr_verify_chk`` asserts held input pairs and verdicts, at most one input taken per cycle, pairs
 in order from 0 on one input with ``last`` exactly at pair ceil(C / 2) - 1 of the slot, list
-requests that match the taken pair, the oldest waiting codeword first among all three inputs, a
+requests that match the taken pair, the oldest waiting codeword first among the decoder inputs, a
 claim of a free slot in a cycle before the first pair and never during a codeword, writes only to
 the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, no
-more queued verdicts than owed ones, and a known status on every statistics event.
-``ugr_verify_stats_chk`` keeps its own count of completions per die, with clears in arrival order,
-and asserts that CODEWORDS equals it two cycles later, so no update is lost. While CODEWORDS is
-below saturation it also asserts that the status counters add up to CODEWORDS and the histogram bins
-to the decoded statuses, and it asserts that CORR_MAX never exceeds CORR_SUM.
+more queued verdicts than owed ones, and a known status on every statistics event. For the rebuild
+input it keeps its own wait count and slot record and asserts a zero ``stripe`` on the stream, a
+rebuild started only with no decoder input valid or after 256 cycles of waiting, an overdue rebuild
+started at the next claim unless a rebuild holds a slot, and no rebuild started while another holds
+its slot. It also asserts that ``verify_xor_pair_valid`` is high exactly when a member pair is taken
+and that the forwarded pair equals the taken one. ``ugr_verify_stats_chk`` keeps its own count of
+completions per die, with clears in arrival order, and asserts that CODEWORDS equals it two cycles
+later, so no update is lost. While CODEWORDS is below saturation it also asserts that the status
+counters, PARITY included, add up to CODEWORDS and the histogram bins to the decoded statuses, and
+it asserts that CORR_MAX never exceeds CORR_SUM.
 
 Verification
 ------------
 
-The unit testbench ``dv/verify`` (``tb_verify``) feeds 60 codewords on all three inputs with random gaps
-and random verdict backpressure, models the column-list port and the output slots, and releases each
-slot some time after its verdict. Its codes have random information circulants and one circulant of
-shift 0 per parity column, so it can encode in the testbench. Codewords are good, have a bad stored
-CRC but a zero syndrome, or carry a flipped bit in the information, parity, CRC field or last CRC
-byte. Expected results come from a bit-serial syndrome and a bit-serial CRC-32C in the testbench,
-which is first checked against the standard check value 0xE3069283 of the string "123456789", and
-some codewords start with that string. Every verdict is compared, and every information column of
-the output slot is compared with the codeword. At every slot claim the testbench works out the
-oldest waiting input itself and checks that the codeword then taken comes from it.
+The unit testbench ``dv/verify`` (``tb_verify``) feeds 60 codewords on all four inputs, models the
+column-list port and the output slots, and releases each slot some time after its verdict. The first
+40 codewords come on random inputs with random gaps and random verdict backpressure. The last 20 (five
+rebuilds and five codewords on each decoder input) are sent back to back once the first 40 have their
+verdicts, so the decoder inputs keep first pairs waiting for far longer than 256 cycles, every
+rebuild but the first waits for the slot of the one before, and each then starts overdue. The codes
+have random information circulants and one circulant of shift 0 per parity column, so the testbench
+can encode. Codewords are good, have a bad stored CRC but a zero syndrome, or carry a flipped bit in
+the information, parity, CRC field or last CRC byte. Expected results come from a bit-serial
+syndrome and a bit-serial CRC-32C in the testbench, which is first checked against the standard
+check value 0xE3069283 of the string "123456789", and some codewords start with that string. Every
+verdict is compared, and every information column of the output slot is compared with the codeword.
+
+Decoder codewords carry random stripe flags, and about a third have ``crc_zero_page`` set. Their
+stored CRC is the CRC of their bytes XOR the testbench's own CRC of 4,124 zero bytes, except one in
+four that keep the plain CRC and must fail. At every slot claim the testbench works out which input
+must start from its own wait count and slot record, and otherwise from the oldest waiting decoder
+input, and checks that the codeword taken next comes from it and that no claim is made with nothing
+allowed to start. It checks in every cycle that a pair is forwarded to ugr_xor exactly when a member
+pair is taken, with every field equal. The test fails unless a rebuild started with the decoders
+idle, one started ahead of a waiting decoder, one waited for the slot of another, a member pair was
+forwarded, and zero-page codewords passed and failed.
 
 The statistics are checked against a reference in the testbench that applies, at each clock edge, a
-read before the edge, then a clear, then the update of that cycle. Random events, often back to back
-on one die, are mixed with random reads and clears, some of them of the die being updated in the
-same cycle, and every read is compared two cycles after its request. Corrected-bit counts of 65,535
-are then sent to one die until CORR_SUM saturates, every counter of every die is read back after each
-phase, and a reset is applied in the middle of event traffic with a read in its first cycle after
-it.
+read before the edge, then a clear, then the update of that cycle. Random events of all eight
+statuses, often back to back on one die, are mixed with random reads and clears, some of them of the
+die being updated in the same cycle, and every read is compared two cycles after its request.
+Corrected-bit counts of 65,535 are then sent to one die until CORR_SUM saturates, every counter of
+every die is read back after each phase, and a reset is applied in the middle of event traffic with
+a read in its first cycle after it.
 
 =====================================  =========================================================
 make target                            Result
 =====================================  =========================================================
-``test-bench-verify``, seeds 1 to 3    pass, 60 verdicts, 7,740 slot columns and 60 starts in age
-                                       order each, about 80,300 statistics events, 1,200 clears
-                                       and 5,300 reads compared each
+``test-bench-verify``, seeds 1 to 3    pass, 60 verdicts, 7,740 slot columns and 60 starts
+                                       compared each, 15, 12 and 19 rebuilds (9 or 10 of them
+                                       overdue), 1,510 to 2,530 cycles of a rebuild held, about
+                                       1,550 to 1,780 member pairs forwarded, 12 to 15 zero-page
+                                       codewords, about 80,200 statistics events, 1,200 clears and
+                                       5,300 reads compared each
 ``lint`` (Verilator -Wall, slang)      clean with the unit's checkers
-``elab`` (Yosys)                       no latch, loop, undriven or multiply driven net
+``dv/scripts/elab.sh`` on the unit     no latch, loop, undriven or multiply driven net
 =====================================  =========================================================
 
-No property of this unit has a formal proof, and no gate-level run has been made of it. The
+No property of this unit has a formal proof, and no gate-level run has been made of it. The proofs
+below were made on the RTL before the rebuild input and have not been repeated. The
 explicit flop enables added after commit 8dacb1e are proved equivalent to that commit (chapter
 Formal verification, section Equivalence after a split). The verdict queue on ``ugr_fifo`` is
 proved equivalent to commit 3e0a2b2 by ``dv/formal/equiv.sh verify`` on the flattened unit, in 146

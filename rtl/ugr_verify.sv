@@ -12,6 +12,13 @@ module ugr_verify
     input  dec_pair_t                  ms_verify_dec,
     output logic                       verify_ms_dec_ready,
 
+    // stripe rebuilds and members
+    input  logic      xor_verify_dec_valid,
+    input  dec_pair_t xor_verify_dec,
+    output logic      verify_xor_dec_ready,
+    output logic      verify_xor_pair_valid,
+    output dec_pair_t verify_xor_pair,
+
     // code
     input  code_cfg_vec_t code_slot_cfg,
     output logic          verify_code_valid,
@@ -38,10 +45,13 @@ module ugr_verify
     output logic        [STAT_W-1:0] verify_regs_stat_rdata
 );
 
-  // decode engines of ugr_bf, then the ugr_ms drain
-  localparam int unsigned INPUTS = BF_ENGINES + 1;
+  // decode engines of ugr_bf, the ugr_ms drain, then the ugr_xor rebuild
+  localparam int unsigned DECODERS = BF_ENGINES + 1;
+  localparam int unsigned INPUTS = DECODERS + 1;
   localparam int unsigned INPUT_MS = BF_ENGINES;
+  localparam int unsigned INPUT_XOR = DECODERS;
   localparam int unsigned INPUT_W = $clog2(INPUTS);
+  localparam int unsigned REBUILD_WAIT_W = $clog2(REBUILD_WAIT_MAX + 1);
   localparam int unsigned INFO_LAST_PAIR = (INFO_COLS - 1) / 2;
   localparam int unsigned VERDICTS = 2;
   localparam int unsigned VERDICT_COUNT_W = $clog2(VERDICTS + 1);
@@ -56,10 +66,11 @@ module ugr_verify
   dec_pair_t [INPUTS-1:0] in_pair;
   logic      [INPUTS-1:0] in_ready;
 
-  assign in_valid            = {ms_verify_dec_valid, bf_verify_dec_valid};
-  assign in_pair             = {ms_verify_dec, bf_verify_dec};
+  assign in_valid = {xor_verify_dec_valid, ms_verify_dec_valid, bf_verify_dec_valid};
+  assign in_pair = {xor_verify_dec, ms_verify_dec, bf_verify_dec};
   assign verify_bf_dec_ready = in_ready[BF_ENGINES-1:0];
   assign verify_ms_dec_ready = in_ready[INPUT_MS];
+  assign verify_xor_dec_ready = in_ready[INPUT_XOR];
 
   // job a is older than job b when b - a is 1 to 63 modulo 128
   function automatic logic older(age_t a, age_t b);
@@ -68,25 +79,38 @@ module ugr_verify
     return distance != '0 && distance < AGE_W'(AGE_WINDOW);
   endfunction
 
-  // oldest waiting codeword, lower input on a tie
-  logic [ INPUTS-1:0] wins;
-  logic [INPUT_W-1:0] pick;
+  // oldest waiting decoded codeword, lower input on a tie
+  logic [DECODERS-1:0] wins;
+  logic [ INPUT_W-1:0] decoder_pick;
 
   always_comb begin
-    for (int i = 0; i < INPUTS; i++) begin
+    for (int i = 0; i < DECODERS; i++) begin
       wins[i] = in_valid[i];
-      for (int j = 0; j < INPUTS; j++) begin
+      for (int j = 0; j < DECODERS; j++) begin
         if (j != i && in_valid[j]) begin
           if (j < i) wins[i] &= older(in_pair[i].age, in_pair[j].age);
           else wins[i] &= !older(in_pair[j].age, in_pair[i].age);
         end
       end
     end
-    pick = '0;
-    for (int i = INPUTS - 1; i >= 0; i--) begin
-      if (wins[i]) pick = INPUT_W'(i);
+    decoder_pick = '0;
+    for (int i = DECODERS - 1; i >= 0; i--) begin
+      if (wins[i]) decoder_pick = INPUT_W'(i);
     end
   end
+
+  // rebuild after the decoders, unless it has waited too long
+  logic                           rebuild_hold_q;
+  out_slot_t                      rebuild_slot_q;
+  logic      [REBUILD_WAIT_W-1:0] rebuild_wait_q;
+  logic                           rebuild_urgent;
+  logic                           rebuild_wins;
+  logic      [       INPUT_W-1:0] pick;
+
+  assign rebuild_urgent = rebuild_wait_q == REBUILD_WAIT_W'(REBUILD_WAIT_MAX);
+  assign rebuild_wins = in_valid[INPUT_XOR] && !rebuild_hold_q &&
+      (!(|in_valid[DECODERS-1:0]) || rebuild_urgent);
+  assign pick = rebuild_wins ? INPUT_W'(INPUT_XOR) : decoder_pick;
 
   // lowest free output slot
   logic      slot_found;
@@ -112,7 +136,8 @@ module ugr_verify
   logic                            take_last;
   logic                            active_en;
 
-  assign start = !active_q && |wins && slot_found && outstanding_q < VERDICT_COUNT_W'(VERDICTS);
+  assign start = !active_q && (|wins || rebuild_wins) && slot_found &&
+      outstanding_q < VERDICT_COUNT_W'(VERDICTS);
   assign beat_pair = in_pair[source_q].pair;
   assign beat_last = in_pair[source_q].last;
   assign take = active_q && in_valid[source_q];
@@ -141,7 +166,42 @@ module ugr_verify
   end
 
   assign verify_out_alloc_valid = start;
-  assign verify_out_alloc_slot = slot_pick;
+  assign verify_out_alloc_slot  = slot_pick;
+
+  // cycles the first pair of a rebuild has waited
+  logic rebuild_start;
+  logic rebuild_waiting;
+  logic rebuild_wait_en;
+
+  assign rebuild_start = start && rebuild_wins;
+  assign rebuild_waiting = in_valid[INPUT_XOR] && !rebuild_start &&
+      !(active_q && source_q == INPUT_W'(INPUT_XOR));
+  assign rebuild_wait_en = rebuild_waiting ? !rebuild_urgent : rebuild_wait_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rebuild_wait_q <= '0;
+    else if (rebuild_wait_en) rebuild_wait_q <= rebuild_waiting ? rebuild_wait_q + 1'b1 : '0;
+  end
+
+  // A rebuild holds its output slot until ugr_out frees it, which is after the verdict, so the
+  // hold outlasts the stream. ugr_out shows the claim from the next cycle on.
+  logic rebuild_hold_en;
+
+  assign rebuild_hold_en = rebuild_start || (rebuild_hold_q && out_verify_slot_free[rebuild_slot_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_hold_q <= 1'b0;
+      rebuild_slot_q <= '0;
+    end else if (rebuild_hold_en) begin
+      rebuild_hold_q <= rebuild_start;
+      if (rebuild_start) rebuild_slot_q <= slot_pick;
+    end
+  end
+
+  // member pairs to ugr_xor as they are taken
+  assign verify_xor_pair_valid = take && in_pair[source_q].stripe.member;
+  assign verify_xor_pair = in_pair[source_q];
 
   // column lists arrive with s2
   assign verify_code_valid = take;
@@ -156,6 +216,7 @@ module ugr_verify
   pair_data_t  s1_data_q;
   tag_t        s1_tag_q;
   out_slot_t   s1_out_slot_q;
+  logic        s1_zero_page_q;
 
   // The flags take part in the enable, so that a flag never outlives its valid bit.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,6 +238,7 @@ module ugr_verify
       s1_data_q       <= in_pair[source_q].data;
       s1_tag_q        <= in_pair[source_q].tag;
       s1_out_slot_q   <= out_slot_q;
+      s1_zero_page_q  <= in_pair[source_q].stripe.crc_zero_page;
     end
   end
 
@@ -198,13 +260,14 @@ module ugr_verify
   logic crc_ok;
 
   ugr_verify_crc u_crc (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(s1_valid_q && s1_info),
-      .in_first(s1_first_q),
-      .in_final(s1_crc_final),
-      .in_data (s1_data_q),
-      .crc_ok  (crc_ok)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (s1_valid_q && s1_info),
+      .in_first    (s1_first_q),
+      .in_final    (s1_crc_final),
+      .in_zero_page(s1_zero_page_q),
+      .in_data     (s1_data_q),
+      .crc_ok      (crc_ok)
   );
 
   // s2: syndrome recheck

@@ -13,6 +13,11 @@ module ugr_verify_chk
     input logic                       ms_verify_dec_valid,
     input dec_pair_t                  ms_verify_dec,
     input logic                       verify_ms_dec_ready,
+    input logic                       xor_verify_dec_valid,
+    input dec_pair_t                  xor_verify_dec,
+    input logic                       verify_xor_dec_ready,
+    input logic                       verify_xor_pair_valid,
+    input dec_pair_t                  verify_xor_pair,
 
     input code_cfg_vec_t code_slot_cfg,
     input logic          verify_code_valid,
@@ -48,16 +53,19 @@ module ugr_verify_chk
   endclocking
 
   localparam int unsigned AGE_WINDOW = NUM_TAGS;
-  localparam int unsigned INPUTS = BF_ENGINES + 1;
+  localparam int unsigned DECODERS = BF_ENGINES + 1;
+  localparam int unsigned INPUTS = DECODERS + 1;
+  localparam int unsigned INPUT_XOR = DECODERS;
+  localparam int unsigned WAIT_W = $clog2(REBUILD_WAIT_MAX + 2);
 
   logic      [INPUTS-1:0] in_valid;
   dec_pair_t [INPUTS-1:0] in_pair;
   logic      [INPUTS-1:0] in_ready;
   logic      [INPUTS-1:0] take;
 
-  assign in_valid = {ms_verify_dec_valid, bf_verify_dec_valid};
-  assign in_pair  = {ms_verify_dec, bf_verify_dec};
-  assign in_ready = {verify_ms_dec_ready, verify_bf_dec_ready};
+  assign in_valid = {xor_verify_dec_valid, ms_verify_dec_valid, bf_verify_dec_valid};
+  assign in_pair  = {xor_verify_dec, ms_verify_dec, bf_verify_dec};
+  assign in_ready = {verify_xor_dec_ready, verify_ms_dec_ready, verify_bf_dec_ready};
   assign take     = in_valid & in_ready;
 
   for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_input
@@ -119,8 +127,8 @@ module ugr_verify_chk
     return distance != '0 && 32'(distance) < AGE_WINDOW;
   endfunction
 
-  for (genvar input_index = 0; input_index < INPUTS; input_index++) begin : g_age
-    for (genvar other = 0; other < INPUTS; other++) begin : g_other
+  for (genvar input_index = 0; input_index < DECODERS; input_index++) begin : g_age
+    for (genvar other = 0; other < DECODERS; other++) begin : g_other
       if (other != input_index) begin : g_pair
         ugr_verify_oldest_first :
         assert property (take[input_index] && !streaming_q && $past(
@@ -169,6 +177,57 @@ module ugr_verify_chk
   assert property (verify_out_wr_valid |-> claimed_q && verify_out_wr.slot == claimed_slot_q &&
         32'(verify_out_wr.pair) <= (INFO_COLS - 1) / 2);
 
+  // rebuilds: after waiting decoded codewords unless overdue, one output slot at a time
+  logic                   rebuild_first;
+  logic      [WAIT_W-1:0] rebuild_wait_q;
+  logic                   rebuild_hold_q;
+  out_slot_t              rebuild_slot_q;
+
+  assign rebuild_first = take[INPUT_XOR] && !streaming_q;
+
+  // cycles the first pair of the rebuild has been offered, up to and including the claim
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rebuild_wait_q <= '0;
+    else if (rebuild_first || !xor_verify_dec_valid) rebuild_wait_q <= '0;
+    else if ((!streaming_q || source_q != 2'(INPUT_XOR)) && rebuild_wait_q != '1) begin
+      rebuild_wait_q <= rebuild_wait_q + 1'b1;
+    end
+  end
+
+  ugr_verify_rebuild_stripe_zero :
+  assert property (xor_verify_dec_valid |-> xor_verify_dec.stripe == '0);
+
+  ugr_verify_rebuild_after_decoders :
+  assert property (rebuild_first |-> $past(
+      in_valid[DECODERS-1:0] == '0
+  ) || 32'(rebuild_wait_q) > REBUILD_WAIT_MAX);
+
+  ugr_verify_rebuild_overdue_first :
+  assert property (verify_out_alloc_valid && xor_verify_dec_valid && !rebuild_hold_q &&
+      32'(rebuild_wait_q) >= REBUILD_WAIT_MAX |=> take[INPUT_XOR]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_hold_q <= 1'b0;
+      rebuild_slot_q <= '0;
+    end else if (rebuild_first) begin
+      rebuild_hold_q <= 1'b1;
+      rebuild_slot_q <= claimed_slot_q;
+    end else if (rebuild_hold_q && out_verify_slot_free[rebuild_slot_q]) begin
+      rebuild_hold_q <= 1'b0;
+    end
+  end
+
+  ugr_verify_one_rebuild_slot :
+  assert property (rebuild_first |-> !rebuild_hold_q);
+
+  // members forwarded as they are taken
+  ugr_verify_member_forward :
+  assert property (verify_xor_pair_valid == (|take && taken.stripe.member));
+
+  ugr_verify_member_pair :
+  assert property (verify_xor_pair_valid |-> verify_xor_pair == taken);
+
   // one verdict per codeword, in order
   tag_t [       VERDICTS-1:0] pending_tag_q;
   logic [VERDICT_COUNT_W-1:0] pending_count_q;
@@ -214,7 +273,8 @@ module ugr_verify_chk
         CPL_SOFT,
         CPL_UNCORRECTABLE,
         CPL_ERASED,
-        CPL_ABORTED
+        CPL_ABORTED,
+        CPL_PARITY
       });
 
   // a verdict waits in the queue only while its credit is held
@@ -240,6 +300,11 @@ bind ugr_verify ugr_verify_chk #(
     .ms_verify_dec_valid     (ms_verify_dec_valid),
     .ms_verify_dec           (ms_verify_dec),
     .verify_ms_dec_ready     (verify_ms_dec_ready),
+    .xor_verify_dec_valid    (xor_verify_dec_valid),
+    .xor_verify_dec          (xor_verify_dec),
+    .verify_xor_dec_ready    (verify_xor_dec_ready),
+    .verify_xor_pair_valid   (verify_xor_pair_valid),
+    .verify_xor_pair         (verify_xor_pair),
     .code_slot_cfg           (code_slot_cfg),
     .verify_code_valid       (verify_code_valid),
     .verify_code_req         (verify_code_req),

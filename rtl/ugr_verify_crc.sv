@@ -8,6 +8,7 @@ module ugr_verify_crc
     input logic       in_valid,
     input logic       in_first,
     input logic       in_final,
+    input logic       in_zero_page,
     input pair_data_t in_data,
 
     // check against the stored value, three cycles after the final pair
@@ -116,8 +117,10 @@ module ugr_verify_crc
   logic stored_en;
   assign stored_en = in_valid && in_final;
 
+  // A parity page of an even member count stores the CRC of its bytes XOR the CRC of a zero
+  // page, so that term is removed from the stored value before the compare.
   always_ff @(posedge clk) begin
-    if (stored_en) stored_q <= in_data[0][LIFT-1-:CRC_W];
+    if (stored_en) stored_q <= in_data[0][LIFT-1-:CRC_W] ^ (in_zero_page ? CRC_ZERO_PAGE : '0);
   end
 
   // c2: state update

@@ -57,14 +57,16 @@ module ugr_verify_stats
       result[UGR_STAT_ITER_SUM] = add_sat(old[UGR_STAT_ITER_SUM], counter_t'(iterations));
       result[hist_bin(iterations)] = add_sat(old[hist_bin(iterations)], counter_t'(1));
     end
-    if (status <= CPL_ABORTED) begin
+    if (status == CPL_PARITY) begin
+      result[UGR_STAT_PARITY] = add_sat(old[UGR_STAT_PARITY], counter_t'(1));
+    end else begin
       result[UGR_STAT_CLEAN+int'(status)] =
           add_sat(old[UGR_STAT_CLEAN+int'(status)], counter_t'(1));
     end
     return result;
   endfunction
 
-  // The 4,096 counter bits are flops rather than a wrapped ram, because the update pipeline and
+  // The 4,352 counter bits are flops rather than a wrapped ram, because the update pipeline and
   // the register read each need a read port in the same cycle and reset must clear them without
   // a walk.
   die_counters_t [      NUM_DIES-1:0] counters_q;
@@ -175,7 +177,10 @@ module ugr_verify_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) verify_regs_stat_rdata <= '0;
-    else if (read_en) verify_regs_stat_rdata <= read_counters[request_counter_s1_q];
+    else if (read_en) begin
+      verify_regs_stat_rdata <= (32'(request_counter_s1_q) < STAT_COUNTERS) ?
+          read_counters[request_counter_s1_q] : '0;
+    end
   end
 
 endmodule

@@ -60,6 +60,7 @@ module ugr_verify_stats_chk
           decoded_total += (STAT_W + 3)'(counters_q[die][UGR_STAT_CLEAN+status]);
         end
       end
+      status_total += (STAT_W + 3)'(counters_q[die][UGR_STAT_PARITY]);
       for (int bin = UGR_STAT_ITER_HIST0; bin <= UGR_STAT_ITER_HIST4; bin++) begin
         hist_total += (STAT_W + 3)'(counters_q[die][bin]);
       end

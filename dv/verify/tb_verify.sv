@@ -7,7 +7,11 @@ module tb_verify;
   localparam int unsigned PARITY_START = INFO_COLS;
   localparam logic [31:0] CRC_POLY = 32'h82F6_3B78;
   localparam logic [31:0] CRC_CHECK = 32'hE306_9283;
-  localparam int unsigned STREAMS = BF_ENGINES + 1;
+  localparam int unsigned STREAMS = BF_ENGINES + 2;
+  localparam int unsigned STREAM_XOR = BF_ENGINES + 1;
+  // codewords from this index on are sent back to back once the earlier ones have their verdicts
+  localparam int unsigned BURST_START = 40;
+  localparam int unsigned BURST_REBUILDS = 5;
   localparam int unsigned STAT_EVENTS = 20000;
   localparam int unsigned SATURATE_EVENTS = 66000;
 
@@ -47,6 +51,8 @@ module tb_verify;
   logic                          stat_req_valid = 1'b0;
   stat_req_t                     stat_req = '0;
   logic          [   STAT_W-1:0] stat_rdata;
+  logic                          xor_pair_valid;
+  dec_pair_t                     xor_pair;
 
   ugr_verify u_dut (
       .clk                     (clk),
@@ -57,6 +63,11 @@ module tb_verify;
       .ms_verify_dec_valid     (dec_valid[BF_ENGINES]),
       .ms_verify_dec           (dec_pair[BF_ENGINES]),
       .verify_ms_dec_ready     (dec_ready[BF_ENGINES]),
+      .xor_verify_dec_valid    (dec_valid[STREAM_XOR]),
+      .xor_verify_dec          (dec_pair[STREAM_XOR]),
+      .verify_xor_dec_ready    (dec_ready[STREAM_XOR]),
+      .verify_xor_pair_valid   (xor_pair_valid),
+      .verify_xor_pair         (xor_pair),
       .code_slot_cfg           (slot_cfg),
       .verify_code_valid       (code_valid),
       .verify_code_req         (code_req),
@@ -159,8 +170,15 @@ module tb_verify;
     return crc_bytes(data);
   endfunction
 
-  function automatic bit crc_good(word_t word);
-    return word_crc(word) == word[INFO_COLS-1][LIFT-1-:32];
+  // CRC of a page of zeros, the term a parity page of an even member count carries
+  logic [31:0] zero_page_crc;
+
+  function automatic logic [31:0] crc_expected(word_t word, bit zero_page);
+    return word_crc(word) ^ (zero_page ? zero_page_crc : 32'h0);
+  endfunction
+
+  function automatic bit crc_good(word_t word, bit zero_page);
+    return crc_expected(word, zero_page) == word[INFO_COLS-1][LIFT-1-:32];
   endfunction
 
   function automatic word_t encode(int slot, word_t word);
@@ -184,17 +202,20 @@ module tb_verify;
     age_t  age;
     tag_t  tag;
     kind_e kind;
+    pair_stripe_t stripe;
     bit    syndrome_ok;
     bit    crc_ok;
     word_t word;
   } codeword_t;
 
-  codeword_t   codewords      [CODEWORDS];
-  int          by_tag         [ NUM_TAGS];
+  codeword_t   codewords          [CODEWORDS];
+  int          by_tag             [ NUM_TAGS];
   int unsigned errors = 0;
   int unsigned verdicts = 0;
-  int unsigned kind_seen      [    KINDS];
+  int unsigned kind_seen          [    KINDS];
   int unsigned pair_check = 0;
+  int unsigned zero_page_good = 0;
+  int unsigned zero_page_bad = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -206,9 +227,16 @@ module tb_verify;
     int flip_col;
     int flip_lane;
     cw.slot = $urandom_range(0, NUM_SLOTS - 1);
-    cw.engine = $urandom_range(0, STREAMS - 1);
-    cw.age = AGE_W'(index);
-    cw.tag = TAG_W'(index);
+    if (index < BURST_START) cw.engine = $urandom_range(0, STREAMS - 1);
+    else if (index < BURST_START + BURST_REBUILDS) cw.engine = STREAM_XOR;
+    else cw.engine = index % (STREAMS - 1);
+    cw.stripe = '0;
+    if (cw.engine != STREAM_XOR) begin
+      cw.stripe.member = 1'($urandom_range(0, 1));
+      cw.stripe.crc_zero_page = $urandom_range(0, 2) == 0;
+    end
+    cw.age  = AGE_W'(index);
+    cw.tag  = TAG_W'(index);
     cw.kind = kind_e'($urandom_range(0, KINDS - 1));
     foreach (cw.word[col]) begin
       for (int part = 0; part < LIFT / 32; part++) cw.word[col][part*32+:32] = $urandom;
@@ -219,7 +247,9 @@ module tb_verify;
       foreach (cw.word[col]) if (col < INFO_COLS) cw.word[col] = '0;
       for (int i = 0; i < check.len(); i++) cw.word[0][i*8+:8] = check[i];
     end
-    cw.word[INFO_COLS-1][LIFT-1-:32] = word_crc(cw.word);
+    // one zero-page codeword in four keeps the plain CRC, which must then fail
+    cw.word[INFO_COLS-1][LIFT-1-:32] =
+        crc_expected(cw.word, cw.stripe.crc_zero_page && $urandom_range(0, 3) != 0);
     if (cw.kind == KIND_BAD_CRC_FIELD) begin
       flip_lane = $urandom_range(0, 31);
       cw.word[INFO_COLS-1][LIFT-1-:32] ^= 32'(1) << flip_lane;
@@ -244,12 +274,16 @@ module tb_verify;
     endcase
     if (flip_col >= 0) cw.word[flip_col][flip_lane] ^= 1'b1;
     cw.syndrome_ok = syndrome_zero(cw.slot, cw.word);
-    cw.crc_ok = crc_good(cw.word);
+    cw.crc_ok = crc_good(cw.word, cw.stripe.crc_zero_page);
+    if (cw.stripe.crc_zero_page) begin
+      if (cw.crc_ok) zero_page_good++;
+      else zero_page_bad++;
+    end
     codewords[index] = cw;
     kind_seen[cw.kind]++;
   endtask
 
-  // decoder drains, one per bf engine and one for ugr_ms, pairs with random gaps
+  // decoder drains, one per bf engine, one for ugr_ms and the ugr_xor rebuild, pairs with random gaps
   int unsigned sent[STREAMS];
 
   for (genvar engine = 0; engine < STREAMS; engine++) begin : g_engine
@@ -259,7 +293,8 @@ module tb_verify;
       for (int index = 0; index < CODEWORDS; index++) begin
         int pairs;
         if (codewords[index].engine != engine) continue;
-        repeat ($urandom_range(0, 40)) @(negedge clk);
+        if (index < BURST_START) repeat ($urandom_range(0, 40)) @(negedge clk);
+        else wait (verdicts >= BURST_START);
         pairs = (rows_of[codewords[index].slot] + INFO_COLS + 1) / 2;
         for (int pair = 0; pair < pairs; pair++) begin
           dec_pair_t beat;
@@ -267,12 +302,15 @@ module tb_verify;
           beat.tag = codewords[index].tag;
           beat.slot = SLOT_W'(codewords[index].slot);
           beat.age = codewords[index].age;
+          beat.stripe = codewords[index].stripe;
           beat.pair = PAIR_W'(pair);
           beat.cols_valid = {2 * pair + 1 < cols, 1'b1};
           beat.last = pair == pairs - 1;
           beat.data[0] = codewords[index].word[2*pair];
           beat.data[1] = (2 * pair + 1 < COLS_MAX) ? codewords[index].word[2*pair+1] : '0;
-          if ($urandom_range(0, 9) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
+          if (index < BURST_START && $urandom_range(0, 9) == 0) begin
+            repeat ($urandom_range(1, 3)) @(negedge clk);
+          end
           dec_valid[engine] = 1'b1;
           dec_pair[engine]  = beat;
           while (!dec_ready[engine]) @(negedge clk);
@@ -284,9 +322,18 @@ module tb_verify;
     end
   end
 
-  // the oldest waiting first pair wins at a claim, the lower stream on equal ages
+  // The oldest waiting first pair of a decoder wins at a claim, the lower stream on equal ages. A
+  // rebuild wins when no decoder waits or once it has waited REBUILD_WAIT_MAX cycles, and only
+  // while no earlier rebuild holds an output slot.
   int expected_stream = -1;
   int unsigned order_checks = 0;
+  int unsigned rebuild_wait = 0;
+  bit rebuild_holding = 0;
+  out_slot_t rebuild_slot;
+  int unsigned rebuild_idle_starts = 0;
+  int unsigned rebuild_overdue_starts = 0;
+  int unsigned rebuild_held_cycles = 0;
+  int unsigned member_pairs = 0;
 
   function automatic bit older(age_t a, age_t b);
     age_t distance = b - a;
@@ -294,7 +341,17 @@ module tb_verify;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      rebuild_wait = 0;
+      rebuild_holding = 0;
+      expected_stream = -1;
+    end else begin
+      bit decoder_waiting;
+      bit rebuild_claimed;
+      bit rebuild_waiting;
+      bit taken;
+      dec_pair_t beat;
+
       for (int stream = 0; stream < STREAMS; stream++) begin
         if (dec_valid[stream] && dec_ready[stream] && dec_pair[stream].pair == '0) begin
           order_checks++;
@@ -308,15 +365,62 @@ module tb_verify;
           end
         end
       end
+
+      decoder_waiting = 1'b0;
+      for (int stream = 0; stream < STREAM_XOR; stream++) decoder_waiting |= dec_valid[stream];
+      if (dec_valid[STREAM_XOR] && rebuild_holding) rebuild_held_cycles++;
       if (alloc_valid) begin
         expected_stream = -1;
-        for (int stream = 0; stream < STREAMS; stream++) begin
-          if (dec_valid[stream] && (expected_stream < 0 || older(
-                  dec_pair[stream].age, dec_pair[expected_stream].age
-              ))) begin
-            expected_stream = stream;
+        if (dec_valid[STREAM_XOR] && !rebuild_holding &&
+            (!decoder_waiting || rebuild_wait >= REBUILD_WAIT_MAX)) begin
+          expected_stream = STREAM_XOR;
+          if (decoder_waiting) rebuild_overdue_starts++;
+          else rebuild_idle_starts++;
+        end else begin
+          for (int stream = 0; stream < STREAM_XOR; stream++) begin
+            if (dec_valid[stream] && (expected_stream < 0 || older(
+                    dec_pair[stream].age, dec_pair[expected_stream].age
+                ))) begin
+              expected_stream = stream;
+            end
           end
         end
+        if (expected_stream < 0) fail("output slot claimed with no codeword allowed to start");
+      end
+
+      // the wait and the hold for the next cycle
+      rebuild_claimed = alloc_valid && expected_stream == STREAM_XOR;
+      rebuild_waiting = dec_valid[STREAM_XOR] && dec_pair[STREAM_XOR].pair == '0 &&
+          !dec_ready[STREAM_XOR] && !rebuild_claimed;
+      if (!rebuild_waiting) rebuild_wait = 0;
+      else if (rebuild_wait < REBUILD_WAIT_MAX) rebuild_wait++;
+      if (rebuild_holding && slot_free[rebuild_slot]) rebuild_holding = 0;
+      if (rebuild_claimed) begin
+        rebuild_holding = 1;
+        rebuild_slot = alloc_slot;
+      end
+
+      // member pairs go to ugr_xor in the cycle they are taken
+      taken = 1'b0;
+      beat  = '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (dec_valid[stream] && dec_ready[stream]) begin
+          taken = 1'b1;
+          beat  = dec_pair[stream];
+        end
+      end
+      if (xor_pair_valid != (taken && beat.stripe.member)) begin
+        fail($sformatf(
+             "member forward %0d for tag %0d pair %0d, stripe flags %b",
+             xor_pair_valid,
+             beat.tag,
+             beat.pair,
+             beat.stripe
+             ));
+      end else if (xor_pair_valid) begin
+        member_pairs++;
+        if (xor_pair != beat)
+          fail($sformatf("tag %0d pair %0d forwarded with other fields", beat.tag, beat.pair));
       end
     end
   end
@@ -429,7 +533,10 @@ module tb_verify;
       else bin = 8;
       stat_ref[die][bin] = sat_add(stat_ref[die][bin], 1);
     end
-    stat_ref[die][9+int'(event_in.status)] = sat_add(stat_ref[die][9+int'(event_in.status)], 1);
+    if (event_in.status == CPL_PARITY)
+      stat_ref[die][UGR_STAT_PARITY] = sat_add(stat_ref[die][UGR_STAT_PARITY], 1);
+    else
+      stat_ref[die][9+int'(event_in.status)] = sat_add(stat_ref[die][9+int'(event_in.status)], 1);
   endfunction
 
   function automatic void stat_clear_all();
@@ -475,7 +582,7 @@ module tb_verify;
   function automatic stat_event_t random_stat_event(int die);
     stat_event_t event_out;
     event_out.die = DIE_W'(die);
-    event_out.status = cpl_status_e'($urandom_range(0, 6));
+    event_out.status = cpl_status_e'($urandom_range(0, 7));
     case ($urandom_range(
         0, 3
     ))
@@ -547,7 +654,7 @@ module tb_verify;
       stat_valid = 1'b1;
       stat_event = '{die: 3'd5, status: CPL_SOFT, corrected_bits: '1, iterations: '1};
       stat_req_valid = event_index % 1000 == 0;
-      stat_req = '{clear: 1'b0, die: 3'd5, counter: 4'd1};
+      stat_req = '{clear: 1'b0, die: 3'd5, counter: STAT_COUNTER_W'(UGR_STAT_CORR_SUM)};
     end
     @(negedge clk);
     stat_valid = 1'b0;
@@ -564,6 +671,11 @@ module tb_verify;
     for (int i = 0; i < text.len(); i++) check.push_back(text[i]);
     if (crc_bytes(check) != CRC_CHECK) fail("reference crc misses the check value");
     foreach (kind_seen[kind]) kind_seen[kind] = 0;
+    begin
+      byte unsigned zeros[$];
+      for (int i = 0; i < CRC_BYTES; i++) zeros.push_back(8'h00);
+      zero_page_crc = crc_bytes(zeros);
+    end
     foreach (by_tag[tag]) by_tag[tag] = -1;
     make_code(0, 16);
     make_code(1, 20);
@@ -589,6 +701,11 @@ module tb_verify;
       if (sent[stream] == 0) fail($sformatf("stream %0d sent no codeword", stream));
     end
     if (order_checks != CODEWORDS) fail($sformatf("%0d codeword starts checked", order_checks));
+    if (rebuild_idle_starts == 0) fail("no rebuild started with the decoders idle");
+    if (rebuild_overdue_starts == 0) fail("no rebuild started ahead of a waiting decoder");
+    if (rebuild_held_cycles == 0) fail("no rebuild waited for the slot of another");
+    if (member_pairs == 0) fail("no member pair forwarded");
+    if (zero_page_good == 0 || zero_page_bad == 0) fail("zero-page CRC not run both ways");
 
     // statistics, then a reset in the middle of their traffic and a read in its first cycle
     wait (stats_done);
@@ -599,6 +716,10 @@ module tb_verify;
              verdicts, pair_check, order_checks);
     $display("tb_verify: %0d statistics events, %0d clears, %0d reads compared", stat_events,
              stat_clears, stat_reads);
+    $display("tb_verify: rebuilds %0d with the decoders idle, %0d overdue, %0d cycles held",
+             rebuild_idle_starts, rebuild_overdue_starts, rebuild_held_cycles);
+    $display("tb_verify: %0d member pairs forwarded, zero-page CRC %0d good and %0d bad",
+             member_pairs, zero_page_good, zero_page_bad);
     if (errors != 0) $display("tb_verify FAIL, %0d errors", errors);
     else $display("tb_verify PASS");
     $finish;
