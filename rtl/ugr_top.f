@@ -28,6 +28,7 @@ rtl/ugr_seq_track.sv
 rtl/ugr_seq_slot.sv
 rtl/ugr_seq_dispatch.sv
 rtl/ugr_seq_cpl.sv
+rtl/ugr_seq_stripe.sv
 rtl/ugr_seq_ctx.sv
 rtl/ugr_seq.sv
 rtl/ugr_track_hist.sv
