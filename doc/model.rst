@@ -461,6 +461,7 @@ jobs                  array of tables: channel, kind, count, ptype, bucket, gap,
                       row (kind retry), offsets (kind placed), sigma (kind noise), die, block, want,
                       fail_reads, abort, after_previous, defer_update, clear_history and code (the
                       code the page is written with, the case code when absent)
+stripes               array of stripe tables (subsection Stripes of section Case folder)
 ====================  =================================================================================
 
 Each job gets a word line of its own. Job n of channel c has die n mod 8, plane (n / 8) mod 4, block
@@ -591,6 +592,8 @@ bucket  3      retention bucket
 flags   8      bit 0: duplicate, presented while the tag is in flight and
                expected to be dropped; bit 1: wait gap cycles after the
                completion of the previous job of the tag as well; other bits zero
+stripe  8      ``stripe_t`` of the request: role in bits 7:6 (0 NONE, 1 MEMBER,
+               2 PARITY, 3 TARGET), slot in bits 5:4 and generation in bits 3:0
 ======  =====  ================================================================
 
 Tags are shared by the four channels. Unless the duplicate flag is set, the testbench holds a request
@@ -617,7 +620,10 @@ G       0          0               0            start presenting the request lis
 
 Table writes use the shadow windows of the register map, and a commit is a write of the commit
 register followed by a poll of the commit status and a check of the epoch. Request lists are not
-presented before the ``G`` line, which normally follows the first commit.
+presented before the ``G`` line, which normally follows the first commit. LLR_PRIOR is written with the
+LLR shadow of each epoch. A case with stripes opens every slot after the first commit with a ``W`` line
+that writes N to the slot's STRIPE_OPEN register and expects PSLVERR low, followed by an ``R`` line on
+the same register that checks the new generation (mask 0xF).
 
 Expected completions
 ^^^^^^^^^^^^^^^^^^^^
@@ -632,13 +638,14 @@ Field           Width  Meaning
 chan            2      channel
 index           32     request index in ``req<chan>.txt``
 tag             6      tag
-status          3      completion status (encoding of ``cpl_status_e``)
+status          3      completion status (encoding of ``cpl_status_e``, 7 PARITY)
 corrected_bits  16     corrected bits of the deciding decode
 iterations      8      iterations of the deciding decode
 steps           6      reads issued after stage H
 offset0..3      8      final offsets, signed, four fields
 epoch           16     epoch number
-flags           2      bit 0 sense_error, bit 1 xfer_error
+flags           4      bit 0 sense_error, bit 1 xfer_error, bit 2 stripe_error,
+                       bit 3 parity_assist
 image           32     image number in ``dram.hex``, or ffffffff for no data
 care            8      fields checked: bit 0 status, bit 1 corrected_bits,
                        bit 2 iterations, bit 3 steps, bit 4 offsets, bit 5 epoch,
@@ -648,7 +655,7 @@ care            8      fields checked: bit 0 status, bit 1 corrected_bits,
 A job whose outcome depends on timing (an abort, for example) clears the care bits of the fields that
 the model cannot predict. A job that may be aborted has, for each epoch, its real line and an ABORTED
 line, and the scoreboard takes the one whose status matches. A request with the duplicate flag has
-no line.
+no line. A PARITY completion has an image, which is the rebuilt page.
 
 Read lists and failed reads
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -674,9 +681,9 @@ that a test can replay one and then commit when it chooses.
 Expected statistics
 ^^^^^^^^^^^^^^^^^^^
 
-``stats.txt`` holds one line per die, the die followed by its 16 counters in counter order, as the
-counters read after every job of the case has completed once. It is empty when a job has more than one
-possible outcome (a case with several epochs or with jobs that may be aborted).
+``stats.txt`` holds one line per die, the die followed by its 17 counters in counter order (counter
+16 is PARITY), as the counters read after every job of the case has completed once. It is empty when a
+job has more than one possible outcome (a case with several epochs or with jobs that may be aborted).
 
 Expected DRAM image
 ^^^^^^^^^^^^^^^^^^^
@@ -687,6 +694,61 @@ at DATA_BASE + t x 4,096 + 32w, and word 128 is the metadata at META_BASE + t x 
 word (bits 8b + 7 to 8b) is codeword byte 32w + b, as on the AXI data bus. The scoreboard compares the
 DRAM contents of the tag with the image when the completion arrives. It takes DATA_BASE and META_BASE
 from the writes of the configuration script.
+
+Stripes
+^^^^^^^
+
+Every table of ``stripes`` describes one stripe, that is N data pages and their parity page. One data
+page is the target, and the other N - 1 data pages and the parity page are the N members. Every page of
+a stripe is written to the NAND array like any page, on the (channel, die) pair that the table gives,
+and the parity page holds the XOR of the N data codewords in every bit. All pages of a stripe share a
+page type, a word line and page address, and bucket 0. The block of a page is 1,024 c + 1,023 - s on
+channel c for slot s, so the stripes of a case never share a word line with each other or with the jobs
+of ``jobs``.
+
+=============  ===================================================================================
+Key            Meaning
+=============  ===================================================================================
+slot           stripe slot, 0 to 3, at most one stripe per slot in a case (required)
+members        array of the N members (1 to 31) in submission order, each an inline table with
+               channel, die and optionally parity, kind and sigma (required)
+target         inline table with the channel and die of the target and optionally sigma (required)
+ptype          page type of the stripe, random when absent
+target_first   submit the target ahead of the members, false when absent
+gap            cycles between one request of the stripe and the next, 0 when absent
+prior          A[1] to A[4] of LLR_PRIOR for the stripe's page type in every epoch, zero when absent
+=============  ===================================================================================
+
+Exactly one member has ``parity = true``. The target and the members lie on N + 1 distinct (channel,
+die) pairs. The ``kind`` of a member is one of the following.
+
+=========  =========================================================================================
+Kind       Page
+=========  =========================================================================================
+noise      the Gaussian generator at the member's sigma (that of ``cells`` when absent), drawn again
+           until the member's job succeeds
+fail       the Gaussian generator at the member's sigma (20 when absent), drawn again until the
+           member's final decode does not converge, so that it is counted as failed
+erased     every cell in the erased state, so the member completes ERASED and breaks the slot
+bad_crc    a codeword with a wrong CRC field on a clean word line, so the member's decode converges
+           and its CRC check fails. A data member has its CRC field inverted. The parity page has the
+           field of the other rule, the CRC-32C of its own bytes 0 to 4,123 XOR K when N is odd and
+           without K when N is even
+=========  =========================================================================================
+
+The target's page is drawn with the Gaussian generator at its sigma, that of ``cells`` when absent, and
+it is not drawn again. The parity page is the XOR of the data pages as they are written, bad CRC fields
+included. Two stripes of one page type must give the same prior.
+
+The configuration script opens the slot of every stripe after the first commit. The requests of the
+stripes lead their channels' lists, ahead of the jobs of ``jobs``, and take the first request indices
+and tags of their channels. Stripes follow one another in the order of the description, and within a
+stripe the members come in their order, with the target ahead of them or after them. Each request of
+this sequence is meant to be presented ``gap`` cycles (the gap of its stripe) after the one before it,
+and its gap in ``req<n>.txt`` is set so, counting from the previous stripe request of its channel.
+Every member is bound and on a die of its own, so the outcome of the target does not depend on the
+order or the timing of the requests. The members and the target get one line each in ``cpl.txt``, and
+the generator refuses a case with stripes and more than one epoch or with abortable jobs.
 
 Tests
 -----
