@@ -17,9 +17,16 @@ def test_counters_per_die():
     stats.add(completion(2, Status.ERASED, 0, 0))
     stats.add(completion(2, Status.ABORTED, 0, 0))
     stats.add(completion(5, Status.HARD, 7, 8))
-    assert stats.counters(2) == [7, 1252, 900, 33, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1]
-    assert stats.counters(5) == [1, 7, 7, 8, 0, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0]
-    assert stats.counters(0) == [0] * 16
+    assert stats.counters(2) == [7, 1252, 900, 33, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0]
+    assert stats.counters(5) == [1, 7, 7, 8, 0, 0, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0, 0]
+    assert stats.counters(0) == [0] * 17
+
+
+def test_parity_counts_only_its_status():
+    stats = DieStats()
+    stats.add(completion(6, Status.PARITY, 0, 0))
+    stats.add(completion(6, Status.PARITY, 0, 0))
+    assert stats.counters(6) == [2] + [0] * 15 + [2]
 
 
 def test_histogram_edges():
@@ -35,4 +42,4 @@ def test_saturation_and_clear():
     stats.add(completion(3, Status.SOFT, 10, 2))
     assert stats.counters(3)[1] == COUNTER_MAX and stats.counters(3)[2] == 10
     stats.clear(3)
-    assert stats.counters(3) == [0] * 16
+    assert stats.counters(3) == [0] * 17

@@ -1,11 +1,14 @@
 import dataclasses
 import enum
 
-from . import cells
+import numpy as np
+
+from . import cells, stripe
 from .bf import BfSettings, decode
 from .code import BaseMatrix
 from .pkg import const
 from .track import Estimator
+from .stripe import NO_STRIPE, StripeField
 from .verify import verify
 
 NUM_PTYPES = const("NUM_PTYPES")
@@ -17,6 +20,7 @@ ZERO_OFFSETS = (0, 0, 0, 0)
 NO_ESTIMATE = ((0, 0, 0),) * NUM_PTYPES
 ZERO_LLR = ((((0,) * NUM_REGIONS),) * NUM_BUCKETS,) * NUM_PTYPES
 ONE_PAIR = ((1, 0),) * NUM_PTYPES
+ZERO_PRIOR = ((0,) * const("PRIORS"),) * NUM_PTYPES
 
 
 class Status(enum.IntEnum):
@@ -27,6 +31,10 @@ class Status(enum.IntEnum):
     UNCORRECTABLE = const("CPL_UNCORRECTABLE")
     ERASED = const("CPL_ERASED")
     ABORTED = const("CPL_ABORTED")
+    PARITY = const("CPL_PARITY")
+
+
+SUCCESS = (Status.CLEAN, Status.HARD, Status.RETRY, Status.SOFT, Status.PARITY)
 
 
 @dataclasses.dataclass(frozen=True)
@@ -45,7 +53,8 @@ class Epoch:
     """Tables that a job captures at admission.
 
     estimator holds (ones gain, syndrome gain, limit) per page type, llr the 8 region LLRs per
-    page type and bucket, soft (strobe pairs P, step) per page type.
+    page type and bucket, soft (strobe pairs P, step) per page type and prior A[1] to A[4] per
+    page type.
     """
     number: int
     code: BaseMatrix
@@ -55,6 +64,7 @@ class Epoch:
     llr: tuple = ZERO_LLR
     soft: tuple = ONE_PAIR
     ms: MsConfig = MsConfig()
+    prior: tuple = ZERO_PRIOR
 
     def retry_rows(self, ptype):
         return self.retry[ptype]
@@ -69,6 +79,7 @@ class Request:
     page: int
     ptype: int
     bucket: int
+    stripe: StripeField = NO_STRIPE
 
 
 @dataclasses.dataclass
@@ -86,13 +97,23 @@ class Completion:
     stages: list = dataclasses.field(default_factory=list)
     die: int = 0
     history_write: tuple = None
+    stripe_error: int = 0
+    parity_assist: int = 0
+    final_word: np.ndarray = None
+    final_converged: bool = False
 
     @property
     def flags(self):
-        return (self.xfer_error << 1) | self.sense_error
+        return ((self.parity_assist << 3) | (self.stripe_error << 2) | (self.xfer_error << 1)
+                | self.sense_error)
+
+    @property
+    def success(self):
+        return self.status in SUCCESS
 
 
-def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZERO_OFFSETS):
+def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZERO_OFFSETS,
+            crc_correction=0, assist=None):
     """Escalate one job through stages H, R, T and S.
 
     read_page(offsets) returns the hard page [C, Z] sensed at the offsets, or None when the
@@ -100,6 +121,11 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
     or None. start holds the stage-H offsets from the history lookup. stage_h, when given, is
     the outcome of the stage-H decode, computed beforehand in a batch. The completion's
     history_write holds the offsets that the verdict writes to the history, or None.
+
+    final_word holds the hard decisions of the final decode (a converged decode or that of
+    stage S) whether or not it converged, and is None when there is none. crc_correction is XORed
+    onto the CRC of a bound parity page with an even N. assist, for a target with failed members,
+    holds the accumulator [C, Z] and the number of failed members, and biases the stage-S LLRs.
     """
     matrix = epoch.code
     done = Completion(tag=request.tag, status=Status.UNCORRECTABLE, epoch=epoch.number,
@@ -133,14 +159,15 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
         done.status = Status.ERASED
         return done
     if result is not None and result.converged:
-        return _verdict(done, matrix, result.word, Status.CLEAN if result.clean else Status.HARD)
+        return _verdict(done, matrix, result.word, Status.CLEAN if result.clean else Status.HARD,
+                        crc_correction)
 
     # stage R
     for row, offsets in enumerate(epoch.retry_rows(request.ptype)):
         done.steps += 1
         result, _ = attempt(f"R{row}", tuple(offsets), erase_check=False)
         if result is not None and result.converged:
-            return _verdict(done, matrix, result.word, Status.RETRY)
+            return _verdict(done, matrix, result.word, Status.RETRY, crc_correction)
 
     # stage T, repeated while its read fails
     gain_ones, gain_syn, limit = epoch.estimator[request.ptype]
@@ -154,7 +181,7 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
     if result is None:
         return done
     if result.converged:
-        return _verdict(done, matrix, result.word, Status.RETRY)
+        return _verdict(done, matrix, result.word, Status.RETRY, crc_correction)
 
     # stage S
     pairs, step = epoch.soft[request.ptype]
@@ -168,17 +195,25 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
     from . import ms
     regions = cells.soft_region(hard, strobes)
     channel = llr_map.map_regions(regions, epoch.llr[request.ptype][request.bucket])
+    if assist is not None:
+        accumulator, failed = assist
+        magnitude = stripe.prior_of(epoch.prior[request.ptype], failed)
+        channel = stripe.assisted_llrs(channel, accumulator, magnitude)
+        done.parity_assist = 1
     soft = ms.decode(matrix, channel, epoch.ms.settings(), hard)
     done.stages.append(("S", tracked, soft))
     done.iterations = soft.iterations
     done.corrected_bits = soft.corrected_bits
     if soft.converged:
-        return _verdict(done, matrix, soft.word, Status.SOFT)
+        return _verdict(done, matrix, soft.word, Status.SOFT, crc_correction)
+    done.final_word = soft.word
     return done
 
 
-def _verdict(done, matrix, word, status):
-    verdict = verify(matrix, word)
+def _verdict(done, matrix, word, status, crc_correction=0):
+    done.final_word = word
+    done.final_converged = True
+    verdict = verify(matrix, word, crc_correction)
     if verdict.ok:
         done.status = status
         done.info = verdict.info

@@ -20,7 +20,7 @@ def iteration_bucket(iterations):
 
 
 class DieStats:
-    """The 16 saturating counters of every die, as ugr_verify keeps them."""
+    """The saturating counters of every die, as ugr_verify keeps them."""
 
     def __init__(self):
         self.values = [[0] * NUM_COUNTERS for _ in range(NUM_DIES)]
