@@ -29,6 +29,7 @@ Module             Content
 ``voltage``        cell-voltage generator and directed word lines
 ``regs``           register writes of the configuration script
 ``files``          writers and readers of the testbench files
+``stripe``         stripe slots, parity CRC rule, assisted LLRs
 ``case``           case generator
 =================  ==================================================================
 
@@ -328,9 +329,50 @@ generator refuses such a case.
 Statistics
 ----------
 
-``stats.DieStats`` keeps the 16 counters of each die as the section Statistics of the chapter
+``stats.DieStats`` keeps the 17 counters of each die as the section Statistics of the chapter
 Interface defines them, saturating at 0xFFFFFFFF, with ``add(completion)``, ``counters(die)`` and
 ``clear(die)``. A completion carries its die for this.
+
+Stripes
+-------
+
+``stripe.Slots`` holds the four slots of the section Stripes of the chapter Interface. It is driven one
+event at a time, in the order in which the block takes them, and the order is the caller's choice.
+
+==========================  ==========================================================================
+Call                        Event
+==========================  ==========================================================================
+``open(slot, N)``           STRIPE_OPEN write, returns the new generation or None when refused
+``close(slot)``             STRIPE_CLOSE write
+``accept(stripe)``          acceptance of a request with a role, returns the job's binding
+``drain(binding, die, C,    first pair of a member's final decode, with die = channel x 8 + die,
+word)``                     returns whether the member is accumulated
+``verdict(binding, ok)``    verdict of a member, counted when it was accumulated
+``end(binding, ...)``       completion command of a member, with ``break_slot`` for ERASED or no
+                            final decode and ``aborted`` for ABORTED
+``target_leaves(binding)``  outcome of a recorded target: WAIT, REFUSED, REBUILD or ASSIST
+``admitted(binding, C)``    C check of an admitted target
+``target_done(binding)``    completion of the target, which frees the slot
+``status(slot)``            STRIPE_STATUS
+==========================  ==========================================================================
+
+A binding carries the job's stripe_error flag. The accumulator is the XOR of the final hard decisions of
+the accumulated members, the first one written instead. ``escalation.run_job`` gives those decisions in
+``final_word``, which is the word of a converged decode (also one that the verifier then refuses) or
+the min-sum output after the last iteration of a stage S that did not converge, and None for an ERASED
+job and for a job whose last read failed.
+
+``stripe.K`` is computed when the module is loaded as the CRC-32C of 4,124 zero bytes, and it comes to
+0xC382593F. ``run_job`` and ``verify`` take a ``crc_correction`` that is XORed onto the computed CRC,
+which is K for a bound PARITY job with an even N and 0 otherwise. For a target with m failed members,
+``run_job`` takes ``assist = (accumulator, m)`` and adds ``stripe.assisted_llrs`` of A[min(m, 4)] of
+the epoch's ``prior`` to the channel LLRs of stage S before the min-sum decode. The flag parity_assist
+is set when that decode runs, so a target whose stage-S read fails does not carry it.
+
+Where the section Stripes leaves an order open, the model takes the following one. A member whose die
+is already in the mask, or that comes after N reservations, is refused untouched before its C is
+compared, so only an otherwise acceptable member with another C breaks the slot. An ERASED member and
+a member without a final decode carry stripe_error whether or not they are bound.
 
 Cells and sensing
 -----------------
@@ -747,7 +789,9 @@ stripe the members come in their order, with the target ahead of them or after t
 this sequence is meant to be presented ``gap`` cycles (the gap of its stripe) after the one before it,
 and its gap in ``req<n>.txt`` is set so, counting from the previous stripe request of its channel.
 Every member is bound and on a die of its own, so the outcome of the target does not depend on the
-order or the timing of the requests. The members and the target get one line each in ``cpl.txt``, and
+order or the timing of the requests. A member of kind erased breaks the slot when its completion
+command is sent, and whether the other members drain before or after that depends on timing, so the
+care bit of their flags is clear. The members and the target get one line each in ``cpl.txt``, and
 the generator refuses a case with stripes and more than one epoch or with abortable jobs.
 
 Tests

@@ -61,12 +61,13 @@ def test_request_flag_and_stats_file(tmp_path):
                             {"channel": 1, "kind": "erased"}]}
     Case(description).write(tmp_path)
     requests = (tmp_path / "req0.txt").read_text().splitlines()
-    assert [int(line.split()[-1], 16) for line in requests] == [0, files.REQ_AFTER_PREVIOUS]
+    assert [int(line.split()[-2], 16) for line in requests] == [0, files.REQ_AFTER_PREVIOUS]
+    assert [int(line.split()[-1], 16) for line in requests] == [0, 0]
     stats = [[int(v, 16) for v in line.split()] for line in
              (tmp_path / "stats.txt").read_text().splitlines()]
     assert [line[0] for line in stats] == list(range(8))
-    assert stats[2][1:] == [2, 0, 0, 0, 2, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0]
-    assert stats[0][1:] == [1] + [0] * 13 + [1, 0]
+    assert stats[2][1:] == [2, 0, 0, 0, 2, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0, 0]
+    assert stats[0][1:] == [1] + [0] * 13 + [1, 0, 0]
 
 
 def test_no_stats_with_several_epochs(tmp_path):

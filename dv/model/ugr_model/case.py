@@ -6,16 +6,18 @@ import tomllib
 
 import numpy as np
 
-from . import cells, encoder, files, regs, voltage
+from . import cells, encoder, files, regs, stripe, voltage
 from .bf import BfSettings, decode
 from .cells import WL_CELLS
 from .code import EMPTY, BaseMatrix, LIFT, commit_cause
 from .codegen import CASES
-from .escalation import (NO_ESTIMATE, ONE_PAIR, ZERO_LLR, ZERO_OFFSETS, Completion, Epoch,
-                         MsConfig, Request, Status, run_job)
+from .escalation import (NO_ESTIMATE, ONE_PAIR, SUCCESS, ZERO_LLR, ZERO_OFFSETS, ZERO_PRIOR,
+                         Completion, Epoch, MsConfig, Request, Status, run_job)
 from .pkg import const
 from .stats import DieStats
+from .stripe import Role, Slots, StripeField, TargetOutcome
 from .track import History
+from .verify import verify
 
 DEFAULT_CODE = "code_r16.txt"
 DATA_BASE = 0x10_0000_0000
@@ -25,11 +27,17 @@ ERASED_THRESH_RESET = 256
 DECODE_BATCH = 128
 KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless", "placed")
 CASE_KEYS = {"seed", "code", "program_code", "erased_threshold", "bf", "cells", "retry", "jobs",
-             "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history"}
+             "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history",
+             "stripes"}
 JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row", "fail_reads",
             "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous",
             "code", "clear_history"}
 EPOCH_KEYS = {"retry", "estimator", "soft", "llr", "code", "bf", "ms"}
+STRIPE_KEYS = {"slot", "members", "target", "ptype", "target_first", "gap", "prior"}
+MEMBER_KEYS = {"channel", "die", "parity", "kind", "sigma"}
+TARGET_KEYS = {"channel", "die", "sigma"}
+MEMBER_KINDS = ("noise", "fail", "erased", "bad_crc")
+FAIL_SIGMA = 20.0
 # outcomes a job can be searched for: a status, or the stage that decides a RETRY or SOFT
 WANTS = {"T": (Status.RETRY, "T"), "S": (Status.SOFT, "S")}
 WANT_TRIES = 64
@@ -168,6 +176,80 @@ class Job:
     key: tuple = None
     first_run: Completion = None
     code: str = None
+    stripe: int = None
+    crc_correction: int = 0
+    care: int = files.CARE_ALL
+    codeword: np.ndarray = None
+
+
+@dataclasses.dataclass
+class Stripe:
+    slot: int
+    ptype: int
+    gap: int
+    target_first: bool
+    prior: tuple
+    members: list
+    target: dict
+    generation: int = 0
+    member_jobs: list = dataclasses.field(default_factory=list)
+    target_job: Job = None
+    accumulator: np.ndarray = None
+    failed: int = 0
+
+    @property
+    def count(self):
+        return len(self.members)
+
+    def pages(self):
+        """Target and members as placed, in submission order."""
+        if self.target_first:
+            return [(Role.TARGET, self.target)] + [(member_role(m), m) for m in self.members]
+        return [(member_role(m), m) for m in self.members] + [(Role.TARGET, self.target)]
+
+
+def member_role(member):
+    return Role.PARITY if member.get("parity", False) else Role.MEMBER
+
+
+def parse_stripes(description):
+    stripes = []
+    for table in description.get("stripes", []):
+        unknown = set(table) - STRIPE_KEYS
+        unknown |= {key for member in table.get("members", []) for key in member} - MEMBER_KEYS
+        unknown |= set(table.get("target", {})) - TARGET_KEYS
+        if unknown:
+            raise ValueError(f"unknown stripe keys: {sorted(unknown)}")
+        if "slot" not in table or "members" not in table or "target" not in table:
+            raise ValueError("a stripe needs slot, members and target")
+        members = [dict(member) for member in table["members"]]
+        item = Stripe(slot=int(table["slot"]), ptype=table.get("ptype"),
+                      gap=int(table.get("gap", 0)),
+                      target_first=bool(table.get("target_first", False)),
+                      prior=tuple(int(a) for a in table.get("prior", (0,) * stripe.PRIORS)),
+                      members=members, target=dict(table["target"]))
+        if not 0 <= item.slot < stripe.STRIPES:
+            raise ValueError(f"stripe slot {item.slot} outside 0 to {stripe.STRIPES - 1}")
+        if not 1 <= item.count <= stripe.MEMBERS_MAX:
+            raise ValueError(f"a stripe has 1 to {stripe.MEMBERS_MAX} members")
+        if sum(member_role(member) == Role.PARITY for member in members) != 1:
+            raise ValueError("a stripe has exactly one parity member")
+        if any(member.get("kind", "noise") not in MEMBER_KINDS for member in members):
+            raise ValueError(f"member kinds are {MEMBER_KINDS}")
+        if len(item.prior) != stripe.PRIORS or not all(0 <= a <= stripe.PRIOR_MAX
+                                                       for a in item.prior):
+            raise ValueError(f"a prior is {stripe.PRIORS} magnitudes of 0 to {stripe.PRIOR_MAX}")
+        places = [(int(page["channel"]), int(page["die"])) for page in members + [item.target]]
+        if any(not (0 <= c < const("NUM_CHANS") and 0 <= d < const("NUM_DIES")) for c, d in places):
+            raise ValueError("a stripe page outside the channels or dies")
+        if len(set(places)) != len(places):
+            raise ValueError("the pages of a stripe need distinct (channel, die) pairs")
+        if item.gap < 0:
+            raise ValueError("a negative stripe gap")
+        stripes.append(item)
+    if len({item.slot for item in stripes}) != len(stripes):
+        raise ValueError("two stripes on one slot")
+    return stripes
 
 
 class Case:
@@ -228,6 +310,17 @@ class Case:
             if carried != self.code_of(number):
                 raise ValueError(f"epoch {number} comes back round the epochs list with CODE "
                                  "settings that depend on the epoch before it")
+        self.stripes = parse_stripes(description)
+        for item in self.stripes:
+            if item.ptype is None:
+                item.ptype = int(self._rng(const("NUM_CHANS") + item.slot).integers(4))
+        self.prior = self._priors()
+        if self.stripes and (self.epoch_count != 1 or any(
+                group.get("abort", False) for group in description.get("jobs", []))):
+            raise ValueError("a case with stripes has one epoch and no abortable jobs")
+        self.slots = Slots()
+        for item in self.stripes:
+            item.generation = self.slots.open(item.slot, item.count)
         self.epoch = self.epoch_of(1)
         self.jobs = []
         self.wordlines = [dict() for _ in range(const("NUM_CHANS"))]
@@ -254,7 +347,16 @@ class Case:
         retry, estimator, soft, llr = self.tables_of(number)
         code = self.code_of(number)
         return Epoch(number=number, code=self.matrices[code.name], bf=code.bf, retry=retry,
-                     estimator=estimator, llr=llr, soft=soft, ms=code.ms)
+                     estimator=estimator, llr=llr, soft=soft, ms=code.ms, prior=self.prior)
+
+    def _priors(self):
+        rows = list(ZERO_PRIOR)
+        named = {}
+        for item in self.stripes:
+            if named.setdefault(item.ptype, item.prior) != item.prior:
+                raise ValueError(f"two stripes of page type {item.ptype} with other priors")
+            rows[item.ptype] = item.prior
+        return tuple(rows)
 
     def home_epoch(self, job):
         """The first epoch whose code is the one the job's page was written with."""
@@ -268,7 +370,9 @@ class Case:
 
     def _build_jobs(self):
         groups = self.description.get("jobs", [])
-        channels = sorted({int(group.get("channel", 0)) for group in groups}) or [0]
+        channels = sorted({int(group.get("channel", 0)) for group in groups}
+                          | {int(page["channel"]) for item in self.stripes
+                             for _, page in item.pages()}) or [0]
         shares = self.description.get("tag_share")
         if shares is None:
             shares = [const("NUM_TAGS") // len(channels) if c in channels else 0
@@ -278,6 +382,7 @@ class Case:
             raise ValueError(f"tag_share {shares} does not fit the tags")
         first_tag = [sum(shares[:c]) for c in range(const("NUM_CHANS"))]
         counts = [0] * const("NUM_CHANS")
+        self._build_stripes(shares, first_tag, counts)
         for group_index, group in enumerate(groups):
             kind = group.get("kind", "noise")
             if kind not in KINDS:
@@ -299,6 +404,90 @@ class Case:
                     raise ValueError(f"no word line of channel {chan} job {n} reaches {want}")
                 self.wordlines[chan][job.key] = job.voltages
                 self.jobs.append(job)
+
+    def _build_stripes(self, shares, first_tag, counts):
+        """Jobs of every stripe, ahead of the jobs of the groups in their channels' lists."""
+        used = [0] * const("NUM_CHANS")
+        for item in self.stripes:
+            for _, page in item.pages():
+                used[int(page["channel"])] += 1
+        if any(used[c] > shares[c] for c in range(const("NUM_CHANS"))):
+            raise ValueError("the stripe requests of a channel outnumber its tags, so a waiting "
+                             "target could hold back a member that reuses its tag")
+        clock = 0
+        last = [0] * const("NUM_CHANS")
+        for item in self.stripes:
+            rng = self._rng(const("NUM_CHANS") + item.slot)
+            wl = cells.wordline_of(int(rng.integers(1 << const("PAGE_W"))))
+            words = self._stripe_words(item, rng)
+            for index, (role, page) in enumerate(item.pages()):
+                chan = int(page["channel"])
+                n = counts[chan]
+                counts[chan] += 1
+                clock += item.gap
+                request = Request(tag=first_tag[chan] + n % shares[chan], die=int(page["die"]),
+                                  plane=0, block=chan * JOB_BLOCK_STRIDE + JOB_BLOCK_STRIDE - 1
+                                  - item.slot, page=wl * 4 + item.ptype, ptype=item.ptype,
+                                  bucket=0, stripe=StripeField(role, item.slot, item.generation))
+                job = Job(chan=chan, index=n, gap=clock - last[chan], request=request,
+                          kind=page.get("kind", "noise") if role != Role.TARGET else "noise",
+                          code=self.code_name, stripe=self.stripes.index(item))
+                last[chan] = clock
+                if role == Role.PARITY:
+                    job.crc_correction = stripe.crc_correction(item.count)
+                job.key = (request.die, request.plane, request.block, wl)
+                job.codeword = words[id(page)]
+                self._stripe_wordline(item, job, page, job.codeword, index)
+                self.wordlines[chan][job.key] = job.voltages
+                self.jobs.append(job)
+                if role == Role.TARGET:
+                    item.target_job = job
+                else:
+                    item.member_jobs.append(job)
+
+    def _stripe_words(self, item, rng):
+        """Codewords of the data pages and of their parity page, keyed by page table."""
+        words = {}
+        parity = np.zeros((self.matrix.cols, LIFT), dtype=np.uint8)
+        data = [item.target] + [m for m in item.members if member_role(m) != Role.PARITY]
+        for page in data:
+            info = encoder.random_info(rng, good_crc=page.get("kind") != "bad_crc")
+            words[id(page)] = encoder.encode(self.matrix, info)
+            parity ^= words[id(page)]
+        member = next(m for m in item.members if member_role(m) == Role.PARITY)
+        if member.get("kind") == "bad_crc":
+            # the codeword with zero payload and K as CRC field swaps the parity rules
+            shift = bytes(encoder.CRC_OFFSET) + stripe.K.to_bytes(encoder.CRC_BYTES, "little")
+            parity ^= encoder.encode(self.matrix, shift)
+        words[id(member)] = parity
+        return words
+
+    def _stripe_wordline(self, item, job, page, word, index):
+        """Word line of one stripe page, drawn again until a member reaches its kind."""
+        for attempt in range(WANT_TRIES):
+            rng = self._rng(const("NUM_CHANS") + item.slot, index, attempt)
+            pages = [rng.integers(0, 2, WL_CELLS, dtype=np.uint8) for _ in range(cells.NUM_PTYPES)]
+            pages[item.ptype][:self.matrix.bits] = word.reshape(-1)
+            states = voltage.states_of(pages)
+            if job.kind == "erased":
+                job.voltages = voltage.erased(rng, self.cell_model)
+                return
+            if job.kind == "bad_crc":
+                job.voltages = voltage.centred(states, rng)
+                return
+            default = FAIL_SIGMA if job.kind == "fail" else self.cell_model.sigma
+            model = dataclasses.replace(self.cell_model, sigma=float(page.get("sigma", default)))
+            job.voltages = voltage.program(states, model, 0, rng)
+            if job.request.stripe.role == Role.TARGET:
+                return
+            done = self.run(job, 1, None)
+            job.first_run = done
+            if job.kind == "fail" and done.final_word is not None and not done.final_converged:
+                return
+            if job.kind == "noise" and done.status in SUCCESS:
+                return
+        raise ValueError(f"no word line of stripe slot {item.slot} page {index} reaches "
+                         f"{job.kind}")
 
     def _job(self, chan, n, group, kind, tag, rng):
         ptype = int(group["ptype"]) if "ptype" in group else int(rng.integers(4))
@@ -384,7 +573,7 @@ class Case:
             return pages[0] if strobes == 1 else pages
         return read
 
-    def run(self, job, number, stage_h, start=ZERO_OFFSETS):
+    def run(self, job, number, stage_h, start=ZERO_OFFSETS, assist=None):
         """Completion of a job that captured epoch number and found start in the history.
 
         stage_h is the stage-H decode under the code and settings of epoch 1, so it is not used
@@ -394,11 +583,12 @@ class Case:
         bits = epoch.code.bits
         if epoch.code is not self.matrix or epoch.bf != self.bf:
             stage_h = None
+        extra = dict(crc_correction=job.crc_correction, assist=assist)
         if stage_h is None or 0 in job.fail_reads or tuple(start) != ZERO_OFFSETS:
             return run_job(job.request, epoch, self.read_page(job, bits=bits),
-                           self.erased_threshold, start=start)
+                           self.erased_threshold, start=start, **extra)
         return run_job(job.request, epoch, self.read_page(job, first=1, bits=bits),
-                       self.erased_threshold, stage_h=stage_h)
+                       self.erased_threshold, stage_h=stage_h, **extra)
 
     def stage_h_outcomes(self):
         """Stage-H decodes of every job, run in batches because most jobs end there."""
@@ -428,6 +618,8 @@ class Case:
         if "ms" in self.description:
             lines += regs.ms_lines(self.ms)
         lines += regs.commit_lines(self.epoch.number)
+        for item in self.stripes:
+            lines += regs.stripe_open_lines(item.slot, item.count, item.generation)
         used = sorted({job.chan for job in self.jobs}) or [0]
         lines += regs.enable_lines(used)
         lines.append(regs.go())
@@ -444,7 +636,13 @@ class Case:
         deferred = {}
         unsure = set()
         results = []
+        stage_h_of = {}
         for job, stage_h in zip(self.jobs, self.stage_h_outcomes()):
+            if job.stripe is not None and job.request.stripe.role == Role.TARGET:
+                # a target is admitted only once its members have completed
+                stage_h_of[id(job)] = stage_h
+                results.append((job, None))
+                continue
             for item in deferred.pop(job.chan, []):
                 history.update(*item)
             # firmware clears the history once every job before this one has completed
@@ -482,7 +680,72 @@ class Case:
                 else:
                     history.update(*item)
             results.append((job, by_table))
+        for item in self.stripes:
+            target = item.target_job
+            done = self.resolve_stripe(item, {id(job): by_table for job, by_table in results},
+                                       history, stage_h_of[id(target)])
+            results = [(job, {0: done} if job is target else by_table) for job, by_table in results]
         return results
+
+    def resolve_stripe(self, item, outcome_of, history, stage_h):
+        """Slot events of a stripe whose members have their completions; the target's outcome.
+
+        A member that breaks the slot is taken after the others are checked, one of the orders
+        the block can take, and the flags of the others are then not checked.
+        """
+        slots = Slots()
+        slots.open(item.slot, item.count)
+        bindings = {id(job): slots.accept(job.request.stripe)
+                    for job in self.stripe_jobs(item)}
+        target = item.target_job
+        breaking = [job for job in item.member_jobs
+                    if outcome_of[id(job)][0].final_word is None]
+        for job in item.member_jobs:
+            done = outcome_of[id(job)][0]
+            if done.final_word is None:
+                continue
+            binding = bindings[id(job)]
+            slots.drain(binding, job.chan * const("NUM_DIES") + job.request.die,
+                        self.matrix.cols, done.final_word)
+            slots.verdict(binding, done.status in SUCCESS)
+        for job in item.member_jobs:
+            done = outcome_of[id(job)][0]
+            binding = bindings[id(job)]
+            slots.end(binding, break_slot=done.final_word is None)
+            done.stripe_error = int(binding.stripe_error)
+            if breaking and job not in breaking:
+                job.care &= ~files.CARE_FLAGS
+
+        binding = bindings[id(target)]
+        outcome = slots.target_leaves(binding)
+        request = target.request
+        slot = slots.slots[item.slot]
+        if outcome == TargetOutcome.WAIT:
+            raise ValueError(f"the target of slot {item.slot} would wait for ever")
+        if outcome in (TargetOutcome.REBUILD, TargetOutcome.ASSIST) and not slots.admitted(
+                binding, self.matrix.cols):
+            outcome = TargetOutcome.REFUSED
+        if outcome == TargetOutcome.REFUSED:
+            done = Completion(tag=request.tag, status=Status.UNCORRECTABLE, epoch=1,
+                              die=request.die, stripe_error=1)
+        elif outcome == TargetOutcome.REBUILD:
+            verdict = verify(self.matrix, slot.accumulator)
+            done = Completion(tag=request.tag, status=Status.PARITY if verdict.ok
+                              else Status.UNCORRECTABLE, epoch=1, die=request.die,
+                              info=verdict.info if verdict.ok else None)
+        else:
+            _, start = history.lookup(request.die, request.block, request.ptype)
+            done = self.run(target, 1, stage_h, start, assist=(slot.accumulator, slot.failed))
+            if done.history_write is not None:
+                history.update(request.die, request.block, request.ptype, done.history_write)
+        slots.target_done(binding)
+        item.accumulator = slot.accumulator
+        item.failed = slot.failed
+        return done
+
+    def stripe_jobs(self, item):
+        return [item.target_job] + item.member_jobs if item.target_first else (
+            item.member_jobs + [item.target_job])
 
     def die_stats(self, results):
         """Counters after every job has completed, when each job has one outcome."""
@@ -523,7 +786,8 @@ class Case:
                     image_of[key] = len(images) // files.IMAGE_WORDS
                     images += files.image_lines(completion.info)
                 image = image_of.get(key, files.NO_IMAGE)
-                expected.append(files.completion_line(job.chan, job.index, completion, image))
+                expected.append(files.completion_line(job.chan, job.index, completion, image,
+                                                      care=job.care))
                 reads += files.read_lines(job.chan, job.index, number, completion.stages)
             if job.abort:
                 for number in range(0, self.epoch_count + 1):
@@ -569,6 +833,9 @@ class Case:
                                               for item in self.description.get("epochs", [])):
             for ptype, (pairs, step) in enumerate(soft):
                 lines.append(regs.llr_cfg(ptype, pairs, step))
+        if self.stripes:
+            for ptype, prior in enumerate(self.prior):
+                lines.append(regs.llr_prior(ptype, prior))
         return lines
 
 

@@ -13,6 +13,7 @@ CARE_STATUS = 0x01
 CARE_CORRECTED = 0x02
 CARE_ITERATIONS = 0x04
 CARE_EPOCH = 0x20
+CARE_FLAGS = 0x40
 CARE_DATA = 0x80
 # steps, offsets and flags of an aborted job depend on when the abort came
 CARE_ABORTED = CARE_STATUS | CARE_CORRECTED | CARE_ITERATIONS | CARE_EPOCH | CARE_DATA
@@ -45,7 +46,8 @@ def read_array(path_idx, path_hex):
 
 def request_line(gap, request, flags=0):
     return (f"{gap:x} {request.tag:02x} {request.die:x} {request.plane:x} {request.block:03x} "
-            f"{request.page:03x} {request.ptype:x} {request.bucket:x} {flags:02x}")
+            f"{request.page:03x} {request.ptype:x} {request.bucket:x} {flags:02x} "
+            f"{request.stripe.value():02x}")
 
 
 def script_line(op):
@@ -83,6 +85,6 @@ def write_lines(path, lines):
 
 
 def stats_lines(stats):
-    """One line per die: the die and its 16 counters."""
+    """One line per die: the die and its counters."""
     return [" ".join([f"{die:x}"] + [f"{value:x}" for value in stats.counters(die)])
             for die in range(len(stats.values))]

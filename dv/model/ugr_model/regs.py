@@ -141,3 +141,23 @@ def hist_cfg(group_shift):
 
 def stats_address(die, counter):
     return C("UGR_WIN_STATS") + die * C("UGR_WIN_STATS_DIE_STRIDE") + 4 * counter
+
+
+def llr_prior(ptype, prior):
+    address = C("UGR_WIN_LLR_PRIOR") + ptype * C("UGR_WIN_LLR_PRIOR_PTYPE_STRIDE")
+    data = 0
+    for k, magnitude in enumerate(prior):
+        data |= _field(magnitude, C("UGR_LLR_PRIOR_A_LSB") + k * C("UGR_LLR_PRIOR_A_STRIDE"))
+    return write(address, data)
+
+
+def stripe_open_lines(slot, count, generation):
+    """Open a slot with N members and check the generation it shows."""
+    address = C("UGR_REG_STRIPE_OPEN") + slot * C("UGR_REG_STRIPE_STRIDE")
+    mask = ((1 << C("UGR_STRIPE_OPEN_GENERATION_W")) - 1) << C("UGR_STRIPE_OPEN_GENERATION_LSB")
+    return [write(address, _field(count, C("UGR_STRIPE_OPEN_COUNT_LSB"))),
+            read(address, generation << C("UGR_STRIPE_OPEN_GENERATION_LSB"), mask)]
+
+
+def stats_parity_address(die):
+    return C("UGR_WIN_STATS_PARITY") + die * C("UGR_WIN_STATS_PARITY_DIE_STRIDE")
