@@ -88,7 +88,7 @@ package ugr_tb_pkg;
     int          steps;
     offsets_t    offsets;
     int          epoch;
-    logic [1:0]  flags;
+    cpl_flags_t  flags;
     logic [31:0] image;
     logic [7:0]  care;
   } cpl_expect_t;
@@ -191,8 +191,27 @@ package ugr_tb_pkg;
       CPL_UNCORRECTABLE: return "UNCORRECTABLE";
       CPL_ERASED: return "ERASED";
       CPL_ABORTED: return "ABORTED";
+      CPL_PARITY: return "PARITY";
       default: return "?";
     endcase
+  endfunction
+
+  // counter 16 of a die sits in a window of its own
+  function automatic logic [APB_ADDR_W-1:0] stat_address(int die, int counter);
+    if (counter == int'(UGR_STAT_PARITY))
+      return UGR_WIN_STATS_PARITY + APB_ADDR_W'(die * UGR_WIN_STATS_PARITY_DIE_STRIDE);
+    return UGR_WIN_STATS + APB_ADDR_W'(die * UGR_WIN_STATS_DIE_STRIDE +
+                                       counter * UGR_WIN_STATS_COUNTER_STRIDE);
+  endfunction
+
+  function automatic string flags_text(cpl_flags_t flags);
+    return $sformatf(
+        "{parity_assist %0d, stripe_error %0d, xfer_error %0d, sense_error %0d}",
+        flags.parity_assist,
+        flags.stripe_error,
+        flags.xfer_error,
+        flags.sense_error
+    );
   endfunction
 
   function automatic string offsets_text(offsets_t offsets);

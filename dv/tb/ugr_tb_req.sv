@@ -21,6 +21,7 @@ module ugr_tb_req
   bit     pause            [NUM_CHANS] = '{default: 0};
   // lines from this index on wait, -1 lets every line go
   int     hold_from        [NUM_CHANS] = '{default: -1};
+  longint line_accepted    [NUM_CHANS]                  [int];
 
   // duplicates the testbench adds: after line index of channel c is accepted, a request with its
   // tag goes to the planned channel while the job is held in flight
@@ -34,7 +35,7 @@ module ugr_tb_req
     int fd;
     int code;
     logic [31:0] gap;
-    logic [31:0] fields[8];
+    logic [31:0] fields[9];
     req_line_t line;
 
     for (int c = 0; c < NUM_CHANS; c++) begin
@@ -52,7 +53,7 @@ module ugr_tb_req
       )) begin
         code = $fscanf(
             fd,
-            "%h %h %h %h %h %h %h %h %h\n",
+            "%h %h %h %h %h %h %h %h %h %h\n",
             gap,
             fields[0],
             fields[1],
@@ -61,11 +62,19 @@ module ugr_tb_req
             fields[4],
             fields[5],
             fields[6],
-            fields[7]
+            fields[7],
+            fields[8]
         );
         if (code <= 0) break;
-        if (code != 9) begin
-          tb_error($sformatf("%s line %0d: %0d fields", path, req_lines[c].size() + 1, code));
+        if (code != 10 || fields[7] > 32'hff || fields[8] > 32'hff) begin
+          tb_error($sformatf(
+                   "%s line %0d: %0d fields, flags %h, stripe %h",
+                   path,
+                   req_lines[c].size() + 1,
+                   code,
+                   fields[7],
+                   fields[8]
+                   ));
           break;
         end
         line.gap = int'(gap);
@@ -77,7 +86,8 @@ module ugr_tb_req
             block: fields[3][BLOCK_W-1:0],
             page: fields[4][PAGE_W-1:0],
             ptype: fields[5][PTYPE_W-1:0],
-            bucket: fields[6][BUCKET_W-1:0]
+            bucket: fields[6][BUCKET_W-1:0],
+            stripe: stripe_t'(fields[8][7:0])
         };
         line.flags = fields[7][7:0];
         if (line.req.ptype != line.req.page[1:0])
@@ -156,6 +166,7 @@ module ugr_tb_req
       return;
     end
     line_state[c][index] = LINE_LIVE;
+    line_accepted[c][index] = cycle;
     tag_live[t] = 1;
     job_chan[t] = c;
     job_index[t] = index;
@@ -212,6 +223,19 @@ module ugr_tb_req
     presenting[c] = 1;
     presenting_line[c] = index;
     return 1;
+  endfunction
+
+  // A line that firmware would not send after all, such as the resubmission of a member that
+  // was not aborted. It leaves the list and counts as done without a completion.
+  function automatic void skip_line(int c, int index);
+    foreach (pending[c][i]) begin
+      if (pending[c][i] == index) begin
+        pending[c].delete(i);
+        line_state[c][index] = LINE_DROPPED;
+        return;
+      end
+    end
+    tb_error($sformatf("req%0d.txt line %0d: skipped while not waiting", c, index + 1));
   endfunction
 
   // present every line again, once every job has completed

@@ -38,6 +38,9 @@ module ugr_tb_scoreboard
   int chan_completions[NUM_CHANS] = '{default: 0};
   longint last_cpl_cycle[NUM_CHANS] = '{default: 0};
   int epoch_completions[int];
+  int stripe_errors = 0;
+  int parity_assists = 0;
+  longint presented_at[NUM_CHANS][int];
   typedef struct {
     int          epoch;
     cpl_status_e status;
@@ -75,8 +78,9 @@ module ugr_tb_scoreboard
       code = read_hex_row(fd, f);
       if (code == -1) break;
       line++;
-      if (code != 15) begin
-        tb_error($sformatf("%s line %0d: %0d fields", path, line, code));
+      if (code != 15 || f[3] > 64'h7 || f[12] > 64'hf) begin
+        tb_error($sformatf(
+                 "%s line %0d: %0d fields, status %h, flags %h", path, line, code, f[3], f[12]));
         break;
       end
       item.chan = f[0][1:0];
@@ -88,7 +92,7 @@ module ugr_tb_scoreboard
       item.steps = int'(f[6]);
       item.offsets = {f[10][7:0], f[9][7:0], f[8][7:0], f[7][7:0]};
       item.epoch = int'(f[11]);
-      item.flags = f[12][1:0];
+      item.flags = cpl_flags_t'(f[12][3:0]);
       item.image = 32'(f[13]);
       item.care = f[14][7:0];
       expects[item.chan][item.index].push_back(item);
@@ -211,12 +215,15 @@ module ugr_tb_scoreboard
 
   // The reads of a job must be those of the model for the epoch it reports, and an aborted
   // job's reads a prefix of them. This is what finds a job that mixed the tables of two epochs.
-  function automatic void check_reads(string job, int c, int index, int t, int epoch, bit aborted);
+  function automatic void check_reads(string job, int c, int index, int t, int epoch, bit aborted,
+                                      bit no_read);
     longint key = read_key(index, epoch);
     int expected;
-    // an epoch the model ran no job in, such as epoch 0 before the first commit, has no reads
+    // An epoch the model ran no job in, such as epoch 0 before the first commit, has no reads,
+    // and neither has a rebuilt or refused target.
     if (!model_reads[c].exists(key)) begin
-      if (!aborted) tb_error($sformatf("%s: reads.txt has no reads for epoch %0d", job, epoch));
+      if (!aborted && !no_read)
+        tb_error($sformatf("%s: reads.txt has no reads for epoch %0d", job, epoch));
       else if (job_reads[t].size() != 0)
         field_mismatch(job, "reads issued", $sformatf("%0d", job_reads[t].size()), $sformatf(
                        "none in epoch %0d", epoch));
@@ -321,7 +328,8 @@ module ugr_tb_scoreboard
     string job;
     cpl_expect_t exp;
     int choice = -1;
-    logic [1:0] flags_expected;
+    cpl_flags_t flags_expected;
+    stripe_t stripe;
 
     if (!tag_live[t]) begin
       tb_error($sformatf("channel %0d: completion of tag %0d, which is not in flight", c, t));
@@ -368,10 +376,11 @@ module ugr_tb_scoreboard
     if (exp.care[CARE_EPOCH] && int'(cpl.epoch) != exp.epoch)
       field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), $sformatf("%0d", exp.epoch));
     flags_expected = exp.flags;
-    if (xfer_error_sent[t]) flags_expected[1] = 1'b1;
+    if (xfer_error_sent[t]) flags_expected.xfer_error = 1'b1;
     if ((exp.care[CARE_FLAGS] || xfer_error_sent[t]) && cpl.flags != flags_expected)
-      field_mismatch(job, "flags {xfer_error, sense_error}", $sformatf("%b", cpl.flags), $sformatf(
-                     "%b", flags_expected));
+      field_mismatch(job, "flags", flags_text(cpl.flags), flags_text(flags_expected));
+    stripe = req_lines[c][index].req.stripe;
+    check_stripe(job, t, cpl, stripe, exp);
 
     // the job's writes and reads have all ended before its completion
     if (bursts_open[t] != 0)
@@ -386,7 +395,8 @@ module ugr_tb_scoreboard
                read_busy_chan[t]
                ));
     if (exp.care[CARE_DATA]) check_data(job, t, exp);
-    check_reads(job, c, index, t, int'(cpl.epoch), cpl.status == CPL_ABORTED);
+    check_reads(job, c, index, t, int'(cpl.epoch), cpl.status == CPL_ABORTED,
+                stripe.role == ROLE_TARGET && (exp.status == CPL_PARITY || exp.flags.stripe_error));
     check_epoch(job, t, epoch_count_of(int'(cpl.epoch)));
     check_abort(job, t, cpl);
 
@@ -397,6 +407,36 @@ module ugr_tb_scoreboard
       hard_latency_sum += latency_of_tag[t];
       if (latency_of_tag[t] > hard_latency_max) hard_latency_max = latency_of_tag[t];
     end
+  endfunction
+
+  // Rules of the stripe roles that hold whatever the model expects. A rebuilt target reads
+  // nothing, reports zero counts and offsets and must have its image in DRAM.
+  function automatic void check_stripe(string job, int t, cpl_t cpl, stripe_t stripe,
+                                       cpl_expect_t exp);
+    if (stripe.role == ROLE_NONE && (cpl.flags.stripe_error || cpl.flags.parity_assist))
+      field_mismatch(job, "flags of a job without a stripe role", flags_text(cpl.flags),
+                     "neither stripe_error nor parity_assist");
+    if (stripe.role != ROLE_TARGET && (cpl.status == CPL_PARITY || cpl.flags.parity_assist))
+      field_mismatch(job, "result of a job that is not a target", $sformatf(
+                     "%s with %s", status_name(cpl.status), flags_text(cpl.flags)),
+                     "no PARITY status and no parity_assist");
+    if (cpl.status != CPL_PARITY) return;
+    if (cpl.corrected_bits != '0 || cpl.iterations != '0 || cpl.steps != '0 ||
+        cpl.final_offsets != '0)
+      field_mismatch(job, "counts of a PARITY completion", $sformatf(
+                     "corrected %0d iterations %0d steps %0d offsets %s",
+                     cpl.corrected_bits,
+                     cpl.iterations,
+                     cpl.steps,
+                     offsets_text(
+                         cpl.final_offsets
+                     )
+                     ), "all zero");
+    if (job_reads[t].size() != 0)
+      field_mismatch(job, "reads of a rebuilt target", $sformatf("%0d", job_reads[t].size()),
+                     "none");
+    if (!exp.care[CARE_DATA] || exp.image == NO_IMAGE)
+      tb_error($sformatf("%s: completed PARITY and cpl.txt gives no image to check", job));
   endfunction
 
   // An aborted job reports the steps taken and the offsets of its last read issued. Whether a
@@ -433,6 +473,8 @@ module ugr_tb_scoreboard
                       tag: cpl.tag, chan: c, index: job_index[t]});
     cpl_count++;
     status_count[cpl.status]++;
+    if (cpl.flags.stripe_error) stripe_errors++;
+    if (cpl.flags.parity_assist) parity_assists++;
     if (!tag_live[t] || job_chan[t] != c) return;
     line_state[c][job_index[t]] = LINE_DONE;
     tag_done_cycle[t] = cycle;
@@ -508,6 +550,8 @@ module ugr_tb_scoreboard
         held[c] = cpl_data[c];
         if (cpl_valid[c] && (!valid_before[c] || taken_before[c])) begin
           valid_since[c] = cycle;
+          if (tag_live[cpl_data[c].tag] && job_chan[cpl_data[c].tag] == c)
+            presented_at[c][job_index[cpl_data[c].tag]] = cycle;
           check(c, cpl_data[c]);
         end
         taken = cpl_valid[c] && cpl_ready[c];

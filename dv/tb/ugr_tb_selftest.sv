@@ -531,7 +531,7 @@ module ugr_tb_selftest;
     exp.steps = 2;
     exp.offsets = {8'sd4, -8'sd3, 8'sd2, -8'sd1};
     exp.epoch = 1;
-    exp.flags = 2'b00;
+    exp.flags = '0;
     exp.image = 0;
     exp.care = 8'hff;
     cpl = '{
@@ -565,7 +565,7 @@ module ugr_tb_selftest;
 
     // one fault at a time, each reported once
     errors_expected = 1;
-    for (int fault = 0; fault < 11; fault++) begin
+    for (int fault = 0; fault < 14; fault++) begin
       cpl_t wrong = cpl;
       errors_provoked = 0;
       provoked = u_sb.mismatches;
@@ -577,7 +577,7 @@ module ugr_tb_selftest;
         3: wrong.steps = 1;
         4: wrong.final_offsets[2] = 8'sd5;
         5: wrong.epoch = 2;
-        6: wrong.flags = 2'b01;
+        6: wrong.flags.sense_error = 1'b1;
         7: dram_mem[(data_base+AXI_ADDR_W'(9*DATA_STRIDE+64*32))>>WORD_SHIFT] = '0;
         9: job_reads[9][1][0] = 8'sd7;
         10: begin
@@ -586,6 +586,15 @@ module ugr_tb_selftest;
           exp.epoch = 1;
           wrong.epoch = 2;
           wrong.status = CPL_ABORTED;
+        end
+        11: wrong.flags.stripe_error = 1'b1;
+        12: wrong.flags.parity_assist = 1'b1;
+        13: begin
+          wrong.status = CPL_PARITY;
+          wrong.corrected_bits = '0;
+          wrong.iterations = '0;
+          wrong.steps = '0;
+          wrong.final_offsets = '0;
         end
         default: wrong.tag = 10;
       endcase
