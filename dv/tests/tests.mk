@@ -12,6 +12,9 @@ TOP_LONG_TESTS := throughput_long commit_rate_long
 TOP_TESTS += latency_soft_four throughput_rated
 TOP_TESTS += commit_ms_limit chan_idle abort_window
 TOP_LONG_TESTS += soft_long_tr
+TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assist_2 \
+  stripe_parity_miscorrect_odd stripe_parity_miscorrect_even stripe_errors stripe_reset \
+  stripe_commit stripe_rebuild4 stripe_rated
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 
@@ -32,6 +35,9 @@ top_commit_cpl_hold_TIMEOUT := 600
 top_latency_soft_four_TIMEOUT := 600
 top_commit_ms_limit_TIMEOUT := 600
 top_soft_long_tr_TIMEOUT := 3600
+top_stripe_commit_TIMEOUT := 600
+top_stripe_rebuild4_TIMEOUT := 600
+top_stripe_rated_TIMEOUT := 600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
@@ -45,7 +51,7 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := $(TOP_SEEDS)))
 # tests with the longest seeds start first, the rest follow in list order
 TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate soft_throughput \
   commit_code history_order latency_soft_cluster throughput throughput_short_tr soft_page_types \
-  soft_mixed history_evict history_lru
+  soft_mixed history_evict history_lru stripe_commit stripe_rebuild4 stripe_rated
 TEST_FIRST += $(addprefix top_,$(filter $(TOP_TESTS),$(TOP_SLOW)) \
   $(filter-out $(TOP_SLOW),$(TOP_TESTS)))
 

@@ -78,7 +78,7 @@ module ugr_top_test;
 
   function automatic void report();
     $display("FIGURE completions %0d", tb.u_sb.completions);
-    for (int s = 0; s < 7; s++) begin
+    for (int s = 0; s < 8; s++) begin
       if (tb.u_sb.status_count[s] > 0)
         $display("FIGURE status %s %0d", status_name(3'(s)), tb.u_sb.status_count[s]);
     end
@@ -1789,9 +1789,26 @@ module ugr_top_test;
       tb_error("the case gives no statistics");
       return;
     end
+    stats_check();
+    for (int d = 0; d < NUM_DIES; d++) begin
+      $display("FIGURE stats die %0d codewords %0d corrected %0d iterations %0d", d,
+               tb.u_sb.stats_expected[d][0], tb.u_sb.stats_expected[d][1],
+               tb.u_sb.stats_expected[d][3]);
+    end
+    tb.u_apb.write(stat_address(0, 3), 32'h1234);
+    for (int k = 0; k < STAT_COUNTERS; k++) begin
+      tb.u_apb.read_check(stat_address(0, k), 0, '1, "die 0 after its clear");
+      tb.u_apb.read_check(stat_address(1, k), tb.u_sb.stats_expected[1][k], '1,
+                          "die 1 after the clear of die 0");
+    end
+  endtask
+
+  // every counter of every die against the model
+  task automatic stats_check();
+    logic [APB_DATA_W-1:0] data;
     for (int d = 0; d < NUM_DIES; d++) begin
       for (int k = 0; k < STAT_COUNTERS; k++) begin
-        tb.u_apb.read(UGR_WIN_STATS + APB_ADDR_W'(d * UGR_WIN_STATS_DIE_STRIDE + k * 4), data);
+        tb.u_apb.read(stat_address(d, k), data);
         if (data != tb.u_sb.stats_expected[d][k])
           tb_error($sformatf(
                    "die %0d counter %0d reads %0d, the model gives %0d",
@@ -1801,15 +1818,6 @@ module ugr_top_test;
                    tb.u_sb.stats_expected[d][k]
                    ));
       end
-      $display("FIGURE stats die %0d codewords %0d corrected %0d iterations %0d", d,
-               tb.u_sb.stats_expected[d][0], tb.u_sb.stats_expected[d][1],
-               tb.u_sb.stats_expected[d][3]);
-    end
-    tb.u_apb.write(UGR_WIN_STATS + APB_ADDR_W'(3 * 4), 32'h1234);
-    for (int k = 0; k < STAT_COUNTERS; k++) begin
-      tb.u_apb.read_check(UGR_WIN_STATS + APB_ADDR_W'(k * 4), 0, '1, "die 0 after its clear");
-      tb.u_apb.read_check(UGR_WIN_STATS + APB_ADDR_W'(UGR_WIN_STATS_DIE_STRIDE + k * 4),
-                          tb.u_sb.stats_expected[1][k], '1, "die 1 after the clear of die 0");
     end
   endtask
 
@@ -4035,6 +4043,793 @@ module ugr_top_test;
     finish_traffic();
   endtask
 
+  // stripe tests
+  localparam int REBUILD_LATENCY_LIMIT = 1500;
+  localparam longint COMMIT_SWAP_LIMIT = 9000;
+  localparam longint STRIPE_WAIT_LIMIT = 400_000;
+
+  typedef struct {
+    int chan;
+    int index;
+  } line_ref_t;
+
+  function automatic stripe_t line_stripe(int c, int index);
+    return req_lines[c][index].req.stripe;
+  endfunction
+
+  // lines of a role, in channel and list order; a slot or generation of -1 matches any
+  function automatic void stripe_lines(stripe_role_e role, int slot, int generation,
+                                       output line_ref_t lines[$]);
+    stripe_t stripe;
+    lines.delete();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        stripe = req_lines[c][i].req.stripe;
+        if (stripe.role != role) continue;
+        if (slot >= 0 && int'(stripe.slot) != slot) continue;
+        if (generation >= 0 && int'(stripe.generation) != generation) continue;
+        lines.push_back('{chan: c, index: i});
+      end
+    end
+  endfunction
+
+  function automatic bit same_opening(int c, int index, stripe_t stripe);
+    stripe_t other = req_lines[c][index].req.stripe;
+    return other.role inside {ROLE_MEMBER, ROLE_PARITY} && other.slot == stripe.slot &&
+        other.generation == stripe.generation;
+  endfunction
+
+  // members of the target's opening, the parity page included
+  function automatic void members_of(line_ref_t target, output line_ref_t members[$]);
+    stripe_t stripe = line_stripe(target.chan, target.index);
+    members.delete();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i])
+      if (same_opening(c, i, stripe)) members.push_back('{chan: c, index: i});
+    end
+  endfunction
+
+  // the expected line of a job when the model gives one status for every epoch
+  function automatic bit expected_status(int c, int index, output cpl_status_e status,
+                                         output cpl_flags_t flags);
+    if (!tb.u_sb.expects[c].exists(index) || tb.u_sb.expects[c][index].size() == 0) return 0;
+    status = tb.u_sb.expects[c][index][0].status;
+    flags  = tb.u_sb.expects[c][index][0].flags;
+    foreach (tb.u_sb.expects[c][index][i]) begin
+      if (tb.u_sb.expects[c][index][i].status == CPL_ABORTED) continue;
+      status = tb.u_sb.expects[c][index][i].status;
+      flags  = tb.u_sb.expects[c][index][i].flags;
+    end
+    return 1;
+  endfunction
+
+  task automatic stripe_status(int slot, output logic [APB_DATA_W-1:0] data);
+    tb.u_apb.read(UGR_REG_STRIPE_STATUS + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE), data);
+  endtask
+
+  function automatic int status_field(logic [APB_DATA_W-1:0] data, int lsb, int width);
+    return int'((data >> lsb) & ((32'(1) << width) - 1));
+  endfunction
+
+  task automatic stripe_state_check(int slot, int state, string what);
+    logic [APB_DATA_W-1:0] data;
+    stripe_status(slot, data);
+    if (status_field(data, UGR_STRIPE_STATUS_STATE_LSB, UGR_STRIPE_STATUS_STATE_W) != state)
+      tb_error($sformatf(
+               "%s: STRIPE_STATUS of slot %0d reads %h, state %0d expected", what, slot, data, state
+               ));
+  endtask
+
+  // STRIPE_OPEN of N members; a write that is not refused must show the next generation
+  task automatic stripe_open(int slot, int count, bit refused, int generation, string what);
+    logic [APB_DATA_W-1:0] data;
+    bit error;
+    tb.u_apb.access(1, UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE),
+                    APB_DATA_W'(count), data, error);
+    if (error != refused)
+      tb_error($sformatf(
+               "%s: STRIPE_OPEN of slot %0d with %0d members %s",
+               what,
+               slot,
+               count,
+               error ? "refused" : "accepted"
+               ));
+    if (refused) return;
+    tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE),
+                        APB_DATA_W'(generation),
+                        APB_DATA_W'((1 << UGR_STRIPE_OPEN_GENERATION_W) - 1), what);
+  endtask
+
+  task automatic stripe_close(int slot);
+    tb.u_apb.write(UGR_REG_STRIPE_CLOSE, APB_DATA_W'(1 << slot));
+  endtask
+
+  task automatic wait_bound_idle(int slot, string what);
+    logic [APB_DATA_W-1:0] data;
+    longint start = cycle;
+    forever begin
+      stripe_status(slot, data);
+      if (status_field(data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W) == 0) return;
+      if (cycle - start > STRIPE_WAIT_LIMIT) begin
+        tb_error($sformatf(
+                 "%s: slot %0d still has bound live jobs, STRIPE_STATUS %h", what, slot, data));
+        return;
+      end
+      wait_cycles(50);
+    end
+  endtask
+
+  // Cycles from the first presentation of the last member's completion to that of the target.
+  // The verdict is inside the block and the member's completion comes after it, so this is
+  // shorter than the time from the verdict by the member's writes and response.
+  function automatic longint rebuild_latency(line_ref_t target);
+    line_ref_t members[$];
+    longint    done;
+    longint    last = -1;
+    if (!tb.u_sb.presented_at[target.chan].exists(target.index)) return -1;
+    done = tb.u_sb.presented_at[target.chan][target.index];
+    members_of(target, members);
+    foreach (members[i]) begin
+      if (!tb.u_sb.presented_at[members[i].chan].exists(members[i].index)) continue;
+      if (tb.u_sb.presented_at[members[i].chan][members[i].index] > done) continue;
+      if (tb.u_sb.presented_at[members[i].chan][members[i].index] > last)
+        last = tb.u_sb.presented_at[members[i].chan][members[i].index];
+    end
+    return (last < 0) ? -1 : done - last;
+  endfunction
+
+  // the result of one line, from the completion log
+  function automatic bit line_result(int c, int index, output cpl_status_e status);
+    return line_completions(c, index, status) == 1;
+  endfunction
+
+  // ERR_STRIPE and STRIPE_ERROR against the flags seen, the counters against the model
+  task automatic stripe_end_checks(bit stats_needed);
+    logic [APB_DATA_W-1:0] data;
+    read_counter(UGR_REG_ERR_STRIPE, "ERR_STRIPE", tb.u_sb.stripe_errors);
+    tb.u_apb.read(UGR_REG_IRQ_STATUS, data);
+    if (data[UGR_IRQ_STRIPE_ERROR_LSB] != (tb.u_sb.stripe_errors > 0))
+      tb_error(
+          $sformatf(
+          "IRQ_STATUS reads %h after %0d completions with stripe_error", data, tb.u_sb.stripe_errors
+          ));
+    $display("FIGURE stripe stripe_error %0d parity_assist %0d parity %0d", tb.u_sb.stripe_errors,
+             tb.u_sb.parity_assists, tb.u_sb.status_count[CPL_PARITY]);
+    if (tb.u_sb.stats_known) stats_check();
+    else if (stats_needed) tb_error("the case gives no statistics");
+  endtask
+
+  // every target of the case must end with the status and flags that the model gives it
+  task automatic targets_expect(cpl_status_e want, bit assisted, output line_ref_t targets[$]);
+    cpl_status_e status;
+    cpl_flags_t  flags;
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() == 0) tb_error("the case has no target");
+    foreach (targets[i]) begin
+      if (!expected_status(
+              targets[i].chan, targets[i].index, status, flags
+          ) || status != want || flags.parity_assist != assisted)
+        tb_error($sformatf(
+                 "the model gives %s with %s for the target on channel %0d line %0d, not %s%s",
+                 status_name(
+                     status
+                 ),
+                 flags_text(
+                     flags
+                 ),
+                 targets[i].chan,
+                 targets[i].index + 1,
+                 status_name(
+                     want
+                 ),
+                 assisted ? " with parity_assist" : ""
+                 ));
+    end
+  endtask
+
+  // Exact rebuild of a target beyond the soft decoder. The members must be spread over all four
+  // channels, and N must be odd or even as the test says.
+  task automatic run_stripe_rebuild(bit even);
+    line_ref_t                   targets [$];
+    line_ref_t                   members [$];
+    logic        [NUM_CHANS-1:0] used;
+    longint                      latency;
+    cpl_status_e                 status;
+
+    targets_expect(CPL_PARITY, 0, targets);
+    foreach (targets[i]) begin
+      members_of(targets[i], members);
+      used = '0;
+      foreach (members[k]) used[members[k].chan] = 1'b1;
+      if (used != '1)
+        tb_error($sformatf("the members of target %0d use channels %b only", i, used));
+      if ((members.size() % 2 == 0) != even)
+        tb_error($sformatf("target %0d has %0d members", i, members.size()));
+    end
+    run_plain();
+    foreach (targets[i]) begin
+      members_of(targets[i], members);
+      latency = rebuild_latency(targets[i]);
+      $display("FIGURE stripe_rebuild target %0d members %0d cycles_after_last_member %0d", i,
+               members.size(), latency);
+      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_PARITY)
+        tb_error($sformatf("target %0d did not complete PARITY", i));
+    end
+    for (int slot = 0; slot < STRIPES; slot++) stripe_state_check(slot, 0, "after the rebuilds");
+    stripe_end_checks(1);
+  endtask
+
+  // Parity-assisted stage S with one or two failed members. That the plain decode of the
+  // target fails is a property of the case, which the case tests check in the model.
+  task automatic run_stripe_assist(int failed);
+    line_ref_t targets[$];
+    logic [APB_DATA_W-1:0] data;
+    cpl_status_e status;
+    int slot;
+
+    targets_expect(CPL_SOFT, 1, targets);
+    run_plain();
+    foreach (targets[i]) begin
+      slot = int'(line_stripe(targets[i].chan, targets[i].index).slot);
+      stripe_status(slot, data);
+      $display("FIGURE stripe_assist target %0d slot %0d status %h", i, slot, data);
+      if (status_field(data, UGR_STRIPE_STATUS_FAILED_LSB, UGR_STRIPE_STATUS_FAILED_W) != failed)
+        tb_error($sformatf(
+                 "slot %0d counted %0d failed members, %0d expected",
+                 slot,
+                 status_field(
+                     data, UGR_STRIPE_STATUS_FAILED_LSB, UGR_STRIPE_STATUS_FAILED_W
+                 ),
+                 failed
+                 ));
+      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_SOFT)
+        tb_error($sformatf("target %0d did not complete SOFT", i));
+    end
+    if (tb.u_sb.parity_assists == 0) tb_error("no completion carried parity_assist");
+    stripe_end_checks(1);
+  endtask
+
+  // The parity page decodes to a codeword other than the one written, which the CRC check
+  // (with the correction for an even N) must refuse.
+  task automatic run_stripe_miscorrect(bit even);
+    line_ref_t   parity [$];
+    line_ref_t   targets[$];
+    line_ref_t   members[$];
+    cpl_status_e status;
+    cpl_flags_t  flags;
+
+    stripe_lines(ROLE_PARITY, -1, -1, parity);
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (parity.size() == 0 || targets.size() == 0)
+      tb_error("the case has no parity page or target");
+    foreach (parity[i]) begin
+      if (!expected_status(
+              parity[i].chan, parity[i].index, status, flags
+          ) || status != CPL_UNCORRECTABLE)
+        tb_error($sformatf(
+                 "the model gives %s for parity page %0d, not UNCORRECTABLE", status_name(status), i
+                 ));
+    end
+    foreach (targets[i]) begin
+      members_of(targets[i], members);
+      if ((members.size() % 2 == 0) != even)
+        tb_error($sformatf("target %0d has %0d members", i, members.size()));
+    end
+    run_plain();
+    foreach (parity[i]) begin
+      if (!line_result(parity[i].chan, parity[i].index, status) || status != CPL_UNCORRECTABLE)
+        tb_error($sformatf("parity page %0d did not complete UNCORRECTABLE", i));
+    end
+    foreach (targets[i]) begin
+      if (!line_result(targets[i].chan, targets[i].index, status) || status == CPL_PARITY)
+        tb_error($sformatf("target %0d was rebuilt from a miscorrected parity page", i));
+    end
+    stripe_end_checks(1);
+  endtask
+
+  // Two members on one die of one opening. The later line is held until the earlier one has
+  // completed, so it is always the one refused.
+  task automatic run_stripe_dup_die();
+    line_ref_t   members   [$];
+    line_ref_t   first;
+    line_ref_t   second;
+    bit          found = 0;
+    cpl_status_e status;
+    cpl_flags_t  flags;
+
+    stripe_lines(ROLE_MEMBER, -1, -1, members);
+    foreach (members[i]) begin
+      for (int k = i + 1; k < members.size() && !found; k++) begin
+        req_t a = req_lines[members[i].chan][members[i].index].req;
+        req_t b = req_lines[members[k].chan][members[k].index].req;
+        if (members[i].chan == members[k].chan && a.die == b.die && a.stripe == b.stripe) begin
+          first  = members[i];
+          second = members[k];
+          found  = 1;
+        end
+      end
+    end
+    if (!found) begin
+      tb_error("the case has no two members on one die");
+      return;
+    end
+    if (!expected_status(second.chan, second.index, status, flags) || !flags.stripe_error)
+      tb_error("the model gives the second member on the die no stripe_error");
+    tb.u_req.hold_from[second.chan] = second.index;
+    boot();
+    start_script();
+    wait_until_done(first.chan, first.index, "the first member on the die");
+    tb.u_req.hold_from[second.chan] = -1;
+    finish_traffic();
+    stripe_end_checks(1);
+  endtask
+
+  // The four phases in which a member's channel is aborted. The aborted members are the first
+  // four member lines of channel ABORT_CHAN, each followed later on the channel by a line of the
+  // same page and stripe, its resubmission, which is sent only when the member ended ABORTED.
+  localparam int ABORT_CHAN = 1;
+  typedef enum int {
+    PHASE_WAITS,
+    PHASE_READS,
+    PHASE_DECODES,
+    PHASE_DRAINS
+  } member_phase_e;
+
+  function automatic int resubmission_of(int c, int index);
+    req_t first = req_lines[c][index].req;
+    for (int i = index + 1; i < req_lines[c].size(); i++) begin
+      req_t later = req_lines[c][i].req;
+      if (later.die == first.die && later.plane == first.plane && later.block == first.block &&
+          later.page == first.page && later.stripe == first.stripe)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic abort_member(member_phase_e phase, int index, output cpl_status_e status);
+    tag_t   t;
+    longint abort_at;
+    int     reads_wanted;
+    longint start = cycle;
+
+    tb.u_req.hold_from[ABORT_CHAN] = index + 1;
+    case (phase)
+      PHASE_WAITS: tb.g_seq[ABORT_CHAN].u_bfm.rd_ready_pct = 0;
+      PHASE_READS: tb.set_hold(ABORT_CHAN, 1);
+      default: ;
+    endcase
+    wait_line_live(ABORT_CHAN, index, phase.name());
+    t = line_tag(ABORT_CHAN, index);
+    reads_wanted = tb.u_sb.model_reads[ABORT_CHAN].exists(tb.u_sb.read_key(index, 1)) ?
+        tb.u_sb.model_reads[ABORT_CHAN][tb.u_sb.read_key(index, 1)].size() : 1;
+    forever begin
+      @(posedge tb.clk);
+      if (cycle - start > STRIPE_WAIT_LIMIT) begin
+        tb_error($sformatf("member line %0d never reached phase %s", index + 1, phase.name()));
+        break;
+      end
+      case (phase)
+        PHASE_WAITS: if (cycle - job_accept_cycle[t] > 200 && tb.rd_valid[ABORT_CHAN]) break;
+        PHASE_READS: if (read_busy[t]) break;
+        PHASE_DECODES: if (reads_done[t] >= reads_wanted && !read_busy[t]) break;
+        default: if (words_written[t] != '0) break;
+      endcase
+    end
+    if (phase == PHASE_DECODES) wait_cycles(100);
+    abort_channel(ABORT_CHAN, abort_at);
+    tb.g_seq[ABORT_CHAN].u_bfm.rd_ready_pct = 100;
+    tb.set_hold(ABORT_CHAN, 0);
+    wait_until_done(ABORT_CHAN, index, phase.name());
+    void'(line_result(ABORT_CHAN, index, status));
+    $display("FIGURE stripe_abort phase %s line %0d status %s", phase.name(), index + 1,
+             status_name(status));
+    if (phase == PHASE_DRAINS && status == CPL_ABORTED)
+      tb_error("a member aborted after its DRAM writes had begun");
+    tb.u_apb.chan_enable(4'(1 << ABORT_CHAN));
+  endtask
+
+  task automatic run_stripe_abort_phases();
+    line_ref_t   members       [$];
+    line_ref_t   targets       [$];
+    int          lines         [$];
+    int          again;
+    cpl_status_e status;
+    cpl_status_e target_status;
+    int          aborted = 0;
+
+    stripe_lines(ROLE_MEMBER, -1, -1, members);
+    foreach (members[i]) begin
+      if (members[i].chan == ABORT_CHAN && lines.size() < 4 && resubmission_of(
+              ABORT_CHAN, members[i].index
+          ) != -1)
+        lines.push_back(members[i].index);
+    end
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (lines.size() != 4 || targets.size() != 1) begin
+      tb_error($sformatf(
+               "the case has %0d resubmitted members on channel %0d and %0d targets",
+               lines.size(),
+               ABORT_CHAN,
+               targets.size()
+               ));
+      return;
+    end
+    tb.u_req.hold_from[ABORT_CHAN] = lines[0];
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+
+    for (int phase = 0; phase < 4; phase++) begin
+      abort_member(member_phase_e'(phase), lines[phase], status);
+      again = resubmission_of(ABORT_CHAN, lines[phase]);
+      if (status == CPL_ABORTED) aborted++;
+      else tb.u_req.skip_line(ABORT_CHAN, again);
+    end
+    if (aborted < 2) tb_error("fewer than two members ended ABORTED");
+    tb.u_req.hold_from[ABORT_CHAN] = -1;
+    finish_traffic();
+    void'(line_result(targets[0].chan, targets[0].index, target_status));
+    $display("FIGURE stripe_abort aborted %0d target %s", aborted, status_name(target_status));
+    if (target_status != CPL_PARITY) tb_error("the target was not rebuilt after the resubmissions");
+    stripe_end_checks(0);
+  endtask
+
+  // A 31-member stripe stays pending, a member off the target's channel held back, while a
+  // commit is made every 9,000 cycles. The commits keep the shadow of epoch 1, so each epoch
+  // takes the model's lines of epoch 1. The waiting target must not hold up a swap.
+  task automatic run_stripe_commit();
+    line_ref_t                  targets             [$];
+    line_ref_t                  members             [$];
+    line_ref_t                  held;
+    longint                     next_commit;
+    longint                     request_cycle;
+    longint                     swap_max = 0;
+    int                         epoch = 1;
+    int                         pending_commits = 0;
+    bit                         refused;
+    logic      [APB_DATA_W-1:0] unused;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() != 1) begin
+      tb_error($sformatf("the case has %0d targets", targets.size()));
+      return;
+    end
+    members_of(targets[0], members);
+    if (members.size() != STRIPE_MEMBERS_MAX)
+      tb_error($sformatf("the stripe has %0d members", members.size()));
+    held = members[0];
+    foreach (members[i]) if (members[i].chan != targets[0].chan) held = members[i];
+    tb.set_sequencers(2000, 3000, RATE_NUM, RATE_DEN, 0, 100, 100);
+    tb.u_req.hold_from[held.chan] = held.index;
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    wait_line_live(targets[0].chan, targets[0].index, "the target");
+    next_commit = cycle + COMMIT_SWAP_LIMIT;
+
+    while (!tb.traffic_done()) begin
+      @(posedge tb.clk);
+      if (cycle < next_commit) continue;
+      epoch++;
+      expect_tables_of(1, epoch);
+      request_cycle = cycle;
+      tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, refused);
+      if (refused) tb_error($sformatf("the commit of epoch %0d was refused", epoch));
+      wait_commit_done($sformatf("commit of epoch %0d", epoch));
+      if (line_state[targets[0].chan][targets[0].index] == LINE_LIVE) pending_commits++;
+      if (swap_hi(epoch) - request_cycle > swap_max) swap_max = swap_hi(epoch) - request_cycle;
+      if (swap_hi(epoch) - request_cycle > COMMIT_SWAP_LIMIT)
+        tb_error($sformatf(
+                 "epoch %0d swapped in %0d cycles after its commit",
+                 epoch,
+                 swap_hi(
+                     epoch
+                 ) - request_cycle
+                 ));
+      next_commit = request_cycle + COMMIT_SWAP_LIMIT;
+      if (pending_commits == 3) tb.u_req.hold_from[held.chan] = -1;
+    end
+    $display("FIGURE stripe_commit commits %0d with_target_waiting %0d commit_to_swap_max %0d",
+             epoch - 1, pending_commits, swap_max);
+    if (pending_commits < 3) tb_error("fewer than three commits came while the target waited");
+    finish_traffic();
+    stripe_end_checks(1);
+  endtask
+
+  // A slot broken by an ERASED member is closed and opened again. The open is refused while a
+  // member of the old opening is in flight (channel 3, pages held), and the old target waits at
+  // the port of channel 2, which is quiesced. Lines of the second opening are held until then.
+  task automatic run_stripe_reopen();
+    localparam int TARGET_CHAN = 2;
+    localparam int HELD_CHAN = 3;
+    line_ref_t   targets          [        $];
+    line_ref_t   old_target;
+    line_ref_t   old_held;
+    line_ref_t   erased;
+    line_ref_t   members          [        $];
+    line_ref_t   new_members      [        $];
+    int          first_new        [NUM_CHANS] = '{default: -1};
+    int          slot;
+    int          old_generation;
+    int          new_generation;
+    bit          found_held = 0;
+    bit          found_erased = 0;
+    cpl_status_e status;
+    cpl_flags_t  flags;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() != 2) begin
+      tb_error($sformatf("the case has %0d targets, two expected", targets.size()));
+      return;
+    end
+    old_target = targets[0];
+    foreach (targets[i])
+      if (line_stripe(
+              targets[i].chan, targets[i].index
+          ).generation < line_stripe(
+              old_target.chan, old_target.index
+          ).generation)
+        old_target = targets[i];
+    slot = int'(line_stripe(old_target.chan, old_target.index).slot);
+    old_generation = int'(line_stripe(old_target.chan, old_target.index).generation);
+    new_generation = (old_generation + 1) % (1 << STRIPE_GEN_W);
+    if (old_target.chan != TARGET_CHAN) tb_error("the old target is not on channel 2");
+    members_of(old_target, members);
+    foreach (members[i]) begin
+      if (expected_status(
+              members[i].chan, members[i].index, status, flags
+          ) && status == CPL_ERASED && !found_erased) begin
+        erased = members[i];
+        found_erased = 1;
+      end
+      if (members[i].chan == HELD_CHAN && !found_held) begin
+        old_held   = members[i];
+        found_held = 1;
+      end
+    end
+    if (!found_erased || !found_held) begin
+      tb_error("the old opening needs an ERASED member and a member on channel 3");
+      return;
+    end
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        if (int'(req_lines[c][i].req.stripe.generation) == new_generation &&
+            req_lines[c][i].req.stripe.role != ROLE_NONE) begin
+          if (first_new[c] < 0) first_new[c] = i;
+          if (req_lines[c][i].req.stripe.role != ROLE_TARGET) new_members.push_back('{c, i});
+        end
+      end
+      tb.u_req.hold_from[c] = first_new[c];
+    end
+    tb.u_req.hold_from[TARGET_CHAN] = old_target.index;
+    tb.set_hold(HELD_CHAN, 1);
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+
+    // old target held at a quiesced port
+    tb.u_apb.chan_quiesce(4'(1 << TARGET_CHAN));
+    tb.u_req.hold_from[TARGET_CHAN] = first_new[TARGET_CHAN];
+    wait_line_live(HELD_CHAN, old_held.index, "the held member");
+    wait_until_done(erased.chan, erased.index, "the ERASED member");
+    stripe_state_check(slot, 3, "after the ERASED member");
+
+    // close, open refused while the held member is bound, then open
+    stripe_close(slot);
+    stripe_state_check(slot, 0, "after the close");
+    stripe_open(slot, new_members.size(), 1, 0, "open with an old member in flight");
+    tb.set_hold(HELD_CHAN, 0);
+    wait_until_done(HELD_CHAN, old_held.index, "the held member");
+    wait_bound_idle(slot, "before the second open");
+    stripe_open(slot, new_members.size(), 0, new_generation, "second open");
+
+    // the old target now meets the new opening
+    tb.u_apb.chan_enable(4'(1 << TARGET_CHAN));
+    wait_until_done(old_target.chan, old_target.index, "the old target");
+    void'(line_result(old_target.chan, old_target.index, status));
+    if (status != CPL_UNCORRECTABLE) tb_error("the old target did not end UNCORRECTABLE");
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+    foreach (targets[i]) begin
+      if (targets[i].chan == old_target.chan && targets[i].index == old_target.index) continue;
+      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_PARITY)
+        tb_error("the target of the second opening was not rebuilt");
+    end
+    stripe_end_checks(0);
+  endtask
+
+  // Target before its members, a target for a free slot, a second target and a broken slot,
+  // all decided by the case and checked against the model. The first target of the case must
+  // be taken before every member of its opening.
+  // When the case has a second epoch, channel 3 is held until every other line has completed
+  // and epoch 2, whose code has another R, has swapped in. A member sent then differs in C
+  // from the first member of its opening.
+  task automatic run_stripe_errors();
+    localparam int LATE_CHAN = 3;
+    line_ref_t targets      [$];
+    line_ref_t members      [$];
+    longint    target_at;
+    int        fd;
+    bit        refused;
+    bit        second_epoch;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() == 0) begin
+      tb_error("the case has no target");
+      return;
+    end
+    fd = $fopen({case_dir, "/epoch2.txt"}, "r");
+    second_epoch = (fd != 0);
+    if (fd != 0) $fclose(fd);
+    if (second_epoch) tb.u_req.hold_from[LATE_CHAN] = 0;
+    boot();
+    start_script();
+    if (second_epoch) begin
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        if (c == LATE_CHAN) continue;
+        foreach (req_lines[c][i]) begin
+          if (!line_done(c, i)) wait_until_done(c, i, "a line before the commit");
+        end
+      end
+      commit_next(2, refused);
+      if (refused) tb_error("the commit of epoch 2 was refused");
+      wait_commit_done("commit of epoch 2");
+      tb.u_req.hold_from[LATE_CHAN] = -1;
+    end
+    finish_traffic();
+    members_of(targets[0], members);
+    target_at = tb.u_req.line_accepted[targets[0].chan][targets[0].index];
+    foreach (members[i]) begin
+      if (tb.u_req.line_accepted[members[i].chan][members[i].index] < target_at)
+        tb_error($sformatf(
+                 "member on channel %0d line %0d was taken before the first target",
+                 members[i].chan,
+                 members[i].index + 1
+                 ));
+    end
+    if (tb.u_sb.stripe_errors == 0) tb_error("no completion carried stripe_error");
+    stripe_end_checks(1);
+  endtask
+
+  // STRIPE_CLOSE while the target waits, with a member's pages held on channel 3. The open is
+  // refused while the slot is open and again while the held member is bound.
+  task automatic run_stripe_close();
+    localparam int HELD_CHAN = 3;
+    line_ref_t                    targets    [$];
+    line_ref_t                    members    [$];
+    line_ref_t                    held;
+    bit                           found = 0;
+    int                           slot;
+    int                           generation;
+    logic        [APB_DATA_W-1:0] data;
+    cpl_status_e                  status;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() != 1) begin
+      tb_error($sformatf("the case has %0d targets", targets.size()));
+      return;
+    end
+    members_of(targets[0], members);
+    foreach (members[i]) begin
+      if (members[i].chan == HELD_CHAN && !found) begin
+        held  = members[i];
+        found = 1;
+      end
+    end
+    if (!found) begin
+      tb_error("the case has no member on channel 3");
+      return;
+    end
+    slot = int'(line_stripe(targets[0].chan, targets[0].index).slot);
+    generation = int'(line_stripe(targets[0].chan, targets[0].index).generation);
+    tb.set_hold(HELD_CHAN, 1);
+    boot();
+    start_script();
+    wait_line_live(targets[0].chan, targets[0].index, "the target");
+    wait_line_live(held.chan, held.index, "the held member");
+    forever begin
+      stripe_status(slot, data);
+      if (data[UGR_STRIPE_STATUS_TARGET_LSB]) break;
+      wait_cycles(20);
+    end
+    stripe_open(slot, members.size(), 1, 0, "open of an open slot");
+    stripe_close(slot);
+    wait_until_done(targets[0].chan, targets[0].index, "the target after the close");
+    void'(line_result(targets[0].chan, targets[0].index, status));
+    if (status != CPL_UNCORRECTABLE) tb_error("the target did not end UNCORRECTABLE at the close");
+    stripe_open(slot, members.size(), 1, 0, "open with a member in flight");
+    tb.set_hold(HELD_CHAN, 0);
+    finish_traffic();
+    wait_bound_idle(slot, "after the traffic");
+    stripe_open(slot, members.size(), 0, (generation + 1) % (1 << STRIPE_GEN_W), "open at the end");
+    stripe_close(slot);
+    stripe_end_checks(0);
+  endtask
+
+  // Abort of the channel of a waiting target, whose members are held on channel 3. The target
+  // ends ABORTED at once, the slot is freed and the members complete as the model says.
+  task automatic run_stripe_abort_target();
+    localparam int HELD_CHAN = 3;
+    line_ref_t   targets  [$];
+    longint      abort_at;
+    int          slot;
+    cpl_status_e status;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() != 1 || targets[0].chan == HELD_CHAN) begin
+      tb_error("the case needs one target, off channel 3");
+      return;
+    end
+    slot = int'(line_stripe(targets[0].chan, targets[0].index).slot);
+    tb.set_hold(HELD_CHAN, 1);
+    boot();
+    start_script();
+    wait_line_live(targets[0].chan, targets[0].index, "the target");
+    wait_cycles(2000);
+    abort_channel(targets[0].chan, abort_at);
+    wait_until_done(targets[0].chan, targets[0].index, "the aborted target");
+    void'(line_result(targets[0].chan, targets[0].index, status));
+    if (status != CPL_ABORTED) tb_error("the waiting target did not end ABORTED");
+    stripe_state_check(slot, 0, "after the target's abort");
+    tb.set_hold(HELD_CHAN, 0);
+    tb.u_apb.chan_enable(4'(1 << targets[0].chan));
+    finish_traffic();
+    stripe_end_checks(0);
+  endtask
+
+  // A block reset with every read of a stripe held. After it every slot reads free with
+  // generation 0, and the whole stripe is sent again under a new opening.
+  task automatic run_stripe_reset();
+    logic [APB_DATA_W-1:0] data;
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 1);
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    while (in_flight < tb.u_req.lines_total() / 2) @(posedge tb.clk);
+    wait_cycles(3000);
+    if (tb.u_sb.completions != 0) tb_error("a job completed before the reset");
+    $display("FIGURE stripe_reset jobs_in_flight %0d", in_flight);
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_hold(c, 0);
+    boot();
+    for (int slot = 0; slot < STRIPES; slot++) begin
+      stripe_status(slot, data);
+      if (data != '0)
+        tb_error($sformatf("STRIPE_STATUS of slot %0d reads %h after reset", slot, data));
+      tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE), 0, '1,
+                          "STRIPE_OPEN after reset");
+    end
+    start_script();
+    finish_traffic();
+    stripe_end_checks(1);
+  endtask
+
+  // Rated hard traffic with four rebuilds landing together or with a quarter of the jobs stripe
+  // members and single rebuilds mixed in. Rebuilds must not push hard codewords past their
+  // limit, and a single rebuild must end within its own limit of its last member.
+  task automatic run_stripe_rated(bit single);
+    line_ref_t   targets   [$];
+    longint      latency;
+    longint      worst = 0;
+    cpl_status_e status;
+
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() == 0) tb_error("the case has no target");
+    run_throughput(2000, 3000);
+    foreach (targets[i]) begin
+      latency = rebuild_latency(targets[i]);
+      $display("FIGURE stripe_rated target %0d cycles_after_last_member %0d", i, latency);
+      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_PARITY)
+        tb_error($sformatf("target %0d did not complete PARITY", i));
+      else if (latency < 0) tb_error($sformatf("target %0d completed before its members", i));
+      if (latency > worst) worst = latency;
+    end
+    $display("FIGURE stripe_rated rebuilds %0d worst %0d limit %0d", targets.size(), worst,
+             REBUILD_LATENCY_LIMIT);
+    if (single && worst > longint'(REBUILD_LATENCY_LIMIT))
+      tb_error($sformatf("a single rebuild took %0d cycles after its last member", worst));
+    stripe_end_checks(0);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -4148,6 +4943,22 @@ module ugr_top_test;
       "commit_ms_limit": run_commit_ms_limit();
       "chan_idle": run_chan_idle();
       "abort_window": run_abort_window();
+      "stripe_rebuild_odd": run_stripe_rebuild(0);
+      "stripe_rebuild_even": run_stripe_rebuild(1);
+      "stripe_assist_1": run_stripe_assist(1);
+      "stripe_assist_2": run_stripe_assist(2);
+      "stripe_reopen": run_stripe_reopen();
+      "stripe_abort_phases": run_stripe_abort_phases();
+      "stripe_dup_die": run_stripe_dup_die();
+      "stripe_commit": run_stripe_commit();
+      "stripe_parity_miscorrect_odd": run_stripe_miscorrect(0);
+      "stripe_parity_miscorrect_even": run_stripe_miscorrect(1);
+      "stripe_rebuild4": run_stripe_rated(0);
+      "stripe_errors": run_stripe_errors();
+      "stripe_close": run_stripe_close();
+      "stripe_abort_target": run_stripe_abort_target();
+      "stripe_reset": run_stripe_reset();
+      "stripe_rated": run_stripe_rated(1);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
