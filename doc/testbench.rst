@@ -111,7 +111,9 @@ duplicate always meets the job in flight.
 A line with request flag bit 1 also waits its gap after the completion of the previous job of its
 tag, which orders jobs that meet in the read-level history. A test can pause a channel's list, hold
 back every line from a given index on, and rewind every list once all jobs have completed, so that
-the same traffic runs a second time.
+the same traffic runs a second time. The stripe field of a line is sent as the request's ``stripe``
+unchanged. A test can also take a held line out of the list without sending it, as firmware does
+when a member that it meant to resubmit was not aborted, and the line then counts as done.
 
 Scoreboard
 ^^^^^^^^^^
@@ -125,6 +127,21 @@ answered, and the job's read must have ended. An error response expected from th
 the expected xfer_error flag. Completions of a tag that is not in flight, or on the wrong channel,
 are errors. At the end every line must have been accepted and completed once, or taken as a
 duplicate.
+
+The flags are compared as the four bits {parity_assist, stripe_error, xfer_error, sense_error}.
+The testbench derives the following from the stripe rules of the Interface chapter (section
+Stripes) for every completion, whatever ``cpl.txt`` says.
+
+* A job with role NONE never carries stripe_error or parity_assist, and only a TARGET may complete
+  PARITY or carry parity_assist.
+* A PARITY completion reports zero corrected bits, iterations, steps and offsets, its job has
+  issued no read, and its line in ``cpl.txt`` must have an image, which is checked word for word as
+  for any job with data.
+* A TARGET whose expected line is PARITY or carries stripe_error issues no read, so ``reads.txt``
+  has no reads for it.
+
+The scoreboard counts the completions with stripe_error and with parity_assist, and the stripe
+tests compare the first count with ERR_STRIPE and the STRIPE_ERROR interrupt.
 
 Three more checks apply to every completion.
 
@@ -148,7 +165,8 @@ ABORTED, and any other job may end either way. A job that no abort found in flig
 ABORTED. The scoreboard also reports a completion whose payload changes, or whose valid falls,
 before it is taken.
 
-The scoreboard also loads ``fail.txt`` and ``stats.txt``. A test gives each read of ``fail.txt`` a
+The scoreboard also loads ``fail.txt`` and ``stats.txt``. ``stats.txt`` gives 17 counters per die, and
+a test that checks them reads counter 16 (PARITY) from its own window at ``0x2200 + die x 4``. A test gives each read of ``fail.txt`` a
 fault, and the test module attaches it to the job's tag once the read before it has been issued,
 which is at least tR before the named read can be. A test that uses the list checks at the end that
 every named read was issued.
@@ -311,133 +329,153 @@ Tests
 ``make test`` runs every top-level test on seed 1, and ``make regress`` runs seeds 2 and 3
 (``TOP_SEEDS`` sets the list). Each seed starts from its own random initial state.
 
-=========================  ========================================================================
-Test                       Scenario
-=========================  ========================================================================
-top_clean                  clean pages on four channels, with at least one CLEAN
-top_hard                   60 raw errors per page, with at least one HARD
-top_retry_one              pages that decode only at the single retry row of their page type
-top_retry_many             pages that decode only at rows 2 to 5 of five
-top_erased                 erased pages among clean ones
-top_uncorrectable          pages that fail stage H and all three retry rows
-top_bad_crc                codewords with a wrong CRC, which must end UNCORRECTABLE
-top_bf_pending_flip        T = 1 and W = 0 with one raw error, so the syndrome is zero while flips
-                           are still in flight, with the result taken from the model
-top_dup_tag                eight duplicates of live tags on the job's channel and the next one,
-                           with ERR_DUP_TAG and the DUP_TAG interrupt checked
-top_malformed              short, long and wrong-strobe stage-H pages of retry jobs at a sense
-                           timeout of 4, with ERR_MALFORMED and the SENSE_ERROR interrupt checked
-top_stale                  stale pages before and after real ones on every channel, with ERR_STALE
-                           and the STALE_PAGE interrupt checked
-top_sense_timeout          a hung and a late stage-H read, timeout 2, with ERR_SENSE_TIMEOUT
-                           checked
-top_axi_error              SLVERR on one burst, with xfer_error, ERR_XFER and the XFER_ERROR
-                           interrupt checked
-top_full_buffer            all reads held until 64 jobs are in flight, then released
-top_reset_traffic          a block reset after a third of the jobs, with channels 2 and 3 and the
-                           DRAM keeping what they owe, and the lost jobs presented again
-top_reset_first_cycle      requests, sense beats, a write response, ready on every port and an APB
-                           read in the first cycle after the reset input rises
-top_random                 every job kind on four channels, random gaps and backpressure
-top_throughput             hard-path throughput and latency at tR 2,000 to 3,000
-top_throughput_short_tr    the same at tR 500 to 3,000
-top_throughput_rated       the same on a case whose decodes average at most three iterations in the
-                           model, with that average checked (see below)
-top_latency                four pages landing together behind a decode at the iteration limit
-top_stale_after_reset      an old page owed from before a reset arrives on channel 0 after the new
-                           job of its tag, on channel 1, has issued its read
-top_abort                  channel 2 aborted before the first commit and under traffic (see below),
-                           while the other channels keep completing
-top_quiesce                channel 1 quiesced with retry jobs in flight, with idle, CHAN_IDLE, the
-                           irq edge and no acceptance until enabled again checked
-top_flush                  a read that answers neither page nor cancel, sense and cancel timeouts
-                           at 2, sequencer reset and CHAN_FLUSH by firmware
-top_commit                 commits of epochs 2 and 3 under traffic with differing retry tables
-top_commit_rate            the top_throughput traffic run twice, the second time with a commit
-                           every 9,000 cycles (20 us at 450 MHz)
-top_commit_code            R changes from 16 to 20, back to 16 and to 20 again in three commits
-                           under hard and soft traffic on four channels (see below)
-top_soft                   soft jobs with P = 1, 2 and 3 among hard traffic under random DRAM,
-                           completion and sequencer backpressure, each P with a SOFT completion
-top_soft_commit            epoch 2 (other P, step and LLRs) swaps in while a soft job has its
-                           stage-T read out, and the job completes SOFT in epoch 1
-top_soft_abort             channel 2 aborted with two soft jobs decoding and a hard page half
-                           landed, then a buffer fill and four soft jobs
-top_soft_fail              a malformed strobe read, a stage-S sense timeout (timeout 8), an erased
-                           page and a failed stage-T read, then a buffer fill with the timeout off
-top_soft_merge             the soft reads of four channels released together at the rated input,
-                           with zero stall cycles
-top_soft_throughput        16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000, with at most
-                           4,915 cycles per codeword
-top_latency_soft           rated hard traffic on four channels with four spaced soft jobs on
-                           channel 0 (see below), with hard latency at most 1,500 cycles, hard
-                           codewords inside the soft windows and zero stall cycles
-top_latency_soft_cluster   rated hard traffic with two soft jobs per channel presented together, so
-                           that decodes at the iteration limit land eight at a time
-top_latency_soft_four      four hard pages landing together behind a decode at the iteration limit
-                           while ugr_ms drains a soft decode (see below), each within 1,500 cycles
-top_soft_mixed             hard and soft jobs, 64 in flight while every read is held
-top_history                a second read of a block group that hits the history and completes
-                           CLEAN, a read of the next group that misses, stage T where every row
-                           fails, and a failed stage-T read repeated
-top_history_lru            nine jobs on five keys of one set, whose hits and misses follow the
-                           replacement order
-top_history_evict          an entry evicted while the job that hit it escalates, with the sense
-                           buffer full
-top_stats                  every outcome on four channels, with all 128 statistics counters checked
-                           against the model, then a clear of die 0
-top_soft_page_types        soft jobs of every page type, page type 0 at six strobes, with the
-                           strobe count and step of every soft read and the SOFT and UNCORRECTABLE
-                           counts per page type checked against the model
-top_soft_fail_refill       the failures of top_soft_fail one at a time, each followed by five soft
-                           jobs with soft reads held (exactly four may issue one) and a buffer fill
-top_history_order          five keys of one history set in five phases, channels let go in random
-                           order inside a phase. The case makes every outcome free of that order
-top_tag_handshake          a tag presented on channel 1 in the cycle its completion on channel 0 is
-                           taken is dropped as a duplicate, and its reuse a cycle later runs
-top_full_tags              one request more with all 64 tags in flight is taken and dropped
-top_chan_meet              channel 2 takes a request every cycle while it is quiesced and again
-                           while it is aborted. The requests taken up to the write are its jobs in
-                           flight, and a quiesce of an idle channel raises CHAN_IDLE
-top_history_clear          a history clear just before a lookup of the same key, which must miss
-top_commit_shadow          the shadow tables of epoch 4 written while the commit of epoch 3 waits.
-                           Epoch 3 runs its own tables and epoch 4 the ones written
-top_err_saturate           ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
-top_cancel_cross           a timed-out read whose page lands while its cancel waits at the port
-top_quiesce_abort          channel 2 quiesced with eight jobs whose reads are held, then aborted
-                           and quiesced again. Every job ends ABORTED and the channel stays
-                           aborting
-top_commit_cpl_hold        epochs 2 and 3 committed while channel 1 holds three completions of
-                           epoch 1 at its port. Epoch 1 retires and epoch 3 swaps in with them
-                           still queued, and they complete once in epoch 1 after the release
-top_xfer_multi             five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs.
-                           ERR_XFER counts 5, XFER_ERROR is raised and each job completes once
-top_flush_live             channel 1 flushed with a page half landed, two reads held and a READ
-                           waiting at the port. The waiting READ goes out ahead of the one FLUSH,
-                           nothing is counted as a sense error and the other channels keep going
-top_abort_enable           channel 2 enabled in the access after its abort, with eight aborted jobs
-                           still in flight. They end ABORTED, later jobs run and no CHAN_IDLE rises
-top_commit_error           five commits refused by one code limit each under traffic, with
-                           COMMIT_STATUS, EPOCH and DRAIN checked after each, then a good commit
-top_retired_ahead          jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads.
-                           RETIRED is read for epochs ahead of epoch 3 and round both ends of its
-                           window, then for epoch 4 while its commit waits (see below)
-top_commit_ms_limit        commits refused for a min-sum limit of 0 under traffic, alone and beside
-                           the rules reported before it, then soft jobs at a fixed 63 iterations
-                           in epoch 2 (see below)
-top_chan_idle              CHAN_IDLE from every quiesce or abort of an idle channel and from a
-                           quiescing channel becoming idle (see below)
-top_abort_window           fresh jobs on channel 1 aborted at 48 distances from their acceptance,
-                           with the READ window of the abort checked at the ``rd`` port (see below)
-tb_selftest                the models without the design (seeds 1 to 3, ``make test`` only)
-top_throughput_long        (long list) top_throughput with 200 jobs per channel
-top_commit_rate_long       (long list) top_commit_rate with 200 jobs per channel
-top_soft_long_tr           (long list) 32 soft jobs at six strobes and a fixed 10 iterations, tR
-                           10,300 (see below), with at most 4,915 cycles per codeword
-top_epoch_wrap             (make test-wrap) 65,538 commits, so the epoch wraps from 65,535 to 0
-                           with jobs of 65,535 live. EPOCH, DRAIN and RETIRED are checked on both
-                           sides (see below)
-=========================  ========================================================================
+=================================  ========================================================================
+Test                               Scenario
+=================================  ========================================================================
+top_clean                          clean pages on four channels, with at least one CLEAN
+top_hard                           60 raw errors per page, with at least one HARD
+top_retry_one                      pages that decode only at the single retry row of their page type
+top_retry_many                     pages that decode only at rows 2 to 5 of five
+top_erased                         erased pages among clean ones
+top_uncorrectable                  pages that fail stage H and all three retry rows
+top_bad_crc                        codewords with a wrong CRC, which must end UNCORRECTABLE
+top_bf_pending_flip                T = 1 and W = 0 with one raw error, so the syndrome is zero while flips
+                                   are still in flight, with the result taken from the model
+top_dup_tag                        eight duplicates of live tags on the job's channel and the next one,
+                                   with ERR_DUP_TAG and the DUP_TAG interrupt checked
+top_malformed                      short, long and wrong-strobe stage-H pages of retry jobs at a sense
+                                   timeout of 4, with ERR_MALFORMED and the SENSE_ERROR interrupt checked
+top_stale                          stale pages before and after real ones on every channel, with ERR_STALE
+                                   and the STALE_PAGE interrupt checked
+top_sense_timeout                  a hung and a late stage-H read, timeout 2, with ERR_SENSE_TIMEOUT
+                                   checked
+top_axi_error                      SLVERR on one burst, with xfer_error, ERR_XFER and the XFER_ERROR
+                                   interrupt checked
+top_full_buffer                    all reads held until 64 jobs are in flight, then released
+top_reset_traffic                  a block reset after a third of the jobs, with channels 2 and 3 and the
+                                   DRAM keeping what they owe, and the lost jobs presented again
+top_reset_first_cycle              requests, sense beats, a write response, ready on every port and an APB
+                                   read in the first cycle after the reset input rises
+top_random                         every job kind on four channels, random gaps and backpressure
+top_throughput                     hard-path throughput and latency at tR 2,000 to 3,000
+top_throughput_short_tr            the same at tR 500 to 3,000
+top_throughput_rated               the same on a case whose decodes average at most three iterations in the
+                                   model, with that average checked (see below)
+top_latency                        four pages landing together behind a decode at the iteration limit
+top_stale_after_reset              an old page owed from before a reset arrives on channel 0 after the new
+                                   job of its tag, on channel 1, has issued its read
+top_abort                          channel 2 aborted before the first commit and under traffic (see below),
+                                   while the other channels keep completing
+top_quiesce                        channel 1 quiesced with retry jobs in flight, with idle, CHAN_IDLE, the
+                                   irq edge and no acceptance until enabled again checked
+top_flush                          a read that answers neither page nor cancel, sense and cancel timeouts
+                                   at 2, sequencer reset and CHAN_FLUSH by firmware
+top_commit                         commits of epochs 2 and 3 under traffic with differing retry tables
+top_commit_rate                    the top_throughput traffic run twice, the second time with a commit
+                                   every 9,000 cycles (20 us at 450 MHz)
+top_commit_code                    R changes from 16 to 20, back to 16 and to 20 again in three commits
+                                   under hard and soft traffic on four channels (see below)
+top_soft                           soft jobs with P = 1, 2 and 3 among hard traffic under random DRAM,
+                                   completion and sequencer backpressure, each P with a SOFT completion
+top_soft_commit                    epoch 2 (other P, step and LLRs) swaps in while a soft job has its
+                                   stage-T read out, and the job completes SOFT in epoch 1
+top_soft_abort                     channel 2 aborted with two soft jobs decoding and a hard page half
+                                   landed, then a buffer fill and four soft jobs
+top_soft_fail                      a malformed strobe read, a stage-S sense timeout (timeout 8), an erased
+                                   page and a failed stage-T read, then a buffer fill with the timeout off
+top_soft_merge                     the soft reads of four channels released together at the rated input,
+                                   with zero stall cycles
+top_soft_throughput                16 soft jobs at a fixed 10 iterations, tR 2,000 to 3,000, with at most
+                                   4,915 cycles per codeword
+top_latency_soft                   rated hard traffic on four channels with four spaced soft jobs on
+                                   channel 0 (see below), with hard latency at most 1,500 cycles, hard
+                                   codewords inside the soft windows and zero stall cycles
+top_latency_soft_cluster           rated hard traffic with two soft jobs per channel presented together, so
+                                   that decodes at the iteration limit land eight at a time
+top_latency_soft_four              four hard pages landing together behind a decode at the iteration limit
+                                   while ugr_ms drains a soft decode (see below), each within 1,500 cycles
+top_soft_mixed                     hard and soft jobs, 64 in flight while every read is held
+top_history                        a second read of a block group that hits the history and completes
+                                   CLEAN, a read of the next group that misses, stage T where every row
+                                   fails, and a failed stage-T read repeated
+top_history_lru                    nine jobs on five keys of one set, whose hits and misses follow the
+                                   replacement order
+top_history_evict                  an entry evicted while the job that hit it escalates, with the sense
+                                   buffer full
+top_stats                          every outcome on four channels, with all 128 statistics counters checked
+                                   against the model, then a clear of die 0
+top_soft_page_types                soft jobs of every page type, page type 0 at six strobes, with the
+                                   strobe count and step of every soft read and the SOFT and UNCORRECTABLE
+                                   counts per page type checked against the model
+top_soft_fail_refill               the failures of top_soft_fail one at a time, each followed by five soft
+                                   jobs with soft reads held (exactly four may issue one) and a buffer fill
+top_history_order                  five keys of one history set in five phases, channels let go in random
+                                   order inside a phase. The case makes every outcome free of that order
+top_tag_handshake                  a tag presented on channel 1 in the cycle its completion on channel 0 is
+                                   taken is dropped as a duplicate, and its reuse a cycle later runs
+top_full_tags                      one request more with all 64 tags in flight is taken and dropped
+top_chan_meet                      channel 2 takes a request every cycle while it is quiesced and again
+                                   while it is aborted. The requests taken up to the write are its jobs in
+                                   flight, and a quiesce of an idle channel raises CHAN_IDLE
+top_history_clear                  a history clear just before a lookup of the same key, which must miss
+top_commit_shadow                  the shadow tables of epoch 4 written while the commit of epoch 3 waits.
+                                   Epoch 3 runs its own tables and epoch 4 the ones written
+top_err_saturate                   ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
+top_cancel_cross                   a timed-out read whose page lands while its cancel waits at the port
+top_quiesce_abort                  channel 2 quiesced with eight jobs whose reads are held, then aborted
+                                   and quiesced again. Every job ends ABORTED and the channel stays
+                                   aborting
+top_commit_cpl_hold                epochs 2 and 3 committed while channel 1 holds three completions of
+                                   epoch 1 at its port. Epoch 1 retires and epoch 3 swaps in with them
+                                   still queued, and they complete once in epoch 1 after the release
+top_xfer_multi                     five failed write responses (SLVERR, EXOKAY and DECERR) on two jobs.
+                                   ERR_XFER counts 5, XFER_ERROR is raised and each job completes once
+top_flush_live                     channel 1 flushed with a page half landed, two reads held and a READ
+                                   waiting at the port. The waiting READ goes out ahead of the one FLUSH,
+                                   nothing is counted as a sense error and the other channels keep going
+top_abort_enable                   channel 2 enabled in the access after its abort, with eight aborted jobs
+                                   still in flight. They end ABORTED, later jobs run and no CHAN_IDLE rises
+top_commit_error                   five commits refused by one code limit each under traffic, with
+                                   COMMIT_STATUS, EPOCH and DRAIN checked after each, then a good commit
+top_retired_ahead                  jobs admitted in epochs 1 to 4 with epoch 2 draining on held reads.
+                                   RETIRED is read for epochs ahead of epoch 3 and round both ends of its
+                                   window, then for epoch 4 while its commit waits (see below)
+top_commit_ms_limit                commits refused for a min-sum limit of 0 under traffic, alone and beside
+                                   the rules reported before it, then soft jobs at a fixed 63 iterations
+                                   in epoch 2 (see below)
+top_chan_idle                      CHAN_IDLE from every quiesce or abort of an idle channel and from a
+                                   quiescing channel becoming idle (see below)
+top_abort_window                   fresh jobs on channel 1 aborted at 48 distances from their acceptance,
+                                   with the READ window of the abort checked at the ``rd`` port (see below)
+top_stripe_rebuild_odd             a target at a sigma of 40 rebuilt exactly from N = 7 members on all
+                                   four channels, PARITY and its DRAM image checked (see below)
+top_stripe_rebuild_even            the same with N = 8, where the parity page's CRC needs the correction K
+top_stripe_assist_1                a target that only the parity-assisted stage S corrects, with one
+                                   member of five failed, and STRIPE_STATUS.failed read after it
+top_stripe_assist_2                the same with two members of six failed
+top_stripe_parity_miscorrect_odd   a parity page (N = 5) whose CRC field follows the rule of an even N,
+                                   which must end UNCORRECTABLE, so the target is not rebuilt
+top_stripe_parity_miscorrect_even  the same with N = 6 and the rule of an odd N
+top_stripe_errors                  a target sent ahead of its members, and a slot broken by an ERASED
+                                   member whose target ends UNCORRECTABLE with stripe_error
+top_stripe_reset                   a block reset with every read of a stripe held, STRIPE_STATUS and
+                                   STRIPE_OPEN of every slot read as zero after it, and the stripe sent
+                                   again
+top_stripe_commit                  a commit every 9,000 cycles while a 31-member stripe waits for its last
+                                   member, each swapping in within 9,000 cycles of its request
+top_stripe_rebuild4                four stripes of N = 4 rebuilt together under the traffic of
+                                   top_throughput_rated, with its stall and latency checks
+top_stripe_rated                   the same traffic with a quarter of the jobs members of two stripes of
+                                   N = 12, each rebuild within 1,500 cycles of its last member (see below)
+tb_selftest                        the models without the design (seeds 1 to 3, ``make test`` only)
+top_throughput_long                (long list) top_throughput with 200 jobs per channel
+top_commit_rate_long               (long list) top_commit_rate with 200 jobs per channel
+top_soft_long_tr                   (long list) 32 soft jobs at six strobes and a fixed 10 iterations, tR
+                                   10,300 (see below), with at most 4,915 cycles per codeword
+top_epoch_wrap                     (make test-wrap) 65,538 commits, so the epoch wraps from 65,535 to 0
+                                   with jobs of 65,535 live. EPOCH, DRAIN and RETIRED are checked on both
+                                   sides (see below)
+=================================  ========================================================================
 
 top_abort aborts channel 2 twice. First the channel is enabled before the first commit, so four
 accepted jobs cannot be admitted. They must end ABORTED with epoch 0, the epoch active when they
@@ -627,6 +665,33 @@ together and their decodes follow back to back without a slot turning over. Both
 test gives 4,599 and 5,348 cycles per codeword from the fourth completion on, so a slot turns over
 in about tR + 5,390 cycles. A slot also held through a decode of 4,280 cycles would give about 4,990
 cycles per codeword at tR 10,300, and the test would fail.
+
+Every stripe test compares ERR_STRIPE with the number of completions that carried stripe_error
+and checks that the STRIPE_ERROR interrupt is set exactly when that number is not zero. Where the
+case gives statistics, all 17 counters of every die are read and compared with the model. A stripe
+test also checks that its case has the shape it needs (the members of a rebuild on all four
+channels, N odd or even, the parity page UNCORRECTABLE in the model, the target SOFT with
+parity_assist in the assisted tests) and fails when it does not.
+
+The rebuild time of a target is taken from the first cycle in which the completion of the last of
+its members is presented to the first cycle in which the target's completion is presented. The
+specification bounds the time from the last member's verdict, which the ports do not show. The
+member's completion follows its verdict by its DRAM writes and their responses, so the measured time
+is the shorter one, and the completion ports of these tests are always ready so that the
+presentation follows the queueing at once. top_stripe_rated fails when a rebuild takes more than
+1,500 cycles by this measure, and the other stripe tests print it.
+
+top_stripe_commit holds back the last member of the stripe on a channel other than the target's,
+so the target is accepted and waits. From the target's acceptance, a commit is requested 9,000
+cycles after the one before, and the member is let go after the third commit that finds the target
+still waiting. The commits write no shadow, so every epoch has the tables of epoch 1 and takes the
+model's lines of epoch 1. Each swap must come within 9,000 cycles of its request, and at least three
+commits must fall while the target waits.
+
+top_stripe_reset holds every page on all four sequencer models until half the lines of the case are
+in flight, with no completion, and then resets the block. The lines in flight are sent again after
+the configuration script has run once more, so the stripe is accumulated from the start under a new
+opening of generation 1, and every job must complete once with the model's result and statistics.
 
 top_history_evict orders its jobs by the stimulus. Channel 0 writes key K, then a second job hits K
 and is held at its stage-H read. Channel 1 writes four other keys of the same set, so the fourth

@@ -76,6 +76,12 @@ Features
    * - reset in traffic and an access in the first cycle after it
      - tb_bf, code, tb_ms, regs, track, verify, top_reset_traffic, top_reset_first_cycle
      -
+   * - stripe parity recovery: exact rebuild, parity-assisted stage S, slot states, stripe errors
+       and their counter
+     - top_stripe_rebuild_odd, top_stripe_rebuild_even, top_stripe_assist_1, top_stripe_assist_2,
+       top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
+       top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated
+     -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
@@ -85,6 +91,47 @@ Measured targets). top_throughput_rated also checks that the model's decodes of 
 most three iterations, the condition of the hard-path targets. The scoreboard checks the
 invariants in every top-level test. Each admitted tag completes once, each read carries the offsets
 of one epoch, and each corrected codeword matches the model bit for bit.
+
+Stripe parity recovery
+----------------------
+
+Each stripe test checks one group of rules of the Interface chapter (section Stripes). The data of
+every rebuilt or assisted target is compared bit for bit with the model's image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Test
+   * - the XOR of N members is the target, for odd and even N, with members on all four channels,
+       and the target completes PARITY without a read
+     - top_stripe_rebuild_odd, top_stripe_rebuild_even
+   * - with m failed members the target is decoded with the prior A[min(m, 4)], carries
+       parity_assist, and succeeds where its plain decode fails in the model
+     - top_stripe_assist_1, top_stripe_assist_2
+   * - the CRC of a parity page is checked with the correction K exactly when N is even, so a
+       parity page with the field of the other rule is a failed member and no rebuild follows
+     - top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even
+   * - a target accepted before its members waits for them, and an ERASED member breaks the slot,
+       whose target completes UNCORRECTABLE with stripe_error, counted in ERR_STRIPE
+     - top_stripe_errors
+   * - a reset frees every slot and sets every generation to 0, and a stripe in flight at the reset
+       is lost whole
+     - top_stripe_reset
+   * - a waiting target holds no live count, so commits every 9,000 cycles swap within 9,000
+       cycles of their requests
+     - top_stripe_commit
+   * - members cost the hard path nothing, rebuilds included, and a single rebuild completes within
+       1,500 cycles of its last member
+     - top_stripe_rebuild4, top_stripe_rated
+
+The case generator cannot yet describe a stripe whose outcome depends on firmware or on timing, so
+the following rules have no test: a slot closed while its target waits, an open refused while
+bound jobs are live, a slot reopened with a member of the old opening in flight, a member aborted
+while it waits, reads, decodes or drains and then resubmitted, an abort of a waiting target's
+channel, a second member on one die, a second target, a target for a free slot and a member whose C
+differs from the first one's.
 
 Corner cases
 ------------
