@@ -11,7 +11,8 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 from ugr_model import bf  # noqa: E402
 from ugr_model.pkg import const  # noqa: E402
 from ugr_model.case import Case  # noqa: E402
-from ugr_model.escalation import run_job  # noqa: E402
+from ugr_model.escalation import Status, run_job  # noqa: E402
+from ugr_model.stripe import Role  # noqa: E402
 from ugr_model.track import History  # noqa: E402
 
 CASES = pathlib.Path(__file__).resolve().parent / "cases"
@@ -211,3 +212,30 @@ def test_abort_window_case_has_abortable_clean_jobs_on_one_channel():
     case = load("top_abort_window")
     assert {(job.chan, job.kind, job.abort) for job in case.jobs} == {(1, "clean", True)}
     assert len({job.request.tag for job in case.jobs}) == len(case.jobs) == 48
+
+
+@pytest.mark.parametrize("name, failed", [("top_stripe_assist_1", 1), ("top_stripe_assist_2", 2)])
+def test_stripe_assist_cases_need_the_prior(name, failed):
+    case = load(name)
+    results = {id(job): by_table[0] for job, by_table in case.outcomes()}
+    item = case.stripes[0]
+    target = item.target_job
+    assisted = results[id(target)]
+    assert item.failed == failed
+    assert assisted.status == Status.SOFT and assisted.parity_assist == 1
+    plain = case.run(target, 1, None)
+    assert plain.status == Status.UNCORRECTABLE and plain.parity_assist == 0
+    assert [stage[0] for stage in plain.stages][-1] == "S"
+
+
+@pytest.mark.parametrize("name", ["top_stripe_parity_miscorrect_odd",
+                                  "top_stripe_parity_miscorrect_even"])
+def test_stripe_miscorrect_cases_fail_only_by_the_crc_rule(name):
+    case = load(name)
+    results = {id(job): by_table[0] for job, by_table in case.outcomes()}
+    item = case.stripes[0]
+    parity = [job for job in item.member_jobs if job.request.stripe.role == Role.PARITY][0]
+    done = results[id(parity)]
+    assert done.status == Status.UNCORRECTABLE and done.final_converged
+    assert item.failed == 1
+    assert results[id(item.target_job)].status != Status.PARITY
