@@ -456,8 +456,20 @@ top_stripe_assist_2                the same with two members of six failed
 top_stripe_parity_miscorrect_odd   a parity page (N = 5) whose CRC field follows the rule of an even N,
                                    which must end UNCORRECTABLE, so the target is not rebuilt
 top_stripe_parity_miscorrect_even  the same with N = 6 and the rule of an odd N
-top_stripe_errors                  a target sent ahead of its members, and a slot broken by an ERASED
-                                   member whose target ends UNCORRECTABLE with stripe_error
+top_stripe_errors                  a target sent ahead of its members, a second target, a target for a
+                                   slot never opened, and a slot broken by an ERASED member whose
+                                   target ends UNCORRECTABLE with stripe_error (see below)
+top_stripe_reopen                  a broken slot closed and opened again with an old member in flight
+                                   and an old target held at a quiesced port, then a rebuild in the
+                                   new opening (see below)
+top_stripe_close                   STRIPE_CLOSE while the target waits, with STRIPE_OPEN refused for an
+                                   open slot and for a slot with bound jobs live
+top_stripe_abort_target            an abort of the channel of a waiting target, which ends ABORTED and
+                                   frees its slot
+top_stripe_abort_phases            members aborted while they wait, read, decode and drain, each
+                                   resubmitted when it ended ABORTED, then the rebuild (see below)
+top_stripe_dup_die                 a second request for a member's page while the slot is open with
+                                   fewer than N reserved, refused by the die mask (see below)
 top_stripe_reset                   a block reset with every read of a stripe held, STRIPE_STATUS and
                                    STRIPE_OPEN of every slot read as zero after it, and the stripe sent
                                    again
@@ -671,7 +683,9 @@ and checks that the STRIPE_ERROR interrupt is set exactly when that number is no
 case gives statistics, all 17 counters of every die are read and compared with the model. A stripe
 test also checks that its case has the shape it needs (the members of a rebuild on all four
 channels, N odd or even, the parity page UNCORRECTABLE in the model, the target SOFT with
-parity_assist in the assisted tests) and fails when it does not.
+parity_assist in the assisted tests) and fails when it does not. The case tests
+(``dv/tests/test_top_cases.py``) check in the model that the plain decode of each assisted target
+fails and that each miscorrected parity page converges and fails only its CRC check.
 
 The rebuild time of a target is taken from the first cycle in which the completion of the last of
 its members is presented to the first cycle in which the target's completion is presented. The
@@ -680,6 +694,42 @@ member's completion follows its verdict by its DRAM writes and their responses, 
 is the shorter one, and the completion ports of these tests are always ready so that the
 presentation follows the queueing at once. top_stripe_rated fails when a rebuild takes more than
 1,500 cycles by this measure, and the other stripe tests print it.
+
+The case generator gives one outcome per job and does not describe firmware acting on a slot, an
+abort of a stripe job or a request beyond the stripe tables. Where a test adds such an event, it
+derives the outcomes that the event changes from the rules of the Interface chapter (section Stripes)
+and takes every other outcome from the model. A target that completes without admission (closed,
+stale, a second target or aborted while it waits) is expected UNCORRECTABLE with stripe_error, or
+ABORTED, with zero counts and no read or write. A member that drains after its slot has been closed
+or freed keeps the model's result and carries stripe_error, and a member that may drain on either
+side of that event has its flags left unchecked. The expected statistics are the model's with these
+completions added or, for a PARITY completion that the event replaces, removed.
+
+top_stripe_errors adds two requests to the case. A second target for slot 0 is sent on channel 1
+once STRIPE_STATUS shows the first target recorded, and a target for slot 2, which the script never
+opens, is sent on channel 3 at once. The target of slot 0 must be taken before every member of its
+opening and be rebuilt.
+
+top_stripe_reopen runs two stripes of the case on one slot. Stripe A on slot 0 has an ERASED member
+on channel 1, a member on channel 3 whose pages are held, and its target on channel 2, which is
+quiesced before the target is sent, so the target waits at the port. Once the ERASED member has
+completed, STRIPE_STATUS must read broken. After STRIPE_CLOSE it must read free, and STRIPE_OPEN must
+be refused while the held member is bound. The held member is then let go and completes with
+stripe_error, and the next STRIPE_OPEN must return the next generation. The case places stripe B on
+slot 1, and the test sends B's requests on slot 0 with that generation, which leaves B's outcome as
+the model gives it. Channel 2 is enabled after the open, so A's target is stale and completes
+UNCORRECTABLE with stripe_error, and B's target must be rebuilt.
+
+top_stripe_abort_phases aborts channel 1 four times, each time with one of the first four members of
+the channel alone in flight there. The first waits at the read port (the sequencer takes no read) and
+the second has its read held, so both must end ABORTED. The third is aborted 100 cycles after its
+last read has ended, during its load or decode, and may end either way. The fourth is aborted after
+its first DRAM word and must keep its real result. Each member that ends ABORTED is sent again after
+CHAN_ENABLE and must then complete as the model says, and the target must be rebuilt.
+
+top_stripe_dup_die sends the page of the member on channel 2, die 0, a second time under an unused
+tag once that member has completed, with the members on channel 3 held. It must complete with the
+model's result for the page, its image and stripe_error.
 
 top_stripe_commit holds back the last member of the stripe on a channel other than the target's,
 so the target is accepted and waits. From the target's acceptance, a commit is requested 9,000

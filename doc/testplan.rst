@@ -80,7 +80,9 @@ Features
        and their counter
      - top_stripe_rebuild_odd, top_stripe_rebuild_even, top_stripe_assist_1, top_stripe_assist_2,
        top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
-       top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated
+       top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated,
+       top_stripe_reopen, top_stripe_close, top_stripe_abort_target, top_stripe_abort_phases,
+       top_stripe_dup_die
      -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
@@ -113,9 +115,19 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
    * - the CRC of a parity page is checked with the correction K exactly when N is even, so a
        parity page with the field of the other rule is a failed member and no rebuild follows
      - top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even
-   * - a target accepted before its members waits for them, and an ERASED member breaks the slot,
-       whose target completes UNCORRECTABLE with stripe_error, counted in ERR_STRIPE
+   * - a target accepted before its members waits for them, a second target and a target for a
+       free slot are refused without admission, and an ERASED member breaks the slot, whose target
+       completes UNCORRECTABLE with stripe_error, counted in ERR_STRIPE
      - top_stripe_errors
+   * - a closed slot frees its waiting target, STRIPE_OPEN is refused for a slot that is not free or
+       has bound jobs live, a reopened slot advances its generation, a job of the old opening is
+       stale, and a member that drains into a free slot carries stripe_error
+     - top_stripe_close, top_stripe_reopen
+   * - an abort completes a waiting target ABORTED and frees its slot, a member is never aborted
+       once its drain has begun, and firmware resubmits exactly the ABORTED members
+     - top_stripe_abort_target, top_stripe_abort_phases
+   * - a member whose die is already in the mask is not accumulated and carries stripe_error
+     - top_stripe_dup_die
    * - a reset frees every slot and sets every generation to 0, and a stripe in flight at the reset
        is lost whole
      - top_stripe_reset
@@ -126,12 +138,8 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
        1,500 cycles of its last member
      - top_stripe_rebuild4, top_stripe_rated
 
-The case generator cannot yet describe a stripe whose outcome depends on firmware or on timing, so
-the following rules have no test: a slot closed while its target waits, an open refused while
-bound jobs are live, a slot reopened with a member of the old opening in flight, a member aborted
-while it waits, reads, decodes or drains and then resubmitted, an abort of a waiting target's
-channel, a second member on one die, a second target, a target for a free slot and a member whose C
-differs from the first one's.
+A member whose C differs from that of the first member has no test. It needs a commit of another R
+while a stripe is open, and the case generator refuses a case with stripes and more than one epoch.
 
 Corner cases
 ------------

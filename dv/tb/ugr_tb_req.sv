@@ -238,6 +238,32 @@ module ugr_tb_req
     tb_error($sformatf("req%0d.txt line %0d: skipped while not waiting", c, index + 1));
   endfunction
 
+  // Send a completed line again, as firmware resubmits an aborted member. It goes ahead of the
+  // lines still waiting on its channel.
+  function automatic void resubmit(int c, int index);
+    if (line_state[c][index] != LINE_DONE) begin
+      tb_error($sformatf("req%0d.txt line %0d: resubmitted before it completed", c, index + 1));
+      return;
+    end
+    line_state[c][index] = LINE_WAITING;
+    pending[c].push_front(index);
+  endfunction
+
+  // a request that the test adds to a channel's list, sent after the lines waiting there or
+  // ahead of them
+  function automatic int add_line(int c, req_t req, bit ahead);
+    req_line_t line;
+    line.gap   = 0;
+    line.tag   = req.tag;
+    line.req   = req;
+    line.flags = '0;
+    if (ahead) pending[c].push_front(req_lines[c].size());
+    else pending[c].push_back(req_lines[c].size());
+    req_lines[c].push_back(line);
+    line_state[c].push_back(LINE_WAITING);
+    return req_lines[c].size() - 1;
+  endfunction
+
   // present every line again, once every job has completed
   function automatic void rewind();
     for (int c = 0; c < NUM_CHANS; c++) begin

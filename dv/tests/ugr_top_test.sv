@@ -4184,7 +4184,7 @@ module ugr_top_test;
   endfunction
 
   // ERR_STRIPE and STRIPE_ERROR against the flags seen, the counters against the model
-  task automatic stripe_end_checks(bit stats_needed);
+  task automatic stripe_end_checks();
     logic [APB_DATA_W-1:0] data;
     read_counter(UGR_REG_ERR_STRIPE, "ERR_STRIPE", tb.u_sb.stripe_errors);
     tb.u_apb.read(UGR_REG_IRQ_STATUS, data);
@@ -4196,8 +4196,103 @@ module ugr_top_test;
     $display("FIGURE stripe stripe_error %0d parity_assist %0d parity %0d", tb.u_sb.stripe_errors,
              tb.u_sb.parity_assists, tb.u_sb.status_count[CPL_PARITY]);
     if (tb.u_sb.stats_known) stats_check();
-    else if (stats_needed) tb_error("the case gives no statistics");
+    else tb_error("the case gives no statistics");
   endtask
+
+  // The counters of one more completion, as the Statistics section counts it, for results that
+  // the test derives from a rule instead of reading them from the model.
+  function automatic void stats_add(int die, cpl_status_e status, int corrected, int iterations);
+    int hist;
+    tb.u_sb.stats_expected[die][UGR_STAT_CODEWORDS] += 1;
+    if (status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT, CPL_UNCORRECTABLE}) begin
+      tb.u_sb.stats_expected[die][UGR_STAT_CORR_SUM] += STAT_W'(corrected);
+      if (STAT_W'(corrected) > tb.u_sb.stats_expected[die][UGR_STAT_CORR_MAX])
+        tb.u_sb.stats_expected[die][UGR_STAT_CORR_MAX] = STAT_W'(corrected);
+      tb.u_sb.stats_expected[die][UGR_STAT_ITER_SUM] += STAT_W'(iterations);
+      if (iterations == 0) hist = UGR_STAT_ITER_HIST0;
+      else if (iterations < 4) hist = UGR_STAT_ITER_HIST1;
+      else if (iterations < 8) hist = UGR_STAT_ITER_HIST2;
+      else if (iterations < 16) hist = UGR_STAT_ITER_HIST3;
+      else hist = UGR_STAT_ITER_HIST4;
+      tb.u_sb.stats_expected[die][hist] += 1;
+    end
+    tb.u_sb.stats_expected[die][UGR_STAT_CLEAN+int'(status)] += 1;
+  endfunction
+
+  // a PARITY completion of the model that the test replaces
+  function automatic void stats_drop_parity(int die);
+    tb.u_sb.stats_expected[die][UGR_STAT_CODEWORDS] -= 1;
+    tb.u_sb.stats_expected[die][UGR_STAT_PARITY] -= 1;
+  endfunction
+
+  // A target that the block completes without admission, by a rule of the Stripes section. It
+  // reports UNCORRECTABLE with stripe_error, or ABORTED after an abort, and writes nothing.
+  function automatic void expect_target_unserved(line_ref_t target, cpl_status_e status);
+    cpl_expect_t line = tb.u_sb.expects[target.chan][target.index][0];
+    line.status = status;
+    line.corrected_bits = 0;
+    line.iterations = 0;
+    line.steps = 0;
+    line.offsets = '0;
+    line.flags = '0;
+    line.flags.stripe_error = (status == CPL_UNCORRECTABLE);
+    line.image = NO_IMAGE;
+    line.care = 8'(1 << CARE_STATUS | 1 << CARE_CORRECTED | 1 << CARE_ITERATIONS |
+                   1 << CARE_DATA | ((status == CPL_ABORTED) ? 0 : 1 << CARE_FLAGS |
+                                     1 << CARE_STEPS | 1 << CARE_OFFSETS));
+    tb.u_sb.expects[target.chan][target.index].delete();
+    tb.u_sb.expects[target.chan][target.index].push_back(line);
+  endfunction
+
+  // A member that drains into a slot that is no longer open keeps its status and carries
+  // stripe_error. One that may drain on either side of the change is left free.
+  function automatic void expect_member_flag(line_ref_t member, bit known);
+    foreach (tb.u_sb.expects[member.chan][member.index][i]) begin
+      if (known) begin
+        tb.u_sb.expects[member.chan][member.index][i].flags.stripe_error = 1'b1;
+        tb.u_sb.expects[member.chan][member.index][i].care[CARE_FLAGS]   = 1'b1;
+      end else begin
+        tb.u_sb.expects[member.chan][member.index][i].care[CARE_FLAGS] = 1'b0;
+      end
+    end
+  endfunction
+
+  // members of an opening not yet completed: those with pages held get stripe_error, the others
+  // are free
+  function automatic void expect_members_after(line_ref_t target, int held_chan);
+    line_ref_t members[$];
+    members_of(target, members);
+    foreach (members[i]) begin
+      if (line_done(members[i].chan, members[i].index)) continue;
+      expect_member_flag(members[i], members[i].chan == held_chan);
+    end
+  endfunction
+
+  // a tag that no line of the case uses
+  function automatic tag_t unused_tag(int skip);
+    bit used[NUM_TAGS] = '{default: 0};
+    int found = 0;
+    for (int c = 0; c < NUM_CHANS; c++) foreach (req_lines[c][i]) used[req_lines[c][i].tag] = 1;
+    for (int t = NUM_TAGS - 1; t >= 0; t--) begin
+      if (used[t]) continue;
+      if (found == skip) return tag_t'(t);
+      found++;
+    end
+    tb_error("the case leaves no tag free");
+    return '0;
+  endfunction
+
+  // A request added to a channel, expected as the given line of the model or, without one, as
+  // a target refused without admission.
+  function automatic int add_request(int c, req_t req, cpl_expect_t line);
+    int index = tb.u_req.add_line(c, req, 0);
+    line.chan  = 2'(c);
+    line.index = index;
+    line.tag   = req.tag;
+    tb.u_sb.expects[c][index].delete();
+    tb.u_sb.expects[c][index].push_back(line);
+    return index;
+  endfunction
 
   // every target of the case must end with the status and flags that the model gives it
   task automatic targets_expect(cpl_status_e want, bit assisted, output line_ref_t targets[$]);
@@ -4256,7 +4351,7 @@ module ugr_top_test;
         tb_error($sformatf("target %0d did not complete PARITY", i));
     end
     for (int slot = 0; slot < STRIPES; slot++) stripe_state_check(slot, 0, "after the rebuilds");
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
   // Parity-assisted stage S with one or two failed members. That the plain decode of the
@@ -4286,7 +4381,7 @@ module ugr_top_test;
         tb_error($sformatf("target %0d did not complete SOFT", i));
     end
     if (tb.u_sb.parity_assists == 0) tb_error("no completion carried parity_assist");
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
   // The parity page decodes to a codeword other than the one written, which the CRC check
@@ -4324,49 +4419,67 @@ module ugr_top_test;
       if (!line_result(targets[i].chan, targets[i].index, status) || status == CPL_PARITY)
         tb_error($sformatf("target %0d was rebuilt from a miscorrected parity page", i));
     end
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
-  // Two members on one die of one opening. The later line is held until the earlier one has
-  // completed, so it is always the one refused.
+  // A second request for the page of the member on channel 2, die 0, under a tag of its own. It
+  // is sent once that member has completed, while the members on channel 3 are held, so the slot
+  // is open with fewer than N reserved and only the die mask refuses it. It must complete as
+  // the model's line of the page, with stripe_error.
   task automatic run_stripe_dup_die();
+    localparam int DUP_CHAN = 2;
+    localparam int HELD_CHAN = 3;
     line_ref_t   members   [$];
     line_ref_t   first;
-    line_ref_t   second;
     bit          found = 0;
+    req_t        request;
+    cpl_expect_t line;
+    int          index;
     cpl_status_e status;
-    cpl_flags_t  flags;
 
     stripe_lines(ROLE_MEMBER, -1, -1, members);
     foreach (members[i]) begin
-      for (int k = i + 1; k < members.size() && !found; k++) begin
-        req_t a = req_lines[members[i].chan][members[i].index].req;
-        req_t b = req_lines[members[k].chan][members[k].index].req;
-        if (members[i].chan == members[k].chan && a.die == b.die && a.stripe == b.stripe) begin
-          first  = members[i];
-          second = members[k];
-          found  = 1;
-        end
+      if (members[i].chan == DUP_CHAN && req_lines[DUP_CHAN][members[i].index].req.die == 0) begin
+        first = members[i];
+        found = 1;
       end
     end
-    if (!found) begin
-      tb_error("the case has no two members on one die");
+    if (!found || !tb.u_sb.expects[DUP_CHAN].exists(first.index)) begin
+      tb_error("the case has no member on channel 2, die 0");
       return;
     end
-    if (!expected_status(second.chan, second.index, status, flags) || !flags.stripe_error)
-      tb_error("the model gives the second member on the die no stripe_error");
-    tb.u_req.hold_from[second.chan] = second.index;
+    request = req_lines[DUP_CHAN][first.index].req;
+    request.tag = unused_tag(0);
+    line = tb.u_sb.expects[DUP_CHAN][first.index][0];
+    line.flags.stripe_error = 1'b1;
+    line.care[CARE_FLAGS] = 1'b1;
+    index = add_request(DUP_CHAN, request, line);
+    if (tb.u_sb.model_reads[DUP_CHAN].exists(tb.u_sb.read_key(first.index, 1)))
+      tb.u_sb.model_reads[DUP_CHAN][tb.u_sb.read_key(
+          index, 1
+      )] = tb.u_sb.model_reads[DUP_CHAN][tb.u_sb.read_key(
+          first.index, 1
+      )];
+    stats_add(int'(request.die), line.status, line.corrected_bits, line.iterations);
+
+    tb.u_req.hold_from[DUP_CHAN] = index;
+    tb.set_hold(HELD_CHAN, 1);
     boot();
     start_script();
-    wait_until_done(first.chan, first.index, "the first member on the die");
-    tb.u_req.hold_from[second.chan] = -1;
+    wait_until_done(DUP_CHAN, first.index, "the first member on the die");
+    tb.u_req.hold_from[DUP_CHAN] = -1;
+    wait_until_done(DUP_CHAN, index, "the second request on the die");
+    void'(line_result(DUP_CHAN, index, status));
+    $display("FIGURE stripe_dup_die first line %0d second tag %0d %s", first.index + 1,
+             request.tag, status_name(status));
+    tb.set_hold(HELD_CHAN, 0);
     finish_traffic();
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
-  // The four phases in which a member's channel is aborted. The aborted members are the first
-  // four member lines of channel ABORT_CHAN, each followed later on the channel by a line of the
-  // same page and stripe, its resubmission, which is sent only when the member ended ABORTED.
+  // The four phases in which a member's channel is aborted: the first four member lines of
+  // ABORT_CHAN, in list order. A member that ends ABORTED is sent again at once and must then
+  // complete as the model says, and the target must still be rebuilt.
   localparam int ABORT_CHAN = 1;
   typedef enum int {
     PHASE_WAITS,
@@ -4374,17 +4487,6 @@ module ugr_top_test;
     PHASE_DECODES,
     PHASE_DRAINS
   } member_phase_e;
-
-  function automatic int resubmission_of(int c, int index);
-    req_t first = req_lines[c][index].req;
-    for (int i = index + 1; i < req_lines[c].size(); i++) begin
-      req_t later = req_lines[c][i].req;
-      if (later.die == first.die && later.plane == first.plane && later.block == first.block &&
-          later.page == first.page && later.stripe == first.stripe)
-        return i;
-    end
-    return -1;
-  endfunction
 
   task automatic abort_member(member_phase_e phase, int index, output cpl_status_e status);
     tag_t   t;
@@ -4415,6 +4517,7 @@ module ugr_top_test;
         default: if (words_written[t] != '0) break;
       endcase
     end
+    // the page lands and loads in about 80 cycles, and the decode follows
     if (phase == PHASE_DECODES) wait_cycles(100);
     abort_channel(ABORT_CHAN, abort_at);
     tb.g_seq[ABORT_CHAN].u_bfm.rd_ready_pct = 100;
@@ -4423,8 +4526,6 @@ module ugr_top_test;
     void'(line_result(ABORT_CHAN, index, status));
     $display("FIGURE stripe_abort phase %s line %0d status %s", phase.name(), index + 1,
              status_name(status));
-    if (phase == PHASE_DRAINS && status == CPL_ABORTED)
-      tb_error("a member aborted after its DRAM writes had begun");
     tb.u_apb.chan_enable(4'(1 << ABORT_CHAN));
   endtask
 
@@ -4432,38 +4533,52 @@ module ugr_top_test;
     line_ref_t   members       [$];
     line_ref_t   targets       [$];
     int          lines         [$];
-    int          again;
     cpl_status_e status;
     cpl_status_e target_status;
+    cpl_expect_t aborted_line;
     int          aborted = 0;
 
     stripe_lines(ROLE_MEMBER, -1, -1, members);
     foreach (members[i]) begin
-      if (members[i].chan == ABORT_CHAN && lines.size() < 4 && resubmission_of(
-              ABORT_CHAN, members[i].index
-          ) != -1)
-        lines.push_back(members[i].index);
+      if (members[i].chan == ABORT_CHAN && lines.size() < 4) lines.push_back(members[i].index);
     end
     stripe_lines(ROLE_TARGET, -1, -1, targets);
     if (lines.size() != 4 || targets.size() != 1) begin
       tb_error($sformatf(
-               "the case has %0d resubmitted members on channel %0d and %0d targets",
+               "the case has %0d members on channel %0d and %0d targets",
                lines.size(),
                ABORT_CHAN,
                targets.size()
                ));
       return;
     end
+
+    // an ABORTED line beside the model's, which check_abort keeps to the jobs found in flight
+    foreach (lines[i]) begin
+      aborted_line = tb.u_sb.expects[ABORT_CHAN][lines[i]][0];
+      aborted_line.status = CPL_ABORTED;
+      aborted_line.image = NO_IMAGE;
+      aborted_line.care = 8'(1 << CARE_STATUS | 1 << CARE_CORRECTED | 1 << CARE_ITERATIONS |
+                             1 << CARE_DATA);
+      aborted_line.corrected_bits = 0;
+      aborted_line.iterations = 0;
+      tb.u_sb.expects[ABORT_CHAN][lines[i]].push_back(aborted_line);
+    end
+
     tb.u_req.hold_from[ABORT_CHAN] = lines[0];
     boot();
     start_script();
     while (!traffic_go) @(posedge tb.clk);
-
     for (int phase = 0; phase < 4; phase++) begin
       abort_member(member_phase_e'(phase), lines[phase], status);
-      again = resubmission_of(ABORT_CHAN, lines[phase]);
-      if (status == CPL_ABORTED) aborted++;
-      else tb.u_req.skip_line(ABORT_CHAN, again);
+      if (status != CPL_ABORTED) continue;
+      aborted++;
+      stats_add(int'(req_lines[ABORT_CHAN][lines[phase]].req.die), CPL_ABORTED, 0, 0);
+      tb.u_req.hold_from[ABORT_CHAN] = lines[phase] + 1;
+      tb.u_req.resubmit(ABORT_CHAN, lines[phase]);
+      wait_until_done(ABORT_CHAN, lines[phase], "a resubmitted member");
+      void'(line_result(ABORT_CHAN, lines[phase], status));
+      if (status == CPL_ABORTED) tb_error("a resubmitted member ended ABORTED");
     end
     if (aborted < 2) tb_error("fewer than two members ended ABORTED");
     tb.u_req.hold_from[ABORT_CHAN] = -1;
@@ -4471,7 +4586,7 @@ module ugr_top_test;
     void'(line_result(targets[0].chan, targets[0].index, target_status));
     $display("FIGURE stripe_abort aborted %0d target %s", aborted, status_name(target_status));
     if (target_status != CPL_PARITY) tb_error("the target was not rebuilt after the resubmissions");
-    stripe_end_checks(0);
+    stripe_end_checks();
   endtask
 
   // A 31-member stripe stays pending, a member off the target's channel held back, while a
@@ -4533,47 +4648,48 @@ module ugr_top_test;
              epoch - 1, pending_commits, swap_max);
     if (pending_commits < 3) tb_error("fewer than three commits came while the target waited");
     finish_traffic();
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
-  // A slot broken by an ERASED member is closed and opened again. The open is refused while a
-  // member of the old opening is in flight (channel 3, pages held), and the old target waits at
-  // the port of channel 2, which is quiesced. Lines of the second opening are held until then.
+  // Stripe A (slot 0) is broken by an ERASED member while a member on channel 3 has its pages
+  // held and A's target waits at the quiesced port of channel 2. The slot is closed, an open is
+  // refused while the held member is bound, and the slot is opened again for stripe B, which the
+  // case places on slot 1 and the test sends on slot 0 under the new generation. The outcome of
+  // B does not depend on its slot. A's target, taken after the open, is stale, and the held
+  // member drains into a free slot, so both carry stripe_error.
   task automatic run_stripe_reopen();
     localparam int TARGET_CHAN = 2;
     localparam int HELD_CHAN = 3;
+    localparam int OLD_SLOT = 0;
+    localparam int NEW_SLOT = 1;
     line_ref_t   targets          [        $];
     line_ref_t   old_target;
+    line_ref_t   new_target;
     line_ref_t   old_held;
     line_ref_t   erased;
     line_ref_t   members          [        $];
     line_ref_t   new_members      [        $];
     int          first_new        [NUM_CHANS] = '{default: -1};
-    int          slot;
-    int          old_generation;
     int          new_generation;
     bit          found_held = 0;
     bit          found_erased = 0;
     cpl_status_e status;
     cpl_flags_t  flags;
 
-    stripe_lines(ROLE_TARGET, -1, -1, targets);
-    if (targets.size() != 2) begin
-      tb_error($sformatf("the case has %0d targets, two expected", targets.size()));
+    stripe_lines(ROLE_TARGET, OLD_SLOT, -1, targets);
+    if (targets.size() != 1) begin
+      tb_error("the case needs one target on slot 0");
       return;
     end
     old_target = targets[0];
-    foreach (targets[i])
-      if (line_stripe(
-              targets[i].chan, targets[i].index
-          ).generation < line_stripe(
-              old_target.chan, old_target.index
-          ).generation)
-        old_target = targets[i];
-    slot = int'(line_stripe(old_target.chan, old_target.index).slot);
-    old_generation = int'(line_stripe(old_target.chan, old_target.index).generation);
-    new_generation = (old_generation + 1) % (1 << STRIPE_GEN_W);
-    if (old_target.chan != TARGET_CHAN) tb_error("the old target is not on channel 2");
+    stripe_lines(ROLE_TARGET, NEW_SLOT, -1, targets);
+    if (targets.size() != 1 || old_target.chan != TARGET_CHAN) begin
+      tb_error("the case needs one target on slot 1 and the target of slot 0 on channel 2");
+      return;
+    end
+    new_target = targets[0];
+    new_generation = (int'(line_stripe(old_target.chan, old_target.index).generation) + 1) %
+        (1 << STRIPE_GEN_W);
     members_of(old_target, members);
     foreach (members[i]) begin
       if (expected_status(
@@ -4587,20 +4703,22 @@ module ugr_top_test;
         found_held = 1;
       end
     end
-    if (!found_erased || !found_held) begin
-      tb_error("the old opening needs an ERASED member and a member on channel 3");
+    if (!found_erased || !found_held || erased.chan == HELD_CHAN) begin
+      tb_error("stripe A needs an ERASED member off channel 3 and a member on channel 3");
       return;
     end
-    for (int c = 0; c < NUM_CHANS; c++) begin
-      foreach (req_lines[c][i]) begin
-        if (int'(req_lines[c][i].req.stripe.generation) == new_generation &&
-            req_lines[c][i].req.stripe.role != ROLE_NONE) begin
-          if (first_new[c] < 0) first_new[c] = i;
-          if (req_lines[c][i].req.stripe.role != ROLE_TARGET) new_members.push_back('{c, i});
-        end
-      end
-      tb.u_req.hold_from[c] = first_new[c];
+    members_of(new_target, new_members);
+    new_members.push_back(new_target);
+    foreach (new_members[i]) begin
+      req_lines[new_members[i].chan][new_members[i].index].req.stripe.slot = stripe_slot_t'(OLD_SLOT);
+      req_lines[new_members[i].chan][new_members[i].index].req.stripe.generation = STRIPE_GEN_W'(new_generation);
+      if (first_new[new_members[i].chan] < 0 ||
+          new_members[i].index < first_new[new_members[i].chan])
+        first_new[new_members[i].chan] = new_members[i].index;
     end
+    void'(new_members.pop_back());
+    expect_member_flag(old_held, 1);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = first_new[c];
     tb.u_req.hold_from[TARGET_CHAN] = old_target.index;
     tb.set_hold(HELD_CHAN, 1);
     boot();
@@ -4612,87 +4730,100 @@ module ugr_top_test;
     tb.u_req.hold_from[TARGET_CHAN] = first_new[TARGET_CHAN];
     wait_line_live(HELD_CHAN, old_held.index, "the held member");
     wait_until_done(erased.chan, erased.index, "the ERASED member");
-    stripe_state_check(slot, 3, "after the ERASED member");
+    stripe_state_check(OLD_SLOT, 3, "after the ERASED member");
 
     // close, open refused while the held member is bound, then open
-    stripe_close(slot);
-    stripe_state_check(slot, 0, "after the close");
-    stripe_open(slot, new_members.size(), 1, 0, "open with an old member in flight");
+    stripe_close(OLD_SLOT);
+    stripe_state_check(OLD_SLOT, 0, "after the close");
+    stripe_open(OLD_SLOT, new_members.size(), 1, 0, "open with an old member in flight");
     tb.set_hold(HELD_CHAN, 0);
     wait_until_done(HELD_CHAN, old_held.index, "the held member");
-    wait_bound_idle(slot, "before the second open");
-    stripe_open(slot, new_members.size(), 0, new_generation, "second open");
+    wait_bound_idle(OLD_SLOT, "before the second open");
+    stripe_open(OLD_SLOT, new_members.size(), 0, new_generation, "second open");
 
     // the old target now meets the new opening
     tb.u_apb.chan_enable(4'(1 << TARGET_CHAN));
     wait_until_done(old_target.chan, old_target.index, "the old target");
-    void'(line_result(old_target.chan, old_target.index, status));
-    if (status != CPL_UNCORRECTABLE) tb_error("the old target did not end UNCORRECTABLE");
     for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
     finish_traffic();
-    foreach (targets[i]) begin
-      if (targets[i].chan == old_target.chan && targets[i].index == old_target.index) continue;
-      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_PARITY)
-        tb_error("the target of the second opening was not rebuilt");
-    end
-    stripe_end_checks(0);
+    if (!line_result(new_target.chan, new_target.index, status) || status != CPL_PARITY)
+      tb_error("the target of the second opening was not rebuilt");
+    stripe_state_check(OLD_SLOT, 0, "after the second target");
+    stripe_end_checks();
   endtask
 
-  // Target before its members, a target for a free slot, a second target and a broken slot,
-  // all decided by the case and checked against the model. The first target of the case must
-  // be taken before every member of its opening.
-  // When the case has a second epoch, channel 3 is held until every other line has completed
-  // and epoch 2, whose code has another R, has swapped in. A member sent then differs in C
-  // from the first member of its opening.
+  // The case sends the target of slot 0 ahead of its members and breaks slot 1 with an ERASED
+  // member. The test adds a second target for slot 0, sent on channel 1 once the first has been
+  // recorded, and a target for slot 2, which is never opened. Both must complete UNCORRECTABLE
+  // with stripe_error and without a read or a write.
   task automatic run_stripe_errors();
-    localparam int LATE_CHAN = 3;
-    line_ref_t targets      [$];
-    line_ref_t members      [$];
-    longint    target_at;
-    int        fd;
-    bit        refused;
-    bit        second_epoch;
+    localparam int SECOND_CHAN = 1;
+    localparam int FREE_CHAN = 3;
+    localparam int FREE_SLOT = 2;
+    line_ref_t                    targets   [$];
+    line_ref_t                    members   [$];
+    line_ref_t                    first;
+    line_ref_t                    added     [2];
+    logic        [APB_DATA_W-1:0] data;
+    req_t                         request;
+    longint                       target_at;
+    cpl_status_e                  status;
 
-    stripe_lines(ROLE_TARGET, -1, -1, targets);
-    if (targets.size() == 0) begin
-      tb_error("the case has no target");
+    stripe_lines(ROLE_TARGET, 0, -1, targets);
+    if (targets.size() != 1) begin
+      tb_error("the case has no target on slot 0");
       return;
     end
-    fd = $fopen({case_dir, "/epoch2.txt"}, "r");
-    second_epoch = (fd != 0);
-    if (fd != 0) $fclose(fd);
-    if (second_epoch) tb.u_req.hold_from[LATE_CHAN] = 0;
+    first = targets[0];
+    request = req_lines[first.chan][first.index].req;
+    request.tag = unused_tag(0);
+    added[0] = '{SECOND_CHAN, tb.u_req.add_line(SECOND_CHAN, request, 1)};
+    request.tag = unused_tag(1);
+    request.stripe.slot = stripe_slot_t'(FREE_SLOT);
+    added[1] = '{FREE_CHAN, tb.u_req.add_line(FREE_CHAN, request, 1)};
+    foreach (added[i]) begin
+      tb.u_sb.expects[added[i].chan][added[i].index].push_back(
+          tb.u_sb.expects[first.chan][first.index][0]);
+      tb.u_sb.expects[added[i].chan][added[i].index][0].chan = 2'(added[i].chan);
+      tb.u_sb.expects[added[i].chan][added[i].index][0].index = added[i].index;
+      tb.u_sb.expects[added[i].chan][added[i].index][0].tag = req_lines[added[i].chan][added[i].index].tag;
+      expect_target_unserved(added[i], CPL_UNCORRECTABLE);
+      stats_add(int'(request.die), CPL_UNCORRECTABLE, 0, 0);
+    end
+
+    tb.u_req.hold_from[SECOND_CHAN] = 0;
     boot();
     start_script();
-    if (second_epoch) begin
-      for (int c = 0; c < NUM_CHANS; c++) begin
-        if (c == LATE_CHAN) continue;
-        foreach (req_lines[c][i]) begin
-          if (!line_done(c, i)) wait_until_done(c, i, "a line before the commit");
-        end
-      end
-      commit_next(2, refused);
-      if (refused) tb_error("the commit of epoch 2 was refused");
-      wait_commit_done("commit of epoch 2");
-      tb.u_req.hold_from[LATE_CHAN] = -1;
+    wait_line_live(first.chan, first.index, "the first target");
+    forever begin
+      stripe_status(0, data);
+      if (data[UGR_STRIPE_STATUS_TARGET_LSB]) break;
+      wait_cycles(20);
     end
+    tb.u_req.hold_from[SECOND_CHAN] = -1;
     finish_traffic();
-    members_of(targets[0], members);
-    target_at = tb.u_req.line_accepted[targets[0].chan][targets[0].index];
+    foreach (added[i]) begin
+      if (!line_result(added[i].chan, added[i].index, status) || status != CPL_UNCORRECTABLE)
+        tb_error($sformatf("the added target %0d did not end UNCORRECTABLE", i));
+    end
+    members_of(first, members);
+    target_at = tb.u_req.line_accepted[first.chan][first.index];
     foreach (members[i]) begin
       if (tb.u_req.line_accepted[members[i].chan][members[i].index] < target_at)
         tb_error($sformatf(
-                 "member on channel %0d line %0d was taken before the first target",
+                 "member on channel %0d line %0d was taken before the target",
                  members[i].chan,
                  members[i].index + 1
                  ));
     end
-    if (tb.u_sb.stripe_errors == 0) tb_error("no completion carried stripe_error");
-    stripe_end_checks(1);
+    if (!line_result(first.chan, first.index, status) || status != CPL_PARITY)
+      tb_error("the target sent ahead of its members was not rebuilt");
+    stripe_end_checks();
   endtask
 
-  // STRIPE_CLOSE while the target waits, with a member's pages held on channel 3. The open is
-  // refused while the slot is open and again while the held member is bound.
+  // STRIPE_CLOSE while the target waits, with the members on channel 3 held. The open is refused
+  // while the slot is open and again while the held members are bound. The target completes
+  // UNCORRECTABLE with stripe_error, and the held members drain into a free slot.
   task automatic run_stripe_close();
     localparam int HELD_CHAN = 3;
     line_ref_t                    targets    [$];
@@ -4705,8 +4836,8 @@ module ugr_top_test;
     cpl_status_e                  status;
 
     stripe_lines(ROLE_TARGET, -1, -1, targets);
-    if (targets.size() != 1) begin
-      tb_error($sformatf("the case has %0d targets", targets.size()));
+    if (targets.size() != 1 || targets[0].chan == HELD_CHAN) begin
+      tb_error("the case needs one target, off channel 3");
       return;
     end
     members_of(targets[0], members);
@@ -4733,27 +4864,37 @@ module ugr_top_test;
       wait_cycles(20);
     end
     stripe_open(slot, members.size(), 1, 0, "open of an open slot");
+
+    expect_target_unserved(targets[0], CPL_UNCORRECTABLE);
+    stats_drop_parity(int'(req_lines[targets[0].chan][targets[0].index].req.die));
+    stats_add(int'(req_lines[targets[0].chan][targets[0].index].req.die), CPL_UNCORRECTABLE, 0, 0);
+    expect_members_after(targets[0], HELD_CHAN);
     stripe_close(slot);
     wait_until_done(targets[0].chan, targets[0].index, "the target after the close");
     void'(line_result(targets[0].chan, targets[0].index, status));
     if (status != CPL_UNCORRECTABLE) tb_error("the target did not end UNCORRECTABLE at the close");
-    stripe_open(slot, members.size(), 1, 0, "open with a member in flight");
+    stripe_status(slot, data);
+    if (status_field(data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W) == 0)
+      tb_error($sformatf("STRIPE_STATUS reads %h with members held", data));
+    stripe_open(slot, members.size(), 1, 0, "open with members in flight");
     tb.set_hold(HELD_CHAN, 0);
     finish_traffic();
     wait_bound_idle(slot, "after the traffic");
     stripe_open(slot, members.size(), 0, (generation + 1) % (1 << STRIPE_GEN_W), "open at the end");
     stripe_close(slot);
-    stripe_end_checks(0);
+    stripe_end_checks();
   endtask
 
-  // Abort of the channel of a waiting target, whose members are held on channel 3. The target
-  // ends ABORTED at once, the slot is freed and the members complete as the model says.
+  // The channel of a waiting target is aborted while the members on channel 3 are held. The
+  // target ends ABORTED without a read, the slot is freed, and the held members drain into a
+  // free slot and carry stripe_error.
   task automatic run_stripe_abort_target();
     localparam int HELD_CHAN = 3;
-    line_ref_t   targets  [$];
-    longint      abort_at;
-    int          slot;
-    cpl_status_e status;
+    line_ref_t                    targets  [$];
+    longint                       abort_at;
+    int                           slot;
+    logic        [APB_DATA_W-1:0] data;
+    cpl_status_e                  status;
 
     stripe_lines(ROLE_TARGET, -1, -1, targets);
     if (targets.size() != 1 || targets[0].chan == HELD_CHAN) begin
@@ -4765,7 +4906,16 @@ module ugr_top_test;
     boot();
     start_script();
     wait_line_live(targets[0].chan, targets[0].index, "the target");
-    wait_cycles(2000);
+    forever begin
+      stripe_status(slot, data);
+      if (data[UGR_STRIPE_STATUS_TARGET_LSB]) break;
+      wait_cycles(20);
+    end
+
+    expect_target_unserved(targets[0], CPL_ABORTED);
+    stats_drop_parity(int'(req_lines[targets[0].chan][targets[0].index].req.die));
+    stats_add(int'(req_lines[targets[0].chan][targets[0].index].req.die), CPL_ABORTED, 0, 0);
+    expect_members_after(targets[0], HELD_CHAN);
     abort_channel(targets[0].chan, abort_at);
     wait_until_done(targets[0].chan, targets[0].index, "the aborted target");
     void'(line_result(targets[0].chan, targets[0].index, status));
@@ -4774,7 +4924,7 @@ module ugr_top_test;
     tb.set_hold(HELD_CHAN, 0);
     tb.u_apb.chan_enable(4'(1 << targets[0].chan));
     finish_traffic();
-    stripe_end_checks(0);
+    stripe_end_checks();
   endtask
 
   // A block reset with every read of a stripe held. After it every slot reads free with
@@ -4800,7 +4950,7 @@ module ugr_top_test;
     end
     start_script();
     finish_traffic();
-    stripe_end_checks(1);
+    stripe_end_checks();
   endtask
 
   // Rated hard traffic with four rebuilds landing together or with a quarter of the jobs stripe
@@ -4827,7 +4977,7 @@ module ugr_top_test;
              REBUILD_LATENCY_LIMIT);
     if (single && worst > longint'(REBUILD_LATENCY_LIMIT))
       tb_error($sformatf("a single rebuild took %0d cycles after its last member", worst));
-    stripe_end_checks(0);
+    stripe_end_checks();
   endtask
 
   initial begin
