@@ -76,6 +76,14 @@ Features
    * - reset in traffic and an access in the first cycle after it
      - tb_bf, code, tb_ms, regs, track, verify, top_reset_traffic, top_reset_first_cycle
      -
+   * - stripe parity recovery: exact rebuild, parity-assisted stage S, slot states, stripe errors
+       and their counter
+     - top_stripe_rebuild_odd, top_stripe_rebuild_even, top_stripe_assist_1, top_stripe_assist_2,
+       top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
+       top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated,
+       top_stripe_reopen, top_stripe_close, top_stripe_abort_target, top_stripe_abort_phases,
+       top_stripe_dup_die
+     -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
@@ -85,6 +93,53 @@ Measured targets). top_throughput_rated also checks that the model's decodes of 
 most three iterations, the condition of the hard-path targets. The scoreboard checks the
 invariants in every top-level test. Each admitted tag completes once, each read carries the offsets
 of one epoch, and each corrected codeword matches the model bit for bit.
+
+Stripe parity recovery
+----------------------
+
+Each stripe test checks one group of rules of the Interface chapter (section Stripes). The data of
+every rebuilt or assisted target is compared bit for bit with the model's image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Rule
+     - Test
+   * - the XOR of N members is the target, for odd and even N, with members on all four channels,
+       and the target completes PARITY without a read
+     - top_stripe_rebuild_odd, top_stripe_rebuild_even
+   * - with m failed members the target is decoded with the prior A[min(m, 4)], carries
+       parity_assist, and succeeds where its plain decode fails in the model
+     - top_stripe_assist_1, top_stripe_assist_2
+   * - the CRC of a parity page is checked with the correction K exactly when N is even, so a
+       parity page with the field of the other rule is a failed member and no rebuild follows
+     - top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even
+   * - a target accepted before its members waits for them, a second target and a target for a
+       free slot are refused without admission, and an ERASED member breaks the slot, whose target
+       completes UNCORRECTABLE with stripe_error, counted in ERR_STRIPE
+     - top_stripe_errors
+   * - a closed slot frees its waiting target, STRIPE_OPEN is refused for a slot that is not free or
+       has bound jobs live, a reopened slot advances its generation, a job of the old opening is
+       stale, and a member that drains into a free slot carries stripe_error
+     - top_stripe_close, top_stripe_reopen
+   * - an abort completes a waiting target ABORTED and frees its slot, a member is never aborted
+       once its drain has begun, and firmware resubmits exactly the ABORTED members
+     - top_stripe_abort_target, top_stripe_abort_phases
+   * - a member whose die is already in the mask is not accumulated and carries stripe_error
+     - top_stripe_dup_die
+   * - a reset frees every slot and sets every generation to 0, and a stripe in flight at the reset
+       is lost whole
+     - top_stripe_reset
+   * - a waiting target holds no live count, so commits every 9,000 cycles swap within 9,000
+       cycles of their requests
+     - top_stripe_commit
+   * - members cost the hard path nothing, rebuilds included, and a single rebuild completes within
+       1,500 cycles of its last member
+     - top_stripe_rebuild4, top_stripe_rated
+
+A member whose C differs from that of the first member has no test. It needs a commit of another R
+while a stripe is open, and the case generator refuses a case with stripes and more than one epoch.
 
 Corner cases
 ------------
