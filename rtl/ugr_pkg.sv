@@ -398,9 +398,9 @@ package ugr_pkg;
   typedef logic [STRIPE_W-1:0] stripe_slot_t;
 
   typedef struct packed {
-    stripe_role_e             role;
-    stripe_slot_t             slot;
-    logic [STRIPE_GEN_W-1:0]  generation;
+    stripe_role_e            role;
+    stripe_slot_t            slot;
+    logic [STRIPE_GEN_W-1:0] generation;
   } stripe_t;
 
   typedef struct packed {
@@ -841,23 +841,23 @@ package ugr_pkg;
   } stripe_state_e;
 
   typedef struct packed {
-    stripe_state_e              state;
-    logic                       target;
-    logic [STRIPE_GEN_W-1:0]    generation;
-    logic [STRIPE_COUNT_W-1:0]  expected;
-    logic [STRIPE_COUNT_W-1:0]  accumulated;
-    logic [STRIPE_COUNT_W-1:0]  failed;
-    logic [COL_W-1:0]           cols;
-    logic [STRIPE_LIVE_W-1:0]   live;
+    stripe_state_e             state;
+    logic                      target;
+    logic [STRIPE_GEN_W-1:0]   generation;
+    logic [STRIPE_COUNT_W-1:0] expected;
+    logic [STRIPE_COUNT_W-1:0] accumulated;
+    logic [STRIPE_COUNT_W-1:0] failed;
+    logic [COL_W-1:0]          cols;
+    logic [STRIPE_LIVE_W-1:0]  live;
   } stripe_status_t;
 
   typedef stripe_status_t [STRIPES-1:0] stripe_status_vec_t;
 
   typedef struct packed {
-    tag_t                     tag;
-    stripe_role_e             role;
-    stripe_slot_t             slot;
-    logic [STRIPE_DIE_W-1:0]  die;
+    tag_t                    tag;
+    stripe_role_e            role;
+    stripe_slot_t            slot;
+    logic [STRIPE_DIE_W-1:0] die;
   } stripe_bind_t;
 
   typedef struct packed {
@@ -866,8 +866,8 @@ package ugr_pkg;
   } stripe_open_t;
 
   typedef struct packed {
-    tag_t  tag;
-    logic  stripe_error;
+    tag_t tag;
+    logic stripe_error;
   } stripe_check_t;
 
   typedef struct packed {
