@@ -27,9 +27,9 @@ module tb_xor;
   } phase_e;
 
   typedef struct {
-    tag_t  tag;
-    logic  ok;
-    int    due;
+    tag_t tag;
+    logic ok;
+    int   due;
   } verdict_entry_t;
 
   typedef struct {
@@ -46,32 +46,32 @@ module tb_xor;
   always #5 clk = ~clk;
 
   // dut
-  stripe_status_vec_t slot_status;
-  tag_vec_t           bound;
-  logic               open_valid = 1'b0;
-  stripe_open_t       open_cmd = '0;
-  logic [STRIPES-1:0] close_cmd = '0;
-  logic               bind_valid = 1'b0;
-  stripe_bind_t       bind_cmd = '0;
-  logic               end_valid = 1'b0;
-  stripe_end_t        end_cmd = '0;
-  code_cfg_vec_t      slot_cfg;
-  logic               pair_valid = 1'b0;
-  dec_pair_t          pair = '0;
-  logic               check_valid;
-  stripe_check_t      check;
-  logic               verdict_valid = 1'b0;
-  verdict_t           verdict = '0;
-  logic               verdict_ready = 1'b0;
-  logic               rebuild_valid = 1'b0;
-  rebuild_req_t       rebuild = '0;
-  logic               rebuild_ready;
-  logic               dec_valid;
-  dec_pair_t          dec;
-  logic               dec_ready = 1'b0;
-  logic               assist_valid = 1'b0;
-  xor_rd_req_t        assist_req = '0;
-  line_t              assist_data;
+  stripe_status_vec_t               slot_status;
+  tag_vec_t                         bound;
+  logic                             open_valid = 1'b0;
+  stripe_open_t                     open_cmd = '0;
+  logic               [STRIPES-1:0] close_cmd = '0;
+  logic                             bind_valid = 1'b0;
+  stripe_bind_t                     bind_cmd = '0;
+  logic                             end_valid = 1'b0;
+  stripe_end_t                      end_cmd = '0;
+  code_cfg_vec_t                    slot_cfg;
+  logic                             pair_valid = 1'b0;
+  dec_pair_t                        pair = '0;
+  logic                             check_valid;
+  stripe_check_t                    check;
+  logic                             verdict_valid = 1'b0;
+  verdict_t                         verdict = '0;
+  logic                             verdict_ready = 1'b0;
+  logic                             rebuild_valid = 1'b0;
+  rebuild_req_t                     rebuild = '0;
+  logic                             rebuild_ready;
+  logic                             dec_valid;
+  dec_pair_t                        dec;
+  logic                             dec_ready = 1'b0;
+  logic                             assist_valid = 1'b0;
+  xor_rd_req_t                      assist_req = '0;
+  line_t                            assist_data;
 
   always_comb begin
     slot_cfg = '0;
@@ -110,79 +110,79 @@ module tb_xor;
   );
 
   // reference slots
-  stripe_state_e             m_state      [STRIPES];
-  int                        m_generation [STRIPES];
-  int                        m_expected   [STRIPES];
-  int                        m_reserved   [STRIPES];
-  int                        m_accumulated[STRIPES];
-  int                        m_failed     [STRIPES];
-  logic          [     31:0] m_dies       [STRIPES];
-  int                        m_cols       [STRIPES];
-  int                        m_live       [STRIPES];
-  logic                      m_target     [STRIPES];
-  tag_t                      m_target_tag [STRIPES];
-  line_t                     m_acc        [STRIPES]     [COLS_MAX];
+  stripe_state_e         m_state               [ STRIPES];
+  int                    m_generation          [ STRIPES];
+  int                    m_expected            [ STRIPES];
+  int                    m_reserved            [ STRIPES];
+  int                    m_accumulated         [ STRIPES];
+  int                    m_failed              [ STRIPES];
+  logic           [31:0] m_dies                [ STRIPES];
+  int                    m_cols                [ STRIPES];
+  int                    m_live                [ STRIPES];
+  logic                  m_target              [ STRIPES];
+  tag_t                  m_target_tag          [ STRIPES];
+  line_t                 m_acc                 [ STRIPES] [COLS_MAX];
 
   // reference jobs
-  logic                      m_bound      [NUM_TAGS];
-  stripe_role_e              m_role       [NUM_TAGS];
-  stripe_slot_t              m_slot       [NUM_TAGS];
-  int                        m_die        [NUM_TAGS];
-  logic                      m_accepted   [NUM_TAGS];
+  logic                  m_bound               [NUM_TAGS];
+  stripe_role_e          m_role                [NUM_TAGS];
+  stripe_slot_t          m_slot                [NUM_TAGS];
+  int                    m_die                 [NUM_TAGS];
+  logic                  m_accepted            [NUM_TAGS];
 
   // stimulus state of every tag
-  phase_e                    phase        [NUM_TAGS];
-  int                        end_due      [NUM_TAGS];
-  logic                      end_break    [NUM_TAGS];
-  int                        assist_left  [NUM_TAGS];
+  phase_e                phase                 [NUM_TAGS];
+  int                    end_due               [NUM_TAGS];
+  logic                  end_break             [NUM_TAGS];
+  int                    assist_left           [NUM_TAGS];
 
-  int                        bind_count   [STRIPES];
-  logic          [     31:0] bind_dies    [STRIPES];
+  int                    bind_count            [ STRIPES];
+  logic           [31:0] bind_dies             [ STRIPES];
 
-  verdict_entry_t            verdicts     [$];
-  rebuild_entry_t            rebuilds     [$];
-  line_t                     assist_expect[$];
-  logic                      assist_check [$];
+  verdict_entry_t        verdicts              [       $];
+  rebuild_entry_t        rebuilds              [       $];
+  line_t                 assist_expect         [       $];
+  logic                  assist_check          [       $];
 
-  int                        errors = 0;
-  int                        cycle = 0;
+  int                    errors = 0;
+  int                    cycle = 0;
 
   // member drain in progress
-  logic                      drain_busy = 1'b0;
-  tag_t                      drain_tag;
-  int                        drain_pair;
-  int                        drain_cols;
-  slot_t                     drain_epoch_slot;
-  age_t                      drain_age;
-  logic                      drain_member;
-  logic                      drain_accepted;
-  stripe_slot_t              drain_stripe;
-  logic                      check_expected = 1'b0;
-  stripe_check_t             check_expect;
+  logic                  drain_busy = 1'b0;
+  tag_t                  drain_tag;
+  int                    drain_pair;
+  int                    drain_cols;
+  slot_t                 drain_epoch_slot;
+  age_t                  drain_age;
+  logic                  drain_member;
+  logic                  drain_accepted;
+  stripe_slot_t          drain_stripe;
+  logic                  check_expected = 1'b0;
+  stripe_check_t         check_expect;
 
-  logic                      rebuild_taken = 1'b0;
-  logic                      open_first = 1'b0;
+  logic                  rebuild_taken = 1'b0;
+  logic                  open_first = 1'b0;
 
   // rebuild stream in progress
-  rebuild_entry_t            stream;
-  logic                      stream_busy = 1'b0;
-  int                        stream_pair;
+  rebuild_entry_t        stream;
+  logic                  stream_busy = 1'b0;
+  int                    stream_pair;
 
   // counts reported at the end
-  int                        n_accept = 0;
-  int                        n_reject = 0;
-  int                        n_stale = 0;
-  int                        n_not_open = 0;
-  int                        n_full = 0;
-  int                        n_die_taken = 0;
-  int                        n_break = 0;
-  int                        n_ready = 0;
-  int                        n_counted = 0;
-  int                        n_rebuild_pairs = 0;
-  int                        n_rebuilds = 0;
-  int                        n_assist = 0;
-  int                        n_frees = 0;
-  int                        n_resets = 0;
+  int                    n_accept = 0;
+  int                    n_reject = 0;
+  int                    n_stale = 0;
+  int                    n_not_open = 0;
+  int                    n_full = 0;
+  int                    n_die_taken = 0;
+  int                    n_break = 0;
+  int                    n_ready = 0;
+  int                    n_counted = 0;
+  int                    n_rebuild_pairs = 0;
+  int                    n_rebuilds = 0;
+  int                    n_assist = 0;
+  int                    n_frees = 0;
+  int                    n_resets = 0;
 
   function automatic line_t random_line();
     line_t value;
@@ -242,13 +242,29 @@ module tb_xor;
           int'(got.cols) != m_cols[s] || int'(got.live) != m_live[s]) begin
         fail($sformatf(
              "slot %0d status state %0d/%0d target %0d/%0d gen %0d/%0d N %0d/%0d acc %0d/%0d failed %0d/%0d cols %0d/%0d live %0d/%0d",
-             s, got.state, m_state[s], got.target, m_target[s], got.generation, m_generation[s] % 16,
-             got.expected, m_expected[s], got.accumulated, m_accumulated[s], got.failed, m_failed[s],
-             got.cols, m_cols[s], got.live, m_live[s]));
+             s,
+             got.state,
+             m_state[s],
+             got.target,
+             m_target[s],
+             got.generation,
+             m_generation[s] % 16,
+             got.expected,
+             m_expected[s],
+             got.accumulated,
+             m_accumulated[s],
+             got.failed,
+             m_failed[s],
+             got.cols,
+             m_cols[s],
+             got.live,
+             m_live[s]
+             ));
       end
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
-      if (bound[t] != m_bound[t]) fail($sformatf("tag %0d bound %0d, expected %0d", t, bound[t], m_bound[t]));
+      if (bound[t] != m_bound[t])
+        fail($sformatf("tag %0d bound %0d, expected %0d", t, bound[t], m_bound[t]));
     end
   endfunction
 
@@ -256,7 +272,7 @@ module tb_xor;
     int candidates[$];
     for (int t = 0; t < NUM_TAGS; t++) if (phase[t] == wanted) candidates.push_back(t);
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(0, candidates.size() - 1)];
+    return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
   // check of a member at pair 0, from the slot as it was before this cycle's events
@@ -264,22 +280,23 @@ module tb_xor;
     stripe_slot_t s;
     if (!m_bound[tag] || !(m_role[tag] inside {ROLE_MEMBER, ROLE_PARITY})) return 2'd0;
     s = m_slot[tag];
-    if (m_state[s] != STRIPE_OPEN || m_reserved[s] >= m_expected[s] || m_dies[s][m_die[tag]]) return 2'd0;
+    if (m_state[s] != STRIPE_OPEN || m_reserved[s] >= m_expected[s] || m_dies[s][m_die[tag]])
+      return 2'd0;
     if (m_reserved[s] != 0 && m_cols[s] != cols) return 2'd2;
     return 2'd1;
   endfunction
 
   task automatic drive_cycle();
-    int            ended_tag = -1;
-    logic    [1:0] check_result;
-    logic          count_now = 1'b0;
-    int            count_slot_now = 0;
-    logic          count_failed_now = 1'b0;
-    logic          break_now[STRIPES] = '{default: 1'b0};
-    logic          free_now[STRIPES] = '{default: 1'b0};
-    logic          reserve_now = 1'b0;
-    int            reserve_tag = 0;
-    int            open_slot = -1;
+    int         ended_tag = -1;
+    logic [1:0] check_result;
+    logic       count_now = 1'b0;
+    int         count_slot_now = 0;
+    logic       count_failed_now = 1'b0;
+    logic       break_now               [STRIPES] = '{default: 1'b0};
+    logic       free_now                [STRIPES] = '{default: 1'b0};
+    logic       reserve_now = 1'b0;
+    int         reserve_tag = 0;
+    int         open_slot = -1;
 
     open_valid = 1'b0;
     close_cmd = '0;
@@ -296,12 +313,12 @@ module tb_xor;
       int tag;
       tag = pick_tag(PHASE_MEMBER);
       if (tag >= 0 && $urandom_range(0, 99) < 85) begin
-        phase[tag] = PHASE_DRAINING;
+        phase[tag]   = PHASE_DRAINING;
         drain_member = 1'b1;
       end else if ($urandom_range(0, 99) < 25) begin
         tag = pick_tag(PHASE_IDLE);
         if (tag >= 0) begin
-          phase[tag] = $urandom_range(0, 3) == 0 ? PHASE_PLAIN : PHASE_STALE;
+          phase[tag]   = $urandom_range(0, 3) == 0 ? PHASE_PLAIN : PHASE_STALE;
           drain_member = (phase[tag] == PHASE_STALE);
         end
       end else begin
@@ -362,9 +379,9 @@ module tb_xor;
       if (pair.last) begin
         verdict_entry_t entry;
         drain_busy = 1'b0;
-        entry.tag = drain_tag;
-        entry.ok = $urandom_range(0, 99) < 70;
-        entry.due = cycle + VERDICT_DELAY;
+        entry.tag  = drain_tag;
+        entry.ok   = $urandom_range(0, 99) < 70;
+        entry.due  = cycle + VERDICT_DELAY;
         verdicts.push_back(entry);
         if (phase[drain_tag] == PHASE_DRAINING) phase[drain_tag] = PHASE_VERDICT;
       end
@@ -439,7 +456,7 @@ module tb_xor;
       end
       if (candidates.size() > 0) begin
         int tag;
-        tag = candidates[$urandom_range(0, candidates.size() - 1)];
+        tag = candidates[$urandom_range(0, candidates.size()-1)];
         end_valid = 1'b1;
         end_cmd.tag = tag_t'(tag);
         end_cmd.break_slot = end_break[tag];
@@ -495,13 +512,15 @@ module tb_xor;
       // mostly as firmware binds them: N members on different dies, and the odd extra one
       for (int s = 0; s < STRIPES; s++) begin
         if ((m_state[s] == STRIPE_OPEN && (bind_count[s] < m_expected[s] + 1 || !m_target[s])) ||
-            (m_state[s] != STRIPE_FREE && $urandom_range(0, 199) == 0)) begin
+            (m_state[s] != STRIPE_FREE && $urandom_range(
+                0, 199
+            ) == 0)) begin
           slots.push_back(s);
         end
       end
       if (tag >= 0 && tag != ended_tag && slots.size() > 0) begin
         stripe_slot_t s;
-        s = stripe_slot_t'(slots[$urandom_range(0, slots.size() - 1)]);
+        s = stripe_slot_t'(slots[$urandom_range(0, slots.size()-1)]);
         bind_valid = 1'b1;
         bind_cmd.tag = tag_t'(tag);
         bind_cmd.slot = s;
@@ -526,16 +545,17 @@ module tb_xor;
     // open and close through the registers
     if (open_first || $urandom_range(0, 99) < 4) begin
       int slots[$];
-      for (int s = 0; s < STRIPES; s++) if (m_state[s] == STRIPE_FREE && m_live[s] == 0) slots.push_back(s);
+      for (int s = 0; s < STRIPES; s++)
+      if (m_state[s] == STRIPE_FREE && m_live[s] == 0) slots.push_back(s);
       if (slots.size() > 0) begin
         int roll;
-        open_slot = slots[$urandom_range(0, slots.size() - 1)];
+        open_slot = slots[$urandom_range(0, slots.size()-1)];
         roll = $urandom_range(0, 99);
         open_valid = 1'b1;
         open_cmd.slot = stripe_slot_t'(open_slot);
-        open_cmd.expected = STRIPE_COUNT_W'(roll < 70 ? $urandom_range(1, 3) :
-                                            roll < 95 ? $urandom_range(4, 8) :
-                                            $urandom_range(9, STRIPE_MEMBERS_MAX));
+        open_cmd.expected =
+            STRIPE_COUNT_W'(roll < 70 ? $urandom_range(1, 3) : roll < 95 ? $urandom_range(4, 8) :
+                            $urandom_range(9, STRIPE_MEMBERS_MAX));
       end
     end
     open_first = 1'b0;
@@ -546,7 +566,9 @@ module tb_xor;
     end
     for (int s = 0; s < STRIPES; s++) begin
       if ((m_state[s] == STRIPE_READY || m_state[s] == STRIPE_BROKEN) && !m_target[s] &&
-          $urandom_range(0, 99) < 2) begin
+          $urandom_range(
+              0, 99
+          ) < 2) begin
         close_cmd[s] = 1'b1;
       end
     end
@@ -569,8 +591,15 @@ module tb_xor;
       if (dec.tag != stream.tag || dec.slot != stream.slot || dec.age != stream.age ||
           dec.stripe != '0 || int'(dec.pair) != stream_pair || dec.last != (stream_pair == last_pair) ||
           dec.cols_valid != {2 * stream_pair + 1 < stream.cols, 1'b1}) begin
-        fail($sformatf("rebuild of tag %0d pair %0d: header tag %0d pair %0d last %0d cols %b",
-                       stream.tag, stream_pair, dec.tag, dec.pair, dec.last, dec.cols_valid));
+        fail($sformatf(
+             "rebuild of tag %0d pair %0d: header tag %0d pair %0d last %0d cols %b",
+             stream.tag,
+             stream_pair,
+             dec.tag,
+             dec.pair,
+             dec.last,
+             dec.cols_valid
+             ));
       end
       if (dec.data[0] != m_acc[stream.stripe][2*stream_pair]) begin
         fail($sformatf("rebuild of tag %0d column %0d differs", stream.tag, 2 * stream_pair));
@@ -669,8 +698,13 @@ module tb_xor;
     if (check_valid != check_expected) begin
       fail($sformatf("member check valid %0d, expected %0d", check_valid, check_expected));
     end else if (check_valid && check != check_expect) begin
-      fail($sformatf("member check tag %0d error %0d, expected tag %0d error %0d", check.tag,
-                     check.stripe_error, check_expect.tag, check_expect.stripe_error));
+      fail($sformatf(
+           "member check tag %0d error %0d, expected tag %0d error %0d",
+           check.tag,
+           check.stripe_error,
+           check_expect.tag,
+           check_expect.stripe_error
+           ));
     end
     check_expected = 1'b0;
     if (assist_check.size() > 1) begin
@@ -716,8 +750,9 @@ module tb_xor;
     end
     $display("tb_xor: %0d accepted, %0d rejected, %0d broke a slot, %0d counted, %0d ready",
              n_accept, n_reject, n_break, n_counted, n_ready);
-    $display("tb_xor: rejected %0d stale, %0d with the slot not open, %0d past N, %0d on a die taken",
-             n_stale, n_not_open, n_full, n_die_taken);
+    $display(
+        "tb_xor: rejected %0d stale, %0d with the slot not open, %0d past N, %0d on a die taken",
+        n_stale, n_not_open, n_full, n_die_taken);
     $display("tb_xor: %0d rebuilds of %0d pairs, %0d assisted reads, %0d frees, %0d resets",
              n_rebuilds, n_rebuild_pairs, n_assist, n_frees, n_resets);
     if (n_rebuilds == 0 || n_assist == 0 || n_break == 0 || n_reject == 0 || n_ready == 0) begin
