@@ -71,6 +71,10 @@ module ugr_xor_chk
   assert property (intake_xor_bind_valid |-> !job_q[intake_xor_bind.tag].bound &&
       intake_xor_bind.role != ROLE_NONE);
 
+  ugr_xor_one_target :
+  assert property (intake_xor_bind_valid && intake_xor_bind.role == ROLE_TARGET |->
+      !slot_q[intake_xor_bind.slot].target);
+
   ugr_xor_rebuild_held :
   assert property (seq_xor_rebuild_valid && !xor_seq_rebuild_ready |=>
       seq_xor_rebuild_valid && $stable(
