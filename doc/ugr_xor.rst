@@ -190,7 +190,8 @@ or late bind to a ready or broken slot. Member drains of random data come one co
 random gaps, mostly from epoch slots of 149 columns and sometimes from one of 146, so some slots
 break. Stale drains, plain verdicts, verdicts with random syndrome and CRC results and random verdict
 backpressure are mixed in, as are completions with and without ``break_slot``, members that complete
-without a drain, random closes and opens of N from 1 to 31. A target leaves its wait when the model
+without a drain, random closes, some of them in the cycle of another event of the same slot, and
+opens of N from 1 to 31. A target leaves its wait when the model
 shows its slot ready, broken or free, and then completes, requests a rebuild, or makes up to 12
 assisted reads of random columns. A reset is applied in the middle of the traffic, and a slot is
 opened in the first cycle after it.
@@ -215,12 +216,12 @@ target is admitted only with its slot ready, broken or closed belongs to ugr_int
 =======================================  ===========================================================
 Run                                      Result
 =======================================  ===========================================================
-``test-bench-tb_xor``, seeds 1 to 4      pass, 189 to 208 members accepted and 368 to 384 rejected
-                                         (3 to 8 past N, 4 to 7 on a die already in the mask),
-                                         6 to 10 breaking a slot by their C, 35 to 49 ready slots,
-                                         13 to 32
-                                         rebuilds (973 to 2,394 pairs) and 94 to 153 assisted reads
-                                         compared per seed
+``test-bench-tb_xor``, seeds 1 to 4      pass, 171 to 196 members accepted and 376 to 401 rejected
+                                         (1 to 11 past N, 0 to 6 on a die already in the mask),
+                                         5 to 10 breaking a slot by their C, 21 to 33 ready slots,
+                                         9 to 24 rebuilds (675 to 1,798 pairs) and 54 to 94
+                                         assisted reads compared per seed, 6 to 18 closes in the
+                                         cycle of a check, count or bind of the same slot
 ``formal``, ``xor_prove``                pass, k-induction of depth 4
 ``formal``, ``xor_cover``                pass, all three covers reached within 6 steps
 ``lint`` (Verilator -Wall, slang)        clean for ``ugr_xor`` with its checker

@@ -183,6 +183,8 @@ module tb_xor;
   int                    n_assist = 0;
   int                    n_frees = 0;
   int                    n_resets = 0;
+  int                    n_meet_close = 0;
+  int                    n_meet_break = 0;
 
   function automatic line_t random_line();
     line_t value;
@@ -448,11 +450,24 @@ module tb_xor;
       end
     end
 
-    // completion commands, one per cycle
+    // completion commands, one per cycle, sometimes a breaking one in the cycle of a count
     begin
       int candidates[$];
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        if (phase[t] == PHASE_DONE && end_due[t] <= cycle) candidates.push_back(t);
+      if (count_now && $urandom_range(0, 99) < 25) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (phase[t] == PHASE_MEMBER && int'(m_slot[t]) == count_slot_now) begin
+            phase[t] = PHASE_DONE;
+            end_due[t] = cycle;
+            end_break[t] = 1'b1;
+            candidates.push_back(t);
+            break;
+          end
+        end
+      end
+      if (candidates.size() == 0) begin
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (phase[t] == PHASE_DONE && end_due[t] <= cycle) candidates.push_back(t);
+        end
       end
       if (candidates.size() > 0) begin
         int tag;
@@ -509,14 +524,14 @@ module tb_xor;
       int tag;
       int slots[$];
       tag = pick_tag(PHASE_IDLE);
+
       // mostly as firmware binds them: N members on different dies, and the odd extra one
       for (int s = 0; s < STRIPES; s++) begin
-        if ((m_state[s] == STRIPE_OPEN && (bind_count[s] < m_expected[s] + 1 || !m_target[s])) ||
-            (m_state[s] != STRIPE_FREE && $urandom_range(
-                0, 199
-            ) == 0)) begin
-          slots.push_back(s);
-        end
+        logic wanted;
+        logic late;
+        wanted = m_state[s] == STRIPE_OPEN && (bind_count[s] < m_expected[s] + 1 || !m_target[s]);
+        late   = m_state[s] != STRIPE_FREE && $urandom_range(0, 199) == 0;
+        if (wanted || late) slots.push_back(s);
       end
       if (tag >= 0 && tag != ended_tag && slots.size() > 0) begin
         stripe_slot_t s;
@@ -565,12 +580,15 @@ module tb_xor;
       if (s != open_slot) close_cmd[s] = 1'b1;
     end
     for (int s = 0; s < STRIPES; s++) begin
-      if ((m_state[s] == STRIPE_READY || m_state[s] == STRIPE_BROKEN) && !m_target[s] &&
-          $urandom_range(
-              0, 99
-          ) < 2) begin
-        close_cmd[s] = 1'b1;
-      end
+      logic met;
+      logic finished;
+
+      // a close in the cycle of another event of the slot, and the close of a finished slot
+      met = (reserve_now && int'(m_slot[reserve_tag]) == s) ||
+          (count_now && count_slot_now == s) || (bind_valid && int'(bind_cmd.slot) == s);
+      finished = (m_state[s] == STRIPE_READY || m_state[s] == STRIPE_BROKEN) && !m_target[s];
+      if (met && s != open_slot && $urandom_range(0, 99) == 0) close_cmd[s] = 1'b1;
+      if (finished && $urandom_range(0, 99) < 2) close_cmd[s] = 1'b1;
     end
 
     // the rebuild stream into ugr_verify
@@ -627,6 +645,16 @@ module tb_xor;
       rebuilds.push_back(entry);
       phase[rebuild.tag] = PHASE_STREAM;
       rebuild_taken = 1'b1;
+    end
+
+    // events that meet on one slot in this cycle
+    for (int s = 0; s < STRIPES; s++) begin
+      if (close_cmd[s] && m_state[s] != STRIPE_FREE &&
+          ((reserve_now && int'(m_slot[reserve_tag]) == s) || (count_now && count_slot_now == s) ||
+           (bind_valid && int'(bind_cmd.slot) == s))) begin
+        n_meet_close++;
+      end
+      if (break_now[s] && count_now && count_slot_now == s) n_meet_break++;
     end
 
     // reference update for the coming edge
@@ -755,6 +783,8 @@ module tb_xor;
         n_stale, n_not_open, n_full, n_die_taken);
     $display("tb_xor: %0d rebuilds of %0d pairs, %0d assisted reads, %0d frees, %0d resets",
              n_rebuilds, n_rebuild_pairs, n_assist, n_frees, n_resets);
+    $display("tb_xor: %0d closes met a check, count or bind of their slot, %0d breaks met a count",
+             n_meet_close, n_meet_break);
     if (n_rebuilds == 0 || n_assist == 0 || n_break == 0 || n_reject == 0 || n_ready == 0) begin
       fail("a part of the unit was never exercised");
     end
