@@ -112,8 +112,9 @@ Stage  Work
 =====  ==========================================================================================
 
 Only the columns marked in ``cols_valid`` are read and written, so column 149 of the last pair is
-never addressed. Pairs after pair 0 are accumulated only while the slot is open, so a slot that is
-broken or closed during a drain takes no further writes. A pair is written back two cycles after it
+never addressed. Pairs after pair 0 are accumulated only when they are taken while the slot is open, so
+a slot that is broken or closed during a drain takes no writes beyond the two pairs already in
+stages 1 and 2. A pair is written back two cycles after it
 is taken and the next pair of the stream is read one cycle after it, so no read meets a pending write
 of the same word as long as a codeword has more than one pair, which holds for every C of the
 specification. The checker asserts it.

@@ -126,8 +126,8 @@ module ugr_xor
     end
   end
 
-  // Later pairs of an accepted member are dropped once its slot leaves open. Only an open slot
-  // takes accumulator writes, which keeps them apart from rebuild and assisted reads.
+  // Later pairs of an accepted member are dropped once its slot leaves open. Only pairs taken
+  // while the slot is open are written, which keeps them apart from rebuild and assisted reads.
   logic         acc_valid;
   stripe_slot_t acc_slot;
   logic         acc_first;
