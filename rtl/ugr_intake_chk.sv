@@ -523,9 +523,9 @@ module ugr_intake_chk
   assert property (insert && lookup_bound && lookup_target && !lookup_view.target &&
       !slot_target_q[accept_stripe_q.slot] |-> intake_xor_bind_valid);
 
-  // a target leaves its wait only with its slot ready, broken or free
+  // a target takes a live count or a plane only once its slot is ready, broken or free
   ugr_intake_target_admit_slot :
-  assert property (intake_regs_admit_valid &&
+  assert property ((intake_regs_admit_valid || intake_sbuf_reserve_valid) &&
       (intake_seq_admit_job.req.stripe.role == ROLE_TARGET) |->
       xor_slot_status[intake_seq_admit_job.req.stripe.slot].state != STRIPE_OPEN);
 
