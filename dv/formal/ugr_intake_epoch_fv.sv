@@ -21,6 +21,9 @@ module ugr_intake_epoch_fv
     input tag_t     live_dec_tag,
     input tag_vec_t out_intake_tag_free,
 
+    // stripe slots are left free
+    input stripe_status_vec_t xor_slot_status,
+
     // commit
     input logic                  apb_epoch_commit,
     input logic                  tables_epoch_copy_done,
@@ -76,6 +79,8 @@ module ugr_intake_epoch_fv
   job_t                            intake_seq_admit_job;
   logic            [NUM_CHANS-1:0] intake_seq_flush;
   tag_vec_t                        intake_abort_vec;
+  logic                            intake_xor_bind_valid;
+  stripe_bind_t                    intake_xor_bind;
   logic                            out_regs_live_dec_valid;
   slot_t                           out_regs_live_dec_slot;
   logic                            code_regs_compile_done;
@@ -107,6 +112,9 @@ module ugr_intake_epoch_fv
       .intake_seq_admit_job     (intake_seq_admit_job),
       .intake_seq_flush         (intake_seq_flush),
       .intake_abort_vec         (intake_abort_vec),
+      .xor_slot_status          (xor_slot_status),
+      .intake_xor_bind_valid    (intake_xor_bind_valid),
+      .intake_xor_bind          (intake_xor_bind),
       .out_intake_tag_free      (out_intake_tag_free)
   );
 
@@ -286,6 +294,18 @@ module ugr_intake_epoch_fv
     end
   end
 
+  // Targets wait for their stripe slot, out of the acceptance order, so the order and progress
+  // properties are about the other jobs.
+  tag_vec_t target_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+    end else if (accept && !accept_dup) begin
+      target_q[accept_req.tag] <= accept_req.stripe.role == ROLE_TARGET;
+    end
+  end
+
   // tags by state
   tag_vec_t normal_waiting;
   tag_vec_t aborted_waiting;
@@ -293,7 +313,8 @@ module ugr_intake_epoch_fv
   tag_vec_t live_in_staging;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_sets
-    assign normal_waiting[tag] = (tag_state[tag] == TAG_WAITING) && !tag_abort[tag];
+    assign normal_waiting[tag] = (tag_state[tag] == TAG_WAITING) && !tag_abort[tag] &&
+        !target_q[tag];
     assign aborted_waiting[tag] = (tag_state[tag] == TAG_WAITING) && tag_abort[tag];
     assign live_in_draining[tag] = (tag_state[tag] == TAG_LIVE) &&
         (tag_slot[tag] == epoch_slot_draining);
@@ -311,7 +332,8 @@ module ugr_intake_epoch_fv
   tag_t                             admit_tag;
 
   assign admit_tag = intake_seq_admit_job.req.tag;
-  assign normal_admit = intake_seq_admit_valid && !intake_seq_admit_job.aborted;
+  assign normal_admit = intake_seq_admit_valid && !intake_seq_admit_job.aborted &&
+      !intake_seq_admit_job.stripe_refused;
   assign admit_may_go = (normal_waiting != '0) && regs_epoch_valid &&
       (regs_intake_chan_cmd == '0) && (sbuf_intake_free_segs >= SEG_COUNT_W'(plane_segs)) &&
       !normal_admit;
@@ -369,7 +391,7 @@ module ugr_intake_epoch_fv
   // check of the groups together is several times slower than the three apart.
   if ((GROUP == GROUP_ALL) || (GROUP == GROUP_ORDER)) begin : g_order
     always_comb begin
-      if (checking && normal_admit) begin
+      if (checking && normal_admit && !target_q[first_tag] && !target_q[second_tag]) begin
         ugr_intake_fv_order :
         assert (!((admit_tag == second_tag) && first_older_q &&
                   (tag_state[first_tag] == TAG_WAITING) && !tag_abort_past[first_tag]));
@@ -404,11 +426,13 @@ module ugr_intake_epoch_fv
         // plane for that epoch, which the pool holds
         ugr_intake_fv_admit_live :
         assert ((intake_regs_admit_valid == normal_admit) &&
-                (intake_sbuf_reserve_valid == normal_admit));
+                (intake_sbuf_reserve_valid == (normal_admit && !intake_seq_admit_job.rebuild)));
         if (normal_admit) begin
           ugr_intake_fv_admit_epoch :
           assert (regs_epoch_valid && (intake_seq_admit_job.epoch == regs_epoch_active) &&
                   (intake_regs_admit_slot == regs_epoch_active.slot));
+        end
+        if (intake_sbuf_reserve_valid) begin
           ugr_intake_fv_reserve :
           assert ((intake_sbuf_reserve.tag == admit_tag) &&
                   (intake_sbuf_reserve.segs == plane_segs) &&

@@ -20,7 +20,10 @@ module ugr_intake_fv
     // completions: a live job leaves its slot, a finished job frees its tag
     input logic     live_dec_valid,
     input tag_t     live_dec_tag,
-    input tag_vec_t out_intake_tag_free
+    input tag_vec_t out_intake_tag_free,
+
+    // stripe slots, free apart from the open rule below
+    input stripe_status_vec_t xor_slot_status
 );
 
   localparam int unsigned FIELDS_W = $bits(req_t) - TAG_W;
@@ -56,6 +59,8 @@ module ugr_intake_fv
   job_t                            intake_seq_admit_job;
   logic            [NUM_CHANS-1:0] intake_seq_flush;
   tag_vec_t                        intake_abort_vec;
+  logic                            intake_xor_bind_valid;
+  stripe_bind_t                    intake_xor_bind;
 
   ugr_intake u_intake (
       .clk                      (clk),
@@ -79,6 +84,9 @@ module ugr_intake_fv
       .intake_seq_admit_job     (intake_seq_admit_job),
       .intake_seq_flush         (intake_seq_flush),
       .intake_abort_vec         (intake_abort_vec),
+      .xor_slot_status          (xor_slot_status),
+      .intake_xor_bind_valid    (intake_xor_bind_valid),
+      .intake_xor_bind          (intake_xor_bind),
       .out_intake_tag_free      (out_intake_tag_free)
   );
 
@@ -166,6 +174,7 @@ module ugr_intake_fv
       for (int chan = 0; chan < NUM_CHANS; chan++) begin
         if (u_intake.push[chan]) assume (32'(u_intake.count[chan]) < NUM_TAGS);
       end
+      if (u_intake.refuse) assume (32'(u_intake.refused_count) < NUM_TAGS);
 
       // a completion is queued only for a live job, and a tag is freed only after its
       // completion has been queued
@@ -263,8 +272,10 @@ module ugr_intake_fv
       ugr_intake_fv_one_admit : assert ($countones(u_intake.pop) <= 1);
       ugr_intake_fv_admit_live :
       assert ((intake_regs_admit_valid == (intake_seq_admit_valid &&
-                                           !intake_seq_admit_job.aborted)) &&
-              (intake_sbuf_reserve_valid == intake_regs_admit_valid));
+                                           !intake_seq_admit_job.aborted &&
+                                           !intake_seq_admit_job.stripe_refused)) &&
+              (intake_sbuf_reserve_valid == (intake_regs_admit_valid &&
+                                             !intake_seq_admit_job.rebuild)));
     end
   end
 
@@ -275,6 +286,8 @@ module ugr_intake_fv
   logic  [NUM_CHANS-1:0][TAG_W-1:0] queue_watched_entry;
   logic  [    TAG_W-1:0]            watched_slot_q;
   logic                             watched_queued;
+  logic                             watched_target;
+  logic                             watched_waiting;
   logic                             watched_leaving;
   chan_t                            watched_chan;
   logic  [    TAG_W-1:0]            watched_offset;
@@ -289,8 +302,10 @@ module ugr_intake_fv
 
   assign watched_chan = tag_chan[watched_tag];
   assign watched_leaving = intake_seq_admit_valid && (admit_tag == watched_tag);
-  assign watched_queued = (tag_state[watched_tag] == TAG_WAITING) && !looked_up[watched_tag] &&
+  assign watched_target = watched_req_q.stripe.role == ROLE_TARGET;
+  assign watched_waiting = (tag_state[watched_tag] == TAG_WAITING) && !looked_up[watched_tag] &&
       !watched_leaving;
+  assign watched_queued = watched_waiting && !watched_target;
   assign watched_offset = watched_slot_q - queue_rd_slot[watched_chan];
 
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
@@ -369,6 +384,149 @@ module ugr_intake_fv
         assert ((intake_seq_admit_job.chan == watched_chan_q) &&
                 (intake_seq_admit_job.req == watched_req_q) &&
                 (intake_seq_admit_job.aborted == tag_abort_past[watched_tag]));
+      end
+    end
+  end
+
+  // A waiting target is held in exactly one place: the entry of its slot, the refused queue or
+  // the exit stage.
+  localparam int unsigned REFUSED_W = CHAN_W + TAG_W;
+
+  logic [  STRIPES-1:0] in_entry;
+  logic                 in_exit;
+  logic [      TAG_W:0] refused_wr_ptr;
+  logic [      TAG_W:0] refused_rd_ptr;
+  logic [    TAG_W-1:0] refused_watched_slot_q;
+  logic [REFUSED_W-1:0] refused_watched_entry;
+  logic [    TAG_W-1:0] refused_watched_offset;
+  logic                 in_refused;
+
+  assign refused_wr_ptr = u_intake.u_refused.wr_ptr_q;
+  assign refused_rd_ptr = u_intake.u_refused.rd_ptr_q;
+  assign refused_watched_entry = u_intake.u_refused.u_ram.g_flop.mem[refused_watched_slot_q];
+  assign refused_watched_offset = refused_watched_slot_q - refused_rd_ptr[TAG_W-1:0];
+  assign in_refused = LIVE_W'(refused_watched_offset) < u_intake.refused_count &&
+      (refused_watched_entry == {watched_chan, watched_tag});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_watched_slot_q <= '0;
+    end else if (u_intake.refuse && (u_intake.s1_req.tag == watched_tag)) begin
+      refused_watched_slot_q <= refused_wr_ptr[TAG_W-1:0];
+    end
+  end
+
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_stripe
+    assign in_entry[slot] = u_intake.target_valid_q[slot] &&
+        (u_intake.target_tag_q[slot] == watched_tag);
+
+    always_comb begin
+      if (checking && in_entry[slot]) begin
+        ugr_intake_fv_entry_waiting :
+        assert (watched_waiting && watched_target &&
+                (watched_req_q.stripe.slot == stripe_slot_t'(slot)) &&
+                (u_intake.target_chan_q[slot] == watched_chan) &&
+                (u_intake.target_aborted_q[slot] == tag_abort[watched_tag]));
+      end
+    end
+  end
+
+  assign in_exit = u_intake.exit_valid_q && (u_intake.exit_tag_q == watched_tag);
+
+  for (genvar entry = 0; entry < NUM_TAGS; entry++) begin : g_refused
+    logic [TAG_W-1:0] offset;
+    logic [REFUSED_W-1:0] word;
+
+    assign offset = TAG_W'(entry) - refused_rd_ptr[TAG_W-1:0];
+    assign word   = u_intake.u_refused.u_ram.g_flop.mem[entry];
+
+    always_comb begin
+      if (checking && (LIVE_W'(offset) < u_intake.refused_count) &&
+          (word[TAG_W-1:0] == watched_tag)) begin
+        ugr_intake_fv_refused_once :
+        assert (watched_waiting && watched_target && (refused_watched_slot_q == TAG_W'(entry)) &&
+                (word[REFUSED_W-1:TAG_W] == watched_chan));
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      ugr_intake_fv_refused_pointers :
+      assert ((u_intake.refused_count == LIVE_W'(refused_wr_ptr - refused_rd_ptr)) &&
+              (32'(u_intake.refused_count) <= NUM_TAGS));
+      if (u_intake.refused_count != '0) begin
+        ugr_intake_fv_refused_head :
+        assert (u_intake.refused_head ==
+                u_intake.u_refused.u_ram.g_flop.mem[refused_rd_ptr[TAG_W-1:0]]);
+      end
+      if (in_exit) begin
+        ugr_intake_fv_exit_waiting :
+        assert (watched_waiting && watched_target && (u_intake.exit_chan_q == watched_chan) &&
+                (u_intake.exit_aborted_q == tag_abort[watched_tag]));
+      end
+      if (watched_waiting && watched_target) begin
+        ugr_intake_fv_target_held : assert ($countones({in_entry, in_exit, in_refused}) == 1);
+      end
+    end
+  end
+
+  // A slot opens only from free, and never while the watched target is bound to it, because a
+  // bound target counts in the live count of its slot until its tag is freed.
+  logic                        watched_bound_q;
+  stripe_state_e [STRIPES-1:0] slot_state_q;
+  stripe_slot_t                watched_slot;
+
+  assign watched_slot = watched_req_q.stripe.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watched_bound_q <= 1'b0;
+      slot_state_q    <= {STRIPES{STRIPE_FREE}};
+    end else begin
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        slot_state_q[slot] <= xor_slot_status[slot].state;
+      end
+      if (out_intake_tag_free[watched_tag]) begin
+        watched_bound_q <= 1'b0;
+      end else if (intake_xor_bind_valid && (intake_xor_bind.tag == watched_tag) &&
+                   (intake_xor_bind.role == ROLE_TARGET)) begin
+        watched_bound_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        if ((xor_slot_status[slot].state == STRIPE_OPEN) && (slot_state_q[slot] != STRIPE_OPEN)) begin
+          assume (slot_state_q[slot] == STRIPE_FREE);
+        end
+      end
+      if (watched_bound_q && (slot_state_q[watched_slot] != STRIPE_OPEN)) begin
+        assume (xor_slot_status[watched_slot].state != STRIPE_OPEN);
+      end
+    end
+  end
+
+  // a target is admitted only with its slot ready, broken or closed
+  always_comb begin
+    if (checking) begin
+      if (watched_bound_q) begin
+        ugr_intake_fv_bound_in_flight :
+        assert ((tag_state[watched_tag] != TAG_FREE) && watched_target);
+      end
+      if (in_entry != '0) begin
+        ugr_intake_fv_entry_bound : assert (watched_bound_q);
+      end
+      if (in_exit && !u_intake.exit_aborted_q && (u_intake.exit_kind_q != 2'd0)) begin
+        ugr_intake_fv_exit_released :
+        assert (watched_bound_q && (xor_slot_status[watched_slot].state != STRIPE_OPEN));
+      end
+      if (watched_leaving && watched_target && !intake_seq_admit_job.aborted &&
+          !intake_seq_admit_job.stripe_refused) begin
+        ugr_intake_fv_target_slot :
+        assert (watched_bound_q && (xor_slot_status[watched_slot].state != STRIPE_OPEN));
       end
     end
   end

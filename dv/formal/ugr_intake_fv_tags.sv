@@ -74,8 +74,9 @@ module ugr_intake_fv_tags
         end
         if (intake_seq_admit_valid && (admit_tag == tag_t'(tag)) &&
             (tag_state[tag] == TAG_WAITING)) begin
-          tag_state[tag] <= intake_seq_admit_job.aborted ? TAG_DONE : TAG_LIVE;
-          tag_slot[tag]  <= intake_seq_admit_job.epoch.slot;
+          tag_state[tag] <= (intake_seq_admit_job.aborted || intake_seq_admit_job.stripe_refused) ?
+              TAG_DONE : TAG_LIVE;
+          tag_slot[tag] <= intake_seq_admit_job.epoch.slot;
         end
         if (live_dec_valid && (live_dec_tag == tag_t'(tag))) begin
           tag_state[tag] <= TAG_DONE;
