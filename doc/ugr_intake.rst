@@ -3,7 +3,8 @@ ugr_intake
 
 ``ugr_intake`` takes requests from the four channel ports into the 64-entry tag table, admits them
 towards ``ugr_seq`` with a sense-buffer reservation, and keeps the enable, quiesce and abort state of
-every channel.
+every channel. It also binds requests with a stripe role to their stripe slot in ``ugr_xor`` and holds
+stripe targets back from admission until their slot is released.
 
 Structure
 ---------
@@ -12,23 +13,34 @@ Structure
 Part              Function
 ================  ===============================================================================
 acceptance        round-robin over the ports whose channel accepts, at most one request per cycle
-lookup stage      the accepted request is registered, its tag looked up and, unless it is a
-                  duplicate, written into the tag table and the queues
+lookup stage      the accepted request is registered with the stripe slots as they were in the
+                  acceptance cycle, its tag looked up and, unless it is a duplicate, written into
+                  the tag table and the queues, and its stripe binding decided
 tag table         per tag: in flight, admitted, abort, channel (flops) and request fields (RAM)
-channel queues    one queue of tags per channel in acceptance order (``ugr_intake_queue``)
-acceptance order  one channel id per waiting job in acceptance order over all channels
+channel queues    one queue of tags per channel in acceptance order (``ugr_intake_queue``),
+                  targets excluded
+acceptance order  one channel id per waiting job in acceptance order over all channels, targets
+                  excluded
+target entries    one recorded target per stripe slot, with its tag, channel and abort state
+refused queue     targets refused at the lookup stage, in acceptance order (``ugr_intake_queue``)
+exit stage        one stripe job staged for the admission decision
 admission         decision from registered state, outputs registered one cycle later
 ================  ===============================================================================
 
 ===============  ===================  ========  =============================================
 Storage          Wrapper              Size      Contents
 ===============  ===================  ========  =============================================
-request fields   ugr_ram_1r1w         64 x 34   die, plane, block, page, ptype and bucket of
-                                                each tag
+request fields   ugr_ram_1r1w         64 x 42   die, plane, block, page, ptype, bucket and
+                                                stripe of each tag
 channel queues   ugr_ram_1r1w, 4      64 x 6    tags, with the head read ahead every cycle
+refused queue    ugr_ram_1r1w         64 x 8    channel and tag of each refused target
 acceptance       flops                64 x 3    valid and channel per waiting job, a shift
 order                                           list with the oldest job at position 0
 tag state        flops                64 x 5    in flight, admitted, abort, channel
+slot view        flops                4 x 6     in use, target and generation of every slot,
+                                                sampled at acceptance
+target entries   flops                4 x 10    valid, tag, channel, abort
+exit stage       flops                1 x 12    valid, tag, channel, kind, abort
 ===============  ===================  ========  =============================================
 
 Timing
@@ -39,7 +51,9 @@ Cycle          Step
 =============  ==================================================================================
 t              request handshake on ``req_*``
 t + 1          tag lookup. ``intake_regs_dup_tag`` pulses for a duplicate, otherwise the tag is
-               in flight from the next cycle and the job joins its channel queue
+               in flight from the next cycle and the job joins its channel queue, or a target
+               joins its slot entry or the refused queue. ``intake_xor_bind`` pulses for a
+               bound job
 t + 2          earliest admission decision for the job
 decision + 1   ``intake_seq_admit_*``, ``intake_regs_admit_*`` and ``intake_sbuf_reserve_*``
 =============  ==================================================================================
@@ -74,6 +88,54 @@ and a count per channel marks the queue head as aborted.
 An abort leaves holes in the acceptance order where the aborted jobs were. Every cycle without a
 normal admission closes the first hole, so the list never holds more than 64 entries. A hole at the
 head delays the next normal admission by one cycle.
+
+Stripes
+-------
+
+``xor_slot_status`` is sampled in the acceptance cycle for all four slots, so a request accepted in
+the access cycle of a STRIPE_OPEN write sees the slot as it was before the open. The binding is decided
+one cycle later at the lookup stage, and only for a request that is not a duplicate. A request with a
+role is bound when the sampled slot is not free and its generation equals the request's. A bound
+MEMBER or PARITY request pulses ``intake_xor_bind`` with its tag, role, slot and die (channel x 8 +
+die) and then goes through the channel queue and admission as any job. Because the pulse comes in the
+cycle after acceptance and ``ugr_xor`` shows it a cycle later, the live count of the slot includes the
+job from the second cycle after its acceptance.
+
+A bound TARGET is recorded when its slot has no target. The sampled view misses a target recorded in
+the previous cycle, because ``ugr_xor`` shows a bind from the cycle after it. The entry of that target
+is still valid at the next lookup, so the entry is checked together with the sampled target bit. A
+recorded target pulses ``intake_xor_bind`` and waits in the entry of its slot, outside the channel
+queues and the acceptance order, so the jobs accepted after it are admitted past it. It holds no
+epoch, no plane and no live count while it waits. Every other TARGET (a second target of the opening,
+a stale one, or one for a free slot) is refused. It does not bind, and it joins the refused queue.
+
+A target leaves its entry when its slot state is ready, broken or free, or when its abort bit is set.
+The first leaving entry, in slot order, or else the head of the refused queue, is loaded into the exit
+stage. The stage is loaded only while it is empty, so the admission decision never feeds back into
+this choice and stripe jobs leave at most once every two cycles. The outcome is decided from the slot
+state in the cycle of the load.
+
+=====================================  ==========================================================
+Job in the exit stage                  Passed to ugr_seq
+=====================================  ==========================================================
+abort bit set                          ``aborted``, as a job aborted before admission
+refused at lookup, or slot broken or   ``stripe_refused``, without reservation, epoch capture or
+free                                   live count
+slot ready, no failed member           ``rebuild``, with epoch capture and live count, without a
+                                       reservation, when the epoch is valid
+slot ready, failed members             admitted as any job, with reservation, epoch capture and
+                                       live count, when there is room
+=====================================  ==========================================================
+
+A rebuild has no ``intake_sbuf_reserve_valid`` pulse rather than a pulse with zero segments. The
+ugr_sbuf checker rejects a reservation of zero segments, ugr_sbuf ignores the release of a tag that
+holds no reservation, and ugr_seq issues no read for a rebuild, so it never needs the tag's
+``sbuf_seq_plane_ready`` bit. A job with ``stripe_refused`` set never has ``aborted`` set as well.
+
+Aborted queue heads keep their precedence. A stripe job that needs a plane is taken next, ahead of
+the normal head, so that a stream of normal admissions cannot keep it from room. It then blocks the
+next two decisions as a normal admission does. Every other stripe job takes a cycle in which neither
+an aborted head nor a normal job is admitted. Normal admissions keep their order and rate.
 
 Channel state
 -------------
@@ -110,8 +172,12 @@ flight, abort and admitted bits only on tags in flight, the abort vector against
 of the command, room and a valid epoch for every reservation, the reservation, live count and admission
 outputs agreeing, bounded queues and acceptance order, the aborted count within its queue, queue heads
 that are waiting tags whose abort bit matches the aborted count, and normal admissions only of a
-non-aborted head. The checks are armed by ``ugr_chk_arm``, so they are off while ``rst_n`` is low and
-until the first clock edge.
+non-aborted head. For stripes it checks the bind pulse against the slot view that the checker samples
+at acceptance, at most one target bind per opening, a bind for every bound target of a slot without
+one, that a target takes a live count or a plane only once its slot is ready, broken or free, that
+``stripe_refused`` and ``rebuild`` come only with TARGET requests, that no channel queue hands out a
+target, and that the live count and reservation follow the flags of the job. The checks are armed by
+``ugr_chk_arm``, so they are off while ``rst_n`` is low and until the first clock edge.
 
 Verification
 ------------
@@ -124,11 +190,53 @@ flush commands name all four channels at once), aborted admissions cycle by cycl
 fields of every admission, the captured epoch, the reservation size, and that a normal admission
 that may go is never held more than 66 cycles.
 
+A model of the stripe slots drives ``xor_slot_status`` and shows every event one cycle later, as
+``ugr_xor`` does. It opens free slots without live jobs and closes slots at most every second cycle,
+as APB accesses come, makes open slots ready (with zero to three failed members) or broken, and frees
+the slot of a target when its tag is freed. It counts bound jobs from the bind pulses of the unit.
+About 45 % of the requests carry a role, and a quarter of those have a random generation. The
+testbench decides binding and target recording itself from the status of the acceptance cycle and
+checks every bind pulse. It checks each stripe job that leaves against the slot state that first
+released it: the ``aborted``, ``stripe_refused`` and ``rebuild`` flags, the live count, the
+reservation and the pool, and that a released target that needs no room leaves within 400 cycles.
+Each seed must reach bound and stale jobs, second targets, normal admissions past a waiting target,
+rebuilds, targets admitted with a plane, aborted waiting targets and targets released by a broken and
+by a closed slot.
+
 =====================  =====  ==========================================
 make target            Seeds  Result
 =====================  =====  ==========================================
-``test-bench-intake``  1 2 3  pass (2,650 to 2,970 admissions each)
+``test-bench-intake``  1 2 3  pass (3,146 to 3,462 admissions each)
 =====================  =====  ==========================================
 
+=========  ====  ========  =======  ============  ===========  ========  =======  ======
+Seed       Bind  Stale     Second   Recorded      Rebuild      Plane     Aborted  Broken,
+                           target                                                 closed
+=========  ====  ========  =======  ============  ===========  ========  =======  ======
+1          387   973       109      118           36           36        9        29, 8
+2          442   1,037     88       139           38           40        21       30, 10
+3          387   934       88       119           37           30        12       35, 5
+=========  ====  ========  =======  ============  ===========  ========  =======  ======
+
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
-proofs of its tag table.
+proofs of its tag table. The unbounded proof ``intake_prove`` (harness ``ugr_intake_fv``) also follows
+a watched target. It shows that a waiting target is held in exactly one place (the entry of its slot,
+the refused queue or the exit stage) with the channel and abort state of the model, that no channel
+queue holds it, and that it is admitted only with its slot ready, broken or free and after its own
+bind. In that proof the slot status is free, except that a slot opens only from free and never while
+the watched target is bound to it, which the live count of the slot guarantees.
+
+The runs of ``intake_stripe`` (harness ``ugr_intake_stripe_fv``) check from reset that every target
+is admitted only with its slot ready, broken or free and after its own bind, that a refused or aborted
+job has no reservation and no live count, and that a rebuild has a live count without a reservation.
+The slot status follows the same open rule, and requests use eight tags.
+
+=====================  ===================================================  ==================
+Run                    Requests                                             Method
+=====================  ===================================================  ==================
+intake_stripe_targets  targets only, which keeps the queues empty and lets  bounded, depth 13
+                       the run go deeper
+intake_stripe_mixed    any role                                             bounded, depth 9
+intake_stripe_cover    any role. A rebuild, a target with a plane, and a    cover, depth 12
+                       refused and an aborted recorded target are reached
+=====================  ===================================================  ==================
