@@ -1,0 +1,726 @@
+module tb_seq
+  import ugr_pkg::*;
+;
+
+  localparam int unsigned CYCLES_MAX = 20000;
+  localparam int unsigned READ_DELAY = 12;
+  localparam int unsigned DECODE_DELAY = 9;
+  localparam int unsigned VERDICT_DELAY = 7;
+  localparam int unsigned ANSWER_DELAY = 3;
+  localparam int unsigned COLS = 145;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // reset is asserted by an edge so that every flop leaves its random initial value
+  initial #1 rst_n = 1'b0;
+
+  // dut ports
+  logic                                top_init_done = 1'b0;
+  logic                                intake_seq_admit_valid = 1'b0;
+  job_t                                intake_seq_admit_job = '0;
+  logic               [ NUM_CHANS-1:0] intake_seq_flush = '0;
+  tag_vec_t                            intake_abort_vec = '0;
+  epoch_t                              regs_epoch_active = '0;
+  code_cfg_vec_t                       code_slot_cfg = '0;
+  logic                                seq_regs_retry_valid;
+  retry_rd_req_t                       seq_regs_retry_req;
+  offsets_t                            regs_seq_retry_offsets = '0;
+  retry_rows_t                         regs_seq_retry_rows = '0;
+  soft_cfg_vec_t                       regs_seq_soft_cfg = '0;
+  timeout_t                            regs_seq_sense_timeout = '0;
+  timeout_t                            regs_seq_cancel_timeout = '0;
+  logic                                seq_regs_sense_timeout;
+  logic               [ NUM_CHANS-1:0] seq_regs_cancel_timeout;
+  logic               [ NUM_CHANS-1:0] seq_regs_chan_synced;
+  logic               [ NUM_CHANS-1:0] seq_regs_flush_done;
+  logic               [ NUM_CHANS-1:0] rd_valid;
+  logic               [ NUM_CHANS-1:0] rd_ready = '1;
+  rd_req_t            [ NUM_CHANS-1:0] rd_data;
+  logic               [ NUM_CHANS-1:0] rd_cancel_valid;
+  logic               [ NUM_CHANS-1:0] rd_cancel_ready = '1;
+  read_id_t           [ NUM_CHANS-1:0] rd_cancel_id;
+  logic                                seq_sbuf_read_valid;
+  sbuf_read_t                          seq_sbuf_read;
+  logic               [ NUM_CHANS-1:0] seq_sbuf_flush;
+  logic               [ NUM_CHANS-1:0] sbuf_seq_read_end_valid = '0;
+  read_end_t          [ NUM_CHANS-1:0] sbuf_seq_read_end = '0;
+  logic               [ NUM_CHANS-1:0] sbuf_seq_flush_done = '0;
+  logic                                seq_sbuf_release_valid;
+  tag_t                                seq_sbuf_release_tag;
+  tag_vec_t                            sbuf_seq_plane_ready = '1;
+  logic                                seq_bf_req_valid;
+  bf_req_t                             seq_bf_req;
+  logic                                bf_seq_req_ready = 1'b1;
+  logic                                bf_seq_result_valid = 1'b0;
+  dec_result_t                         bf_seq_result = '0;
+  logic                                seq_bf_result_ready;
+  logic                                seq_ms_req_valid;
+  ms_req_t                             seq_ms_req;
+  logic                                ms_seq_req_ready = 1'b1;
+  logic                                ms_seq_result_valid = 1'b0;
+  dec_result_t                         ms_seq_result = '0;
+  logic                                seq_ms_result_ready;
+  logic               [SOFT_SLOTS-1:0] sbuf_seq_slot_free = '1;
+  logic                                seq_sbuf_slot_claim_valid;
+  soft_claim_t                         seq_sbuf_slot_claim;
+  logic                                seq_track_lookup_valid;
+  logic                                track_seq_lookup_ready = 1'b1;
+  hist_lookup_t                        seq_track_lookup;
+  logic                                track_seq_lookup_rsp_valid = 1'b0;
+  hist_rsp_t                           track_seq_lookup_rsp = '0;
+  logic                                seq_track_update_valid;
+  logic                                track_seq_update_ready = 1'b1;
+  hist_update_t                        seq_track_update;
+  logic                                seq_track_observe_valid;
+  est_observe_t                        seq_track_observe;
+  logic                                seq_track_est_valid;
+  logic                                track_seq_est_ready = 1'b1;
+  est_req_t                            seq_track_est;
+  logic                                track_seq_est_rsp_valid = 1'b0;
+  est_rsp_t                            track_seq_est_rsp = '0;
+  logic                                verify_seq_verdict_valid = 1'b0;
+  verdict_t                            verify_seq_verdict = '0;
+  logic                                seq_verify_verdict_ready;
+  logic                                seq_verify_stat_valid;
+  stat_event_t                         seq_verify_stat;
+  stripe_status_vec_t                  xor_slot_status = '0;
+  tag_vec_t                            xor_seq_bound = '0;
+  logic                                xor_seq_check_valid = 1'b0;
+  stripe_check_t                       xor_seq_check = '0;
+  logic                                seq_xor_end_valid;
+  stripe_end_t                         seq_xor_end;
+  logic                                seq_xor_rebuild_valid;
+  rebuild_req_t                        seq_xor_rebuild;
+  logic                                xor_seq_rebuild_ready = 1'b1;
+  logic                                seq_regs_stripe_error;
+  logic                                seq_out_cmd_valid;
+  out_cmd_t                            seq_out_cmd;
+  logic                                out_seq_cmd_ready = 1'b1;
+
+  ugr_seq u_dut (.*);
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned cycle = 0;
+
+  function automatic void check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 30) $display("tb_seq: ERROR at %0t: %s", $time, what);
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // What each job meets and what its completion must be, written from the interface chapter
+  typedef enum int {
+    DEC_CONVERGE,
+    DEC_FAIL,
+    DEC_ERASED
+  } dec_outcome_e;
+
+  typedef struct {
+    bit           used;
+    stripe_t      stripe;
+    bit           aborted_at_admit;
+    bit           refused;
+    bit           rebuild;
+    bit           bound;
+    bit           read_fails;
+    dec_outcome_e decodes[$];
+    bit           verdict_pass;
+    bit           check_error;
+    int           abort_after_ms_result;
+    int           abort_after_admit;
+    cpl_status_e  want_status;
+    bit           want_admitted;
+    bit           want_slot_valid;
+    bit           want_write;
+    bit           want_stripe_error;
+    bit           want_parity_assist;
+    bit           want_break;
+    bit           want_crc_zero;
+    bit           want_assist;
+    logic [1:0]   want_prior;
+    bit           want_release;
+  } job_plan_t;
+
+  job_plan_t plan[NUM_TAGS];
+  bit done[NUM_TAGS];
+  bit released[NUM_TAGS];
+  int unsigned admit_cycle[NUM_TAGS];
+
+  // timed answers of the models around the unit
+  typedef struct {
+    int unsigned due;
+    int          chan;
+    tag_t        tag;
+    read_end_e   result;
+  } read_end_ev_t;
+
+  typedef struct {
+    int unsigned due;
+    dec_result_t result;
+  } result_ev_t;
+
+  typedef struct {
+    int unsigned due;
+    tag_t        tag;
+    bit          pass;
+  } verdict_ev_t;
+
+  typedef struct {
+    int unsigned due;
+    tag_t        tag;
+    bit          error;
+  } check_ev_t;
+
+  typedef struct {
+    int unsigned due;
+    tag_t        tag;
+  } answer_ev_t;
+
+  read_end_ev_t read_ends      [        $];
+  result_ev_t   bf_results     [        $];
+  result_ev_t   ms_results     [        $];
+  verdict_ev_t  verdicts       [        $];
+  check_ev_t    stripe_checks  [        $];
+  answer_ev_t   lookups        [        $];
+  answer_ev_t   estimates      [        $];
+  int unsigned  flush_due      [NUM_CHANS];
+  bit           flush_owed     [NUM_CHANS];
+  bit           ms_drain_always[ NUM_TAGS];
+  bit           ms_member      [ NUM_TAGS];
+  bit           bf_member      [ NUM_TAGS];
+  int           ms_results_seen[ NUM_TAGS];
+  int           reads_seen     [ NUM_TAGS];
+
+  function automatic void schedule_drain(tag_t tag, bit member);
+    verdict_ev_t verdict;
+    check_ev_t   stripe_check;
+    verdict.due  = cycle + VERDICT_DELAY;
+    verdict.tag  = tag;
+    verdict.pass = plan[tag].verdict_pass;
+    verdicts.push_back(verdict);
+    if (member) begin
+      stripe_check.due   = cycle + 2;
+      stripe_check.tag   = tag;
+      stripe_check.error = plan[tag].check_error;
+      stripe_checks.push_back(stripe_check);
+    end
+  endfunction
+
+  function automatic dec_result_t next_result(tag_t tag);
+    dec_result_t  result;
+    dec_outcome_e outcome;
+    result     = '0;
+    result.tag = tag;
+    outcome    = DEC_FAIL;
+    if (plan[tag].decodes.size() != 0) outcome = plan[tag].decodes.pop_front();
+    else check(0, $sformatf("tag %0d decoded more often than planned", tag));
+    result.converged      = outcome != DEC_FAIL;
+    result.erased         = outcome == DEC_ERASED;
+    result.iterations     = 8'd3;
+    result.corrected_bits = 16'd5;
+    return result;
+  endfunction
+
+  // sequencer, sense buffer, history, decoders, verifier and stripe slots
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sbuf_seq_read_end_valid <= '0;
+      sbuf_seq_flush_done <= '0;
+    end else begin
+      sbuf_seq_read_end_valid <= '0;
+      sbuf_seq_flush_done <= '0;
+      bf_seq_result_valid <= 1'b0;
+      ms_seq_result_valid <= ms_seq_result_valid && !seq_ms_result_ready;
+      verify_seq_verdict_valid <= 1'b0;
+      xor_seq_check_valid <= 1'b0;
+      track_seq_lookup_rsp_valid <= 1'b0;
+      track_seq_est_rsp_valid <= 1'b0;
+
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        if (seq_sbuf_flush[c]) begin
+          flush_owed[c] = 1;
+          flush_due[c]  = cycle + ANSWER_DELAY + 4;
+        end
+        if (flush_owed[c] && cycle >= flush_due[c]) begin
+          flush_owed[c] = 0;
+          sbuf_seq_flush_done[c] <= 1'b1;
+        end
+        if (rd_valid[c] && rd_ready[c] && rd_data[c].cmd == RD_READ) begin
+          read_end_ev_t ev;
+          tag_t         tag;
+          tag       = rd_data[c].id.tag;
+          ev.due    = cycle + READ_DELAY;
+          ev.chan   = c;
+          ev.tag    = tag;
+          ev.result = READ_OK;
+          reads_seen[tag]++;
+          if (plan[tag].read_fails && reads_seen[tag] > 1) ev.result = READ_MALFORMED;
+          read_ends.push_back(ev);
+        end
+      end
+
+      for (int i = 0; i < read_ends.size(); i++) begin
+        if (cycle >= read_ends[i].due && !sbuf_seq_read_end_valid[read_ends[i].chan]) begin
+          sbuf_seq_read_end_valid[read_ends[i].chan] <= 1'b1;
+          sbuf_seq_read_end[read_ends[i].chan].tag <= read_ends[i].tag;
+          sbuf_seq_read_end[read_ends[i].chan].result <= read_ends[i].result;
+          read_ends.delete(i);
+          break;
+        end
+      end
+
+      if (seq_track_lookup_valid && track_seq_lookup_ready) begin
+        lookups.push_back('{due: cycle + ANSWER_DELAY, tag: seq_track_lookup.tag});
+      end
+      if (lookups.size() != 0 && cycle >= lookups[0].due) begin
+        track_seq_lookup_rsp_valid <= 1'b1;
+        track_seq_lookup_rsp <= '{tag: lookups[0].tag, hit: 1'b0, offsets: '0};
+        void'(lookups.pop_front());
+      end
+      if (seq_track_est_valid && track_seq_est_ready) begin
+        estimates.push_back('{due: cycle + ANSWER_DELAY, tag: seq_track_est.tag});
+      end
+      if (estimates.size() != 0 && cycle >= estimates[0].due) begin
+        track_seq_est_rsp_valid <= 1'b1;
+        track_seq_est_rsp <= '{tag: estimates[0].tag, offsets: '0};
+        void'(estimates.pop_front());
+      end
+
+      if (seq_bf_req_valid && bf_seq_req_ready) begin
+        bf_member[seq_bf_req.tag] = seq_bf_req.stripe.member;
+        bf_results.push_back('{due: cycle + DECODE_DELAY, result: next_result(seq_bf_req.tag)});
+      end
+      if (bf_results.size() != 0 && cycle >= bf_results[0].due) begin
+        result_ev_t  ev;
+        dec_result_t result;
+        ev     = bf_results.pop_front();
+        result = ev.result;
+        bf_seq_result_valid <= 1'b1;
+        bf_seq_result <= result;
+        if (result.converged && !result.erased) schedule_drain(result.tag, bf_member[result.tag]);
+      end
+
+      if (seq_ms_req_valid && ms_seq_req_ready) begin
+        ms_drain_always[seq_ms_req.tag] = seq_ms_req.drain_always;
+        ms_member[seq_ms_req.tag] = seq_ms_req.stripe.member;
+        ms_results.push_back('{due: cycle + DECODE_DELAY, result: next_result(seq_ms_req.tag)});
+      end
+      if (ms_seq_result_valid && seq_ms_result_ready) begin
+        tag_t tag;
+        tag = ms_seq_result.tag;
+        ms_results_seen[tag]++;
+        if (ms_seq_result.converged || ms_drain_always[tag]) schedule_drain(tag, ms_member[tag]);
+        if (plan[tag].abort_after_ms_result >= 0) intake_abort_vec[tag] <= 1'b1;
+      end
+      if (!(ms_seq_result_valid && !seq_ms_result_ready) && ms_results.size() != 0 &&
+          cycle >= ms_results[0].due) begin
+        result_ev_t ev;
+        ev = ms_results.pop_front();
+        ms_seq_result_valid <= 1'b1;
+        ms_seq_result <= ev.result;
+      end
+
+      if (seq_xor_rebuild_valid && xor_seq_rebuild_ready) begin
+        verdicts.push_back('{due: cycle + VERDICT_DELAY, tag: seq_xor_rebuild.tag,
+                           pass: plan[seq_xor_rebuild.tag].verdict_pass});
+      end
+
+      if (stripe_checks.size() != 0 && cycle >= stripe_checks[0].due) begin
+        xor_seq_check_valid <= 1'b1;
+        xor_seq_check <= '{tag: stripe_checks[0].tag, stripe_error: stripe_checks[0].error};
+        void'(stripe_checks.pop_front());
+      end
+      if (verdicts.size() != 0 && cycle >= verdicts[0].due) begin
+        verify_seq_verdict_valid <= 1'b1;
+        verify_seq_verdict <= '{
+            tag: verdicts[0].tag,
+            syndrome_ok: verdicts[0].pass,
+            crc_ok: verdicts[0].pass,
+            out_slot: 2'd1
+        };
+        void'(verdicts.pop_front());
+      end
+
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (plan[t].used && plan[t].abort_after_admit >= 0 && admit_cycle[t] != 0 &&
+            cycle == admit_cycle[t] + plan[t].abort_after_admit) begin
+          intake_abort_vec[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // requests seen by the decoders and ugr_xor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq_bf_req_valid && bf_seq_req_ready) begin
+        tag_t tag;
+        tag = seq_bf_req.tag;
+        check(seq_bf_req.stripe.member == (plan[tag].stripe.role inside {ROLE_MEMBER, ROLE_PARITY}),
+              $sformatf("tag %0d bf request member flag", tag));
+        check(!seq_bf_req.drain_always, $sformatf("tag %0d bf request with drain_always", tag));
+        check(seq_bf_req.stripe.crc_zero_page == plan[tag].want_crc_zero, $sformatf(
+              "tag %0d bf request crc_zero_page", tag));
+      end
+      if (seq_ms_req_valid && ms_seq_req_ready) begin
+        tag_t tag;
+        bit   member;
+        tag    = seq_ms_req.tag;
+        member = plan[tag].stripe.role inside {ROLE_MEMBER, ROLE_PARITY};
+        check(seq_ms_req.stripe.member == member && seq_ms_req.drain_always == member, $sformatf(
+              "tag %0d ms request member and drain_always", tag));
+        check(seq_ms_req.assist.valid == plan[tag].want_assist, $sformatf(
+              "tag %0d ms request assist", tag));
+        if (plan[tag].want_assist) begin
+          check(
+              seq_ms_req.assist.slot == plan[tag].stripe.slot &&
+                seq_ms_req.assist.prior == plan[tag].want_prior,
+              $sformatf(
+              "tag %0d assist slot %0d prior %0d",
+              tag,
+              seq_ms_req.assist.slot,
+              seq_ms_req.assist.prior
+              ));
+        end else begin
+          check(seq_ms_req.assist == '0, $sformatf("tag %0d assist fields not zero", tag));
+        end
+      end
+      if (seq_xor_rebuild_valid && xor_seq_rebuild_ready) begin
+        tag_t tag;
+        tag = seq_xor_rebuild.tag;
+        check(plan[tag].rebuild && seq_xor_rebuild.stripe == plan[tag].stripe.slot, $sformatf(
+              "tag %0d rebuild request", tag));
+      end
+      if (rd_valid != '0) begin
+        for (int c = 0; c < NUM_CHANS; c++) begin
+          if (rd_valid[c] && rd_data[c].cmd == RD_READ) begin
+            check(!plan[rd_data[c].id.tag].rebuild && !plan[rd_data[c].id.tag].refused, $sformatf(
+                  "tag %0d read of a job that must not read", rd_data[c].id.tag));
+          end
+        end
+      end
+    end
+  end
+
+  // completions, end events, releases and statistics
+  logic     release_due = 1'b0;
+  tag_t     release_due_tag;
+  out_cmd_t last_cmd;
+  logic     stat_due = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(
+          release_due == seq_sbuf_release_valid &&
+            (!release_due || release_due_tag == seq_sbuf_release_tag),
+          "release after the command");
+      check(
+          stat_due == seq_verify_stat_valid &&
+            (!stat_due || seq_verify_stat.status == last_cmd.cpl.status),
+          "statistics event");
+      release_due <= 1'b0;
+      stat_due <= 1'b0;
+      if (seq_xor_end_valid) begin
+        check(seq_out_cmd_valid && out_seq_cmd_ready && seq_xor_end.tag == seq_out_cmd.cpl.tag,
+              "end event without its command");
+      end
+      check(
+          seq_regs_stripe_error == (seq_out_cmd_valid && out_seq_cmd_ready &&
+                                      seq_out_cmd.cpl.flags.stripe_error),
+          "stripe_error pulse");
+      if (seq_out_cmd_valid && out_seq_cmd_ready) begin
+        out_cmd_t  cmd;
+        job_plan_t p;
+        tag_t      tag;
+        cmd = seq_out_cmd;
+        tag = cmd.cpl.tag;
+        p   = plan[tag];
+        last_cmd <= cmd;
+        stat_due <= 1'b1;
+        check(p.used && !done[tag], $sformatf("tag %0d unplanned or repeated completion", tag));
+        done[tag] = 1;
+        check(cmd.cpl.status == p.want_status, $sformatf(
+              "tag %0d status %s, want %s", tag, cmd.cpl.status.name(), p.want_status.name()));
+        check(cmd.admitted == p.want_admitted, $sformatf("tag %0d admitted %0d", tag, cmd.admitted
+              ));
+        check(cmd.slot_valid == p.want_slot_valid && cmd.write_data == p.want_write, $sformatf(
+              "tag %0d slot_valid %0d write_data %0d", tag, cmd.slot_valid, cmd.write_data));
+        check(cmd.cpl.flags.stripe_error == p.want_stripe_error, $sformatf(
+              "tag %0d stripe_error %0d", tag, cmd.cpl.flags.stripe_error));
+        check(cmd.cpl.flags.parity_assist == p.want_parity_assist, $sformatf(
+              "tag %0d parity_assist %0d", tag, cmd.cpl.flags.parity_assist));
+        check(seq_xor_end_valid == (p.stripe.role != ROLE_NONE), $sformatf(
+              "tag %0d end event %0d", tag, seq_xor_end_valid));
+        if (seq_xor_end_valid) begin
+          check(seq_xor_end.break_slot == p.want_break, $sformatf(
+                "tag %0d break_slot %0d", tag, seq_xor_end.break_slot));
+        end
+        if (cmd.cpl.status == CPL_PARITY) begin
+          check(
+              cmd.cpl.corrected_bits == '0 && cmd.cpl.iterations == '0 && cmd.cpl.steps == '0 &&
+                cmd.cpl.final_offsets == '0,
+              $sformatf("tag %0d PARITY fields not zero", tag));
+        end
+        release_due <= p.want_release;
+        release_due_tag <= tag;
+      end
+    end
+  end
+
+  // stimulus
+  task automatic admit(input tag_t tag);
+    job_t job;
+    job                = '0;
+    job.req.tag        = tag;
+    job.req.die        = DIE_W'(tag % NUM_DIES);
+    job.req.ptype      = PTYPE_W'(tag % NUM_PTYPES);
+    job.req.stripe     = plan[tag].stripe;
+    job.chan           = CHAN_W'(tag % NUM_CHANS);
+    job.epoch.slot     = '0;
+    job.epoch.number   = 16'd1;
+    job.age            = AGE_W'(tag);
+    job.aborted        = plan[tag].aborted_at_admit;
+    job.stripe_refused = plan[tag].refused;
+    job.rebuild        = plan[tag].rebuild;
+    if (plan[tag].bound) xor_seq_bound[tag] = 1'b1;
+    @(negedge clk);
+    intake_seq_admit_valid = 1'b1;
+    intake_seq_admit_job   = job;
+    admit_cycle[tag]       = cycle;
+    @(negedge clk);
+    intake_seq_admit_valid = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  function automatic job_plan_t base_plan(stripe_role_e role, int slot);
+    job_plan_t p;
+    p.used                  = 1;
+    p.stripe.role           = role;
+    p.stripe.slot           = STRIPE_W'(slot);
+    p.stripe.generation     = 4'd1;
+    p.aborted_at_admit      = 0;
+    p.refused               = 0;
+    p.rebuild               = 0;
+    p.bound                 = role != ROLE_NONE;
+    p.read_fails            = 0;
+    p.decodes               = {};
+    p.verdict_pass          = 1;
+    p.check_error           = 0;
+    p.abort_after_ms_result = -1;
+    p.abort_after_admit     = -1;
+    p.want_status           = CPL_HARD;
+    p.want_admitted         = 1;
+    p.want_slot_valid       = 1;
+    p.want_write            = 1;
+    p.want_stripe_error     = 0;
+    p.want_parity_assist    = 0;
+    p.want_break            = 0;
+    p.want_crc_zero         = 0;
+    p.want_assist           = 0;
+    p.want_prior            = '0;
+    p.want_release          = 1;
+    return p;
+  endfunction
+
+  initial begin
+    for (int t = 0; t < NUM_TAGS; t++) plan[t].used = 0;
+
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      code_slot_cfg[s].cols = COL_W'(COLS);
+      for (int p = 0; p < NUM_PTYPES; p++) begin
+        regs_seq_soft_cfg[s][p].pairs = 2'd1;
+        regs_seq_soft_cfg[s][p].step  = 8'd4;
+      end
+    end
+    regs_epoch_active.number = 16'd1;
+
+    // slot 0 open with an even N, slot 1 ready and exact, slot 2 ready with another C, slot 3
+    // ready with two failed members
+    xor_slot_status[0] = '{
+        state: STRIPE_OPEN,
+        target: 1'b0,
+        generation: 4'd1,
+        expected: 5'd4,
+        accumulated: 5'd0,
+        failed: 5'd0,
+        cols: COL_W'(COLS),
+        live: '0
+    };
+    xor_slot_status[1] = '{
+        state: STRIPE_READY,
+        target: 1'b1,
+        generation: 4'd1,
+        expected: 5'd3,
+        accumulated: 5'd3,
+        failed: 5'd0,
+        cols: COL_W'(COLS),
+        live: '0
+    };
+    xor_slot_status[2] = '{
+        state: STRIPE_READY,
+        target: 1'b1,
+        generation: 4'd1,
+        expected: 5'd3,
+        accumulated: 5'd3,
+        failed: 5'd0,
+        cols: COL_W'(COLS + 4),
+        live: '0
+    };
+    xor_slot_status[3] = '{
+        state: STRIPE_READY,
+        target: 1'b1,
+        generation: 4'd1,
+        expected: 5'd5,
+        accumulated: 5'd5,
+        failed: 5'd2,
+        cols: COL_W'(COLS),
+        live: '0
+    };
+
+    // role NONE, corrected at stage H
+    plan[0] = base_plan(ROLE_NONE, 0);
+    plan[0].decodes = {DEC_CONVERGE};
+
+    // member corrected at stage H
+    plan[1] = base_plan(ROLE_MEMBER, 0);
+    plan[1].decodes = {DEC_CONVERGE};
+
+    // member whose stage-S decode fails and drains, with a member check error, aborted after the
+    // result was taken
+    plan[2] = base_plan(ROLE_MEMBER, 0);
+    plan[2].decodes = {DEC_FAIL, DEC_FAIL, DEC_FAIL};
+    plan[2].verdict_pass = 0;
+    plan[2].check_error = 1;
+    plan[2].abort_after_ms_result = 0;
+    plan[2].want_status = CPL_UNCORRECTABLE;
+    plan[2].want_write = 0;
+    plan[2].want_stripe_error = 1;
+
+    // erased member
+    plan[3] = base_plan(ROLE_MEMBER, 0);
+    plan[3].decodes = {DEC_ERASED};
+    plan[3].want_status = CPL_ERASED;
+    plan[3].want_slot_valid = 0;
+    plan[3].want_write = 0;
+    plan[3].want_stripe_error = 1;
+    plan[3].want_break = 1;
+
+    // member whose stage-H decode fails and whose stage-T reads both fail
+    plan[4] = base_plan(ROLE_MEMBER, 0);
+    plan[4].decodes = {DEC_FAIL};
+    plan[4].read_fails = 1;
+    plan[4].want_status = CPL_UNCORRECTABLE;
+    plan[4].want_slot_valid = 0;
+    plan[4].want_write = 0;
+    plan[4].want_stripe_error = 1;
+    plan[4].want_break = 1;
+
+    // exact rebuild
+    plan[5] = base_plan(ROLE_TARGET, 1);
+    plan[5].rebuild = 1;
+    plan[5].want_status = CPL_PARITY;
+    plan[5].want_release = 0;
+
+    // rebuild whose C differs from its slot
+    plan[6] = base_plan(ROLE_TARGET, 2);
+    plan[6].rebuild = 1;
+    plan[6].want_status = CPL_UNCORRECTABLE;
+    plan[6].want_slot_valid = 0;
+    plan[6].want_write = 0;
+    plan[6].want_stripe_error = 1;
+    plan[6].want_release = 0;
+
+    // target refused before admission
+    plan[7] = base_plan(ROLE_TARGET, 0);
+    plan[7].refused = 1;
+    plan[7].bound = 0;
+    plan[7].want_status = CPL_UNCORRECTABLE;
+    plan[7].want_admitted = 0;
+    plan[7].want_slot_valid = 0;
+    plan[7].want_write = 0;
+    plan[7].want_stripe_error = 1;
+    plan[7].want_release = 0;
+
+    // target with two failed members, assisted stage S
+    plan[8] = base_plan(ROLE_TARGET, 3);
+    plan[8].decodes = {DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
+    plan[8].want_status = CPL_SOFT;
+    plan[8].want_parity_assist = 1;
+    plan[8].want_assist = 1;
+    plan[8].want_prior = 2'd1;
+
+    // bound PARITY with an even N
+    plan[9] = base_plan(ROLE_PARITY, 0);
+    plan[9].decodes = {DEC_CONVERGE};
+    plan[9].want_crc_zero = 1;
+
+    // member aborted before admission
+    plan[10] = base_plan(ROLE_MEMBER, 0);
+    plan[10].aborted_at_admit = 1;
+    plan[10].want_status = CPL_ABORTED;
+    plan[10].want_admitted = 0;
+    plan[10].want_slot_valid = 0;
+    plan[10].want_write = 0;
+    plan[10].want_release = 0;
+
+    // stale PARITY, checked as a plain page, with a member check error
+    plan[11] = base_plan(ROLE_PARITY, 0);
+    plan[11].bound = 0;
+    plan[11].decodes = {DEC_CONVERGE};
+    plan[11].check_error = 1;
+    plan[11].want_stripe_error = 1;
+
+    // member aborted soon after its admission
+    plan[12] = base_plan(ROLE_MEMBER, 0);
+    plan[12].abort_after_admit = 4;
+    plan[12].want_status = CPL_ABORTED;
+    plan[12].want_slot_valid = 0;
+    plan[12].want_write = 0;
+
+    // member corrected at stage S
+    plan[13] = base_plan(ROLE_MEMBER, 0);
+    plan[13].decodes = {DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
+    plan[13].want_status = CPL_SOFT;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (10) @(negedge clk);
+    top_init_done = 1'b1;
+    repeat (20) @(negedge clk);
+
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (plan[t].used) admit(TAG_W'(t));
+    end
+
+    while (cycle < CYCLES_MAX) begin
+      bit all_done;
+      all_done = 1;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (plan[t].used && !done[t]) all_done = 0;
+      end
+      if (all_done) break;
+      @(negedge clk);
+    end
+    repeat (10) @(negedge clk);
+
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (plan[t].used) begin
+        check(done[t], $sformatf("tag %0d never completed", t));
+        check(plan[t].decodes.size() == 0, $sformatf("tag %0d decoded less often than planned", t));
+      end
+    end
+    check(ms_results_seen[2] == 1, "tag 2 stage-S result");
+
+    if (errors == 0) $display("tb_seq: PASS, %0d checks", checks);
+    else $display("tb_seq: FAIL with %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
