@@ -93,13 +93,26 @@ module tb_seq
   stripe_end_t                         seq_xor_end;
   logic                                seq_xor_rebuild_valid;
   rebuild_req_t                        seq_xor_rebuild;
-  logic                                xor_seq_rebuild_ready = 1'b1;
+  logic                                xor_seq_rebuild_ready;
   logic                                seq_regs_stripe_error;
   logic                                seq_out_cmd_valid;
   out_cmd_t                            seq_out_cmd;
   logic                                out_seq_cmd_ready = 1'b1;
 
   ugr_seq u_dut (.*);
+
+  // the rebuild port of tag 14 is held for a few cycles, and the tag is aborted while it waits
+  localparam tag_t HELD_REBUILD_TAG = 6'd14;
+  localparam int unsigned HELD_REBUILD_CYCLES = 6;
+
+  int unsigned rebuild_held = 0;
+
+  assign xor_seq_rebuild_ready = !(seq_xor_rebuild_valid && seq_xor_rebuild.tag == HELD_REBUILD_TAG &&
+                                   rebuild_held < HELD_REBUILD_CYCLES);
+
+  always @(posedge clk) begin
+    if (seq_xor_rebuild_valid && !xor_seq_rebuild_ready) rebuild_held <= rebuild_held + 1;
+  end
 
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -327,6 +340,9 @@ module tb_seq
         ms_seq_result <= ev.result;
       end
 
+      if (seq_xor_rebuild_valid && !xor_seq_rebuild_ready && rebuild_held == 2) begin
+        intake_abort_vec[seq_xor_rebuild.tag] <= 1'b1;
+      end
       if (seq_xor_rebuild_valid && xor_seq_rebuild_ready) begin
         verdicts.push_back('{due: cycle + VERDICT_DELAY, tag: seq_xor_rebuild.tag,
                            pass: plan[seq_xor_rebuild.tag].verdict_pass});
@@ -689,6 +705,20 @@ module tb_seq
     plan[13].decodes = {DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
     plan[13].want_status = CPL_SOFT;
 
+    // rebuild aborted while its request waits at the port
+    plan[14] = base_plan(ROLE_TARGET, 1);
+    plan[14].rebuild = 1;
+    plan[14].want_status = CPL_PARITY;
+    plan[14].want_release = 0;
+
+    // rebuild whose verdict fails
+    plan[15] = base_plan(ROLE_TARGET, 1);
+    plan[15].rebuild = 1;
+    plan[15].verdict_pass = 0;
+    plan[15].want_status = CPL_UNCORRECTABLE;
+    plan[15].want_write = 0;
+    plan[15].want_release = 0;
+
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (10) @(negedge clk);
@@ -717,6 +747,7 @@ module tb_seq
       end
     end
     check(ms_results_seen[2] == 1, "tag 2 stage-S result");
+    check(rebuild_held == HELD_REBUILD_CYCLES, "rebuild port of tag 14 held");
 
     if (errors == 0) $display("tb_seq: PASS, %0d checks", checks);
     else $display("tb_seq: FAIL with %0d errors in %0d checks", errors, checks);
