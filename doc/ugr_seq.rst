@@ -4,8 +4,10 @@ ugr_seq
 ugr_seq walks every admitted job through stages H, R, T and S. It keeps one context per tag, looks
 the job up in the read-level history, issues reads on the four ``rd`` ports, feeds observations to the
 valley estimator, claims soft slots, dispatches decodes to ugr_bf and ugr_ms, takes results and
-verdicts, and hands each finished job to ugr_out. Requests from different jobs meet in four age
-arbiters (read, decode, soft slot and completion) that share one 64 x 64 age matrix.
+verdicts, and hands each finished job to ugr_out. For stripe jobs it also marks the decodes of
+members, sends exact rebuilds to ugr_xor and reports the end of every job with a role. Requests from
+different jobs meet in four age arbiters (read, decode, soft slot and completion) that share one
+64 x 64 age matrix.
 
 Structure
 ---------
@@ -20,7 +22,8 @@ ugr_seq_read        read arbitration, issue pipeline, offsets of every stage, re
                     cancels
 ugr_seq_track       history lookups, observations and estimate requests
 ugr_seq_slot        soft slot claims
-ugr_seq_dispatch    decode dispatch to ugr_bf and ugr_ms
+ugr_seq_dispatch    decode dispatch to ugr_bf and ugr_ms, rebuild requests to ugr_xor
+ugr_seq_stripe      stripe role and outcome of every tag, C check of targets at admission
 ugr_seq_port        one channel: ``rd`` and ``rd_cancel`` registers, flush bookkeeping
 ugr_seq_timer       sense and cancel timeouts
 ugr_seq_cpl         completion arbitration, the ``seq_out_cmd`` record, history updates and
@@ -49,10 +52,11 @@ RD_PORT     read held at the ``rd`` port                                    ``rd
 RD_OUT      read outstanding                                                read end, flush
 RD_END      read ended, waiting for the read-end stage                      read-end pick
 ESC         in the read-end stage                                           next phase
-DEC_WANT    waiting for a decoder                                           decode grant, abort
-DEC_PREP    decode request held for ugr_bf or ugr_ms                        decoder handshake
-DEC_RUN     decoding                                                        result
-VERDICT     converged, waiting for the verifier                             verdict
+DEC_WANT    waiting for a decoder or the rebuild port                       decode grant, abort
+DEC_PREP    request held for ugr_bf, ugr_ms or ugr_xor                      handshake
+DEC_RUN     decoding or rebuilding                                          result, or verdict
+                                                                                of a rebuild
+VERDICT     drained, waiting for the verifier                               verdict
 CPL_WANT    finished, waiting for the completion pipeline                   completion grant
 CPL_PREP    completion record held for ugr_out                              ``seq_out_cmd``
 ==========  ==============================================================  ===================
@@ -62,7 +66,9 @@ the stage and retry row (the try count in stage T), the read generation, the ste
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
 soft slot and whether one is held, whether the job has given an observation, and four flags that
 hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
-for, estimate answer owed). They are packed vectors of at most 448 bits each. The wide fields live in
+for, estimate answer owed). The stripe fields are the role and stripe slot from the request and five
+flags: rebuild, stripe_error owed, drained, drained without converging, and stage S assisted. They
+are packed vectors of at most 448 bits each. The wide fields live in
 RAM wrappers written once per event and read by one pipeline each.
 
 =============  ==============  =====================  =========================  ===============
@@ -211,9 +217,13 @@ result aborted                         ABORTED
 result erased                          ERASED
 result converged                       VERDICT, whatever the abort bit
 result not converged                   next stage, UNCORRECTABLE after the last, or ABORTED
+stage-S result of a member, not       VERDICT, whatever the abort bit
+converged
 verdict pass                           CLEAN or HARD in stage H (from the result's clean flag),
-                                       RETRY in stages R and T, SOFT in stage S
-verdict fail                           UNCORRECTABLE, output slot freed without a write
+                                       RETRY in stages R and T, SOFT in stage S, PARITY for a
+                                       rebuild
+verdict fail, or any verdict of a      UNCORRECTABLE, output slot freed without a write
+drain that did not converge
 =====================================  ==========================================================
 
 The completion command reports, for an ABORTED job, the steps so far and the offsets of its last read
@@ -224,6 +234,89 @@ corrected bits of its last decode (an erased result counts as one), and zero whe
 corrected bits and iterations. A job aborted before admission gets no release and reports the epoch
 active at its completion command. After a RETRY or SOFT verdict the completion pipeline also sends
 ``seq_track_update`` with the reported offsets, and takes no new job until ugr_track has taken it.
+
+Stripes
+-------
+
+The role and stripe slot of every request are kept per tag from its admission, including a job that
+was aborted or refused before admission, because every job with a role reports its end to ugr_xor.
+A job with role NONE takes none of the paths below, and its requests carry zero in the stripe and
+assist fields.
+
+=========================  =====  ==============================================================
+Signal                     Dir    Use
+=========================  =====  ==============================================================
+``xor_slot_status``        in     C of each slot for the check of targets, N for
+                                  ``crc_zero_page``, failed count for the assist prior
+``xor_seq_bound``          in     bound jobs, for ``crc_zero_page``
+``xor_seq_check_*``        in     result of the member check, sets the tag's stripe_error
+``seq_xor_end_*``          out    end of a job with a role, with ``break_slot``
+``seq_xor_rebuild_*``      out    rebuild request of a target whose slot is ready with no failed
+                                  member, with ``xor_seq_rebuild_ready`` as its ready
+``seq_regs_stripe_error``  out    completion command with stripe_error
+=========================  =====  ==============================================================
+
+Members
+~~~~~~~
+
+Every decode request of a MEMBER or PARITY job carries ``stripe.member``, and ``crc_zero_page`` when
+the job is PARITY, bound (``xor_seq_bound``) and the expected count N of its slot is even. Only the
+stage-S request has ``drain_always`` set, because a stage-S decode is always the last one. An
+earlier decode is the final one only when it converges, and it then drains as any converged decode
+does. ugr_bf requests never carry ``drain_always``.
+
+The result of a decode that drains is the member's point of no return. From the result stage on,
+the job is in VERDICT and no abort reaches it, as for a converged decode of any job. When the
+drain did not converge, the job completes UNCORRECTABLE whatever the verdict says, and the output
+slot named in the verdict is freed without a write. ``xor_seq_check`` may come at any time before
+the completion command, and a check with stripe_error sets the flag for the tag.
+
+A member that ends ERASED, or UNCORRECTABLE because its last read failed, has no drain. Its
+``seq_xor_end`` carries ``break_slot`` and its completion carries stripe_error. An ABORTED member
+carries neither, since it was never checked.
+
+Targets
+~~~~~~~
+
+Targets are sorted at admission.
+
+=========================================  ====================================================
+Admission                                  Handling
+=========================================  ====================================================
+``stripe_refused`` set                     CPL_WANT at once, UNCORRECTABLE with stripe_error,
+                                           not admitted (no release, no live count, the epoch
+                                           active at its completion command)
+admitted TARGET whose C (of its epoch      CPL_WANT at once, UNCORRECTABLE with stripe_error,
+slot) differs from ``cols`` of its slot    admitted, no read, released only when it reserved a
+                                           plane (no ``rebuild``)
+``rebuild`` set                            DEC_WANT, then ``seq_xor_rebuild``
+any other admitted TARGET                  stages H, R, T and an assisted stage S
+=========================================  ====================================================
+
+``aborted`` takes precedence over ``stripe_refused``, and such a job completes ABORTED without
+stripe_error. Jobs that complete without a read send no history lookup.
+
+A rebuild takes part in the decode arbitration with its own request register. The request carries
+the stripe slot, the epoch slot and the admission age. An abort that is visible while the rebuild
+waits in DEC_WANT completes it ABORTED as any waiting job. Once the dispatch has picked it, the
+request is loaded and presented on ``seq_xor_rebuild`` whatever the abort bit, because a presented
+request cannot be withdrawn and the rebuild stream always ends in a verdict. A passing verdict then
+completes the job PARITY with its data written, and a failing one UNCORRECTABLE. Both report zero
+corrected bits, iterations, steps and offsets. A rebuild has no plane, so its completion sends no
+``seq_sbuf_release``.
+
+The stage-S request of any other admitted target carries ``assist`` with valid set, the stripe slot,
+and ``prior`` = min(m, 4) - 1, where m is the failed count of the slot read when the request is
+loaded. The slot is ready by then, so m no longer changes. A failed count of zero, which admission
+never gives such a target, leaves ``assist`` clear. A completion of a job whose stage-S request was
+sent with ``assist`` carries parity_assist, whatever its status.
+
+Completion
+~~~~~~~~~~
+
+``seq_xor_end`` pulses in the cycle of the ``seq_out_cmd`` handshake of every job with a role, and
+``seq_regs_stripe_error`` in the cycle of every handshake whose completion carries stripe_error. The
+statistics event carries the status of the command, so a PARITY completion is counted as PARITY.
 
 Bound checker
 -------------
@@ -252,13 +345,62 @@ Bound checker
 * A cancel is first presented only for the last read taken of its tag, once for that read and from
   the second cycle after its handshake.
 * A job that had no read taken when its abort became visible, or that was aborted before admission,
-  gets no decode request and completes ABORTED.
+  gets no decode request and completes ABORTED. Jobs that never read (refused, mismatched and
+  rebuild targets) are left out of the first case.
+* A job whose decode drained, or whose rebuild was taken, never completes ABORTED. A drain that did
+  not converge completes UNCORRECTABLE with its output slot freed and no data.
+* Decode requests carry ``stripe.member`` for members only, ``drain_always`` only on the stage-S
+  request of a member, ``crc_zero_page`` exactly for a bound PARITY job with an even N, and
+  ``assist`` on every stage-S request of a target with the prior of its slot's failed count.
+* ``seq_xor_rebuild`` is offered only for a live rebuild job, once, with its slots, and holds until
+  its handshake. A rebuild job and any job that never reads gets no read and no decode.
+* A refused target completes UNCORRECTABLE with stripe_error without admission, a mismatched target
+  UNCORRECTABLE with stripe_error without an output slot, and PARITY comes only from a rebuild
+  with its data and zero fields.
+* stripe_error is never set on an ABORTED completion, always set after a check with stripe_error,
+  and set only by a check, a refusal, a C mismatch or a member that ended without a drain.
+  ``seq_regs_stripe_error`` pulses exactly with those handshakes, and parity_assist follows the
+  assisted stage-S request.
+* ``seq_xor_end`` pulses exactly with the command of every job with a role, so once per such job,
+  and ``break_slot`` is set exactly for a member that ends, not aborted, without a drain.
 
 Verification
 ------------
 
-The unit has no testbench of its own and is tested at the top level. In ``make lint``, Verilator
-``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its checker or for the whole of
-ugr_top, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commits 8dacb1e
-and 3b00cdb gives 162,877 cells with a worst setup slack
-of +666 ps (hold +74 ps) at the slow corner and 2,222 ps.
+The unit is tested at the top level and, for its stripe paths, by the directed testbench
+``tb_seq`` (``make test-bench-seq``, seeds 1 to 3, which change only the initial flop values).
+Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds
+after fixed delays, and the bound checker runs with them. The bench checks the completion command,
+the end event, the release and the statistics event of every job, and the stripe fields of every
+decode and rebuild request, against expectations written from the interface chapter.
+
+=====  =============  ====================================================================
+Tag    Role           Case and expected completion
+=====  =============  ====================================================================
+0      NONE           corrected at stage H, HARD, no end event
+1      MEMBER         corrected at stage H, HARD, end event without ``break_slot``
+2      MEMBER         stage-S decode not converged, drained, check with stripe_error,
+                      aborted after its result: UNCORRECTABLE, slot freed, stripe_error
+3      MEMBER         erased: ERASED, ``break_slot``, stripe_error
+4      MEMBER         stage-T reads fail twice: UNCORRECTABLE, ``break_slot``,
+                      stripe_error
+5      TARGET         rebuild: PARITY with data, zero fields, no release
+6      TARGET         rebuild with another C: UNCORRECTABLE, stripe_error, no read
+7      TARGET         refused: UNCORRECTABLE, stripe_error, not admitted
+8      TARGET         two failed members: stage-S request with prior 1, SOFT with
+                      parity_assist
+9      PARITY         bound, N even: ``crc_zero_page`` set, HARD
+10     MEMBER         aborted before admission: ABORTED, no stripe_error
+11     PARITY         stale, check with stripe_error: HARD with stripe_error
+12     MEMBER         aborted soon after admission: ABORTED, no stripe_error
+13     MEMBER         corrected at stage S, SOFT
+14     TARGET         rebuild aborted while its request waits: PARITY
+15     TARGET         rebuild verdict fails: UNCORRECTABLE, slot freed
+=====  =============  ====================================================================
+
+In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 64f374f
+gives 170,747 cells with a worst setup slack of +623 ps (hold +74 ps) at the slow corner and
+2,222 ps. The worst path still runs from ``intake_abort_vec`` to the cancel state of ugr_seq_ctx.
+``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
+which is the only path from an input to an output that the stripe logic adds.
