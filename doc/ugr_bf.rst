@@ -212,13 +212,15 @@ not converge must equal the model's final word. The test fails unless both engin
 drain was stalled, a mid-pass stop was timed, a decode ran to the limit and an unconverged decode was
 drained.
 
-Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass
-in the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside
-``make mutants``, each failed the test. They had a stop rule that looks back two slots, the stop
-check one stage early, stops only at pass boundaries, an abort seen only before the first pass, a
-wrong corrected-bit sum, a drain without the decisions, or a drain of a decode that did not
-converge. Those copies predate ``drain_always``.
+Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass in
+the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside ``make
+mutants``, each failed the test. They had a stop rule that looks back two slots, the stop check one
+stage early, stops only at pass boundaries, an abort seen only before the first pass, a wrong
+corrected-bit sum, a drain without the decisions, or a drain of a decode that did not converge.
+Those copies predate ``drain_always``. Two later copies, built with the assertions compiled out
+(``--no-assert``), also failed seed 1: one that drains only converged results (the testbench waits
+for the drain-always drains until its watchdog) and one that drains zero stripe flags.
 
-The shared drain stream and the FIFOs built on ``ugr_fifo`` are proved equivalent to commit 3e0a2b2
-with eqy (``dv/formal/equiv.sh drain_bf bf``). Both proofs close, ugr_bf_drain in 21 partitions and
-ugr_bf in 80, with the submodules of ugr_bf as black boxes.
+On the RTL before the stripe flags, the shared drain stream and the FIFOs built on ``ugr_fifo`` were
+proved equivalent to commit 3e0a2b2 with eqy (``dv/formal/equiv.sh drain_bf bf``). Both proofs
+close, ugr_bf_drain in 21 partitions and ugr_bf in 80, with the submodules of ugr_bf as black boxes.

@@ -271,26 +271,26 @@ Verification
 ------------
 
 The checker ``ugr_ms_chk`` is bound into ugr_ms. It checks the valid/ready rules of every port, that
-no more requests are open than there are sets, that soft columns arrive in order, known, only for the
-set being loaded and with ``last`` on column C - 1, that the table request never coincides with a soft
-read, that a request never names a slot with an iteration limit of 0, that a result is never both
-converged and aborted, that an aborted one reports nothing and any other at least one iteration, that
-a drain comes only after a converged or drain-always result that was not aborted and in pair
-order, that every drained pair carries the ``stripe`` flags of its request, that the table request
-carries the slot, page type, bucket and assist of the job being loaded, with ``last`` on the last pair, and that
-the load engine, the decode engine and the drain stream each own the set they work on. The checker
-``ugr_ms_issue_chk`` is bound into the issue stage. It checks that an issued column has no write in
-flight and that every write clears a pending column, that only entries of the front layer issue and a
-layer's first entry only from the head of the window, that the window never overflows, and that every
-list entry has at least one circulant, an even column in ``circ[0]``, an odd one in ``circ[1]`` and a
-row below R. The checker ``ugr_ms_phase1_chk`` is bound into phase 1. It checks that every old message
-lies within 7 less the offset (zero from an offset of 7) and that every layer summary has min1 at or
-below min2 in every lane. ``ugr_ms_phase2_chk`` checks that a layer summary always finds room, that
-phase 2 pops an entry only with its summary present and that the verdicts come once per iteration
-in order. ``ugr_ms_qfifo_chk`` checks that the Q memory never overflows and pops only an entry it
-shows. The assertions are named with the prefix of their checker (``ugr_ms_``, ``ugr_ms_issue_``,
-``ugr_ms_phase1_``, ``ugr_ms_phase2_``, ``ugr_ms_qfifo_``), and each checker is armed by
-``ugr_chk_arm``.
+no more requests are open than there are sets, that soft columns arrive in order, known, only for
+the set being loaded and with ``last`` on column C - 1, that the table request never coincides with
+a soft read, that a request never names a slot with an iteration limit of 0, that a result is never
+both converged and aborted, that an aborted one reports nothing and any other at least one
+iteration, that a drain comes only after a converged or drain-always result that was not aborted and
+in pair order with ``last`` on the last pair, that every drained pair carries the ``stripe`` flags
+of its request, that the table request carries the slot, page type, bucket and assist of the job
+being loaded, and that the load engine, the decode engine and the drain stream each own the set they
+work on. The checker ``ugr_ms_issue_chk`` is bound into the issue stage. It checks that an issued
+column has no write in flight and that every write clears a pending column, that only entries of the
+front layer issue and a layer's first entry only from the head of the window, that the window never
+overflows, and that every list entry has at least one circulant, an even column in ``circ[0]``, an
+odd one in ``circ[1]`` and a row below R. The checker ``ugr_ms_phase1_chk`` is bound into phase 1.
+It checks that every old message lies within 7 less the offset (zero from an offset of 7) and that
+every layer summary has min1 at or below min2 in every lane. ``ugr_ms_phase2_chk`` checks that a
+layer summary always finds room, that phase 2 pops an entry only with its summary present and that
+the verdicts come once per iteration in order. ``ugr_ms_qfifo_chk`` checks that the Q memory never
+overflows and pops only an entry it shows. The assertions are named with the prefix of their checker
+(``ugr_ms_``, ``ugr_ms_issue_``, ``ugr_ms_phase1_``, ``ugr_ms_phase2_``, ``ugr_ms_qfifo_``), and
+each checker is armed by ``ugr_chk_arm``.
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
@@ -335,11 +335,13 @@ the earlier cap of 15 (``MS_MAG_W`` of 4) ends the saturating codeword unconverg
 iterations with 36,294 corrected bits on seed 1, where the model converges in 3 iterations with 311.
 It also differs on the decode at the limit. The bench stops at the first result that has not
 converged where the model drains and the request has no ``drain_always``, because that drain would
-never come. A copy that leaves the offset
-out of the message fails ``ugr_ms_phase1_message_cap`` in the first decode.
+never come. A copy that leaves the offset out of the message fails ``ugr_ms_phase1_message_cap`` in
+the first decode. Two copies built with the assertions compiled out (``--no-assert``) failed seed 1:
+one that drains only converged results (the testbench waits for the drain-always drains until its
+watchdog) and one that sends a zero assist in the table request.
 
-The refactors of the unit are compared with commit 3e0a2b2 by eqy (``dv/formal/equiv.sh``), with the
-results below.
+The refactors of the unit were compared with commit 3e0a2b2 by eqy (``dv/formal/equiv.sh``), on the
+RTL before the stripe flags and the assist, with the results below.
 
 ================  =========================================================================
 Proof             Result

@@ -193,6 +193,12 @@ pair is taken, with every field equal. The test fails unless a rebuild started w
 idle, one started ahead of a waiting decoder, one waited for the slot of another, a member pair was
 forwarded, and zero-page codewords passed and failed.
 
+Copies of the RTL altered by hand, outside ``make mutants``, each failed seed 1. With the
+assertions compiled out (``--no-assert``), the testbench alone failed a rebuild that is never
+overdue, a rebuild that ignores the slot of another, and a forward of every taken pair. With the
+assertions in, a copy without the zero-page term failed on its verdicts, and one that does not count
+PARITY failed ``ugr_verify_stats_status_sum``.
+
 The statistics are checked against a reference in the testbench that applies, at each clock edge, a
 read before the edge, then a clear, then the update of that cycle. Random events of all eight
 statuses, often back to back on one die, are mixed with random reads and clears, some of them of the
