@@ -13,12 +13,15 @@ RTL = os.path.join(ROOT, "rtl")
 PACKAGE = os.path.join(RTL, "ugr_pkg.sv")
 HEADER = os.path.join(ROOT, "sw", "ugr_regs.h")
 
-# package enums that firmware reads from completions and COMMIT_STATUS
-ENUMS = ("cpl_status_e", "code_err_e")
+# package enums that firmware reads from completions, COMMIT_STATUS and STRIPE_STATUS
+ENUMS = ("cpl_status_e", "code_err_e", "stripe_state_e")
 
 # helpers of the header that carry no register map fact of their own
 HELPERS = {"UGR_BIT", "UGR_FIELD_MASK", "UGR_FIELD_GET", "UGR_FIELD_PUT", "UGR_CHAN_STATUS_GET"}
 GUARD = "UGR_REGS_H"
+
+# header names taken from the package enums, which the RTL spells without the prefix
+enum_names = set()
 
 
 def sv_number(text):
@@ -36,6 +39,7 @@ def package_map():
     with open(PACKAGE, encoding="utf-8") as handle:
         source = re.sub(r"//.*", "", handle.read())
     values = {}
+    enum_names.clear()
     for match in re.finditer(r"localparam\b[^;=]*?\b(UGR_\w+)\s*=\s*([^;]+);", source):
         values[match.group(1)] = sv_number(match.group(2))
     for match in re.finditer(r"typedef\s+enum\b[^{]*\{([^}]*)\}\s*(\w+)\s*;", source):
@@ -44,6 +48,7 @@ def package_map():
         for item in match.group(1).split(","):
             name, _, value = item.partition("=")
             values["UGR_" + name.strip()] = sv_number(value)
+            enum_names.add("UGR_" + name.strip())
     missing = [enum for enum in ENUMS if not re.search(r"\}\s*" + enum + r"\s*;", source)]
     assert not missing, f"package has no enum {missing}"
     assert values, "package has no register map"
@@ -185,7 +190,7 @@ def test_rtl_decodes_the_map(maps):
     status_counters.discard("UGR_STAT_CLEAN")
     unused = []
     for name in sorted(package):
-        if name.startswith(("UGR_CPL_", "UGR_CODE_ERR_")) or name in status_counters:
+        if name in enum_names or name in status_counters:
             continue
         in_rtl = re.search(r"\b" + name + r"\b", rtl_source)
         in_package = len(re.findall(r"\b" + name + r"\b", package_source)) > 1
