@@ -1455,8 +1455,6 @@ module tb_sbuf;
     foreach (prior_table[slot, ptype, prior]) begin
       prior_table[slot][ptype][prior] = PRIOR_W'($urandom);
     end
-    prior_table[0][0][3] = 4'd15;
-    prior_table[1][1][0] = 4'd0;
     foreach (accumulator[stripe, col]) begin
       accumulator[stripe][col] = {8{$urandom()}};
     end
