@@ -2,8 +2,8 @@ ugr_llr
 =======
 
 ugr_llr passes the hard pairs from ugr_sbuf to the ugr_bf load engine through one register stage and
-counts the ones of each page on the way. For a soft load it maps the region of every lane to its LLR
-and passes the column to ugr_ms.
+counts the ones of each page on the way. For a soft load it maps the region of every lane to its LLR,
+adds the parity prior of a parity-assisted load, and passes the column to ugr_ms.
 
 Hard pairs
 ----------
@@ -27,28 +27,66 @@ set when it is at or below ``regs_llr_erased_thresh``.
 Soft columns
 ------------
 
-``ms_llr_table_*`` is passed to ``llr_regs_table_*`` unchanged in the same cycle. The row that ugr_regs
-returns ``LLR_RD_LATENCY`` cycles later is loaded into a held register, which the mapping uses from the
-next cycle until the row of the next request replaces it. A load must therefore send its table request
-at least ``LLR_RD_LATENCY + 1`` cycles before its first soft column arrives, and a request while
-columns of an earlier load are still arriving changes the LLRs of those that arrive
-``LLR_RD_LATENCY + 1`` or more cycles after it.
+``ms_llr_table_*`` is passed to ``llr_regs_table_*`` unchanged in the same cycle. The row and the prior
+A (``regs_llr_prior``) that ugr_regs returns ``LLR_RD_LATENCY`` cycles later are loaded into held
+registers, together with the ``assist`` field of the request, which follows it through a pipeline of
+the same depth. The mapping uses them from the next cycle until those of the next request replace
+them. A load must therefore send its table request at least ``LLR_RD_LATENCY + 1`` cycles before its
+first soft column arrives, and a request while columns of an earlier load are still arriving changes
+the LLRs of those that arrive ``LLR_RD_LATENCY + 1`` or more cycles after it.
 
-Each ``sbuf_llr_soft_rsp`` column leaves on ``llr_ms_col`` exactly one cycle later. Lane l of the
-column takes the LLR of entry {h, d} of the held row, where h is bit l of ``hard`` and d is bits
+Each ``sbuf_llr_soft_rsp`` column leaves on ``llr_ms_col`` exactly ``XOR_RD_LATENCY + 1`` cycles
+later (3), whether or not the load is assisted, so columns keep their order and spacing. Lane l of
+the column takes the LLR of entry {h, d} of the held row, where h is bit l of ``hard`` and d is bits
 2l + 1 and 2l of ``diff``. The tag, column, ``last`` and the h line are passed unchanged.
+
+When the held ``assist.valid`` is set, the column arriving in cycle t is read from the stripe
+accumulator in the same cycle on ``llr_xor_rd_*`` (slot ``assist.slot``, the column of the
+response), and ``xor_llr_rd_data`` is taken in cycle t + ``XOR_RD_LATENCY``. Lane l then gets +A when
+bit l of the accumulator column is 0 and -A when it is 1, and the sum is saturated to -16 to 15.
+Without assist no accumulator read is made and the LLRs are those of the table.
+
+=======  =================================================================
+Cycle    Soft column
+=======  =================================================================
+0        ``sbuf_llr_soft_rsp`` arrives, table lookup, accumulator read
+1        staged
+2        staged, ``xor_llr_rd_data`` added with saturation
+3        ``llr_ms_col``
+=======  =================================================================
+
+``llr_xor_rd_valid`` and ``llr_xor_rd`` follow ``sbuf_llr_soft_rsp`` in the same cycle without a flop.
 
 Assertions and verification
 ---------------------------
 
-The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs and of the soft
-columns (every field except the LLRs), the five-cycle count and the forwarding of the table request.
-It is armed by ``ugr_chk_arm``.
+The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs, the three-cycle
+pass-through of the soft columns (every field except the LLRs), the five-cycle count, the forwarding
+of the table request and that an accumulator read is made only for an arriving soft column and at
+its column. It is armed by ``ugr_chk_arm``.
 
 The ugr_sbuf testbench (``make test-bench-sbuf``) checks the counts against a count of the planes it
 wrote, including an all-ones page that is reported erased. It also checks every soft column against
-its own lookup of a random table, with the row returned by a model of ugr_regs ``LLR_RD_LATENCY``
-cycles after each request, and a table chosen at random for each load.
+its own lookup of a random table, with the row and prior returned by a model of ugr_regs
+``LLR_RD_LATENCY`` cycles after each request, and a table chosen at random for each load. About half
+of the loads are parity-assisted, with a random stripe slot and prior index. A model of ugr_xor
+returns columns of its own random accumulator exactly ``XOR_RD_LATENCY`` cycles after each read and
+random data in every other cycle. The testbench checks each accumulator read against the column that
+arrived, the LLRs against its own sum and saturation, and that the number of reads equals the number
+of assisted columns.
+
+========================  =====  ===============================================================
+make target               Seeds  Result
+========================  =====  ===============================================================
+``test-bench-sbuf``       1 2 3  pass, 1,043, 1,043 and 745 assisted columns. A soft load of 149
+                                 columns takes 157 cycles alone and 165 beside hard plane reads,
+                                 two more than without the accumulator stages
+``synth UNIT=ugr_llr``    none   51,214 cells (27,018 before the assist stages), setup slack
+                                 +877 ps and hold slack +77 ps at the slow corner, worst path
+                                 ``sbuf_llr_soft_rsp_valid`` to ``llr_xor_rd_valid`` between the
+                                 port delays
+========================  =====  ===============================================================
 
 The netlist of commit 3b00cdb replays that testbench with every output equal to the RTL run
-(``make gate UNIT=ugr_llr``, chapter Layout, section Reset from unknown values).
+(``make gate UNIT=ugr_llr``, chapter Layout, section Reset from unknown values). That commit predates
+the parity assist, and the present RTL has not been replayed.

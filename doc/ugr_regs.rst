@@ -2,10 +2,11 @@ ugr_regs
 ========
 
 ``ugr_regs`` is the APB4 subordinate of the block. It holds the plain registers, the RETRY and LLR
-tables (a shadow and three slots each), the commit sequence with the epoch counter and the live-job
-counts per slot, the interrupt status and the error counters. The CODE window and the CODE settings
-registers are passed on to ``ugr_code``, the statistics window to ``ugr_verify`` and the history
-clear to ``ugr_track``. The unit is split into five modules.
+tables (a shadow and three slots each), the parity priors of LLR_PRIOR, the commit sequence with the
+epoch counter and the live-job counts per slot, the interrupt status and the error counters. The
+CODE window and the CODE settings registers are passed on to ``ugr_code``, the statistics windows to
+``ugr_verify``, the history clear to ``ugr_track`` and the stripe slot opens and closes to
+``ugr_xor``. The unit is split into six modules.
 
 ================  ===============================================================================
 Module            Contents
@@ -16,8 +17,10 @@ ugr_regs_apb      APB transfer control, address decode, refusals, read multiplex
                   write strobes, requests to ``ugr_code``, ``ugr_verify`` and the table shadows
 ugr_regs_events   interrupt status and enables, error counters, cancel-timeout status, channel
                   idle cause
-ugr_regs_tables   table RAMs, per-page-type settings, post-reset walk, copy engine, slot read
-                  ports for ``ugr_seq`` and ``ugr_llr``
+ugr_regs_stripe   STRIPE_OPEN refusal, open and close pulses to ``ugr_xor``, STRIPE_OPEN and
+                  STRIPE_STATUS read data
+ugr_regs_tables   table RAMs, per-page-type settings and parity priors, post-reset walk, copy
+                  engine, slot read ports for ``ugr_seq`` and ``ugr_llr``
 ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts per slot, DRAIN
                   count and RETIRED flag
 ================  ===============================================================================
@@ -42,7 +45,8 @@ has set.
 Access                                       Wait states
 ===========================================  ====================================================
 plain register, read or write                0
-RETRY_CFG and LLR_CFG, read or write         0
+stripe registers, read or write              0
+RETRY_CFG, LLR_CFG and LLR_PRIOR             0
 RETRY and LLR windows, write                 0
 RETRY window, read                           3, plus one for every cycle of a ``ugr_seq`` table
                                              read meanwhile, and up to the end of the copy
@@ -57,31 +61,39 @@ access before ``top_init_done``              held with ``apb_pready`` low
 ===========================================  ====================================================
 
 A transfer is refused with ``apb_pslverr`` when its address is unmapped, when it writes a read-only
-register, when it writes a shadow (RETRY, RETRY_CFG, LLR, LLR_CFG, CODE window or CODE settings)
-while COMMIT_STATUS.copying is set, when it writes 1 to COMMIT while COMMIT_STATUS.busy is set, or
-when it writes RETRY_CFG with more than 32 rows or LLR_CFG with zero strobe pairs. A refused read
-returns zero. A write of 0 to COMMIT completes without error and has no effect.
+register (STRIPE_STATUS included), when it writes a shadow (RETRY, RETRY_CFG, LLR, LLR_CFG,
+LLR_PRIOR, CODE window or CODE settings) while COMMIT_STATUS.copying is set, when it writes 1 to
+COMMIT while COMMIT_STATUS.busy is set, when it writes RETRY_CFG with more than 32 rows or LLR_CFG
+with zero strobe pairs, or when a STRIPE_OPEN write is refused (section Stripe slots). A refused
+read returns zero. A write of 0 to COMMIT completes without error and has no effect.
 
-Three outputs depend on inputs of the same cycle, with no flop between them.
+These outputs depend on inputs of the same cycle, with no flop between them.
 
 =================================  ==================================================================
 Output                             Inputs of the same cycle
 =================================  ==================================================================
-``apb_pready``, ``apb_pslverr``    ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``
+``apb_pready``, ``apb_pslverr``    ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
+                                   ``xor_slot_status``
 ``apb_prdata``                     ``top_init_done``, ``intake_regs_chan_state``,
-                                   ``seq_regs_chan_synced``, ``track_regs_clear_busy`` (STATUS,
-                                   CHAN_STATUS and HIST_CFG are read in the access cycle)
+                                   ``seq_regs_chan_synced``, ``track_regs_clear_busy``,
+                                   ``xor_slot_status`` (STATUS, CHAN_STATUS, HIST_CFG, STRIPE_OPEN
+                                   and STRIPE_STATUS are read in the access cycle)
+``regs_xor_*``                     ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
+                                   ``xor_slot_status``
 =================================  ==================================================================
 
-The refusal of a write depends on ``apb_pwdata`` (the range checks of RETRY_CFG and LLR_CFG and the
-request bit of COMMIT), so ``apb_pslverr`` and ``apb_pready`` follow the write data in the access
-cycle. ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, both flops, so it has no path from an input
-and changes one cycle after the event or write that sets or clears a cause.
+The refusal of a write depends on ``apb_pwdata`` (the range checks of RETRY_CFG and LLR_CFG, the
+request bit of COMMIT and N of STRIPE_OPEN), so ``apb_pslverr`` and ``apb_pready`` follow the write
+data in the access cycle. The path from ``apb_pwdata`` through the refusal to ``regs_xor_close`` is
+the longest of the unit. ``irq`` is the OR of IRQ_STATUS AND IRQ_ENABLE, both flops, so it has no
+path from an input and changes one cycle after the event or write that sets or clears a cause.
 
 A read of the statistics window (0x2000 to 0x21FC) sends ``regs_verify_stat_valid`` with
 ``stat_req_t`` {clear 0, die, counter} in the cycle after the first access cycle and takes
-``verify_regs_stat_rdata`` ``STAT_RD_LATENCY`` cycles later. A write sends the same request with
-clear set and the counter field zero, which clears the 16 counters of the die. A write of 1 to
+``verify_regs_stat_rdata`` ``STAT_RD_LATENCY`` cycles later. A read of the PARITY window (0x2200 to
+0x221C) does the same with counter 16 and the die in address bits [4:2]. A write to either window
+sends the request with clear set and the counter field zero, which clears the 17 counters of the
+die. A write of 1 to
 HIST_CFG bit 8 pulses ``regs_track_clear`` in the next cycle, and HIST_CFG bit 9 reads
 ``track_regs_clear_busy``. Neither request is refused, and a clear during a clear is passed on.
 
@@ -103,7 +115,8 @@ LLR RAM           ugr_ram_1r1w         128 x 40          {bank, ptype, bucket}, 
                                                          bits 5r + 4 to 5r, one
                                                          fakeregfile_128x64
 settings          flops                4 page types      rows, estimator gains and limit, strobe
-                                                         pairs and step, shadow and three slots
+                                                         pairs and step, the four parity priors,
+                                                         shadow and three slots
 ================  ===================  ================  ====================================
 
 The read port of the RETRY RAM serves, in this order, ``ugr_seq``, the commit copy and APB. The
@@ -112,13 +125,16 @@ shadow writes are refused while a commit copies. The LLR RAM is read only by ``u
 
 After reset a walk of 512 cycles writes zero into every entry of both RAMs and of the LLR shadow,
 and ``regs_init_done`` rises when it ends. The shadow settings reset to zero rows, zero estimator
-values, P = 1 and step 0.
+values, P = 1, step 0 and zero priors.
 
 A RETRY read for ``ugr_seq`` presented in cycle t returns ``regs_seq_retry_offsets`` in cycle t + 2
 (``RETRY_RD_LATENCY``), and an LLR read for ``ugr_llr`` returns ``regs_llr_table_row`` in cycle t + 2
-(``LLR_RD_LATENCY``). Both outputs hold their value until the next read. The slot settings
-(``regs_seq_retry_rows``, ``regs_seq_soft_cfg``, ``regs_track_est_cfg``) are flops that change only
-in the cycle a commit starts its copy into that slot.
+(``LLR_RD_LATENCY``). The same LLR read returns ``regs_llr_prior`` in cycle t + 2, the prior
+A[prior + 1] of the slot and page type, where prior is ``llr_rd_req_t.assist.prior``. It is
+returned whether or not ``assist.valid`` is set, and only ``ugr_llr`` acts on that flag. These
+outputs hold their value until the next read. The slot settings (``regs_seq_retry_rows``,
+``regs_seq_soft_cfg``, ``regs_track_est_cfg`` and the slot priors) are flops that change only in
+the cycle a commit starts its copy into that slot.
 
 Commit and epochs
 -----------------
@@ -161,6 +177,21 @@ Each ``ugr_seq`` table read during a commit copy holds the copy for one cycle. `
 table once per retry read that it issues, and a tag has at most one read outstanding, so the copy
 stays far inside the 8,000 cycles that the interface allows a commit copy.
 
+Stripe slots
+------------
+
+The slot state is kept by ``ugr_xor`` and seen here only through ``xor_slot_status``. A STRIPE_OPEN
+or STRIPE_STATUS read returns the fields of the slot addressed (bits [3:2] of the offset) in the
+access cycle. A STRIPE_OPEN write is refused when the slot state is not free, its live count is not
+zero, or N (bits [4:0]) is zero. The count field cannot hold more than 31, the largest N. An accepted
+write pulses ``regs_xor_open_valid`` with {slot, N} in its access cycle, and a STRIPE_CLOSE write
+puts bits [3:0] on ``regs_xor_close`` in its access cycle, even when the mask is zero or names a free
+slot. ``ugr_xor`` applies both at the edge that ends the access, so a request accepted in the access
+cycle still sees the slot as it was. A write to STRIPE_CLOSE is never refused and reads return zero.
+
+``seq_regs_stripe_error`` pulses once per completion command with stripe_error. Each pulse adds
+one to ERR_STRIPE and raises STRIPE_ERROR (IRQ_STATUS bit 9).
+
 Interrupts, counters and channels
 ---------------------------------
 
@@ -189,7 +220,9 @@ setup, stable address and data while waiting), ``apb_pready`` only in an access 
 live job in the staging slot, live counts within 0 to 64 without underflow, admissions only into the
 active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps
 by exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the
-ports, and single-cycle clear and statistics requests. It is armed by ``ugr_chk_arm``, so the checks
+ports, single-cycle clear and statistics requests, stripe opens and closes only in the access cycle
+of an accepted write, opens only of a free slot with no live job and a nonzero N, and an LLR row and
+prior that change only ``LLR_RD_LATENCY`` cycles after a read. It is armed by ``ugr_chk_arm``, so the checks
 are off while ``rst_n`` is low and until the first clock edge, because a synchronized reset that
 starts low never falls and leaves the unit with its random initial state until that edge.
 
@@ -205,9 +238,18 @@ while copying and a compile that outlasts the copy, the slot contents through th
 the swap rule (no swap while a job of the draining epoch is live), DRAIN and RETIRED, a compile
 error, the counters with several events per cycle and saturation, the interrupts, the channel
 commands and status, the history clear pulse and busy bit against a behavioural ``ugr_track``, every
-counter of the statistics window and a die clear against a behavioural ``ugr_verify`` that drives
-random data outside the latency cycle, and a reset in the middle of a commit followed by an access in
-the first cycle. With a behavioural ``ugr_intake`` channel state it checks that a quiesce or abort
+counter of both statistics windows and a die clear through each window against a behavioural
+``ugr_verify`` that drives random data outside the latency cycle, and a reset in the middle of a
+commit followed by an access in the first cycle. LLR_PRIOR is written with random values, read
+back, refused and read without wait states during a copy, and checked after every commit through
+``regs_llr_prior``, which must hold its old value one cycle after the read and show A[prior + 1] of
+the slot the next cycle. A behavioural ``ugr_xor`` keeps the slot state, applies the open and close
+pulses and checks that each falls in the access cycle of its write. Against it the testbench checks
+the reset values, the open of every slot with N from 1 to 31 and the bits above N ignored, the
+generation read back and its wrap after 16 openings, refusals of an open, ready or broken slot, of
+a free slot with live jobs and of N = 0, close masks, writes to STRIPE_STATUS refused, random slot
+states read back in the field positions of the interface chapter, and an open during a commit copy.
+ERR_STRIPE and STRIPE_ERROR are checked with pulses in consecutive and separate cycles. With a behavioural ``ugr_intake`` channel state it checks that a quiesce or abort
 raises CHAN_IDLE when the channel is idle, already quiescing or not, and not while it is busy, and
 that the cause follows when a busy quiescing channel becomes idle. One directed sequence admits a job
 in the swap cycle and reads RETIRED in the swap
@@ -224,9 +266,12 @@ CODE shadow.
 ========================  =====  =============================================================
 make target               Seeds  Result
 ========================  =====  =============================================================
-``test-bench-regs``       1 2 3  pass
+``test-bench-regs``       1 2 3  pass, 15,385 checks on seed 1
 ``test-bench-regs_code``  1 2 3  pass, 2,677 cycles for a commit that compiles the default
                                  code and 132 for one that skips the compile
+``synth UNIT=ugr_regs``   none   15,425 cells, setup slack +554 ps and hold slack +70 ps at
+                                 the slow corner, worst path ``apb_pwdata`` to
+                                 ``regs_xor_close`` between the port delays
 ========================  =====  =============================================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys

@@ -223,7 +223,7 @@ module ugr_llr
     end
   end
 
-  // the prior index was used by ugr_regs
+  // the prior index is applied by ugr_regs
   assign unused = ^assist_q.prior;
 
   // region {h, d} of every lane through the held row
