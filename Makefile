@@ -79,7 +79,7 @@ help:
 	@echo "make regress   the seeds, long tests and epoch-wrap test that CI leaves out"
 	@echo "make test-long the long tests alone, which make regress also runs"
 	@echo "make test-wrap top_epoch_wrap alone, which make regress runs with a one-hour limit"
-	@echo "make accuracy  correction limits of the min-sum and sum-product models"
+	@echo "make accuracy  correction limits of the min-sum, sum-product and parity-assisted models"
 	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
 
@@ -192,11 +192,13 @@ coverage:
 	dv/scripts/coverage.sh $(BUILD)/test dv/coverage/exclusions.txt \
 	  dv/coverage/cover_points.txt dv/known_failing.txt $(SEED_NAMES)
 
-# min-sum and sum-product correction limits, not part of CI
+# correction limits of the soft decoders, plain and parity-assisted, not part of CI
 .PHONY: accuracy
 accuracy:
 	mkdir -p $(BUILD)/accuracy
-	PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS) | tee $(BUILD)/accuracy/report.txt
+	{ PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS); \
+	  echo $$? > $(BUILD)/accuracy/status; } | tee $(BUILD)/accuracy/report.txt
+	exit $$(cat $(BUILD)/accuracy/status)
 
 # min-sum failures at 0.7, 0.8 and 0.9 of the limit's raw bit error rate, not part of CI
 .PHONY: floor

@@ -5,9 +5,10 @@ import time
 
 import numpy as np
 
-from . import cells, encoder, ms, spa, voltage
+from . import cells, encoder, ms, spa, stripe, voltage
 from .case import DEFAULT_CODE, load_matrix
 from .cells import GRAY, NUM_STATES
+from .code import LIFT
 from .llr import map_regions, quantize
 
 PTYPE = 2
@@ -17,6 +18,9 @@ STEP = 8
 COUNT = 2000
 CHUNK = 125
 TARGET = 0.01
+POOL = 256
+POOL_CHUNKS_MAX = 16
+ASSIST_FAILED = (1, 2)
 
 _matrix = None
 
@@ -58,11 +62,46 @@ def _start_worker(code):
     _matrix = load_matrix(code)
 
 
+def member_chunk(task):
+    """Error patterns of the final decisions of the member pages that fail, packed."""
+    sigma, chunk, table, settings, magnitude_max = task
+    rng = np.random.default_rng([int(round(sigma * 1000)), chunk, 1])
+    words, hard, regions = soft_pages(_matrix, sigma, rng, CHUNK)
+    results = ms.decode_batch(_matrix, map_regions(regions, table), settings, hard,
+                              magnitude_max=magnitude_max)
+    return [np.packbits(item.word ^ words[b]) for b, item in enumerate(results)
+            if not item.converged]
+
+
+def accumulator_errors(pool, failed, rng, count):
+    """XOR of failed distinct patterns of the pool, each turned by a random lane shift.
+
+    Turning every column by one shift maps a codeword of the quasi-cyclic code to a codeword,
+    and the layered decoder treats every lane alike, so a turned pattern is as likely as the
+    pattern itself.
+    """
+    shape = (_matrix.cols, LIFT)
+    errors = np.zeros((count,) + shape, dtype=np.uint8)
+    for b in range(count):
+        for index in rng.choice(len(pool), size=failed, replace=False):
+            pattern = np.unpackbits(pool[index])[:shape[0] * shape[1]].reshape(shape)
+            errors[b] ^= np.roll(pattern, int(rng.integers(shape[1])), axis=1)
+    return errors
+
+
 def run_chunk(task):
-    kind, sigma, chunk, table, settings, magnitude_max = task
+    kind, sigma, chunk, table, settings, magnitude_max = task[:6]
     rng = np.random.default_rng([int(round(sigma * 1000)), chunk])
     words, hard, regions = soft_pages(_matrix, sigma, rng, CHUNK)
-    if kind == "spa":
+    if kind == "assist":
+        pool, failed, magnitude = task[6:]
+        picker = np.random.default_rng([int(round(sigma * 1000)), chunk, 2, failed])
+        accumulator = words ^ accumulator_errors(pool, failed, picker, CHUNK)
+        llrs = stripe.assisted_llrs(map_regions(regions, table), accumulator, magnitude)
+        results = ms.decode_batch(_matrix, llrs, settings, hard, magnitude_max=magnitude_max)
+        failed = np.array([not item.converged or (item.word != words[b]).any()
+                           for b, item in enumerate(results)])
+    elif kind == "spa":
         llrs, _ = channel(sigma)
         result = spa.decode_batch(_matrix, llrs[regions], settings.iter_limit)
         failed = ~result.converged | (result.word != words).any(axis=(1, 2))
@@ -74,29 +113,90 @@ def run_chunk(task):
     return int(failed.sum()), int((hard != words).sum())
 
 
-class Sweep:
-    def __init__(self, pool, kind, settings, magnitude_max, scale, top, log):
+def prior_magnitude(error_rate, scale):
+    """A from the error rate of the accumulator, round(scale x LLR) clamped to 0 to 15."""
+    error_rate = min(max(error_rate, 1e-6), 0.5)
+    return int(np.clip(np.rint(scale * np.log((1 - error_rate) / error_rate)), 0,
+                       stripe.PRIOR_MAX))
+
+
+class MemberPool:
+    """Decision errors of failed member pages at each sigma, shared by the assisted sweeps."""
+
+    def __init__(self, pool, processes, settings, magnitude_max, scale, top, log):
         self.pool = pool
+        self.processes = processes
+        self.settings = settings
+        self.magnitude_max = magnitude_max
+        self.scale = scale
+        self.top = top
+        self.log = log
+        self.patterns = {}
+
+    def at(self, sigma):
+        if sigma not in self.patterns:
+            table = fixed_table(sigma, self.scale, self.top)
+            patterns = []
+            decoded = 0
+            batch = self.processes
+            while len(patterns) < POOL and decoded < POOL_CHUNKS_MAX * CHUNK:
+                first = decoded // CHUNK
+                tasks = [(sigma, chunk, table, self.settings, self.magnitude_max)
+                         for chunk in range(first, first + batch)]
+                for found in self.pool.map(member_chunk, tasks):
+                    patterns += found
+                decoded += batch * CHUNK
+            if not patterns:
+                raise RuntimeError(f"no member page failed in {decoded} at sigma {sigma}")
+            patterns = patterns[:POOL]
+            ones = sum(int(np.unpackbits(item).sum()) for item in patterns)
+            rate = ones / (len(patterns) * _matrix.bits)
+            self.patterns[sigma] = (patterns, rate)
+            self.log(f"members sigma {sigma:7.3f} failed {len(patterns)} of the first {decoded}, "
+                     f"decision error rate {rate:.5f}")
+        return self.patterns[sigma]
+
+
+class Sweep:
+    def __init__(self, pool, kind, settings, magnitude_max, scale, top, log, members=None,
+                 failed=0, prior=None, count=COUNT):
+        self.pool = pool
+        self.count = count
         self.kind = kind
         self.settings = settings
         self.magnitude_max = magnitude_max
         self.scale = scale
         self.top = top
         self.log = log
+        self.members = members
+        self.failed = failed
+        self.prior = prior
         self.points = {}
+        self.magnitudes = {}
 
     def failure_rate(self, sigma):
         sigma = round(sigma, 3)
         if sigma not in self.points:
-            table = fixed_table(sigma, self.scale, self.top) if self.kind == "ms" else None
-            tasks = [(self.kind, sigma, chunk, table, self.settings, self.magnitude_max)
-                     for chunk in range(COUNT // CHUNK)]
+            table = fixed_table(sigma, self.scale, self.top) if self.kind != "spa" else None
+            extra = ()
+            label = self.kind
+            if self.kind == "assist":
+                patterns, rate = self.members.at(sigma)
+                # every failed member adds its own errors to the accumulator
+                accumulator_rate = (1 - (1 - 2 * rate) ** self.failed) / 2
+                magnitude = (self.prior[self.failed - 1] if self.prior is not None
+                             else prior_magnitude(accumulator_rate, self.scale))
+                self.magnitudes[sigma] = magnitude
+                extra = (patterns, self.failed, magnitude)
+                label = f"assist m={self.failed} A={magnitude}"
+            tasks = [(self.kind, sigma, chunk, table, self.settings, self.magnitude_max) + extra
+                     for chunk in range(self.count // CHUNK)]
             outcome = self.pool.map(run_chunk, tasks)
             failures = sum(item[0] for item in outcome)
-            raw = sum(item[1] for item in outcome) / (COUNT * _matrix.bits)
-            self.points[sigma] = failures / COUNT
-            self.log(f"{self.kind:3s} sigma {sigma:7.3f} raw {raw:.5f} "
-                     f"failures {failures}/{COUNT}" + (f" table {table}" if table else ""))
+            raw = sum(item[1] for item in outcome) / (self.count * _matrix.bits)
+            self.points[sigma] = failures / self.count
+            self.log(f"{label} sigma {sigma:7.3f} raw {raw:.5f} "
+                     f"failures {failures}/{self.count}" + (f" table {table}" if table else ""))
         return self.points[sigma]
 
     def limit(self, low, high, width):
@@ -126,8 +226,18 @@ def main(argv=None):
     parser.add_argument("--high", type=float, default=21.0)
     parser.add_argument("--width", type=float, default=0.1)
     parser.add_argument("--jobs", type=int, default=min(8, multiprocessing.cpu_count()))
-    parser.add_argument("--only", choices=("ms", "spa"))
+    parser.add_argument("--only", choices=("ms", "spa", "assist"),
+                        help="one sweep; assist runs the min-sum sweep as well")
+    parser.add_argument("--assist-low", type=float, default=18.0)
+    parser.add_argument("--assist-high", type=float, default=32.0)
+    parser.add_argument("--prior", type=int, nargs=2, metavar=("A1", "A2"),
+                        help="fixed priors instead of those from the accumulator error rate")
+    parser.add_argument("--count", type=int, default=COUNT,
+                        help=f"codewords per point, a multiple of {CHUNK}")
     args = parser.parse_args(argv)
+    if args.count % CHUNK:
+        parser.error(f"--count is a multiple of {CHUNK}")
+    count = args.count
 
     started = time.time()
     _start_worker(args.code)
@@ -136,31 +246,63 @@ def main(argv=None):
         print(f"{time.time() - started:7.1f} s  {text}", flush=True)
 
     log(f"code {args.code}, page type {PTYPE}, valley offsets {OFFSETS}, P = {PAIRS}, "
-        f"step {STEP}, {COUNT} codewords per point, {args.jobs} processes")
+        f"step {STEP}, {count} codewords per point, {args.jobs} processes")
     ms_settings = ms.MsSettings(offset=args.offset)
     limits = {}
+    kinds = {None: ("spa", "ms", "assist"), "assist": ("ms", "assist")}.get(args.only,
+                                                                           (args.only,))
+    magnitudes = {}
+    failures = []
     with multiprocessing.Pool(args.jobs, initializer=_start_worker, initargs=(args.code,)) as pool:
-        for kind in ("spa", "ms") if args.only is None else (args.only,):
-            sweep = Sweep(pool, kind, ms_settings, args.magnitude_max, args.scale, args.top, log)
-            sigma = sweep.limit(args.low, args.high, args.width)
-            limits[kind] = (sigma, channel(sigma)[1])
-            log(f"{kind} limit sigma {sigma:.3f} raw bit error rate {limits[kind][1]:.5f}")
+        members = MemberPool(pool, args.jobs, ms_settings, args.magnitude_max, args.scale,
+                             args.top, log)
+        for kind in kinds:
+            for failed in ASSIST_FAILED if kind == "assist" else (0,):
+                name = f"assist{failed}" if failed else kind
+                sweep = Sweep(pool, kind, ms_settings, args.magnitude_max, args.scale, args.top,
+                              log, members, failed, args.prior, count)
+                low, high = args.low, args.high
+                if failed:
+                    # members seldom fail below sigma 18, where the plain decoder fails 86 %
+                    low, high = args.assist_low, args.assist_high
+                try:
+                    sigma = sweep.limit(low, high, args.width)
+                except RuntimeError as error:
+                    print(f"{name}: {error}")
+                    failures.append(name)
+                    continue
+                limits[name] = (sigma, channel(sigma)[1])
+                if failed:
+                    magnitudes[name] = sorted(set(sweep.magnitudes.values()))
+                log(f"{name} limit sigma {sigma:.3f} raw bit error rate {limits[name][1]:.5f}")
 
     print()
     scaling = f"largest LLR to {args.top}" if args.top is not None else f"{args.scale} per nat"
     print(f"offset {ms_settings.offset}, iteration limit {ms_settings.iter_limit}, scale {scaling}, "
           f"magnitude cap {args.magnitude_max}")
     for kind, (sigma, ber) in limits.items():
-        print(f"{kind:3s} limit: sigma {sigma:.3f}, raw bit error rate {ber:.5f}")
+        print(f"{kind:7s} limit: sigma {sigma:.3f}, raw bit error rate {ber:.5f}"
+              + (f", A {magnitudes[kind]}" if kind in magnitudes else ""))
     if "ms" in limits:
         llrs, _ = channel(limits["ms"][0])
         print(f"channel LLRs at the ms limit: {' '.join(f'{v:.2f}' for v in llrs)}")
         print(f"LLR table at the ms limit: {fixed_table(limits['ms'][0], args.scale, args.top)}")
-    if len(limits) == 2:
+    missed = bool(failures)
+    if "ms" in limits and "spa" in limits:
         ratio = limits["ms"][1] / limits["spa"][1]
         print(f"ratio {ratio:.3f} (target at least 0.90): {'met' if ratio >= 0.9 else 'missed'}")
+        missed |= ratio < 0.9
+    for failed in ASSIST_FAILED:
+        name = f"assist{failed}"
+        if name in limits and "ms" in limits:
+            gain = limits[name][1] / limits["ms"][1]
+            print(f"assisted limit with {failed} failed member(s) over the plain limit: "
+                  f"{gain:.3f} (target above 1): {'met' if gain > 1 else 'missed'}")
+            missed |= gain <= 1
+        elif name in failures:
+            print(f"assisted limit with {failed} failed member(s): not found, missed")
     print(f"run time {time.time() - started:.0f} s")
-    return 0
+    return 1 if missed else 0
 
 
 if __name__ == "__main__":

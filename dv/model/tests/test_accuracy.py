@@ -1,0 +1,48 @@
+import numpy as np
+import pytest
+
+from ugr_model import accuracy, encoder, ms
+
+
+@pytest.fixture(scope="module")
+def matrix():
+    accuracy._start_worker(accuracy.DEFAULT_CODE)
+    return accuracy._matrix
+
+
+def test_turned_codeword_is_a_codeword(matrix):
+    word = encoder.encode(matrix, encoder.random_info(np.random.default_rng(3)))
+    for shift in (1, 77, 255):
+        assert not matrix.syndrome(np.roll(word, shift, axis=1)).any()
+
+
+def test_accumulator_errors_xor_distinct_patterns(matrix):
+    shape = (matrix.cols, 256)
+    one = np.zeros(shape, dtype=np.uint8)
+    one[3, 10] = 1
+    two = np.zeros(shape, dtype=np.uint8)
+    two[7, 20] = 1
+    pool = [np.packbits(one), np.packbits(two)]
+    errors = accuracy.accumulator_errors(pool, 2, np.random.default_rng(1), 4)
+    assert errors.shape == (4,) + shape
+    assert (errors.sum(axis=(1, 2)) == 2).all()
+    assert (errors[:, 3].sum(axis=1) == 1).all() and (errors[:, 7].sum(axis=1) == 1).all()
+
+
+def test_prior_magnitude():
+    assert accuracy.prior_magnitude(0.5, 1.25) == 0
+    assert accuracy.prior_magnitude(0.02, 1.25) == 5
+    assert accuracy.prior_magnitude(1e-9, 1.25) == 15
+
+
+def test_assisted_chunk_follows_the_accumulator(matrix, monkeypatch):
+    monkeypatch.setattr(accuracy, "CHUNK", 6)
+    table = accuracy.fixed_table(40.0, 1.25)
+    zero = [np.packbits(np.zeros((matrix.cols, 256), dtype=np.uint8))]
+    ones = [np.packbits(np.ones((matrix.cols, 256), dtype=np.uint8))]
+    task = ("assist", 40.0, 0, table, ms.MsSettings(), ms.MAG_MAX)
+    plain, raw = accuracy.run_chunk(("ms",) + task[1:])
+    right, _ = accuracy.run_chunk(task + (zero, 1, 15))
+    wrong, _ = accuracy.run_chunk(task + (ones, 1, 15))
+    assert raw > 0 and plain == 6
+    assert right == 0 and wrong == 6
