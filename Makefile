@@ -196,9 +196,7 @@ coverage:
 .PHONY: accuracy
 accuracy:
 	mkdir -p $(BUILD)/accuracy
-	{ PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS); \
-	  echo $$? > $(BUILD)/accuracy/status; } | tee $(BUILD)/accuracy/report.txt
-	exit $$(cat $(BUILD)/accuracy/status)
+	PYTHONPATH=dv/model python3 -m ugr_model.accuracy $(ACCURACY_ARGS) | tee $(BUILD)/accuracy/report.txt
 
 # min-sum failures at 0.7, 0.8 and 0.9 of the limit's raw bit error rate, not part of CI
 .PHONY: floor

@@ -249,7 +249,7 @@ def main(argv=None):
         f"step {STEP}, {count} codewords per point, {args.jobs} processes")
     ms_settings = ms.MsSettings(offset=args.offset)
     limits = {}
-    kinds = {None: ("spa", "ms", "assist"), "assist": ("ms", "assist")}.get(args.only,
+    kinds = {None: ("ms", "assist", "spa"), "assist": ("ms", "assist")}.get(args.only,
                                                                            (args.only,))
     magnitudes = {}
     failures = []
