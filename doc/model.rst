@@ -179,7 +179,9 @@ Soft-decoder accuracy (make accuracy)
 rate at which 1 % of codewords fail. It is not part of CI, and it writes its report to
 ``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes options to
 ``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--magnitude-max``, ``--only``,
-``--low``, ``--high``, ``--width`` and ``--jobs``).
+``--low``, ``--high``, ``--width``, ``--jobs``, ``--count``, ``--assist-low``, ``--assist-high`` and
+``--prior``). The target exits non-zero when the ratio below or the assisted limit misses its target,
+or when a limit is not found inside its bracket.
 
 Every codeword carries random data and is written to page type 2 of the default code's word line.
 Each cell takes a random state that holds the codeword bit on that page. Every state, the erased one
@@ -807,5 +809,24 @@ ranks and clear, the estimator's best and second observation, both terms, the li
 saturation, the commit causes alone and in their order, the iteration limits of 0 and 63, the statistics counters with their histogram edges and saturation, and the case files, including the lines
 and read lists per epoch, the cycling of the epoch tables, failed reads, the ABORTED lines, the tag
 shares, the history carried through a case, the request flag, the statistics file and the refusal of
-table values that the registers cannot hold. Its 145 tests ran in 128 seconds on an 8-core machine beside a testbench build. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not
-part of the suite.
+table values that the registers cannot hold.
+
+The stripe tests check K against a bit-by-bit CRC-32C of 4,124 zero bytes and against 0xC382593F, and
+the parity CRC rule on random stripes of 1 to 31 data pages, where the rule of the other parity of N
+must fail. They rebuild a target from N random members in random order, check the saturation of the
+assisted LLRs and the choice of A[min(m, 4)], compare the final decisions of a member that does not
+converge and an assisted stage S with min-sum decodes by hand (on a page that the plain decode fails
+and the assisted one corrects), and check the K rule of a PARITY job. The slot tests cover the
+generations and refusals of STRIPE_OPEN, binding and stale jobs, every row of the member table, second,
+stale and refused targets, every target outcome, the C checks and the freeing of a slot. The case tests
+generate exact rebuilds with members on all four channels for N = 4, 5, 7 and 8, assisted targets with
+one and two failed members, a parity page with the CRC field of the other rule for N = 3 and 4 and an
+erased member, and check the request field, the slot opening and LLR_PRIOR lines, the completion lines
+and flags, the rebuilt image, the PARITY counter, the submission order and gaps, and the refusal of bad
+stripe tables. The accuracy tests check that a turned codeword is a codeword, the accumulator errors,
+the prior from an error rate and an assisted decode that follows a right and a wrong accumulator.
+
+The suite of 198 tests ran in 244 seconds with ``python3 -m pytest dv/model/tests -q`` (pytest-xdist
+is not installed), using 82 s of CPU time at a one-minute load average between about 20 and 25 with
+other jobs. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not part of
+the suite.

@@ -192,3 +192,26 @@ def test_too_many_members():
     with pytest.raises(ValueError, match="1 to 31"):
         Case(description(places + [(0, 0)]))
     assert regs.stripe_open_lines(3, 31, 4)[0][1] == const("UGR_REG_STRIPE_OPEN") + 12
+
+
+def test_two_stripes(tmp_path):
+    case = description([(1, 0), (0, 1)], gap=10)
+    second = {"slot": 3, "gap": 20, "target": {"channel": 2, "die": 5},
+              "members": [{"channel": 3, "die": 5, "parity": True}]}
+    case["stripes"].append(second)
+    built = Case(case)
+    built.write(tmp_path)
+    assert built.stripes[1].ptype in range(4)
+    script = (tmp_path / "apb.txt").read_text().splitlines()
+    assert "W a4 2 0" in script and "W ac 1 0" in script
+    gaps = [[int(line.split()[0], 16) for line in (tmp_path / f"req{c}.txt").read_text().splitlines()]
+            for c in range(4)]
+    # the first stripe at 10, 20 and 30, the second at 50 and 70
+    assert gaps == [[20, 10], [10], [70], [50]]
+    assert sum(line["status"] == Status.PARITY for line in cpl_lines(tmp_path)) == 2
+
+    second.update(ptype=2, prior=[1, 1, 1, 1])
+    with pytest.raises(ValueError, match="other priors"):
+        Case(case)
+    second["prior"] = [4, 3, 2, 2]
+    assert Case(case).prior[2] == (4, 3, 2, 2)

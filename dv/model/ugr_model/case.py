@@ -688,10 +688,10 @@ class Case:
         return results
 
     def resolve_stripe(self, item, outcome_of, history, stage_h):
-        """Slot events of a stripe whose members have their completions; the target's outcome.
+        """Outcome of the target from the slot events of the stripe's completed members.
 
-        A member that breaks the slot is taken after the others are checked, one of the orders
-        the block can take, and the flags of the others are then not checked.
+        A member that breaks the slot is taken after the others are checked, which is one of the
+        orders the block can take, and the flags of the others are then not checked.
         """
         slots = Slots()
         slots.open(item.slot, item.count)
