@@ -46,3 +46,12 @@ def test_assisted_chunk_follows_the_accumulator(matrix, monkeypatch):
     wrong, _ = accuracy.run_chunk(task + (ones, 1, 15))
     assert raw > 0 and plain == 6
     assert right == 0 and wrong == 6
+
+
+def test_member_pool_keeps_only_failed_decisions(matrix, monkeypatch):
+    monkeypatch.setattr(accuracy, "CHUNK", 3)
+    settings = ms.MsSettings()
+    clean = accuracy.member_chunk((10.0, 0, accuracy.fixed_table(10.0, 1.25), settings, ms.MAG_MAX))
+    noisy = accuracy.member_chunk((40.0, 0, accuracy.fixed_table(40.0, 1.25), settings, ms.MAG_MAX))
+    assert clean == [] and len(noisy) == 3
+    assert all(np.unpackbits(item).sum() > 0 for item in noisy)
