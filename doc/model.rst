@@ -789,7 +789,9 @@ stripes lead their channels' lists, ahead of the jobs of ``jobs``, and take the 
 and tags of their channels. Stripes follow one another in the order of the description, and within a
 stripe the members come in their order, with the target ahead of them or after them. Each request of
 this sequence is meant to be presented ``gap`` cycles (the gap of its stripe) after the one before it,
-and its gap in ``req<n>.txt`` is set so, counting from the previous stripe request of its channel.
+the first one after the start of traffic, and its gap in ``req<n>.txt`` is set so, counting from the
+previous stripe request of its channel. A case whose stripe requests on a channel outnumber the tags of
+its share is refused, because a waiting target would hold back a later request with its tag.
 Every member is bound and on a die of its own, so the outcome of the target does not depend on the
 order or the timing of the requests. A member of kind erased breaks the slot when its completion
 command is sent, and whether the other members drain before or after that depends on timing, so the

@@ -204,8 +204,8 @@ def test_two_stripes(tmp_path):
     assert built.stripes[1].ptype in range(4)
     script = (tmp_path / "apb.txt").read_text().splitlines()
     assert "W a4 2 0" in script and "W ac 1 0" in script
-    gaps = [[int(line.split()[0], 16) for line in (tmp_path / f"req{c}.txt").read_text().splitlines()]
-            for c in range(4)]
+    gaps = [[int(line.split()[0], 16)
+             for line in (tmp_path / f"req{c}.txt").read_text().splitlines()] for c in range(4)]
     # the first stripe at 10, 20 and 30, the second at 50 and 70
     assert gaps == [[20, 10], [10], [70], [50]]
     assert sum(line["status"] == Status.PARITY for line in cpl_lines(tmp_path)) == 2

@@ -82,10 +82,8 @@ class Binding:
     slot: int
     bound: bool
     refused: bool = False
-    drained: bool = False
     accepted: bool = False
     stripe_error: bool = False
-    ended: bool = False
 
 
 @dataclasses.dataclass
@@ -158,7 +156,6 @@ class Slots:
         die is channel x 8 + die. Returns True when the member is accumulated.
         """
         item = self.slots[binding.slot]
-        binding.drained = True
         if (not binding.bound or item.state != State.OPEN or item.reserved >= item.expected
                 or item.mask >> die & 1):
             binding.stripe_error = True
@@ -191,7 +188,6 @@ class Slots:
     def end(self, binding, break_slot=False, aborted=False):
         """Completion command of a member: break_slot for ERASED or no final decode."""
         item = self.slots[binding.slot]
-        binding.ended = True
         if break_slot and not aborted:
             binding.stripe_error = True
             if binding.bound and item.state == State.OPEN:
@@ -221,7 +217,6 @@ class Slots:
     def target_done(self, binding):
         """Completion of the target, whatever its status: the slot is freed."""
         item = self.slots[binding.slot]
-        binding.ended = True
         if binding.bound:
             item.live -= 1
             item.state = State.FREE
