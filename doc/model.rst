@@ -294,7 +294,7 @@ Escalation
 
 ``escalation.run_job`` follows the section Escalation of the chapter Algorithms through stages H, R,
 T and S. The completion holds tag, status, corrected_bits, iterations, steps, final_offsets, epoch and
-the two flags. A read that fails sets sense_error and counts as a failed decode, and the offsets,
+the four flags. A read that fails sets sense_error and counts as a failed decode, and the offsets,
 iterations and corrected bits stay those of the last decode that ran. A converged decode that fails
 the verifier ends the job UNCORRECTABLE at once. The information bytes of a verified decode are the
 expected DRAM contents.
@@ -828,7 +828,6 @@ and flags, the rebuilt image, the PARITY counter, the submission order and gaps,
 stripe tables. The accuracy tests check that a turned codeword is a codeword, the accumulator errors,
 the prior from an error rate and an assisted decode that follows a right and a wrong accumulator.
 
-The suite of 198 tests ran in 244 seconds with ``python3 -m pytest dv/model/tests -q`` (pytest-xdist
-is not installed), using 82 s of CPU time at a one-minute load average between about 20 and 25 with
-other jobs. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not part of
+The suite of 200 tests ran in 158 seconds with ``python3 -m pytest dv/model/tests -q`` (pytest-xdist
+is not installed), using 72 s of CPU time at a one-minute load average of about 23 with other jobs. The measurements of ``bfstats`` and ``codegen --check`` take minutes and are not part of
 the suite.
