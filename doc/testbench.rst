@@ -727,6 +727,10 @@ last read has ended, during its load or decode, and may end either way. The four
 its first DRAM word and must keep its real result. Each member that ends ABORTED is sent again after
 CHAN_ENABLE and must then complete as the model says, and the target must be rebuilt.
 
+top_stripe_close and top_stripe_abort_target hold the pages of channel 3 and act on the slot once
+the target is recorded and every member off channel 3 has completed. The held members therefore
+drain after the event and must carry stripe_error, and the others keep the model's flags.
+
 top_stripe_dup_die sends the page of the member on channel 2, die 0, a second time under an unused
 tag once that member has completed, with the members on channel 3 held. It must complete with the
 model's result for the page, its image and stripe_error.
@@ -735,8 +739,9 @@ top_stripe_commit holds back the last member of the stripe on a channel other th
 so the target is accepted and waits. From the target's acceptance, a commit is requested 9,000
 cycles after the one before, and the member is let go after the third commit that finds the target
 still waiting. The commits write no shadow, so every epoch has the tables of epoch 1 and takes the
-model's lines of epoch 1. Each swap must come within 9,000 cycles of its request, and at least three
-commits must fall while the target waits.
+model's lines of epoch 1. COMMIT_STATUS is polled, and for each commit the copy must end within
+8,000 cycles and the swap must come within 9,000 cycles of the request. At least three commits must
+fall while the target waits.
 
 top_stripe_reset holds every page on all four sequencer models until half the lines of the case are
 in flight, with no completion, and then resets the block. The lines in flight are sent again after

@@ -4046,6 +4046,7 @@ module ugr_top_test;
   // stripe tests
   localparam int REBUILD_LATENCY_LIMIT = 1500;
   localparam longint COMMIT_SWAP_LIMIT = 9000;
+  localparam longint COMMIT_COPY_LIMIT = 8000;
   localparam longint STRIPE_WAIT_LIMIT = 400_000;
 
   typedef struct {
@@ -4267,6 +4268,17 @@ module ugr_top_test;
       expect_member_flag(members[i], members[i].chan == held_chan);
     end
   endfunction
+
+  // every member of the target's opening off the held channel completed, so that only the held
+  // ones drain after the event
+  task automatic wait_members_off(line_ref_t target, int held_chan);
+    line_ref_t members[$];
+    members_of(target, members);
+    foreach (members[i]) begin
+      if (members[i].chan != held_chan)
+        wait_until_done(members[i].chan, members[i].index, "a member off the held channel");
+    end
+  endtask
 
   // a tag that no line of the case uses
   function automatic tag_t unused_tag(int skip);
@@ -4603,6 +4615,9 @@ module ugr_top_test;
     int                         pending_commits = 0;
     bit                         refused;
     logic      [APB_DATA_W-1:0] unused;
+    logic      [APB_DATA_W-1:0] status;
+    longint                     copy_end;
+    int                         drain_live;
 
     stripe_lines(ROLE_TARGET, -1, -1, targets);
     if (targets.size() != 1) begin
@@ -4630,10 +4645,30 @@ module ugr_top_test;
       request_cycle = cycle;
       tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, refused);
       if (refused) tb_error($sformatf("the commit of epoch %0d was refused", epoch));
-      wait_commit_done($sformatf("commit of epoch %0d", epoch));
+      copy_end   = -1;
+      drain_live = 0;
+      forever begin
+        tb.u_apb.read(UGR_REG_COMMIT_STATUS, status);
+        if (copy_end < 0 && !status[UGR_COMMIT_STATUS_COPYING_LSB]) copy_end = cycle;
+        if (!status[UGR_COMMIT_STATUS_BUSY_LSB]) break;
+        if (status[UGR_COMMIT_STATUS_WAITING_LSB]) begin
+          tb.u_apb.read(UGR_REG_DRAIN, unused);
+          drain_live = int'(unused[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]);
+        end
+        if (cycle - request_cycle > 4 * COMMIT_SWAP_LIMIT) begin
+          tb_error($sformatf("the commit of epoch %0d never swapped", epoch));
+          break;
+        end
+      end
       if (line_state[targets[0].chan][targets[0].index] == LINE_LIVE) pending_commits++;
+      $display(
+          "FIGURE stripe_commit epoch %0d request %0d copy_end %0d swap_by %0d in_flight %0d drain_live %0d",
+          epoch, request_cycle, copy_end, swap_hi(epoch), in_flight, drain_live);
       if (swap_hi(epoch) - request_cycle > swap_max) swap_max = swap_hi(epoch) - request_cycle;
-      if (swap_hi(epoch) - request_cycle > COMMIT_SWAP_LIMIT)
+      if (copy_end - request_cycle > COMMIT_COPY_LIMIT)
+        tb_error($sformatf("the copy of epoch %0d took %0d cycles", epoch, copy_end - request_cycle
+                 ));
+      if (swap_hi(epoch) - request_cycle > COMMIT_SWAP_LIMIT) begin
         tb_error($sformatf(
                  "epoch %0d swapped in %0d cycles after its commit",
                  epoch,
@@ -4641,6 +4676,8 @@ module ugr_top_test;
                      epoch
                  ) - request_cycle
                  ));
+        tb.dump_state();
+      end
       next_commit = request_cycle + COMMIT_SWAP_LIMIT;
       if (pending_commits == 3) tb.u_req.hold_from[held.chan] = -1;
     end
@@ -4868,6 +4905,7 @@ module ugr_top_test;
     expect_target_unserved(targets[0], CPL_UNCORRECTABLE);
     stats_drop_parity(int'(req_lines[targets[0].chan][targets[0].index].req.die));
     stats_add(int'(req_lines[targets[0].chan][targets[0].index].req.die), CPL_UNCORRECTABLE, 0, 0);
+    wait_members_off(targets[0], HELD_CHAN);
     expect_members_after(targets[0], HELD_CHAN);
     stripe_close(slot);
     wait_until_done(targets[0].chan, targets[0].index, "the target after the close");
@@ -4915,6 +4953,7 @@ module ugr_top_test;
     expect_target_unserved(targets[0], CPL_ABORTED);
     stats_drop_parity(int'(req_lines[targets[0].chan][targets[0].index].req.die));
     stats_add(int'(req_lines[targets[0].chan][targets[0].index].req.die), CPL_ABORTED, 0, 0);
+    wait_members_off(targets[0], HELD_CHAN);
     expect_members_after(targets[0], HELD_CHAN);
     abort_channel(targets[0].chan, abort_at);
     wait_until_done(targets[0].chan, targets[0].index, "the aborted target");
