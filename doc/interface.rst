@@ -721,8 +721,8 @@ Firmware puts the slot and its generation in every request of the stripe: role M
 PARITY for the parity page, TARGET for the data page to recover. The slot's expected count N is the
 number of members, the parity page included, and is the number of data pages of the stripe. A request
 with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free and the
-request's generation equals the slot's. Each bound job counts in the slot's live count from the cycle
-after its acceptance until its completion command is sent, which is no later than its completion being
+request's generation equals the slot's. Each bound job counts in the slot's live count from the second
+cycle after its acceptance until its completion command is sent, which is no later than its completion being
 queued. Because an open is refused while the live count is not zero, a bound job always belongs to the
 slot's present opening. A job with a role that is not bound is stale. A stale job is never
 accumulated, counted or served. A request accepted in the access cycle of the STRIPE_OPEN write or
