@@ -1,9 +1,10 @@
 Formal verification
 ===================
 
-SymbiYosys proves the properties below of the tag table of ``ugr_intake`` and of the epoch handover
-of ``ugr_regs`` (``ugr_regs_epoch``). Neither unit has a size parameter, so every run is at full
-size with 64 tags, four channels, three slots and a 16-bit epoch. Where an induction closes, the
+SymbiYosys proves the properties below of the tag table of ``ugr_intake``, of the epoch handover
+of ``ugr_regs`` (``ugr_regs_epoch``) and of the stripe slots of ``ugr_xor``. The intake and epoch runs
+are at full size with 64 tags, four channels, three slots and a 16-bit epoch, except the stripe runs
+of ``ugr_intake``, which use 8 tags. The ``ugr_xor`` runs use 4 tags and 4 columns. Where an induction closes, the
 proof is unbounded. The properties that need the acceptance-order list or several admissions in a
 row are checked from reset to a stated depth. ``make formal`` runs every task of every ``.sby`` file
 in ``dv/formal``, two at a time unless ``FORMAL_JOBS`` sets another number, and prints one line per
@@ -32,6 +33,11 @@ intake_epoch_progress    ``ugr_intake_epoch_fv``   bounded, depth 11 from reset 
 intake_epoch_epoch       ``ugr_intake_epoch_fv``   bounded, depth 15 from reset      as above
 intake_epoch_cover       ``ugr_intake_epoch_fv``   cover, depth 9 from reset         as above
 intake_epoch_cover_swap  ``ugr_intake_epoch_fv``   cover, depth 11 from reset        as above
+intake_stripe_targets    ``ugr_intake_stripe_fv``  bounded, depth 13 from reset      ugr_intake
+intake_stripe_mixed      ``ugr_intake_stripe_fv``  bounded, depth 9 from reset       ugr_intake
+intake_stripe_cover      ``ugr_intake_stripe_fv``  cover, depth 12 from reset        ugr_intake
+xor_prove                ``ugr_xor_fv``            unbounded, 4-induction            ugr_xor
+xor_cover                ``ugr_xor_fv``            cover, depth 12 from reset        ugr_xor
 =======================  ========================  ================================  ==============
 
 The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
@@ -154,6 +160,34 @@ live slots         no live job sits in the staging slot, and    15     ugr_regs_
 The covers reach a duplicate of a live tag, an aborted admission, the reuse of a freed tag, the older
 of two waiting jobs admitted first and a normal admission that waits two cycles, all by step 8, and an
 admission in the cycle of a swap at step 10.
+
+Stripe slots
+------------
+
+The harness ``ugr_xor_fv`` constrains opens and binds as ugr_regs and ugr_intake make them and leaves
+member drains, verdicts, completions, rebuild requests and assisted reads free. Invariants on the job
+table, the live counts and the sealed flags carry the induction.
+
+=================  ===========================================  ==============================
+Property           Statement                                    Concurrent assertion
+=================  ===========================================  ==============================
+counted once       a watched member is counted at most once     ugr_xor_counted_once
+                   per bind
+stale              a verdict of a tag that is not bound         ugr_xor_stale_never_counted
+                   changes no count
+freed once         a slot is freed at most once per opening,    ugr_xor_freed_once,
+                   and is free after an opening exactly when    ugr_xor_free_after_opening
+                   it has been freed
+rebuild            a rebuild is taken only for a slot that      ugr_xor_rebuild_sealed
+                   has been ready since its open
+=================  ===========================================  ==============================
+
+The harness ``ugr_intake_stripe_fv`` follows a watched target through ugr_intake and proves to the
+stated depths that a target is admitted only while its slot is ready, broken or free, that a waiting
+target takes no reservation and no live count, and that a target is bound at most once per opening.
+The unbounded ``intake_prove`` also follows a watched target, which is held in exactly one place and
+admitted only with its slot ready, broken or closed, under the assumption that a slot opens only from
+free and never while its bound target is in flight (the rule of STRIPE_OPEN in ugr_regs).
 
 Assumptions
 -----------
