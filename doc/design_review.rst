@@ -225,6 +225,74 @@ row names another run.
      - pass on seeds 1 to 3 (seed 1 in ``.ci/run`` and seeds 2 and 3 in ``make regress``, both on
        commit f914837)
 
+Stripe parity recovery
+----------------------
+
+The stripe parity recovery was worked through before design in the same way, with ordinary
+operation, limits, errors and mode changes, and the budgets. Its five faults are below, with the
+tests that cover them. The results are those of ``make test`` on the integration of the feature
+(top-level tests on seed 1), which ``.ci/run`` repeats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - Slot 0 breaks on an ERASED member and its target completes, which frees the slot while two
+       members of stripe A are still in flight. Firmware opens slot 0 for stripe B, a member of A
+       drains first, the count reaches N and B's target completes PARITY with A's data. A target
+       held at a disabled port binds to the next opening in the same way.
+     - critical
+     - Every request carries the generation that STRIPE_OPEN returned, and a job whose slot and
+       generation do not both match the present opening is stale and never counted. An open is
+       refused while any job bound to the slot is live.
+     - top_stripe_reopen, top_stripe_close, the formal runs xor_prove (stale jobs never counted)
+       and tb_xor
+     - RESULT_11
+   * - A member's non-converged drain has begun when its channel is aborted. It completes ABORTED
+       although it was XORed in and counted, so a resubmission cancels it out and the count fills
+       early, or no resubmission comes and the target waits for ever.
+     - critical
+     - The first pair of a member's drain is its point of no return. There the member is checked,
+       counted and its die set in the slot's mask, and it completes with its real status. ABORTED
+       always means not counted, and a second member of one die gets stripe_error.
+     - top_stripe_abort_phases (waiting, reading, decoding and draining, then resubmission),
+       top_stripe_dup_die, the assertions of ugr_seq_chk on the point of no return
+     - RESULT_12
+   * - A target admitted at once holds its epoch and a plane while a 31-member stripe lands, so a
+       commit every 20 us cannot swap, and an ABORTED member keeps the epoch live without bound.
+     - major
+     - A target is recorded in its slot at acceptance and admitted only once its slot is ready,
+       broken or free, so a waiting target holds no epoch, no plane and no live count.
+     - top_stripe_commit (commits every 9,000 cycles while a 31-member stripe is pending, swap
+       bound checked), top_stripe_abort_target, the formal runs intake_stripe_targets and
+       intake_prove
+     - RESULT_13
+   * - Checking only the syndrome of the parity page lets a miscorrected parity page complete HARD
+       with wrong data, and the target's rebuild then fails its CRC.
+     - critical
+     - The parity page's CRC is checked against its own bytes, XORed with K (the CRC-32C of 4,124
+       zero bytes) when N is even.
+     - top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, the model tests of K
+       and of the parity rule, tb_verify
+     - RESULT_14
+   * - Four exact rebuilds become ready together, take all four output slots of ugr_out ahead of
+       hard codewords, and push a hard codeword to about 1,900 cycles after its last beat.
+     - major
+     - ugr_verify takes a rebuild after the ready hard codewords, unless it has waited 256 cycles,
+       and at most one rebuild holds an output slot at a time.
+     - top_stripe_rebuild4 (four rebuilds landing together under rated hard traffic),
+       top_stripe_rated, tb_verify
+     - RESULT_15
+
+The miscorrected parity page of the two tests is not a bit-flipping miscorrection, which the code
+makes too rare to find for a case. It is the true parity page XOR a codeword with zero user data and
+K in its CRC field, so it decodes CLEAN and carries the CRC field of the other rule.
+
 Findings of the code read
 -------------------------
 

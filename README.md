@@ -9,8 +9,10 @@ flight. Each codeword of the quasi-cyclic code (Z = 256, 16 to 20 block rows, 4 
 bit-flipping decoder that takes two block columns per cycle, checked, and written to DRAM over AXI4
 before its completion is returned. A codeword that fails is read again at the retry rows of its page
 type, then at a level estimated from the earlier reads, and then with soft strobes that a layered
-min-sum decoder corrects. Firmware configures the block over APB4, and every table can be rewritten
-under traffic through a shadow copy and an epoch commit.
+min-sum decoder corrects. Pages protected by a die-level XOR stripe can be rebuilt from the other
+members of their stripe, or decoded with the XOR of the members as a prior when some members fail.
+Firmware configures the block over APB4, and every table can be rewritten under traffic through a
+shadow copy and an epoch commit.
 
 ```
  req[4] ---> ugr_intake ---admit---> ugr_seq <--history, estimate--> ugr_track
@@ -23,10 +25,10 @@ under traffic through a shadow copy and an epoch commit.
               |                    v             v                  ugr_sbuf (planes, soft slots,
               +--layer lists--> ugr_bf (load, 2 decode engines)     strobe merge)
                                 ugr_ms (layered min-sum)  <------------ ugr_llr (hard bits,
-                                       | decoded codewords                 region to LLR)
-                                       v
-                                ugr_verify (syndrome, CRC-32C, per-die statistics)
-                                       |
+                                       | decoded codewords                 region to LLR, prior)
+                                       v                                        ^ accumulator
+                                ugr_verify (syndrome, CRC-32C, <---rebuild--- ugr_xor (4 stripe
+                                       |   per-die statistics) --members-->   slots, accumulators)
                                        v
                                 ugr_out ---> AXI4 write (256 bit) ---> DRAM
                                         ---> cpl[4] completions
@@ -56,11 +58,18 @@ under traffic through a shadow copy and an epoch commit.
   early stop or a fixed iteration count, and load and drain overlapped with the next decode. The
   layer lists are compiled with each commit, ordered to keep read-after-write hazards rare.
 - An independent syndrome recheck and CRC-32C check that turns a miscorrection into UNCORRECTABLE,
-  and 16 counters per die (codewords, corrected bits, iterations with a histogram, one count per
+  and 17 counters per die (codewords, corrected bits, iterations with a histogram, one count per
   status) readable and clearable over APB.
+- Stripe parity recovery: four stripe slots opened and closed over APB with a generation per opening,
+  each with an accumulator of C columns in two RAMs of its own. The final decode of every member
+  (MEMBER or PARITY, the parity page's CRC checked with the correction for an even member count) is
+  XORed in at two columns per cycle. A target whose stripe has no failed member is rebuilt exactly
+  from the accumulator without a read and completes PARITY; one with failed members escalates as any
+  job, and its stage S adds the parity prior of its page type to every channel LLR. Waiting targets
+  hold no epoch, plane or live count, and stale, duplicate-die and refused jobs carry stripe_error.
 - An AXI4 write manager (256 bits, 16 writes outstanding) and four completion queues that a stalled
   port cannot block for the others.
-- APB4 registers with RETRY, LLR and CODE shadow tables (the RETRY and LLR slots in RAM), a compile
+- APB4 registers with RETRY, LLR (with the parity priors) and CODE shadow tables (the RETRY and LLR slots in RAM), a compile
   of the base matrix with limit checks, a commit through three rotating table slots, epoch
   retirement, channel enable, quiesce, abort and flush, interrupts and error counters.
   `sw/ugr_regs.h` is the register header.
@@ -82,12 +91,12 @@ there, and that Python is 3.11 or later.
 | `make test` | unit testbenches and the testbench self-test on three seeds, top-level tests on seed 1, the pytest files of the model, the cases and the register header, and the code generator's check of the committed code files, every bench built with line and user coverage |
 | `make test-bench-<name>` | one bench on its seeds, exiting non-zero on a build error, a failing seed or an unknown name |
 | `make elab` | Yosys reads ugr_top and fails on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of the tag table and the epoch handover |
+| `make formal` | SymbiYosys proofs of the tag table, the epoch handover and the stripe slots |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
 | `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
 | `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` (the long tests) and `make test-wrap` with a time limit of one hour (outside CI) |
 | `make test-wrap` | top_epoch_wrap alone, 65,538 commits (outside CI) |
-| `make accuracy` | correction limits of the min-sum model and a floating-point sum-product decoder (outside CI) |
+| `make accuracy` | correction limits of the min-sum model, of the parity-assisted decode with one and two failed members, and of a floating-point sum-product decoder (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7. `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
