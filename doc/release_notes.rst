@@ -4,8 +4,16 @@ Release notes
 Changes on main after release 1.0
 ---------------------------------
 
-These changes are on main and are not part of a release yet. Three of them change what firmware and
-the channel controllers see at the ports, as the chapter Interface now states.
+These changes are on main and are not part of a release yet. All but the last three change what
+firmware and the channel controllers see at the ports, as the chapter Interface now states.
+
+- Stripe parity recovery, the first feature named for later work in release 1.0, with the new unit
+  ugr_xor. The request gains the stripe field (8 bits, at the end of ``req_t``), the completion the
+  flags parity_assist and stripe_error, and the status PARITY takes the value 7. The registers
+  STRIPE_OPEN, STRIPE_STATUS, STRIPE_CLOSE, ERR_STRIPE and LLR_PRIOR, the STRIPE_ERROR interrupt and
+  the statistics counter 16 (PARITY) are new. The chapter Interface, section Stripes, gives the
+  rules, and the chapter ugr_xor the unit. A soft column now leaves ugr_llr three cycles after it
+  arrives instead of one, so a soft load of 149 columns takes two cycles longer.
 
 - A min-sum iteration limit of 0 in CODE_MS is refused at commit with cause 6 (CODE_ERR_MS_LIMIT),
   so the min-sum decoder runs 1 to 63 iterations and a decode that runs the whole limit reports the
