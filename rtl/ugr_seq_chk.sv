@@ -654,11 +654,18 @@ module ugr_seq_chk
       seq_ms_req.stripe.crc_zero_page == (role_q[seq_ms_req.tag] == ROLE_PARITY &&
       xor_seq_bound[seq_ms_req.tag] && !xor_slot_status[stripe_slot_q[seq_ms_req.tag]].expected[0]));
 
+  // prior of min(m, 4) failed members
+  logic [STRIPE_COUNT_W-1:0] assist_failed;
+  logic [STRIPE_COUNT_W-1:0] assist_priors;
+
+  assign assist_failed = xor_slot_status[seq_ms_req.assist.slot].failed;
+  assign assist_priors = (assist_failed > STRIPE_COUNT_W'(PRIORS)) ? STRIPE_COUNT_W'(PRIORS) :
+      assist_failed;
+
   ugr_seq_chk_assist :
   assert property (ms_fire && seq_ms_req.assist.valid |-> is_target[seq_ms_req.tag] &&
       !rebuild_job_q[seq_ms_req.tag] && seq_ms_req.assist.slot == stripe_slot_q[seq_ms_req.tag] &&
-      32'(seq_ms_req.assist.prior) + 1 == ((32'(xor_slot_status[seq_ms_req.assist.slot].failed) > PRIORS) ?
-      PRIORS : 32'(xor_slot_status[seq_ms_req.assist.slot].failed)));
+      STRIPE_COUNT_W'(seq_ms_req.assist.prior) + STRIPE_COUNT_W'(1) == assist_priors);
 
   ugr_seq_chk_assist_target :
   assert property (ms_fire && is_target[seq_ms_req.tag] |-> seq_ms_req.assist.valid);
@@ -680,7 +687,10 @@ module ugr_seq_chk
   assert property (seq_sbuf_read_valid |-> !no_read_q[seq_sbuf_read.id.tag]);
 
   ugr_seq_chk_rebuild_no_decode :
-  assert property (bf_fire || ms_fire |-> !rebuild_job_q[bf_fire?seq_bf_req.tag : seq_ms_req.tag]);
+  assert property (bf_fire |-> !rebuild_job_q[seq_bf_req.tag]);
+
+  ugr_seq_chk_rebuild_no_soft_decode :
+  assert property (ms_fire |-> !rebuild_job_q[seq_ms_req.tag]);
 
   // outcomes of targets
   ugr_seq_chk_refused :

@@ -36,7 +36,7 @@ module tb_seq
   logic               [ NUM_CHANS-1:0] seq_regs_chan_synced;
   logic               [ NUM_CHANS-1:0] seq_regs_flush_done;
   logic               [ NUM_CHANS-1:0] rd_valid;
-  logic               [ NUM_CHANS-1:0] rd_ready = '1;
+  logic               [ NUM_CHANS-1:0] rd_ready = '0;
   rd_req_t            [ NUM_CHANS-1:0] rd_data;
   logic               [ NUM_CHANS-1:0] rd_cancel_valid;
   logic               [ NUM_CHANS-1:0] rd_cancel_ready = '1;
@@ -52,13 +52,13 @@ module tb_seq
   tag_vec_t                            sbuf_seq_plane_ready = '1;
   logic                                seq_bf_req_valid;
   bf_req_t                             seq_bf_req;
-  logic                                bf_seq_req_ready = 1'b1;
+  logic                                bf_seq_req_ready = 1'b0;
   logic                                bf_seq_result_valid = 1'b0;
   dec_result_t                         bf_seq_result = '0;
   logic                                seq_bf_result_ready;
   logic                                seq_ms_req_valid;
   ms_req_t                             seq_ms_req;
-  logic                                ms_seq_req_ready = 1'b1;
+  logic                                ms_seq_req_ready = 1'b0;
   logic                                ms_seq_result_valid = 1'b0;
   dec_result_t                         ms_seq_result = '0;
   logic                                seq_ms_result_ready;
@@ -97,9 +97,17 @@ module tb_seq
   logic                                seq_regs_stripe_error;
   logic                                seq_out_cmd_valid;
   out_cmd_t                            seq_out_cmd;
-  logic                                out_seq_cmd_ready = 1'b1;
+  logic                                out_seq_cmd_ready = 1'b0;
 
   ugr_seq u_dut (.*);
+
+  // random backpressure on the read ports, the decoders and the completion port
+  always @(negedge clk) begin
+    rd_ready          <= NUM_CHANS'($urandom());
+    bf_seq_req_ready  <= $urandom_range(0, 3) != 0;
+    ms_seq_req_ready  <= $urandom_range(0, 3) != 0;
+    out_seq_cmd_ready <= $urandom_range(0, 2) != 0;
+  end
 
   // the rebuild port of tag 14 is held for a few cycles, and the tag is aborted while it waits
   localparam tag_t HELD_REBUILD_TAG = 6'd14;
