@@ -367,13 +367,13 @@ Bound checker
 Verification
 ------------
 
-The unit is tested at the top level and, for its stripe paths, by the directed testbench
-``tb_seq`` (``make test-bench-seq``, seeds 1 to 3, which change the initial flop values and the
-backpressure). Simple models around the unit answer reads, lookups, estimates, decodes, verdicts
-and rebuilds after fixed delays, the read ports, decoders and completion port apply random backpressure, and the
-bound checker runs with them. The bench checks the completion command,
-the end event, the release and the statistics event of every job, and the stripe fields of every
-decode and rebuild request, against expectations written from the interface chapter.
+The unit is tested at the top level and, for its stripe paths, by the directed testbench ``tb_seq``
+(``make test-bench-seq``, seeds 1 to 3, which change the initial flop values and the backpressure).
+Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds after
+fixed delays, the read ports, decoders and completion port apply random backpressure, and the bound
+checker runs with them. The bench checks the completion command, the end event, the release and the
+statistics event of every job, and the stripe fields of every decode and rebuild request, against
+expectations written from the interface chapter.
 
 =====  =============  ====================================================================
 Tag    Role           Case and expected completion
