@@ -712,7 +712,7 @@ module tb_verify;
     stat_traffic(400, 80, 20, $urandom_range(50, 350));
     stat_read_all();
     if (stat_same_die == 0) fail("no clear met an update of its die");
-    $display("tb_verify: %0d verdicts, %0d columns compared, %0d codeword starts in age order",
+    $display("tb_verify: %0d verdicts, %0d columns compared, %0d codeword starts checked",
              verdicts, pair_check, order_checks);
     $display("tb_verify: %0d statistics events, %0d clears, %0d reads compared", stat_events,
              stat_clears, stat_reads);
