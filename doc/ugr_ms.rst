@@ -223,6 +223,10 @@ and 303 macros (160 fakeregfile_128x64 for the posteriors and the sign memory, 6
 for the Q memory and 78 fakeregfile_32x46 for the check memory), with +592 ps of setup and +76 ps of
 hold slack at the slow corner. Its worst path is the issue stage described above, and the chapter
 Timing gives the other groups. Commits 8dacb1e and 3b00cdb gave the same figures.
+With the drain-always rule, the stripe flags and the assist (commit fe29db5), the same target gives
+452,936 cells, the same 303 macros, +619 ps of setup and +76 ps of hold slack, and the worst path is
+still the issue stage, from the issue window to the c1 token register. That run took about 67
+minutes on a machine with a load average near 20.
 
 Before the magnitude cap, on the RTL of commit e1f0ec0 (4-bit compared magnitudes), the same target
 gave 502,887 cells and 315 macros, with 90 fakeregfile_32x46 for the check memory, and the same

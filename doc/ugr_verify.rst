@@ -218,7 +218,14 @@ make target                            Result
                                        5,300 reads compared each
 ``lint`` (Verilator -Wall, slang)      clean with the unit's checkers
 ``dv/scripts/elab.sh`` on the unit     no latch, loop, undriven or multiply driven net
+``synth UNIT=ugr_verify`` on commit    160,088 cells, +658 ps setup and +72 ps hold slack at the
+91ecf50                                slow corner
 =====================================  =========================================================
+
+The worst path of that synthesis runs from the age of a ugr_bf drain input through the selection to
+``verify_out_alloc_valid``, a path between ports that the constraints give half the period. The
+member forward follows at +806 ps, from a valid input to ``verify_xor_pair_valid``. Before the
+rebuild input the unit gave +672 ps.
 
 No property of this unit has a formal proof, and no gate-level run has been made of it. The proofs
 below were made on the RTL before the rebuild input and have not been repeated. The
