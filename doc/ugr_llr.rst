@@ -85,8 +85,9 @@ make target               Seeds  Result
                                  +877 ps and hold slack +77 ps at the slow corner, worst path
                                  ``sbuf_llr_soft_rsp_valid`` to ``llr_xor_rd_valid`` between the
                                  port delays
+``gate UNIT=ugr_llr``     1      pass on the netlist of that synthesis, 10 of 10 outputs equal
+                                 to the RTL run over all 81,910 cycles
 ========================  =====  ===============================================================
 
-The netlist of commit 3b00cdb replays that testbench with every output equal to the RTL run
-(``make gate UNIT=ugr_llr``, chapter Layout, section Reset from unknown values). That commit predates
-the parity assist, and the present RTL has not been replayed.
+The gate-level replay starts the netlist from unknown values (chapter Layout, section Reset from
+unknown values).

@@ -272,6 +272,9 @@ make target               Seeds  Result
 ``synth UNIT=ugr_regs``   none   15,425 cells, setup slack +554 ps and hold slack +70 ps at
                                  the slow corner, worst path ``apb_pwdata`` to
                                  ``regs_xor_close`` between the port delays
+``gate UNIT=ugr_regs``    1      pass on the netlist of that synthesis, 30 of 30 outputs equal
+                                 to the RTL run over all 51,369 cycles and the window from the
+                                 reset in mid-commit
 ========================  =====  =============================================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
