@@ -175,13 +175,13 @@ against regions counted on generated cells.
 Soft-decoder accuracy (make accuracy)
 -------------------------------------
 
-``make accuracy`` measures the correction limit of both soft decoders, which is the raw bit error
-rate at which 1 % of codewords fail. It is not part of CI, and it writes its report to
-``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes options to
-``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--magnitude-max``, ``--only``,
-``--low``, ``--high``, ``--width``, ``--jobs``, ``--count``, ``--assist-low``, ``--assist-high`` and
-``--prior``). The target exits non-zero when the ratio below or the assisted limit misses its target,
-or when a limit is not found inside its bracket.
+``make accuracy`` measures the correction limit of both soft decoders, which is the raw bit error rate
+at which 1 % of codewords fail, and that of the parity-assisted min-sum decoder. It is not part of CI,
+and it writes its report to ``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes
+options to ``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--magnitude-max``,
+``--only``, ``--low``, ``--high``, ``--width``, ``--jobs``, ``--count``, ``--assist-low``,
+``--assist-high`` and ``--prior``). The target exits non-zero when the ratio below or the assisted
+limit misses its target, or when a limit is not found inside its bracket.
 
 Every codeword carries random data and is written to page type 2 of the default code's word line.
 Each cell takes a random state that holds the codeword bit on that page. Every state, the erased one
@@ -244,6 +244,66 @@ same points with the same failures as the earlier run on commit 3b00cdb, which h
 and took 3,262 s at a load average between about 15 and 21. The full run with the cap of 15 took
 1,836 s on 8 processes at a load average between about 6 and 60, and its sum-product sweep took
 1,531 s of it.
+
+Parity-assisted limit
+^^^^^^^^^^^^^^^^^^^^^
+
+The assisted sweeps measure the correction limit of the stage-S decode of a stripe target whose slot is
+ready with m = 1 or 2 failed members, whose pages have the sigma of the target. Member pages are written
+and read like the target pages, from generators seeded with [round(1000 s), chunk, 1], and decoded by
+the plain min-sum decoder. The decision errors (final decisions XOR codeword) of those that do not
+converge form a pool of up to 256 patterns per sigma, taken from at most 2,000 pages. Each target takes
+m distinct patterns of the pool, each turned by a random lane shift, and its accumulator is its codeword
+XOR those patterns. Turning every column by one shift maps a codeword of the quasi-cyclic code to a
+codeword, and the layered decoder treats every lane alike, so a turned pattern is as likely as the
+pattern itself. The target pages at a sigma are those of the plain sweep at that sigma.
+
+A is round(1.25 x ln((1 - q) / q)), clamped to 0 to 15, where q = (1 - (1 - 2r)^m) / 2 is the error
+rate of an accumulator made of m patterns whose mean decision error rate is r. ``--prior A1 A2`` sets
+fixed values instead. The stage-S LLRs are the table values plus or minus A, saturated to -16 to 15,
+and the decoder settings are those of the plain sweep.
+
+Members seldom fail below sigma 18, where the plain decoder already fails 86 % of codewords, so the
+search runs from sigma 18 to 32 (``--assist-low`` and ``--assist-high``) with the bisection of the
+plain limit. An assisted limit found in that bracket therefore exceeds the plain limit. When 1 % of
+failures is not inside the bracket, the limit is reported as not found and the target fails.
+
+===================  ==  ===========  ================  ================
+Decoder              A   Limit sigma  Limit (raw BER)   Over plain limit
+===================  ==  ===========  ================  ================
+min-sum, plain           17.538       0.01704           1
+assisted, m = 1      4   24.319       0.04710           2.76
+assisted, m = 2      3   22.238       0.03757           2.20
+===================  ==  ===========  ================  ================
+
+==========  =============  ==================  ==================
+Sigma       Member errors  Failures, m = 1     Failures, m = 2
+==========  =============  ==================  ==================
+18.000      0.01018        0 (A = 6)           0 (A = 5)
+21.500      0.03432        0 (A = 4)           0 (A = 3)
+21.938      0.03647                            0 (A = 3)
+22.156      0.03766                            9 (A = 3)
+22.211      0.03803                            12 (A = 3)
+22.266      0.03830                            28 (A = 3)
+22.375      0.03876                            94 (A = 3)
+23.250      0.04283        0 (A = 4)           1,996 (A = 3)
+24.125      0.04710        2 (A = 4)
+24.234      0.04750        4 (A = 4)
+24.289      0.04777        14 (A = 4)
+24.344      0.04786        25 (A = 4)
+24.562      0.04896        158 (A = 4)
+25.000      0.05113        1,333 (A = 4)       2,000 (A = 3)
+32.000      0.08399        2,000 (A = 3)       2,000 (A = 2)
+==========  =============  ==================  ==================
+
+Both assisted limits exceed the plain limit, with one failed member by a factor of 2.76 and with two
+by 2.20 in raw bit error rate. The A column gives the prior of the points around each limit. The second table gives the failures out of 2,000 at each point that the
+bisections visited, with the mean decision error rate r of the pool, which comes close to the raw bit
+error rate of the page at the same sigma. The run on commit d83c36f (``make accuracy
+ACCURACY_ARGS="--jobs 2"``), whose accuracy code is the present one, took 3,815 s on 2 processes at a
+one-minute load average between about 20 and 25, its own processes included. Its min-sum sweep took
+905 s, the two assisted sweeps 1,780 s and the sum-product sweep 1,130 s, and the plain sweeps visited
+the same points with the same failures as the run on commit f914837.
 
 Error floor (make floor)
 ------------------------
@@ -341,22 +401,22 @@ Stripes
 ``stripe.Slots`` holds the four slots of the section Stripes of the chapter Interface. It is driven one
 event at a time, in the order in which the block takes them, and the order is the caller's choice.
 
-==========================  ==========================================================================
-Call                        Event
-==========================  ==========================================================================
-``open(slot, N)``           STRIPE_OPEN write, returns the new generation or None when refused
-``close(slot)``             STRIPE_CLOSE write
-``accept(stripe)``          acceptance of a request with a role, returns the job's binding
-``drain(binding, die, C,    first pair of a member's final decode, with die = channel x 8 + die,
-word)``                     returns whether the member is accumulated
-``verdict(binding, ok)``    verdict of a member, counted when it was accumulated
-``end(binding, ...)``       completion command of a member, with ``break_slot`` for ERASED or no
-                            final decode and ``aborted`` for ABORTED
-``target_leaves(binding)``  outcome of a recorded target: WAIT, REFUSED, REBUILD or ASSIST
-``admitted(binding, C)``    C check of an admitted target
-``target_done(binding)``    completion of the target, which frees the slot
-``status(slot)``            STRIPE_STATUS
-==========================  ==========================================================================
+================================  ======================================================================
+Call                              Event
+================================  ======================================================================
+``open(slot, N)``                 STRIPE_OPEN write, returns the new generation or None when refused
+``close(slot)``                   STRIPE_CLOSE write
+``accept(stripe)``                acceptance of a request with a role, returns the job's binding
+``drain(binding, die, C, word)``  first pair of a member's final decode, with die = channel x 8 + die,
+                                  returns whether the member is accumulated
+``verdict(binding, ok)``          verdict of a member, counted when it was accumulated
+``end(binding, ...)``             completion command of a member, with ``break_slot`` for ERASED or no
+                                  final decode and ``aborted`` for ABORTED
+``target_leaves(binding)``        outcome of a recorded target: WAIT, REFUSED, REBUILD or ASSIST
+``admitted(binding, C)``          C check of an admitted target
+``target_done(binding)``          completion of the target, which frees the slot
+``status(slot)``                  STRIPE_STATUS
+================================  ======================================================================
 
 A binding carries the job's stripe_error flag. The accumulator is the XOR of the final hard decisions of
 the accumulated members, the first one written instead. ``escalation.run_job`` gives those decisions in
