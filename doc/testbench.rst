@@ -740,8 +740,11 @@ so the target is accepted and waits. From the target's acceptance, a commit is r
 cycles after the one before, and the member is let go after the third commit that finds the target
 still waiting. The commits write no shadow, so every epoch has the tables of epoch 1 and takes the
 model's lines of epoch 1. COMMIT_STATUS is polled, and for each commit the copy must end within
-8,000 cycles and the swap must come within 9,000 cycles of the request. At least three commits must
-fall while the target waits.
+8,000 cycles and the swap must come within 9,000 cycles of the request. While a commit waits, DRAIN
+is read between two reads of COMMIT_STATUS, and the test fails when both still show the wait after
+DRAIN has shown the draining epoch without live jobs. At least three commits must fall while the
+target waits. A swap past its bound prints the jobs in flight and the completions of the draining
+epoch since the request.
 
 top_stripe_reset holds every page on all four sequencer models until half the lines of the case are
 in flight, with no completion, and then resets the block. The lines in flight are sent again after

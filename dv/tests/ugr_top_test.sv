@@ -4617,7 +4617,10 @@ module ugr_top_test;
     logic      [APB_DATA_W-1:0] unused;
     logic      [APB_DATA_W-1:0] status;
     longint                     copy_end;
+    longint                     idle_wait_from;
+    longint                     draining_done;
     int                         drain_live;
+    logic      [APB_DATA_W-1:0] drain;
 
     stripe_lines(ROLE_TARGET, -1, -1, targets);
     if (targets.size() != 1) begin
@@ -4645,15 +4648,22 @@ module ugr_top_test;
       request_cycle = cycle;
       tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, refused);
       if (refused) tb_error($sformatf("the commit of epoch %0d was refused", epoch));
-      copy_end   = -1;
+      copy_end = -1;
       drain_live = 0;
+      idle_wait_from = -1;
       forever begin
         tb.u_apb.read(UGR_REG_COMMIT_STATUS, status);
         if (copy_end < 0 && !status[UGR_COMMIT_STATUS_COPYING_LSB]) copy_end = cycle;
         if (!status[UGR_COMMIT_STATUS_BUSY_LSB]) break;
+        // a wait that goes on after DRAIN has shown the draining epoch without live jobs
         if (status[UGR_COMMIT_STATUS_WAITING_LSB]) begin
-          tb.u_apb.read(UGR_REG_DRAIN, unused);
-          drain_live = int'(unused[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]);
+          tb.u_apb.read(UGR_REG_DRAIN, drain);
+          tb.u_apb.read(UGR_REG_COMMIT_STATUS, status);
+          drain_live = int'(drain[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]);
+          if (status[UGR_COMMIT_STATUS_WAITING_LSB] && drain_live == 0 &&
+              int'(drain[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W]) == epoch - 2) begin
+            if (idle_wait_from < 0) idle_wait_from = cycle;
+          end
         end
         if (cycle - request_cycle > 4 * COMMIT_SWAP_LIMIT) begin
           tb_error($sformatf("the commit of epoch %0d never swapped", epoch));
@@ -4661,9 +4671,19 @@ module ugr_top_test;
         end
       end
       if (line_state[targets[0].chan][targets[0].index] == LINE_LIVE) pending_commits++;
+      draining_done = -1;
+      foreach (tb.u_sb.cpl_log[i])
+      if (tb.u_sb.cpl_log[i].epoch == epoch - 2 && tb.u_sb.cpl_log[i].cycle > draining_done)
+        draining_done = tb.u_sb.cpl_log[i].cycle;
       $display(
-          "FIGURE stripe_commit epoch %0d request %0d copy_end %0d swap_by %0d in_flight %0d drain_live %0d",
-          epoch, request_cycle, copy_end, swap_hi(epoch), in_flight, drain_live);
+          "FIGURE stripe_commit epoch %0d request %0d copy_end %0d swap_by %0d in_flight %0d last_cpl_of_draining %0d",
+          epoch, request_cycle, copy_end, swap_hi(epoch), in_flight, draining_done);
+      if (idle_wait_from >= 0)
+        tb_error($sformatf(
+                 "the commit of epoch %0d still waited at cycle %0d with DRAIN showing no live job",
+                 epoch,
+                 idle_wait_from
+                 ));
       if (swap_hi(epoch) - request_cycle > swap_max) swap_max = swap_hi(epoch) - request_cycle;
       if (copy_end - request_cycle > COMMIT_COPY_LIMIT)
         tb_error($sformatf("the copy of epoch %0d took %0d cycles", epoch, copy_end - request_cycle
@@ -4677,6 +4697,15 @@ module ugr_top_test;
                  ) - request_cycle
                  ));
         tb.dump_state();
+        foreach (tb.u_sb.cpl_log[i]) begin
+          if (tb.u_sb.cpl_log[i].epoch != epoch - 2 || tb.u_sb.cpl_log[i].cycle < request_cycle)
+            continue;
+          $display("  epoch %0d job: channel %0d line %0d tag %0d accepted %0d completed %0d %s",
+                   epoch - 2, tb.u_sb.cpl_log[i].chan, tb.u_sb.cpl_log[i].index + 1,
+                   tb.u_sb.cpl_log[i].tag,
+                   tb.u_req.line_accepted[tb.u_sb.cpl_log[i].chan][tb.u_sb.cpl_log[i].index],
+                   tb.u_sb.cpl_log[i].cycle, status_name(tb.u_sb.cpl_log[i].status));
+        end
       end
       next_commit = request_cycle + COMMIT_SWAP_LIMIT;
       if (pending_commits == 3) tb.u_req.hold_from[held.chan] = -1;
