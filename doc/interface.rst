@@ -804,8 +804,8 @@ ready, m failed members                                admitted as any job, stag
 =====================================================  =============================================
 
 An admitted target whose C (that of its epoch) differs from the slot's completes UNCORRECTABLE with
-stripe_error and issues no read. An abort of an admitted rebuild target before its rebuild request has been
-taken completes it ABORTED. Once the request has been taken, the rebuild is verified and the job
+stripe_error and issues no read. An abort of an admitted rebuild target before its rebuild request is
+presented to ugr_xor completes it ABORTED. Once the request is presented, the rebuild is verified and the job
 completes PARITY or UNCORRECTABLE, as a member does once its drain has begun. A PARITY completion reports zero corrected bits, iterations, steps
 and offsets. In a parity-assisted stage S, every channel LLR of the load gets +A where the
 accumulator bit is 0 and -A where it is 1, saturated to -16 to 15, where A = A[min(m, 4)] of LLR_PRIOR
