@@ -144,7 +144,7 @@ Reference model, Timing and Layout give the details.
 | the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,377 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
-| soft load of 149 columns | none set | 155 cycles, at most 163 beside hard reads | `test-bench-sbuf` |
+| soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
 | min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685, the min-sum limit with the earlier magnitude cap of 15) | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.56 % higher (38,088 cycles against 38,300) | `test-bench-top_commit_rate` |
@@ -152,7 +152,8 @@ Reference model, Timing and Layout give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +600 ps (ugr_seq), then ugr_intake +652, ugr_ms +653 and ugr_verify +672 ps, and every other unit +747 ps or more | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +554 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN and STRIPE_CLOSE refusal to `regs_xor_close`), then ugr_ms +619, ugr_seq +623, ugr_intake +649, ugr_verify +658 and ugr_xor +662 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis of ugr_xor (28,098 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +662 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 537 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit b4c8f09, ugr_regs, ugr_out and ugr_intake pass over their whole testbench runs with every output compared (26, 23 and 11 outputs); ugr_llr, ugr_code and ugr_track were replayed on commit f914837 only, where all six passed | `gate UNIT=<unit>` |
@@ -160,6 +161,8 @@ Reference model, Timing and Layout give the details.
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track, on commit 0b4186b (release 1.0) | 0, 0, 0 or more | 0, 0, setup +527 ps (WC) and +788 ps (BC), hold +71 ps (WC) and +18 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
+| the same for ugr_regs, on commit a18e242 (before the stripe registers), macro halo 6 x 2 um and 30 % utilization | 0, 0, 0 or more | 0, 0, setup +410 ps (WC) and +735 ps (BC), hold +79 ps (WC) and +8 ps (BC), 54,418 cells after buffering, 2 h 10 min and 6.7 GiB beside other jobs | `pnr UNIT=ugr_regs NUM_CORES=3` |
+| the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (4,982 of 4,998), 99.1 % branches (2,749 of 2,773), 22 of 22 cover points | `coverage` |
@@ -210,11 +213,7 @@ netlist. The items below give each of these.
 - The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
   made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
   hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
-- Layout misses. The second ugr_regs layout, with a wider macro halo, was stopped in detailed
-  routing before it finished (291 violations left to repair). The best ugr_regs figures are those
-  of global routing in its first attempt, whose commit was not recorded (+454 ps setup, +0.14 ps
-  hold at the slow corner), and both ugr_regs layouts used the former input delays, counted from
-  the ideal clock edge (chapter Layout, section Input delays). The detailed router of ugr_code
+- Layout misses. The detailed router of ugr_code
   (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
   these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
   hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
