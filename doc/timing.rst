@@ -165,6 +165,36 @@ Setup and hold slack are the worst at the slow corner, after the buffering step 
 The run time is that of the whole make target and peak memory is the largest resident size of one
 process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 
+The stripe parity recovery added ugr_xor and changed ugr_regs, ugr_intake, ugr_seq, ugr_llr, ugr_bf,
+ugr_ms and ugr_verify, and ugr_out carries the two new completion flags. Each of these units was
+synthesized again on its RTL of commit bbb744e, beside other jobs at a load average of 10 to 20.
+Every unit meets 450 MHz. The smallest margin is now that of ugr_regs, whose worst path runs from
+``apb_pwdata`` through the refusal check of STRIPE_OPEN and STRIPE_CLOSE to ``regs_xor_close``. ugr_llr
+nearly doubles because two stages of 256 LLRs wait for the accumulator read. The path from the input
+multiplexer of ugr_verify into the member check of ugr_xor is timed in each unit against its input
+or output delay, not as one path.
+
+============== ========================= ======= ======================= ====== =====
+Unit           make target               Cells   Macros                  Setup  Hold
+                                                                         slack  slack
+                                                                         (ps)   (ps)
+============== ========================= ======= ======================= ====== =====
+ugr_xor        ``synth UNIT=ugr_xor``    28,098  32 fakeregfile_128x64   +662   +77
+ugr_regs       ``synth UNIT=ugr_regs``   15,425  5 fakeregfile_128x64    +554   +70
+ugr_intake     ``synth UNIT=ugr_intake`` 30,927  none                    +649   +76
+ugr_seq        ``synth UNIT=ugr_seq``    170,747 none                    +623   +74
+ugr_llr        ``synth UNIT=ugr_llr``    51,214  none                    +877   +77
+ugr_verify     ``synth UNIT=ugr_verify`` 160,088 none                    +658   +72
+ugr_ms         ``synth UNIT=ugr_ms``,    452,936 303 as before           +619   +76
+               hierarchical, area
+ugr_bf         ``synth UNIT=ugr_bf``,    913,178 40 fakeregfile_128x64,  +941   +76
+               hierarchical, area                32 fakeram7_128x64
+ugr_out        ``synth UNIT=ugr_out``    20,528  24 fakeregfile_128x64,  +888   +76
+                                                 4 fakeregfile_32x46
+============== ========================= ======= ======================= ====== =====
+
+The table below gives the runs of commit b4c8f09, before the stripe parity recovery.
+
 The RTL changed after release 1.0 (chapter Release notes), and every unit except ugr_reset_sync
 was synthesized again on commit b4c8f09, whose RTL is that of main. The runs were made two at a
 time, held to one or two cores, beside a continuous-integration run and a regression on the other
