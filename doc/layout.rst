@@ -56,6 +56,8 @@ ugr_track  20,784 6      185.7 x     42 %   19,669 0        0      +527 /   +71 
                          185.7                                     +788     +18
 ugr_out    34,094 28     183.4 x     32.0 % 27,227 0        0      +391 /   +84 /   152 min 14.4 GiB
                          183.4                                     +732     +35
+ugr_regs   54,418 5      106.6 x     31 %   n/a    0        0      +410 /   +79 /   121 min 6.8 GiB
+                         106.6                                     +735     +8
 ========== ====== ====== =========== ====== ====== ======== ====== ======== ======= ======= =======
 
 Each run is listed below with its make target, the sources it was made from and the RAM tiling
@@ -79,6 +81,8 @@ ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=5``     8dacb1e      same under bo
                                                                    rules           floorplan
 ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=3``     3b00cdb      same under both cut off in
                                                                    rules           detailed routing
+ugr_regs   ``make pnr UNIT=ugr_regs NUM_CORES=3``     a18e242      same under both pass
+                                                                   rules
 ugr_out    ``make pnr UNIT=ugr_out``                  3b00cdb      present rule    fails in clock
                                                                                    tree synthesis
 ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      0471570      present rule    stopped in
@@ -87,6 +91,14 @@ ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      f914837      present rule 
 ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     f914837      present rule    stopped in
                                                                                    detailed routing
 ========== ========================================== ============ =============== ===============
+
+The ugr_regs layout of commit a18e242 is that of the unit before the stripe registers, with the 6 um
+halo, 30 % utilization and the present input delays, and it ran beside a continuous-integration run,
+a second layout and several syntheses (load average 10 to 25). Its detailed routing took 107 of the
+121 minutes and came down to 273 violations after the first pass and then to none. The routed netlist
+passes ``make gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0`` over the whole testbench
+run of 48,674 cycles, all 26 outputs compared. The cell count includes the fill and tap cells of the
+finish step, and the routed-net count was not read from that run.
 
 ugr_llr and ugr_intake were laid out again on commit f914837 with the present constraints
 (section Input delays), side by side with no other layout running. The table gives these runs.
