@@ -322,11 +322,8 @@ Not run
 
 The following were not run:
 
-- Detailed routing to the end for ugr_regs with the 6 um halo and for ugr_code, as described above. The first ugr_regs attempt, with the former halo
-  and utilization (16,149 cells, 92.4 x 92.4 um, 41.5 %), was stopped in detailed routing (section
-  Macro placement). After global routing it had +454 ps of setup slack and +0.14 ps of hold slack
-  at the slow corner, its best figures.
-- A layout of ugr_regs with the present constraints, and a layout of ugr_track on its present RTL.
+- Detailed routing to the end for ugr_code, as described above.
+- A layout of ugr_regs with its stripe registers, and a layout of ugr_track on its present RTL.
 - The large units above, at reduced size or submodule by submodule.
 
 Reset from unknown values
