@@ -180,6 +180,32 @@ ugr_out, ugr_llr, ugr_intake and ugr_track pass `make pnr`, each on earlier RTL,
 layout and no timing figure after buffering as a whole, and no top-level test has been run on a
 netlist. The items below give each of these.
 
+- top_stripe_commit fails. A 31-member stripe is pending while firmware commits every 9,000 cycles,
+  and one swap comes 11,888 cycles after its request, against the test's bound of 9,000. The jobs
+  that held it are plain HARD jobs of channels 1 and 2, live for 20,000 cycles or more because their
+  pages queue at the sense ports behind the stripe's members (about 900 cycles a page at the rated
+  beat rate), while channel 3 is held and channel 0 waits on the target's tag. The waiting target
+  holds no live count, which is the rule the test was written for, and every other commit of the run
+  swapped within the bound. The bound of 9,000 cycles is the test's, drawn from the commit rate; the
+  specification bounds only the copy (8,000 cycles).
+- No top-level test has a member whose C differs from that of the first member, because that needs
+  a commit of another R while a stripe is open and the case generator takes one epoch for a case
+  with stripes. tb_xor breaks slots on such members (5 to 10 per seed), and the rule in ugr_seq that
+  an admitted target of another C completes UNCORRECTABLE is checked by its checker and tb_seq only.
+- The path from the input multiplexer of ugr_verify into the member check of ugr_xor is timed in
+  each unit alone against its input or output delay (timing chapter), not as one path, and a
+  STRIPE_STATUS read in the cycle after an acceptance does not yet show the bind in the live count.
+- The stripe cases take one epoch, and the firmware events of the stripe tests (reopen, close, abort
+  of a waiting target, member aborts at four phases, the duplicate die) take their outcomes from the
+  rules of the chapter Interface, section Stripes, because the case generator cannot describe them.
+  In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start, and no check
+  shows that they overlap in ugr_verify.
+- The parity-assisted limits of `make accuracy` reuse up to 256 error patterns of failed members per
+  point with random lane shifts, and the prior magnitude is set from the measured error rate of the
+  accumulator rather than from a table firmware would use.
+- The eqy equivalence proofs of the refactors (chapter Formal verification) compare commit 3e0a2b2
+  with the RTL before the stripe parity recovery. Their units have new ports now, so the proofs no
+  longer apply to the present RTL and were not run again.
 - top_latency_soft_cluster fails. When the decodes of eight soft-bound jobs at the ugr_bf iteration
   limit land together they hold both decode engines, and hard codewords behind them take up to 2,094
   cycles on seed 1 and 2,428 and 2,331 on seeds 2 and 3. The latency budget covers one engine held
