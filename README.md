@@ -146,6 +146,7 @@ Reference model, Timing and Layout give the details.
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
+| correction limit of the parity-assisted decode with one and with two failed members of the same raw BER as the target, against the plain min-sum limit | above the plain limit | raw BER 0.04710 (one failed) and 0.03757 (two failed) against 0.01704, 2.76 and 2.20 times the plain limit (commit d83c36f, 3,815 s on two jobs) | `accuracy` |
 | min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685, the min-sum limit with the earlier magnitude cap of 15) | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.56 % higher (38,088 cycles against 38,300) | `test-bench-top_commit_rate` |
 | the same over 800 codewords, 19 commits | within 2 % | 0.15 % higher (177,199 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
