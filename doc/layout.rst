@@ -90,6 +90,10 @@ ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      0471570      present rule 
 ugr_out    ``make pnr UNIT=ugr_out NUM_CORES=3``      f914837      present rule    pass
 ugr_code   ``make pnr UNIT=ugr_code NUM_CORES=3``     f914837      present rule    stopped in
                                                                                    detailed routing
+ugr_xor    ``make pnr UNIT=ugr_xor NUM_CORES=2``      3a34b1e      present rule    fails in macro
+                                                                                   placement
+ugr_xor    ``make pnr UNIT=ugr_xor NUM_CORES=2``      3a34b1e      present rule    stopped in
+                                                                                   detailed routing
 ========== ========================================== ============ =============== ===============
 
 The ugr_regs layout of commit a18e242 is that of the unit before the stripe registers, with the 6 um
@@ -99,6 +103,15 @@ a second layout and several syntheses (load average 10 to 25). Its detailed rout
 passes ``make gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0`` over the whole testbench
 run of 48,674 cycles, all 26 outputs compared. The cell count includes the fill and tap cells of the
 finish step, and the routed-net count was not read from that run.
+
+ugr_xor holds 32 fakeregfile_128x64 macros for its accumulators. At the default utilization of 40 %
+the macro placer found no solution, because the macros with their halos took 24,497 of the 31,477
+um2 of the core. At 20 % (253.0 um die) placement, clock tree synthesis and global routing passed,
+with a worst setup slack of -0.89 ps at the slow corner and no hold violation after global routing.
+The detailed router then held 17.9 GiB at 30 % of its first pass with 2,102 violations, and the run
+was stopped there to leave the memory of the machine to a continuous-integration run. Both attempts
+are listed as a miss in the README. Both were made on commit 3a34b1e, whose ugr_xor RTL is that of
+the present main, the second with the utilization of 20 % that ``syn/config.mk`` now sets.
 
 ugr_llr and ugr_intake were laid out again on commit f914837 with the present constraints
 (section Input delays), side by side with no other layout running. The table gives these runs.

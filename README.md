@@ -177,7 +177,7 @@ The synthesis figures are without placement or wire parasitics.
 
 Each item is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
 and the main branch after it do not meet the release criteria of the specification in full. Only
-ugr_out, ugr_llr, ugr_intake and ugr_track pass `make pnr`, each on earlier RTL, the design has no
+ugr_out, ugr_llr, ugr_intake, ugr_track and ugr_regs pass `make pnr`, each on earlier RTL, the design has no
 layout and no timing figure after buffering as a whole, and no top-level test has been run on a
 netlist. The items below give each of these.
 
@@ -240,6 +240,14 @@ netlist. The items below give each of these.
 - The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
   made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
   hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
+- Layout miss of ugr_xor, after two attempts of `make pnr UNIT=ugr_xor NUM_CORES=2`. The first, at
+  the default 40 % utilization, failed in macro placement, because the 32 register-file macros
+  with their halos took 78 % of the core. The second, at 20 % (253 um die, 36,398 cells after
+  placement), was stopped in the first pass of detailed routing at 30 % with 17.9 GiB held, so that
+  the continuous-integration run beside it kept its memory. Its best figures are those of global
+  routing: setup -0.89 ps at the slow corner (a minimum period of 2,222.9 ps against 2,222) and no
+  hold violation. The routed netlist of ugr_xor does not exist, so `make gate` has not replayed it,
+  and ugr_xor has no gate-level bench.
 - Layout misses. The detailed router of ugr_code
   (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
   these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
