@@ -138,12 +138,16 @@ Reference model, Timing and Layout give the details.
 | the two figures above at tR 500 to 3,000 | 0 and at most 1,500 | 0 on every port, at most 795 cycles | `test-bench-top_throughput_short_tr` |
 | the two figures above over 800 codewords | 0 and at most 1,500 | 0 on every port, at most 1,071 cycles (average 795) | `regress` (`test-long`) |
 | latency of hard pages landing together behind a decode at the iteration limit | at most 1,500 | at most 958 | `test-bench-top_latency` |
-| the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 841 over 253 hard codewords | `test-bench-top_latency_soft` |
+| the same under rated hard traffic while ugr_ms loads and drains soft jobs | at most 1,500 | at most 843 over 253 hard codewords | `test-bench-top_latency_soft` |
 | the fourth of four hard pages landing while ugr_ms drains a soft decode of 10 iterations | at most 1,500 | 1,034 | `test-bench-top_latency_soft_four` |
 | soft decode, fixed 10 iterations, default code, 16 soft jobs submitted at once to keep the four soft slots full, tR 2,000 to 3,000 | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,378 cycles per codeword, 3.37 Gb/s | `test-bench-top_soft_throughput` |
 | the same at six strobes and tR 10,300, 32 soft jobs | at least 3.0 Gb/s | 4,377 cycles per codeword, 3.37 Gb/s | `regress` (`test-long`) |
 | the same in the ugr_ms testbench, back to back | at most 4,915 cycles | 4,278 cycles | `test-bench-tb_ms` |
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
+| exact rebuild of a target whose own page is beyond the soft decoder, members on all four channels, N = 7 and N = 8, from the first presentation of the last member's completion (which follows its verdict) | at most 1,500 cycles after the last member's verdict | 129 and 129 cycles, data equal to the model's | `test-bench-top_stripe_rebuild_odd`, `test-bench-top_stripe_rebuild_even` |
+| four rebuilds landing together under rated hard traffic: sense-port stalls, hard latency, worst rebuild after its last member | 0, at most 1,500, at most 1,500 | 0 on every port, at most 988 cycles (average 712), 181 cycles | `test-bench-top_stripe_rebuild4` |
+| rated hard traffic with a quarter of the jobs stripe members and two rebuilds mixed in, the same three figures | 0, at most 1,500, at most 1,500 | 0 on every port, at most 864 cycles (average 747), 179 cycles | `test-bench-top_stripe_rated` |
+| parity-assisted soft decode with one and with two failed members of targets whose plain decode fails in the model | SOFT with parity_assist, data equal to the model's | SOFT with parity_assist in both | `test-bench-top_stripe_assist_1`, `test-bench-top_stripe_assist_2` |
 | soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
 | correction limit of the parity-assisted decode with one and with two failed members of the same raw BER as the target, against the plain min-sum limit | above the plain limit | raw BER 0.04710 (one failed) and 0.03757 (two failed) against 0.01704, 2.76 and 2.20 times the plain limit (commit d83c36f, 3,815 s on two jobs) | `accuracy` |
