@@ -56,7 +56,8 @@ module ugr_top_cover_chk
     input logic                                xor_verify_dec_valid,
     input logic                                verify_xor_dec_ready,
     input logic               [BF_ENGINES-1:0] bf_verify_dec_valid,
-    input logic                                ms_verify_dec_valid
+    input logic                                ms_verify_dec_valid,
+    input logic                                verify_rebuild_hold
 );
 
   function automatic logic [NUM_CHANS-1:0] status_match(input cpl_t [NUM_CHANS-1:0] data,
@@ -191,7 +192,6 @@ module ugr_top_cover_chk
   logic [NUM_CHANS-1:0] cpl_assist;
   logic [NUM_CHANS-1:0] cpl_stripe_error;
   logic [  STRIPES-1:0] stripe_broken;
-  logic [  STRIPES-1:0] stripe_ready;
 
   for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_cpl_flags
     assign cpl_assist[chan] = cpl_fire[chan] && cpl_data[chan].flags.parity_assist;
@@ -200,7 +200,6 @@ module ugr_top_cover_chk
 
   for (genvar slot = 0; slot < STRIPES; slot++) begin : g_stripe_state
     assign stripe_broken[slot] = xor_slot_status[slot].state == STRIPE_BROKEN;
-    assign stripe_ready[slot]  = xor_slot_status[slot].state == STRIPE_READY;
   end
 
   cov_cpl_parity_assist :
@@ -209,8 +208,8 @@ module ugr_top_cover_chk
   cover property (|cpl_stripe_error);
   cov_stripe_broken :
   cover property (|stripe_broken);
-  cov_stripe_all_ready :
-  cover property (&stripe_ready);
+  cov_rebuild_slot_held :
+  cover property (xor_verify_dec_valid && !verify_xor_dec_ready && verify_rebuild_hold);
   cov_rebuild_behind_decode :
   cover property (
       xor_verify_dec_valid && !verify_xor_dec_ready && (|bf_verify_dec_valid || ms_verify_dec_valid));
@@ -261,5 +260,6 @@ bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
     .xor_verify_dec_valid      (xor_verify_dec_valid),
     .verify_xor_dec_ready      (verify_xor_dec_ready),
     .bf_verify_dec_valid       (bf_verify_dec_valid),
-    .ms_verify_dec_valid       (ms_verify_dec_valid)
+    .ms_verify_dec_valid       (ms_verify_dec_valid),
+    .verify_rebuild_hold       (u_verify.rebuild_hold_q)
 );
