@@ -203,8 +203,10 @@ netlist. The items below give each of these.
 - The stripe cases take one epoch, and the firmware events of the stripe tests (reopen, close, abort
   of a waiting target, member aborts at four phases, the duplicate die) take their outcomes from the
   rules of the chapter Interface, section Stripes, because the case generator cannot describe them.
-  In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start, and no check
-  shows that they overlap in ugr_verify.
+  In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start. The cover point
+  cov_rebuild_slot_held shows a rebuild waiting behind the output slot of another (259 cycles in
+  that test), but a trial cover of two slots ready at once was never hit there, so four rebuilds
+  ready together, the case of the design review, is not reached by any test.
 - The parity-assisted limits of `make accuracy` reuse up to 256 error patterns of failed members per
   point with random lane shifts, and the prior magnitude is set from the measured error rate of the
   accumulator rather than from a table firmware would use.
