@@ -104,7 +104,7 @@ there, and that Python is 3.11 or later.
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests, the long tests and top_epoch_wrap are left to `make regress`, to keep
-`.ci/run` within its time aims. On commit b50e183 `make regress` passed 122 of 124 seeded runs and
+`.ci/run` within its time aims. On commit b50e183, before the stripe parity recovery, `make regress` passed 122 of 124 seeded runs and
 the three long tests. The two failures are seeds 2 and 3 of top_latency_soft_cluster (known issue),
 and top_epoch_wrap did not finish within its limit of one hour (known issue).
 
@@ -118,17 +118,18 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
-on a clean clone of commit 9471325, and the rows marked `regress` and the figures of seeds 2 and 3
-from `make regress` on commit b50e183, whose code differs from 9471325 only in the Verible
-formatting of the top-level test module. The synthesis figures come from `make synth` on commit
-b4c8f09, whose RTL is that of 9471325. Commits after 9471325 change only documents, the reason
-text of one listed mutant and the known-failure list, to which top_epoch_wrap was added. The layout
-figures name their own commits, because those layouts were made on earlier RTL and have not been
-repeated on the present RTL, and so do the gate-level replays. The correction limit and the floor
-are those of commit f914837, because the arithmetic of the model's fixed-point decoder has not changed since.
-The best figures of the targets missed (the whole-design timing and the ugr_regs and ugr_code
-layouts) are given, with their commits, under Known issues. The chapters Top-level testbench,
-Reference model, Timing and Layout give the details.
+on a clean clone of commit 5b1a9c1, whose code is that of the present main. The rows marked
+`regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
+stripe parity recovery, and have not been repeated since. The synthesis figures of the units that
+the stripe parity recovery changed come from `make synth` on their RTL of commit bbb744e, which is
+that of the present main, and those of ugr_sbuf, ugr_code and ugr_track from commit b4c8f09, whose
+RTL of those units is unchanged. The layout figures name their own commits, because those layouts
+were made on earlier RTL, and so do the gate-level replays. The plain correction limit and the
+floor are those of commit f914837, because the arithmetic of the model's fixed-point decoder has not
+changed since, and the parity-assisted limits those of commit d83c36f. The best figures of the
+targets missed (the whole-design timing and the ugr_xor and ugr_code layouts) are given, with their
+commits, under Known issues. The chapters Top-level testbench, Reference model, Timing and Layout
+give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
