@@ -231,7 +231,7 @@ Stripe parity recovery
 The stripe parity recovery was worked through before design in the same way, with ordinary
 operation, limits, errors and mode changes, and the budgets. Its five faults are below, with the
 tests that cover them. The results are those of ``make test`` on the integration of the feature
-(top-level tests on seed 1), which ``.ci/run`` repeats.
+(top-level tests on seed 1).
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +252,7 @@ tests that cover them. The results are those of ``make test`` on the integration
        refused while any job bound to the slot is live.
      - top_stripe_reopen, top_stripe_close, the formal runs xor_prove (stale jobs never counted)
        and tb_xor
-     - RESULT_11
+     - pass, B's target PARITY with B's data, the old member stale with stripe_error
    * - A member's non-converged drain has begun when its channel is aborted. It completes ABORTED
        although it was XORed in and counted, so a resubmission cancels it out and the count fills
        early, or no resubmission comes and the target waits for ever.
@@ -262,7 +262,8 @@ tests that cover them. The results are those of ``make test`` on the integration
        always means not counted, and a second member of one die gets stripe_error.
      - top_stripe_abort_phases (waiting, reading, decoding and draining, then resubmission),
        top_stripe_dup_die, the assertions of ugr_seq_chk on the point of no return
-     - RESULT_12
+     - pass, members aborted while waiting, reading or decoding complete ABORTED and are
+       resubmitted, a draining member completes HARD
    * - A target admitted at once holds its epoch and a plane while a 31-member stripe lands, so a
        commit every 20 us cannot swap, and an ABORTED member keeps the epoch live without bound.
      - major
@@ -271,7 +272,9 @@ tests that cover them. The results are those of ``make test`` on the integration
      - top_stripe_commit (commits every 9,000 cycles while a 31-member stripe is pending, swap
        bound checked), top_stripe_abort_target, the formal runs intake_stripe_targets and
        intake_prove
-     - RESULT_13
+     - top_stripe_commit fails its own swap bound of 9,000 cycles once (11,888), held by plain HARD
+       jobs queued at the sense ports, never by the waiting target (README Known issues); the others
+       pass
    * - Checking only the syndrome of the parity page lets a miscorrected parity page complete HARD
        with wrong data, and the target's rebuild then fails its CRC.
      - critical
@@ -279,7 +282,7 @@ tests that cover them. The results are those of ``make test`` on the integration
        zero bytes) when N is even.
      - top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, the model tests of K
        and of the parity rule, tb_verify
-     - RESULT_14
+     - pass, each miscorrected parity page a failed member and its target parity-assisted
    * - Four exact rebuilds become ready together, take all four output slots of ugr_out ahead of
        hard codewords, and push a hard codeword to about 1,900 cycles after its last beat.
      - major
@@ -287,7 +290,9 @@ tests that cover them. The results are those of ``make test`` on the integration
        and at most one rebuild holds an output slot at a time.
      - top_stripe_rebuild4 (four rebuilds landing together under rated hard traffic),
        top_stripe_rated, tb_verify
-     - RESULT_15
+     - pass, 0 stall cycles, hard codewords at most 988 cycles, rebuilds at most 181 cycles after
+       their last member, a rebuild held behind another's output slot (cover point
+       cov_rebuild_slot_held), four slots never ready at once
 
 The miscorrected parity page of the two tests is not a bit-flipping miscorrection, which the code
 makes too rare to find for a case. It is the true parity page XOR a codeword with zero user data and
