@@ -43,9 +43,7 @@ xor_cover                ``ugr_xor_fv``            cover, depth 12 from reset   
 The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
 run, because the bounded check of all groups together takes several times longer than the three
 apart. The inductions use the smtbmc engine (bitwuzla for ``ugr_intake``, yices for the queue), the
-bounded runs use abc bmc3, and the covers smtbmc. ``make formal`` on commit 3880b1e passed all nine
-runs in 277 s on three jobs (670 s of processor time in all). ``.ci/run`` on commit f914837 passed
-the same nine runs, and the RTL and the proofs have not changed since commit 3880b1e.
+bounded runs use abc bmc3, and the covers smtbmc. ``.ci/run`` on commit 5b1a9c1 passed all fourteen runs.
 
 Epoch handover
 --------------
@@ -234,12 +232,13 @@ What is not proved
 Simulation of the assertions
 ----------------------------
 
-=====================  =====  ======
-make target            Seeds  Result
-=====================  =====  ======
-``test-bench-intake``  1 2 3  pass
-``test-bench-regs``    1 2 3  pass
-=====================  =====  ======
+=====================  =======  ======
+make target            Seeds    Result
+=====================  =======  ======
+``test-bench-intake``  1 2 3    pass
+``test-bench-regs``    1 2 3    pass
+``test-bench-tb_xor``  1 2 3 4  pass
+=====================  =======  ======
 
 The results are those of the last run of ``.ci/run`` that the README gives.
 
