@@ -320,9 +320,12 @@ netlist. The items below give each of these.
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
-  60 minutes on a two-core machine, with 90 minutes as its limit. On commit 9471325, on a clean
-  clone with an empty HOME held to two cores (`taskset -c 0,1`), it passed in 76 minutes (4,539 s)
-  with the results above (122 passed and 1 failed, the known top_latency_soft_cluster), while
-  `make regress`, synthesis and gate-level replays ran on the other six cores. It has not been timed
-  on this code with the rest of the machine quiet. On commit f914837 the same run with no other
-  build on the machine took 36 minutes (2,164 s).
+  60 minutes on a two-core machine, with 90 minutes as its limit, and the stripe parity recovery
+  added 16 top-level tests, a unit bench, five proofs and nine mutants to it. It has not been timed
+  to the end on the present code. On commit bbb744e, on a clean clone with an empty HOME held to two
+  cores (`taskset -c 0,1`) while layouts and syntheses ran on the other six, lint, the tests,
+  elaboration and coverage took 61 minutes, and the run was stopped 23 minutes into the mutants,
+  so it would have taken more than 84 minutes there. The run of commit 5b1a9c1 under the same
+  conditions had not finished when these figures were written. On commit 9471325 the full run took
+  76 minutes (4,539 s) beside other jobs, and on commit f914837 with no other build on the machine
+  36 minutes (2,164 s).
