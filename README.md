@@ -229,7 +229,7 @@ netlist. The items below give each of these.
   same value at the boundary) is listed in `dv/mutants/known_survivors.tsv` with the reason. The
   three proofs are run by hand with `dv/mutants/equiv.sh`, not in CI.
 - Rows M032 to M035 of the mutant table were added by hand on lines of the min-sum arithmetic, not
-  drawn by `dv/mutants/draw.sh`. Of the 30 drawn rows in the table, 27 are killed and three are the
+  drawn by `dv/mutants/draw.sh`. Of the 39 drawn rows in the table, 36 are killed and three are the
   equivalent mutants above. The four added rows are killed. Row M013, the cast of a one-bit operand
   in ugr_intake that left the table when its line moved, was run again on its line
   (`order_count_q <= order_push_at + (TAG_W + 1)'(order_push);`). It does not build, because the
