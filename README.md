@@ -161,7 +161,7 @@ give the details.
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +554 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN and STRIPE_CLOSE refusal to `regs_xor_close`), then ugr_ms +619, ugr_seq +623, ugr_intake +649, ugr_verify +658 and ugr_xor +662 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | worst setup slack after synthesis of ugr_xor (28,098 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +662 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
-| RAM macros of the whole design | none set | 537 | `elab` |
+| RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit b4c8f09, ugr_regs, ugr_out and ugr_intake pass over their whole testbench runs with every output compared (26, 23 and 11 outputs); ugr_llr, ugr_code and ugr_track were replayed on commit f914837 only, where all six passed | `gate UNIT=<unit>` |
 | ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
