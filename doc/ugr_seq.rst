@@ -217,7 +217,7 @@ result aborted                         ABORTED
 result erased                          ERASED
 result converged                       VERDICT, whatever the abort bit
 result not converged                   next stage, UNCORRECTABLE after the last, or ABORTED
-stage-S result of a member, not       VERDICT, whatever the abort bit
+stage-S result of a member, not        VERDICT, whatever the abort bit
 converged
 verdict pass                           CLEAN or HARD in stage H (from the result's clean flag),
                                        RETRY in stages R and T, SOFT in stage S, PARITY for a
