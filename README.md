@@ -171,7 +171,7 @@ give the details.
 | the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,548 of 5,564), 99.2 % branches (2,949 of 2,974) in `.ci/run` of commit bbb744e, where 27 of 28 cover points were hit; the one missed (four stripe slots ready at once) is replaced on 1f8308f by cov_rebuild_slot_held, hit 259 times in top_stripe_rebuild4 | `coverage` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,548 of 5,564), 99.2 % branches (2,949 of 2,974), 28 of 28 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy. Each set was run by `make mutants MUTANT_SET=<test>` on the RTL of the present main, outside `.ci/run`, which had not reached its mutants | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit 5b1a9c1 | `formal` |
@@ -325,7 +325,9 @@ netlist. The items below give each of these.
   to the end on the present code. On commit bbb744e, on a clean clone with an empty HOME held to two
   cores (`taskset -c 0,1`) while layouts and syntheses ran on the other six, lint, the tests,
   elaboration and coverage took 61 minutes, and the run was stopped 23 minutes into the mutants,
-  so it would have taken more than 84 minutes there. The run of commit 5b1a9c1 under the same
-  conditions had not finished when these figures were written. On commit 9471325 the full run took
+  so it would have taken more than 84 minutes there. The run of commit 5b1a9c1, held to two cores in the same way
+  while mutant runs used some of the others, passed lint, the tests (147 passed and the two known
+  failures), elaboration, coverage and the proofs within 61 minutes and was in its mutants when
+  these figures were written. On commit 9471325 the full run took
   76 minutes (4,539 s) beside other jobs, and on commit f914837 with no other build on the machine
   36 minutes (2,164 s).
