@@ -163,16 +163,16 @@ give the details.
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit b4c8f09, ugr_regs, ugr_out and ugr_intake pass over their whole testbench runs with every output compared (26, 23 and 11 outputs); ugr_llr, ugr_code and ugr_track were replayed on commit f914837 only, where all six passed | `gate UNIT=<unit>` |
-| ugr_out placed and routed: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
-| the same for ugr_llr | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
-| the same for ugr_intake | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
+| ugr_out placed and routed, on commit f914837: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
+| the same for ugr_llr, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
+| the same for ugr_intake, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track, on commit 0b4186b (release 1.0) | 0, 0, 0 or more | 0, 0, setup +527 ps (WC) and +788 ps (BC), hold +71 ps (WC) and +18 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
 | the same for ugr_regs, on commit a18e242 (before the stripe registers), macro halo 6 x 2 um and 30 % utilization | 0, 0, 0 or more | 0, 0, setup +410 ps (WC) and +735 ps (BC), hold +79 ps (WC) and +8 ps (BC), 54,418 cells after buffering, 2 h 10 min and 6.7 GiB beside other jobs | `pnr UNIT=ugr_regs NUM_CORES=3` |
 | the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| the routed ugr_out netlist, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| the routed ugr_llr and ugr_intake netlists, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,548 of 5,564), 99.2 % branches (2,949 of 2,974), 28 of 28 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy. Each set was run by `make mutants MUTANT_SET=<test>` on the RTL of the present main, outside `.ci/run`, which had not reached its mutants | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit 5b1a9c1. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit 5b1a9c1 | `formal` |
 
@@ -321,13 +321,10 @@ netlist. The items below give each of these.
   only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
   60 minutes on a two-core machine, with 90 minutes as its limit, and the stripe parity recovery
-  added 16 top-level tests, a unit bench, five proofs and nine mutants to it. It has not been timed
-  to the end on the present code. On commit bbb744e, on a clean clone with an empty HOME held to two
-  cores (`taskset -c 0,1`) while layouts and syntheses ran on the other six, lint, the tests,
-  elaboration and coverage took 61 minutes, and the run was stopped 23 minutes into the mutants,
-  so it would have taken more than 84 minutes there. The run of commit 5b1a9c1, held to two cores in the same way
-  while mutant runs used some of the others, passed lint, the tests (147 passed and the two known
-  failures), elaboration, coverage and the proofs within 61 minutes and was in its mutants when
-  these figures were written. On commit 9471325 the full run took
-  76 minutes (4,539 s) beside other jobs, and on commit f914837 with no other build on the machine
-  36 minutes (2,164 s).
+  added 16 top-level tests, a unit bench, five proofs and nine mutants to it. The run of commit
+  5b1a9c1, whose code is that of the present main, on a clean clone with an empty HOME held to two
+  cores (`taskset -c 0,1`) while mutant runs used some of the other six, passed (exit status 0) in
+  5,326 s (88.8 minutes), under the limit and over the aim. It passed lint, the tests (147 passed
+  and the two known failures), elaboration, coverage and the proofs within 61 minutes, and the
+  mutants took the rest. On commit 9471325 the full run took 76 minutes (4,539 s) beside other
+  jobs, and on commit f914837 with no other build on the machine 36 minutes (2,164 s).
