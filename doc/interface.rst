@@ -714,7 +714,8 @@ A slot is free, open, ready or broken. A write of N to STRIPE_OPEN of a free slo
 clears the slot's counts, die mask and target, advances its 4-bit generation by one (modulo 16, from 0
 after reset, so the first opening is 1) and shows the new generation in STRIPE_OPEN and STRIPE_STATUS
 from the next access on. The write is refused with PSLVERR, and has no effect, when the slot is not
-free, when its live count is not zero, or when N is 0 or above 31. A write of 1 to a slot's bit of
+free, when its live count is not zero, when a request bound to the slot was accepted in the cycle
+before the access cycle, or when N is 0. Bits above the N field are ignored. A write of 1 to a slot's bit of
 STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
 
 Firmware puts the slot and its generation in every request of the stripe: role MEMBER for a data page,
@@ -723,8 +724,8 @@ number of members, the parity page included, and is the number of data pages of 
 with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free and the
 request's generation equals the slot's. Each bound job counts in the slot's live count from the second
 cycle after its acceptance until its completion command is sent, which is no later than its completion being
-queued. Because an open is refused while the live count is not zero, a bound job always belongs to the
-slot's present opening. A job with a role that is not bound is stale. A stale job is never
+queued. Because an open is refused while the live count is not zero and in the cycle after an
+acceptance that binds, a bound job always belongs to the slot's present opening. A job with a role that is not bound is stale. A stale job is never
 accumulated, counted or served. A request accepted in the access cycle of the STRIPE_OPEN write or
 earlier sees the slot as it was before the open.
 

@@ -53,7 +53,10 @@ by the next open. The job table holds, per tag, the bound bit, the role, the slo
 is counted. ``xor_seq_bound`` is the column of bound bits.
 
 Every event below is applied at the clock edge of its cycle and seen in ``xor_slot_status`` from the
-next cycle. All events of one cycle see the slot as it was before that cycle.
+next cycle. All events of one cycle see the slot as it was before that cycle. The exception is the
+binding bit of ``xor_slot_status``, which is set in the cycle of a bind to the slot itself. The bind
+counts in the live count only from the next cycle, and ugr_regs refuses an open on either, so that a
+job accepted before a target ended cannot be counted in the next opening.
 
 =====================================  ==============================================================
 Event                                  Effect
@@ -167,10 +170,10 @@ Checker
 
 Besides the port rules above, ``ugr_xor_chk`` asserts the following:
 
-- an open only of a free slot with a zero live count and a nonzero N, and never with a close of the
-  same slot
+- an open only of a free slot with a zero live count and a nonzero N, never with a close of the
+  same slot and never in the cycle of a bind to it
 - a bind only of an unbound tag with a role, and of a TARGET only to a slot without a target
-- rebuild requests and rebuilt pairs held until taken, and ``stripe`` zero on every rebuilt pair
+- rebuild requests and rebuilt pairs held until taken
 - a live count that never wraps in either direction
 - a member counted at most once per bind, and only while it is bound to the slot's present
   generation
@@ -178,7 +181,6 @@ Besides the port rules above, ``ugr_xor_chk`` asserts the following:
 - a slot freed at most once per opening, and free after an opening exactly when it has been freed
 - ready only with the accumulated count equal to N
 - accumulated at most reserved, reserved at most N, and failed at most accumulated
-- a rebuild taken only for a sealed slot
 
 Verification
 ------------

@@ -843,6 +843,7 @@ package ugr_pkg;
   typedef struct packed {
     stripe_state_e             state;
     logic                      target;
+    logic                      binding;
     logic [STRIPE_GEN_W-1:0]   generation;
     logic [STRIPE_COUNT_W-1:0] expected;
     logic [STRIPE_COUNT_W-1:0] accumulated;

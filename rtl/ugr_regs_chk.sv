@@ -310,7 +310,8 @@ module ugr_regs_chk
   ugr_regs_stripe_open_free :
   assert property (regs_xor_open_valid |->
       (xor_slot_status[regs_xor_open.slot].state == STRIPE_FREE) &&
-      (xor_slot_status[regs_xor_open.slot].live == '0) && (regs_xor_open.expected != '0));
+      (xor_slot_status[regs_xor_open.slot].live == '0) &&
+      !xor_slot_status[regs_xor_open.slot].binding && (regs_xor_open.expected != '0));
 
   // llr row and prior change only as a read returns
   ugr_regs_llr_row_held :

@@ -32,9 +32,11 @@ module ugr_regs_stripe
   assign status = xor_slot_status[apb_stripe_slot];
   assign open_count = apb_stripe_wdata[UGR_STRIPE_OPEN_COUNT_LSB+:UGR_STRIPE_OPEN_COUNT_W];
 
-  // open refusals
+  // A job accepted in the cycle before the access is bound in the access cycle and counts in live
+  // only after it, so its bind refuses the open too. Otherwise a member of the old opening would be
+  // counted in the new one.
   assign stripe_apb_open_refused = (status.state != STRIPE_FREE) || (status.live != '0) ||
-      (open_count == '0);
+      status.binding || (open_count == '0);
 
   // Open and close go out in the access cycle, so a request accepted in that cycle still sees
   // the slot as it was and every later one sees the change.

@@ -375,6 +375,7 @@ module ugr_xor
     for (int s = 0; s < STRIPES; s++) begin
       xor_slot_status[s].state = slot_q[s].state;
       xor_slot_status[s].target = slot_q[s].target;
+      xor_slot_status[s].binding = intake_xor_bind_valid && (intake_xor_bind.slot == STRIPE_W'(s));
       xor_slot_status[s].generation = slot_q[s].generation;
       xor_slot_status[s].expected = slot_q[s].expected;
       xor_slot_status[s].accumulated = slot_q[s].accumulated;

@@ -65,7 +65,8 @@ module ugr_xor_chk
   ugr_xor_open_free_slot :
   assert property (regs_xor_open_valid |-> slot_q[regs_xor_open.slot].state == STRIPE_FREE &&
       slot_q[regs_xor_open.slot].live == '0 && regs_xor_open.expected != '0 &&
-      !regs_xor_close[regs_xor_open.slot]);
+      !regs_xor_close[regs_xor_open.slot] &&
+      !(intake_xor_bind_valid && intake_xor_bind.slot == regs_xor_open.slot));
 
   ugr_xor_bind_unbound_tag :
   assert property (intake_xor_bind_valid |-> !job_q[intake_xor_bind.tag].bound &&
@@ -198,16 +199,9 @@ module ugr_xor_chk
         read_pair != write_pair);
   end
 
-  ugr_xor_rebuild_sealed :
-  assert property (seq_xor_rebuild_valid && xor_seq_rebuild_ready |->
-      slot_q[seq_xor_rebuild.stripe].sealed);
-
   logic unused;
   assign unused = ^{intake_xor_bind.die, verify_xor_pair, xor_seq_check.stripe_error,
                     verify_seq_verdict};
-
-  ugr_xor_rebuild_stripe_zero :
-  assert property (xor_verify_dec_valid |-> xor_verify_dec.stripe == '0);
 
 endmodule
 

@@ -93,6 +93,19 @@ module ugr_xor_fv
       .xor_llr_rd_data         (xor_llr_rd_data)
   );
 
+  // slot states of the acceptance cycle
+  logic [STRIPES-1:0] slot_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_free_q <= '1;
+    end else begin
+      for (int s = 0; s < STRIPES; s++) begin
+        slot_free_q[s] <= xor_slot_status[s].state == STRIPE_FREE;
+      end
+    end
+  end
+
   // environment
   always_comb begin
     if (rst_n) begin
@@ -107,16 +120,17 @@ module ugr_xor_fv
       if (regs_xor_open_valid) begin
         assume (xor_slot_status[regs_xor_open.slot].state == STRIPE_FREE);
         assume (xor_slot_status[regs_xor_open.slot].live == '0);
+        assume (!xor_slot_status[regs_xor_open.slot].binding);
         assume (regs_xor_open.expected != '0);
         assume (!regs_xor_close[regs_xor_open.slot]);
       end
 
-      // ugr_intake binds a free tag to a slot that is not free, and a tag is reused only after
-      // its completion command
+      // ugr_intake binds a free tag, one cycle after an acceptance that found the slot not free,
+      // and a tag is reused only after its completion command
       if (intake_xor_bind_valid) begin
         assume (!xor_seq_bound[intake_xor_bind.tag]);
         assume (intake_xor_bind.role != ROLE_NONE);
-        assume (xor_slot_status[intake_xor_bind.slot].state != STRIPE_FREE);
+        assume (!slot_free_q[intake_xor_bind.slot]);
         assume (!(seq_xor_end_valid && (seq_xor_end.tag == intake_xor_bind.tag)));
       end
     end

@@ -335,6 +335,7 @@ module ugr_intake_tb
         xor_slot_status[slot] = '{
             state: slot_state[slot],
             target: slot_target[slot],
+            binding: 1'b0,
             generation: slot_generation[slot],
             expected: STRIPE_COUNT_W'(3),
             accumulated: '0,

@@ -285,8 +285,10 @@ module ugr_regs_tb
           apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr &&
                 apb_paddr == 16'h00A0 + 16'(4 * slot),
           "stripe open outside the access cycle of its STRIPE_OPEN write");
-      check(xor_model[slot].state == STRIPE_FREE && xor_model[slot].live == '0, $sformatf(
-            "stripe slot %0d opened while not free or with live jobs", slot));
+      check(
+          xor_model[slot].state == STRIPE_FREE && xor_model[slot].live == '0 &&
+                !xor_model[slot].binding,
+          $sformatf("stripe slot %0d opened while not free, with live jobs or a bind", slot));
       xor_opens++;
       xor_last_open = regs_xor_open;
       xor_model[slot].state = STRIPE_OPEN;
@@ -790,8 +792,12 @@ module ugr_regs_tb
     xor_model[0].live = 7'd64;
     stripe_open_refused(0, 32'd2, "live count 64");
     @(negedge clk);
-    xor_model[0].live  = '0;
-    xor_model[2].state = STRIPE_READY;
+    xor_model[0].live = '0;
+    xor_model[0].binding = 1'b1;
+    stripe_open_refused(0, 32'd2, "bind in the access cycle");
+    @(negedge clk);
+    xor_model[0].binding = 1'b0;
+    xor_model[2].state   = STRIPE_READY;
     stripe_open_refused(2, 32'd2, "slot ready");
     @(negedge clk);
     xor_model[2].state = STRIPE_BROKEN;

@@ -570,6 +570,7 @@ module tb_seq
     xor_slot_status[0] = '{
         state: STRIPE_OPEN,
         target: 1'b0,
+        binding: 1'b0,
         generation: 4'd1,
         expected: 5'd4,
         accumulated: 5'd0,
@@ -580,6 +581,7 @@ module tb_seq
     xor_slot_status[1] = '{
         state: STRIPE_READY,
         target: 1'b1,
+        binding: 1'b0,
         generation: 4'd1,
         expected: 5'd3,
         accumulated: 5'd3,
@@ -590,6 +592,7 @@ module tb_seq
     xor_slot_status[2] = '{
         state: STRIPE_READY,
         target: 1'b1,
+        binding: 1'b0,
         generation: 4'd1,
         expected: 5'd3,
         accumulated: 5'd3,
@@ -600,6 +603,7 @@ module tb_seq
     xor_slot_status[3] = '{
         state: STRIPE_READY,
         target: 1'b1,
+        binding: 1'b0,
         generation: 4'd1,
         expected: 5'd5,
         accumulated: 5'd5,
