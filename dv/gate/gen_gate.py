@@ -31,13 +31,16 @@ def read_ports(netlist, unit):
     return ports
 
 
-# read data that follows a request input by a fixed latency (CODE_LIST_LATENCY)
+# read data that follows a request input by a fixed latency (CODE_LIST_LATENCY, XOR_RD_LATENCY)
 READS = {
     "ugr_code": {
         "code_bf_load_list": ("bf_code_load_valid", 2),
         "code_bf_dec_list": ("bf_code_dec_valid", 2),
         "code_verify_list": ("verify_code_valid", 2),
         "code_ms_layer": ("ms_code_layer_valid", 2),
+    },
+    "ugr_xor": {
+        "xor_llr_rd_data": ("llr_xor_rd_valid", 2),
     },
 }
 
