@@ -364,6 +364,9 @@ The outputs are compared as follows:
   stem (``llr_ms_col`` while ``llr_ms_col_valid``, ``axi_awaddr`` while ``axi_awvalid``).
 - The list outputs of ugr_code hold RAM data and are compared two cycles (``CODE_LIST_LATENCY``)
   after their request input is asserted, ``code_bf_dec_list`` per engine.
+- ``xor_llr_rd_data`` of ugr_xor is compared two cycles (``XOR_RD_LATENCY``) after
+  ``llr_xor_rd_valid``, as its unit testbench does. Its register has no reset, so it is unknown
+  in the netlist until the first read.
 
 The replay is made in windows, and the netlist starts every window from unknown values, because it
 cannot be brought to the RTL state of a cycle in mid-run. A window therefore starts either at cycle
@@ -391,6 +394,7 @@ ugr_out     ``tb_out``   0 (whole run)   40,763
 ugr_code    ``code``     20,000          262,743
 ugr_track   ``track``    20,000          630,468
 ugr_llr     ``sbuf``     0 (whole run)   81,941
+ugr_xor     ``tb_xor``   0 (whole run)   60,006
 =========== ============ =============== ==========
 
 The whole runs of ugr_code and ugr_track would take about 40 minutes and between 16 and 65 minutes
@@ -448,6 +452,29 @@ statistics request of ugr_regs (``regs_verify_stat_req``, from cycle 43,478, 161
 soft loads of ugr_llr (``llr_regs_table_req`` from cycle 48,793 and ``llr_ms_col`` from cycle
 48,802, 13 table reads and 1,937 columns). Neither testbench asserts a reset between its first one
 and these requests, so no shorter window can reach them.
+
+The netlists of ugr_intake, ugr_regs and ugr_xor were synthesized again from commit 619cc05, whose
+RTL holds the stripe parity recovery, by ``make gate UNIT=<unit>`` and replayed with the
+``GATE_CYCLES`` of the table above. The replays ran two at a time beside other jobs, at a load
+average of about 18.
+
+=========== ===================== =========== =================== ======== ====== =========
+Unit        Make target           Netlist     Replayed cycles     Outputs  Result Cycles a
+                                                                  compared        second
+=========== ===================== =========== =================== ======== ====== =========
+ugr_intake  ``make gate``         30,927      0 to 30,001         13 of 13 pass   70
+            ``UNIT=ugr_intake``   cells
+ugr_regs    ``make gate``         15,425      0 to 51,368 and     30 of 30 pass   54 and
+            ``UNIT=ugr_regs``     cells, 5    49,604 to 51,368                    49
+                                  macros
+ugr_xor     ``make gate``         28,098      0 to 60,005 and     8 of 8   pass   56 and
+            ``UNIT=ugr_xor``      cells, 32   30,003 to 60,005                    79
+                                  macros
+=========== ===================== =========== =================== ======== ====== =========
+
+The macros of ugr_regs and ugr_xor are fakeregfile_128x64. The second window of ugr_xor starts at
+the reset that its testbench applies in the middle of the traffic. Its run compared 578 check
+answers, 944 rebuilt pairs and 54 assisted reads. ugr_llr has not been replayed on this commit.
 
 Routed netlists
 ~~~~~~~~~~~~~~~
