@@ -28,8 +28,12 @@ ELAB_TOPS ?= $(if $(filter rtl/ugr_top.f,$(ELAB_F)),ugr_top,$(ELAB_WRAPPERS))
 
 # synthesis and layout of one unit
 UNIT ?= ugr_seq
-SYN_F ?= $(firstword $(wildcard rtl/$(UNIT).f rtl/ugr_top.f) rtl/ugr_ram.f)
+SYN_F ?= $(firstword $(wildcard rtl/$(UNIT).f syn/$(UNIT).f rtl/ugr_top.f) rtl/ugr_ram.f)
 SYN_PARAMS ?=
+
+# A synthesis wrapper in syn/ joins units as ugr_top does, and its own script reports the paths
+# between them (make synth UNIT=ugr_verify_xor).
+SYN_CROSS ?= $(wildcard syn/$(UNIT).tcl)
 
 # Simulation tests. Each dv/<bench>/tests.mk adds its bench:
 #   TESTS += <bench>
@@ -128,7 +132,7 @@ elab:
 	dv/scripts/elab.sh $(BUILD)/elab $(ELAB_F) $(ELAB_TOPS)
 
 synth:
-	$(if $(filter ugr_top,$(UNIT)),syn/top.sh $(BUILD)/syn/$(UNIT),syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
+	$(if $(filter ugr_top,$(UNIT)),syn/top.sh $(BUILD)/syn/$(UNIT),UGR_CROSS_SCRIPT=$(SYN_CROSS) syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
 
 pnr:
 	syn/flow.sh pnr $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS)
@@ -153,7 +157,7 @@ gate_bench = $(GATE_BENCH_$(UNIT))
 
 .PHONY: gate
 gate:
-	$(if $(filter file,$(origin NETLIST)),syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
+	$(if $(filter file,$(origin NETLIST)),UGR_CROSS_SCRIPT=$(SYN_CROSS) syn/flow.sh synth $(BUILD)/syn/$(UNIT) $(UNIT) $(SYN_F) $(SYN_PARAMS))
 	dv/gate/run.sh $(BUILD)/gate/$(UNIT) $(UNIT) $(NETLIST) "$(call test_file_list,$(gate_bench))" \
 	  "$($(gate_bench)_TOP)" "$($(gate_bench)_FLAGS)" "$($(gate_bench)_WAIVE)" \
 	  "$($(gate_bench)_ARGS)" $(GATE_CYCLES)

@@ -68,6 +68,25 @@ sta() {
   grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
 }
 
+# Paths between the units of a synthesis wrapper are reported by a script of its own
+# (UGR_CROSS_SCRIPT), from the same netlist and constraints.
+cross() {
+  [[ -z ${UGR_CROSS_SCRIPT:-} ]] && return 0
+  local script report=$reports/ugr_synth_cross.rpt
+  script=$(realpath "$UGR_CROSS_SCRIPT")
+  if [[ ! -s $report || ! $report -nt $reports/ugr_synth_timing.rpt || ! $report -nt $script ]]; then
+    rm -f "$report"
+    UGR_STA_DESIGN=1_synth.odb UGR_STA_SDC=1_synth.sdc \
+      "${orfs[@]}" RUN_SCRIPT="$script" RUN_LOG_NAME_STEM=ugr_synth_cross run \
+      >"$out/ugr_synth_cross.log" 2>&1 || true
+  fi
+  if [[ ! -s $report ]] || ! grep -q '^ugr setup_slack' "$report"; then
+    echo "flow: crossing report $report is missing, see $out/ugr_synth_cross.log"
+    exit 1
+  fi
+  grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
+}
+
 # netlist only, for a design whose units are black boxes
 if [[ $stage == netlist ]]; then
   echo "flow: netlist of $unit, log in $logs"
@@ -89,6 +108,7 @@ if [[ $stage == synth && -s $timing ]] && "${orfs[@]}" -q synth >/dev/null 2>&1 
   [[ $timing -nt $results/1_synth.odb && $timing -nt syn/sta.tcl && $timing -nt syn/constraint.sdc ]]; then
   echo "flow: $unit is up to date"
   grep '^ugr ' "$timing" | sed 's/^ugr /flow: /'
+  cross
   exit 0
 fi
 
@@ -116,6 +136,7 @@ if [[ -z ${SYNTH_NETLIST_FILES:-} ]]; then
     sed -E 's/^ +/flow: /'
 fi
 sta synth 1_synth.odb 1_synth.sdc WC
+cross
 
 if [[ $stage == synth ]]; then
   exit 0
