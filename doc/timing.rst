@@ -171,8 +171,8 @@ synthesized again on its RTL of commit bbb744e, beside other jobs at a load aver
 Every unit meets 450 MHz. The smallest margin is now that of ugr_regs, whose worst path runs from
 ``apb_pwdata`` through the refusal check of STRIPE_OPEN and STRIPE_CLOSE to ``regs_xor_close``. ugr_llr
 nearly doubles because two stages of 256 LLRs wait for the accumulator read. The path from the input
-multiplexer of ugr_verify into the member check of ugr_xor is timed in each unit against its input
-or output delay, not as one path.
+multiplexer of ugr_verify into the member check of ugr_xor is timed as one path in section Paths
+between units, with +537.7 ps.
 
 ============== ========================= ======= ======================= ====== =====
 Unit           make target               Cells   Macros                  Setup  Hold
@@ -569,6 +569,57 @@ worst estimate was +775 ps, from ``intake_seq_flush`` through ugr_seq to the flu
 ugr_sbuf. The estimate ignores wires between units, and it checks a path that crosses three units,
 through the input-to-output path of the middle one, only as two separate pairs. The timing of
 ugr_top replaces it.
+
+ugr_verify and ugr_xor
+~~~~~~~~~~~~~~~~~~~~~~
+
+A member pair leaves the input multiplexer of ugr_verify without a register and is checked by
+ugr_xor in the same cycle. ``make synth UNIT=ugr_verify_xor`` synthesizes both units flat in one
+netlist, joined as in ugr_top by the synthesis wrapper ``syn/ugr_verify_xor.sv`` (file list
+``syn/ugr_verify_xor.f``). Every other port of the two units is a pin of the wrapper under the
+constraints of every unit. ``syn/ugr_verify_xor.tcl`` then reports the worst path of each crossing
+from the same netlist, after the same buffering as ``syn/sta.tcl``.
+
+===========================  ==========================  ==========================================
+Signal                       Start                       End
+===========================  ==========================  ==========================================
+``verify_xor_pair_*``        ``active_q`` and            member check, drain, stage-1, job table and
+                             ``source_q`` (flops), and   slot registers of ugr_xor (flops)
+                             the selected input pair
+``verify_seq_verdict_*``     verdict queue (flops)       counts and job table (flops)
+``verify_xor_dec_ready``     ``active_q`` and            rebuild output buffer and stream registers
+                             ``source_q`` (flops)        (flops)
+``xor_verify_dec_*``         rebuild output buffer and   pick, start and stage-1 registers of
+                             request (flops)             ugr_verify (flops), and the
+                                                         ``verify_out_alloc_*`` and
+                                                         ``verify_code_*`` pins
+===========================  ==========================  ==========================================
+
+The selected input pair is a wrapper pin for the drains of ugr_bf and ugr_ms, with the input delay
+of a quarter period, and the rebuild output buffer for the rebuild stream, which therefore returns
+through ugr_verify into the member check of ugr_xor.
+
+The figures below are from ``make synth UNIT=ugr_verify_xor`` on the RTL of commit ea66e7e (191,102
+cells, 32 fakeregfile_128x64). The worst path of the wrapper is a crossing path. Setup slack is
++537.7 ps and hold slack +71.9 ps at the slow corner, so the joined path meets 450 MHz.
+
+================================  =========  ==========================================================
+Crossing                          Slack      Path
+================================  =========  ==========================================================
+decoder drain to ugr_xor          +537.7     ``ms_verify_dec`` tag bit through the input multiplexer,
+                                             the job table and the slot record to ``job_q`` of ugr_xor
+ugr_verify flops to ugr_xor       +934.7     ``source_q`` through the multiplexer to ``acc_pair_s1``
+verdict to ugr_xor                +1,163.0   verdict queue entry to the counts of a slot record
+ready to the rebuild              +1,356.7   ``source_q`` to a read address pin of an accumulator
+                                             macro
+rebuild back into the check       +1,008.1   rebuild request tag through ugr_verify to ``acc_pair_s1``
+ugr_xor flops to ugr_verify pins  +1,273.0   rebuild output count to ``verify_out_alloc_valid``
+ugr_xor flops to ugr_verify       +1,573.5   rebuild request tag to ``s1_tag_q``
+================================  =========  ==========================================================
+
+The drain pins carry the quarter-period input delay, while the drains of ugr_bf
+and ugr_ms leave a drain FIFO of flops, so the first row does not include the path inside those
+units.
 
 Placement
 ---------
