@@ -591,9 +591,9 @@ only the entries inside the new R x C that differ from the shadow, and entries o
 values that the compile must ignore. A case whose list of epochs, taken round again, would give an
 epoch other code settings than the shadow holds is rejected. A job whose page was written with
 another code than its epoch's reads C x 256 cells of its word line all the same, and a job with
-``want`` is searched in the first epoch with the code of its page. A job gets one expected
-completion and one read list for every epoch from 1 to epoch_count, because the model cannot know
-which epoch a job captures when a commit falls inside the traffic. The row of a retry job names a
+``want`` is searched in the first epoch with the code of its page. A job of ``jobs`` gets one
+expected completion and one read list for every epoch from 1 to epoch_count, because the model cannot
+know which epoch a job captures when a commit falls inside the traffic. The row of a retry job names a
 row of epoch 1.
 
 ``fail_reads`` lists reads of the job, counted from 0 for the stage-H read, that the testbench will
@@ -787,7 +787,8 @@ Expected statistics
 
 ``stats.txt`` holds one line per die, the die followed by its 17 counters in counter order (counter
 16 is PARITY), as the counters read after every job of the case has completed once. It is empty when a
-job has more than one possible outcome (a case with several epochs or with jobs that may be aborted).
+job has more than one possible outcome (a job of ``jobs`` in a case with several epochs, or a job that
+may be aborted). The pages of stripes have one outcome each, that of their own epoch.
 
 Expected DRAM image
 ^^^^^^^^^^^^^^^^^^^
@@ -815,8 +816,9 @@ Key            Meaning
 =============  ===================================================================================
 slot           stripe slot, 0 to 3, at most one stripe per slot in a case (required)
 members        array of the N members (1 to 31) in submission order, each an inline table with
-               channel, die and optionally parity, kind and sigma (required)
-target         inline table with the channel and die of the target and optionally sigma (required)
+               channel, die and optionally parity, kind, sigma and epoch (required)
+target         inline table with the channel and die of the target and optionally sigma and
+               epoch (required)
 ptype          page type of the stripe, random when absent
 target_first   submit the target ahead of the members, false when absent
 gap            cycles between one request of the stripe and the next, 0 when absent
@@ -844,19 +846,31 @@ The target's page is drawn with the Gaussian generator at its sigma, that of ``c
 it is not drawn again. The parity page is the XOR of the data pages as they are written, bad CRC fields
 included. Two stripes of one page type must give the same prior.
 
+The ``epoch`` of a page (1 when absent, at most epoch_count) is the epoch in which the test admits
+it. A page is written with the code of its epoch. The parity page is the XOR of the data pages as the
+code of its own epoch encodes their information bits, so a data page of another code still counts
+once in it. A case can therefore commit a code of another R while a stripe is open and place members
+or the target on either side of that commit.
+
 The configuration script opens the slot of every stripe after the first commit. The requests of the
 stripes lead their channels' lists, ahead of the jobs of ``jobs``, and take the first request indices
-and tags of their channels. Stripes follow one another in the order of the description, and within a
-stripe the members come in their order, with the target ahead of them or after them. Each request of
+and tags of their channels. The requests of an earlier epoch come first. Within one epoch, stripes
+follow one another in the order of the description, and within a stripe the members come in their
+order, with the target ahead of them or after them. Each request of
 this sequence is meant to be presented ``gap`` cycles (the gap of its stripe) after the one before it,
 the first one after the start of traffic, and its gap in ``req<n>.txt`` is set so, counting from the
 previous stripe request of its channel. A case whose stripe requests on a channel outnumber the tags of
 its share is refused, because a waiting target would hold back a later request with its tag.
 Every member is bound and on a die of its own, so the outcome of the target does not depend on the
-order or the timing of the requests. A member of kind erased breaks the slot when its completion
+order or the timing of the requests within one epoch. The model drains the members in list order with
+the C of each member's epoch, so a member whose C differs from that of the first accepted one breaks
+the slot, and the test must let the pages of an epoch go only after those of the epochs before it
+have completed. A member of kind erased breaks the slot when its completion
 command is sent, and whether the other members drain before or after that depends on timing, so the
-care bit of their flags is clear. The members and the target get one line each in ``cpl.txt``, and
-the generator refuses a case with stripes and more than one epoch or with abortable jobs.
+care bit of their flags is clear. The members and the target get one line and one read list each,
+those of their own epoch. A member is decoded with the tables of its epoch, and the target's C check,
+rebuild or assisted decode uses those of the target's epoch. The generator refuses a case with
+stripes and abortable jobs.
 
 Tests
 -----

@@ -178,7 +178,8 @@ def test_submission_order_and_gaps(tmp_path):
     (lambda d: d["stripes"][0]["members"][0].update(kind="hopeless"), "kinds"),
     (lambda d: d["stripes"].append(dict(d["stripes"][0])), "slot"),
     (lambda d: d.update(tag_share=[1, 1, 1, 1]), "outnumber"),
-    (lambda d: d.update(epochs=[{}]), "one epoch"),
+    (lambda d: d["stripes"][0]["target"].update(epoch=2), "beyond epoch_count"),
+    (lambda d: d.update(jobs=[{"channel": 3, "abort": True}]), "abortable"),
 ])
 def test_refused_stripe_tables(change, message):
     case = description([(1, 0), (2, 0), (0, 1)])
@@ -215,3 +216,67 @@ def test_two_stripes(tmp_path):
         Case(case)
     second["prior"] = [4, 3, 2, 2]
     assert Case(case).prior[2] == (4, 3, 2, 2)
+
+
+def two_codes(members, target, seed):
+    """A stripe under a case that goes from 16 to 20 block rows and back."""
+    case = description([(c, d) for c, d, _ in members], target=target[:2], seed=seed)
+    table = case["stripes"][0]
+    for page, (_, _, epoch) in zip(table["members"], members):
+        page["epoch"] = epoch
+    table["target"]["epoch"] = target[2]
+    case.update(epoch_count=3, epochs=[{"code": "code_r20.txt"}, {"code": "code_r16.txt"}])
+    return case
+
+
+def lines_by_page(case, folder):
+    """cpl.txt lines keyed by the (channel, die) of their page."""
+    die = {(job.chan, job.index): job.request.die for job in case.jobs}
+    return {(line["chan"], die[line["chan"], line["index"]]): line for line in cpl_lines(folder)}
+
+
+def test_member_of_another_c_breaks_the_slot(tmp_path):
+    case = Case(two_codes([(1, 0, 1), (2, 0, 1), (3, 0, 2)], (0, 0, 2), seed=5))
+    case.write(tmp_path)
+    lines = cpl_lines(tmp_path)
+    assert len(lines) == 4
+    pages = lines_by_page(case, tmp_path)
+    breaker, target = pages[(3, 0)], pages[(0, 0)]
+    assert breaker["epoch"] == 2 and breaker["flags"] == 4
+    assert breaker["status"] in (Status.CLEAN, Status.HARD)
+    assert target["status"] == Status.UNCORRECTABLE and target["flags"] == 4
+    assert target["epoch"] == 2 and target["image"] == files.NO_IMAGE
+    assert all(line["flags"] == 0 and line["epoch"] == 1 for page, line in pages.items()
+               if page not in ((3, 0), (0, 0)))
+    job = case.stripes[0].target_job
+    reads = (tmp_path / "reads.txt").read_text().splitlines()
+    assert not [r for r in reads if r.split()[:2] == [f"{job.chan:x}", f"{job.index:x}"]]
+    assert (tmp_path / "stats.txt").read_text().strip()
+
+
+def test_target_of_another_c_is_refused(tmp_path):
+    case = Case(two_codes([(1, 0, 1), (2, 0, 1), (3, 0, 1)], (0, 0, 2), seed=6))
+    case.write(tmp_path)
+    pages = lines_by_page(case, tmp_path)
+    target = pages.pop((0, 0))
+    assert target["status"] == Status.UNCORRECTABLE and target["flags"] == 4
+    assert all(line["flags"] == 0 for line in pages.values())
+    assert case.stripes[0].accumulator is not None
+
+
+def test_members_of_two_epochs_with_one_c_rebuild(tmp_path):
+    members = [(1, 0, 3), (2, 0, 1), (3, 0, 1), (0, 1, 3)]
+    case = Case(two_codes(members, (0, 0, 3), seed=7))
+    case.write(tmp_path)
+    target = lines_by_page(case, tmp_path)[(0, 0)]
+    assert target["status"] == Status.PARITY and target["epoch"] == 3
+    # the pages of epoch 1 lead the lists
+    for chan in range(4):
+        epochs = [job.epoch for job in case.jobs if job.chan == chan]
+        assert epochs == sorted(epochs)
+    item = case.stripes[0]
+    assert item.failed == 0
+    images = (tmp_path / "dram.hex").read_text().splitlines()
+    image = images[target["image"] * 129:(target["image"] + 1) * 129]
+    expected = encoder.columns_to_bytes(item.target_job.codeword[:129])
+    assert image == files.image_lines(expected)

@@ -34,8 +34,8 @@ JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row
             "code", "clear_history"}
 EPOCH_KEYS = {"retry", "estimator", "soft", "llr", "code", "bf", "ms"}
 STRIPE_KEYS = {"slot", "members", "target", "ptype", "target_first", "gap", "prior"}
-MEMBER_KEYS = {"channel", "die", "parity", "kind", "sigma"}
-TARGET_KEYS = {"channel", "die", "sigma"}
+MEMBER_KEYS = {"channel", "die", "parity", "kind", "sigma", "epoch"}
+TARGET_KEYS = {"channel", "die", "sigma", "epoch"}
 MEMBER_KINDS = ("noise", "fail", "erased", "bad_crc")
 FAIL_SIGMA = 20.0
 # outcomes a job can be searched for: a status, or the stage that decides a RETRY or SOFT
@@ -177,6 +177,7 @@ class Job:
     first_run: Completion = None
     code: str = None
     stripe: int = None
+    epoch: int = None
     crc_correction: int = 0
     care: int = files.CARE_ALL
     codeword: np.ndarray = None
@@ -206,6 +207,10 @@ class Stripe:
         if self.target_first:
             return [(Role.TARGET, self.target)] + [(member_role(m), m) for m in self.members]
         return [(member_role(m), m) for m in self.members] + [(Role.TARGET, self.target)]
+
+
+def page_epoch(page):
+    return int(page.get("epoch", 1))
 
 
 def member_role(member):
@@ -246,6 +251,8 @@ def parse_stripes(description):
             raise ValueError("the pages of a stripe need distinct (channel, die) pairs")
         if item.gap < 0:
             raise ValueError("a negative stripe gap")
+        if any(page_epoch(page) < 1 for page in members + [item.target]):
+            raise ValueError("a stripe page in an epoch below 1")
         stripes.append(item)
     if len({item.slot for item in stripes}) != len(stripes):
         raise ValueError("two stripes on one slot")
@@ -315,9 +322,12 @@ class Case:
             if item.ptype is None:
                 item.ptype = int(self._rng(const("NUM_CHANS") + item.slot).integers(4))
         self.prior = self._priors()
-        if self.stripes and (self.epoch_count != 1 or any(
-                group.get("abort", False) for group in description.get("jobs", []))):
-            raise ValueError("a case with stripes has one epoch and no abortable jobs")
+        if self.stripes and any(group.get("abort", False)
+                                for group in description.get("jobs", [])):
+            raise ValueError("a case with stripes has no abortable jobs")
+        if any(page_epoch(page) > self.epoch_count
+               for item in self.stripes for _, page in item.pages()):
+            raise ValueError("a stripe page in an epoch beyond epoch_count")
         self.slots = Slots()
         for item in self.stripes:
             item.generation = self.slots.open(item.slot, item.count)
@@ -416,49 +426,62 @@ class Case:
                              "target could hold back a member that reuses its tag")
         clock = 0
         last = [0] * const("NUM_CHANS")
+        sequence = []
         for item in self.stripes:
             rng = self._rng(const("NUM_CHANS") + item.slot)
             wl = cells.wordline_of(int(rng.integers(1 << const("PAGE_W"))))
             words = self._stripe_words(item, rng)
-            for index, (role, page) in enumerate(item.pages()):
-                chan = int(page["channel"])
-                n = counts[chan]
-                counts[chan] += 1
-                clock += item.gap
-                request = Request(tag=first_tag[chan] + n % shares[chan], die=int(page["die"]),
-                                  plane=0, block=chan * JOB_BLOCK_STRIDE + JOB_BLOCK_STRIDE - 1
-                                  - item.slot, page=wl * 4 + item.ptype, ptype=item.ptype,
-                                  bucket=0, stripe=StripeField(role, item.slot, item.generation))
-                job = Job(chan=chan, index=n, gap=clock - last[chan], request=request,
-                          kind=page.get("kind", "noise") if role != Role.TARGET else "noise",
-                          code=self.code_name, stripe=self.stripes.index(item))
-                last[chan] = clock
-                if role == Role.PARITY:
-                    job.crc_correction = stripe.crc_correction(item.count)
-                job.key = (request.die, request.plane, request.block, wl)
-                job.codeword = words[id(page)]
-                self._stripe_wordline(item, job, page, job.codeword, index)
-                self.wordlines[chan][job.key] = job.voltages
-                self.jobs.append(job)
-                if role == Role.TARGET:
-                    item.target_job = job
-                else:
-                    item.member_jobs.append(job)
+            sequence += [(item, wl, words, index, role, page)
+                         for index, (role, page) in enumerate(item.pages())]
+        # the pages of an earlier epoch lead every list
+        sequence.sort(key=lambda entry: page_epoch(entry[5]))
+        for item, wl, words, index, role, page in sequence:
+            number = page_epoch(page)
+            chan = int(page["channel"])
+            n = counts[chan]
+            counts[chan] += 1
+            clock += item.gap
+            request = Request(tag=first_tag[chan] + n % shares[chan], die=int(page["die"]),
+                              plane=0, block=chan * JOB_BLOCK_STRIDE + JOB_BLOCK_STRIDE - 1
+                              - item.slot, page=wl * 4 + item.ptype, ptype=item.ptype,
+                              bucket=0, stripe=StripeField(role, item.slot, item.generation))
+            job = Job(chan=chan, index=n, gap=clock - last[chan], request=request,
+                      kind=page.get("kind", "noise") if role != Role.TARGET else "noise",
+                      code=self.code_of(number).name, stripe=self.stripes.index(item),
+                      epoch=number)
+            last[chan] = clock
+            if role == Role.PARITY:
+                job.crc_correction = stripe.crc_correction(item.count)
+            job.key = (request.die, request.plane, request.block, wl)
+            job.codeword = words[id(page)]
+            self._stripe_wordline(item, job, page, job.codeword, index)
+            self.wordlines[chan][job.key] = job.voltages
+            self.jobs.append(job)
+            if role == Role.TARGET:
+                item.target_job = job
+            else:
+                item.member_jobs.append(job)
 
     def _stripe_words(self, item, rng):
-        """Codewords of the data pages and of their parity page, keyed by page table."""
+        """Codewords of the data pages and of their parity page, keyed by page table.
+
+        A page is written with the code of its epoch. The parity page holds the XOR of the data
+        pages as the code of its own epoch encodes them, so a data page of another code enters it
+        with the same information bits.
+        """
         words = {}
-        parity = np.zeros((self.matrix.cols, LIFT), dtype=np.uint8)
+        member = next(m for m in item.members if member_role(m) == Role.PARITY)
+        matrix = self.matrix_of(page_epoch(member))
+        parity = np.zeros((matrix.cols, LIFT), dtype=np.uint8)
         data = [item.target] + [m for m in item.members if member_role(m) != Role.PARITY]
         for page in data:
             info = encoder.random_info(rng, good_crc=page.get("kind") != "bad_crc")
-            words[id(page)] = encoder.encode(self.matrix, info)
-            parity ^= words[id(page)]
-        member = next(m for m in item.members if member_role(m) == Role.PARITY)
+            words[id(page)] = encoder.encode(self.matrix_of(page_epoch(page)), info)
+            parity ^= encoder.encode(matrix, info)
         if member.get("kind") == "bad_crc":
             # the codeword with zero payload and K as CRC field swaps the parity rules
             shift = bytes(encoder.CRC_OFFSET) + stripe.K.to_bytes(encoder.CRC_BYTES, "little")
-            parity ^= encoder.encode(self.matrix, shift)
+            parity ^= encoder.encode(matrix, shift)
         words[id(member)] = parity
         return words
 
@@ -467,7 +490,7 @@ class Case:
         for attempt in range(WANT_TRIES):
             rng = self._rng(const("NUM_CHANS") + item.slot, index, attempt)
             pages = [rng.integers(0, 2, WL_CELLS, dtype=np.uint8) for _ in range(cells.NUM_PTYPES)]
-            pages[item.ptype][:self.matrix.bits] = word.reshape(-1)
+            pages[item.ptype][:word.size] = word.reshape(-1)
             states = voltage.states_of(pages)
             if job.kind == "erased":
                 job.voltages = voltage.erased(rng, self.cell_model)
@@ -480,7 +503,7 @@ class Case:
             job.voltages = voltage.program(states, model, 0, rng)
             if job.request.stripe.role == Role.TARGET:
                 return
-            done = self.run(job, 1, None)
+            done = self.run(job, job.epoch, None)
             job.first_run = done
             if job.kind == "fail" and done.final_word is not None and not done.final_converged:
                 return
@@ -657,14 +680,17 @@ class Case:
             _, start = history.lookup(request.die, request.block, request.ptype)
             by_table = {}
             by_contents = {}
-            for number in range(1, self.epoch_count + 1):
+            # a stripe page is admitted in its own epoch only
+            numbers = [job.epoch] if job.epoch is not None else range(1, self.epoch_count + 1)
+            for number in numbers:
                 index = self.table_index(number)
                 if index in by_table:
                     continue
                 contents = (self.tables_of(number), self.code_of(number))
                 if contents in by_contents:
                     by_table[index] = by_contents[contents]
-                elif index == 0 and job.first_run is not None and tuple(start) == ZERO_OFFSETS:
+                elif job.first_run is not None and tuple(start) == ZERO_OFFSETS and (
+                        index == 0 or job.epoch is not None):
                     by_table[index] = job.first_run
                 else:
                     by_table[index] = self.run(job, number, stage_h, start)
@@ -672,7 +698,7 @@ class Case:
             writes = {done.history_write for done in by_table.values()}
             if len(writes) > 1 or (job.abort and writes != {None}):
                 unsure.add(key)
-            write = by_table[0].history_write
+            write = by_table[min(by_table)].history_write
             if write is not None:
                 item = (request.die, request.block, request.ptype, write)
                 if job.defer_update:
@@ -684,7 +710,8 @@ class Case:
             target = item.target_job
             done = self.resolve_stripe(item, {id(job): by_table for job, by_table in results},
                                        history, stage_h_of[id(target)])
-            results = [(job, {0: done} if job is target else by_table) for job, by_table in results]
+            results = [(job, {self.table_index(job.epoch): done} if job is target else by_table)
+                       for job, by_table in results]
         return results
 
     def resolve_stripe(self, item, outcome_of, history, stage_h):
@@ -695,21 +722,24 @@ class Case:
         """
         slots = Slots()
         slots.open(item.slot, item.count)
+
+        def result_of(job):
+            return outcome_of[id(job)][self.table_index(job.epoch)]
+
         bindings = {id(job): slots.accept(job.request.stripe)
                     for job in self.stripe_jobs(item)}
         target = item.target_job
-        breaking = [job for job in item.member_jobs
-                    if outcome_of[id(job)][0].final_word is None]
+        breaking = [job for job in item.member_jobs if result_of(job).final_word is None]
         for job in item.member_jobs:
-            done = outcome_of[id(job)][0]
+            done = result_of(job)
             if done.final_word is None:
                 continue
             binding = bindings[id(job)]
             slots.drain(binding, job.chan * const("NUM_DIES") + job.request.die,
-                        self.matrix.cols, done.final_word)
+                        self.matrix_of(job.epoch).cols, done.final_word)
             slots.verdict(binding, done.status in SUCCESS)
         for job in item.member_jobs:
-            done = outcome_of[id(job)][0]
+            done = result_of(job)
             binding = bindings[id(job)]
             slots.end(binding, break_slot=done.final_word is None)
             done.stripe_error = int(binding.stripe_error)
@@ -720,22 +750,24 @@ class Case:
         outcome = slots.target_leaves(binding)
         request = target.request
         slot = slots.slots[item.slot]
+        matrix = self.matrix_of(target.epoch)
         if outcome == TargetOutcome.WAIT:
             raise ValueError(f"the target of slot {item.slot} would wait for ever")
         if outcome in (TargetOutcome.REBUILD, TargetOutcome.ASSIST) and not slots.admitted(
-                binding, self.matrix.cols):
+                binding, matrix.cols):
             outcome = TargetOutcome.REFUSED
         if outcome == TargetOutcome.REFUSED:
             done = Completion(tag=request.tag, status=Status.UNCORRECTABLE, epoch=1,
                               die=request.die, stripe_error=1)
         elif outcome == TargetOutcome.REBUILD:
-            verdict = verify(self.matrix, slot.accumulator)
+            verdict = verify(matrix, slot.accumulator)
             done = Completion(tag=request.tag, status=Status.PARITY if verdict.ok
                               else Status.UNCORRECTABLE, epoch=1, die=request.die,
                               info=verdict.info if verdict.ok else None)
         else:
             _, start = history.lookup(request.die, request.block, request.ptype)
-            done = self.run(target, 1, stage_h, start, assist=(slot.accumulator, slot.failed))
+            done = self.run(target, target.epoch, stage_h, start,
+                            assist=(slot.accumulator, slot.failed))
             if done.history_write is not None:
                 history.update(request.die, request.block, request.ptype, done.history_write)
         slots.target_done(binding)
@@ -749,11 +781,13 @@ class Case:
 
     def die_stats(self, results):
         """Counters after every job has completed, when each job has one outcome."""
-        if self.epoch_count != 1 or any(job.abort for job in self.jobs):
+        if any(job.abort for job in self.jobs) or any(
+                self.epoch_count != 1 and job.epoch is None for job in self.jobs):
             return None
         stats = DieStats()
         for _, by_table in results:
-            stats.add(by_table[0])
+            (done,) = by_table.values()
+            stats.add(done)
         return stats
 
     def write(self, out):
@@ -778,7 +812,8 @@ class Case:
         results = self.outcomes()
         for job, by_table in results:
             image_of = {}
-            for number in range(1, self.epoch_count + 1):
+            numbers = [job.epoch] if job.epoch is not None else range(1, self.epoch_count + 1)
+            for number in numbers:
                 # epochs with equal tables give equal outcomes
                 key = self.table_index(number)
                 completion = dataclasses.replace(by_table[key], epoch=number)
