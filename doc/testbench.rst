@@ -479,6 +479,9 @@ top_stripe_rebuild4                four stripes of N = 4 rebuilt together under 
                                    top_throughput_rated, with its stall and latency checks
 top_stripe_rated                   the same traffic with a quarter of the jobs members of two stripes of
                                    N = 12, each rebuild within 1,500 cycles of its last member (see below)
+top_stripe_c_differs               three stripes open across commits from 16 to 20 block rows and back,
+                                   with a member and a target of the new C and a rebuild from members
+                                   of epochs 1 and 3 (see below)
 tb_selftest                        the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long                (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long               (long list) top_commit_rate with 200 jobs per channel
@@ -745,6 +748,18 @@ is read between two reads of COMMIT_STATUS, and the test fails when both still s
 DRAIN has shown the draining epoch without live jobs. At least three commits must fall while the
 target waits. A swap past its bound prints the jobs in flight and the completions of the draining
 epoch since the request.
+
+top_stripe_c_differs runs a case of three epochs whose code goes from 16 to 20 block rows and back,
+with every page of its stripes placed in one epoch. Each channel's lines are held from the first line
+of a later epoch. Once every line before that point has completed, the test replays the shadow writes
+of the next epoch, commits and checks EPOCH, and then lets the lines of that epoch go. Slot 0 has two
+members in epoch 1 and its third member and target in epoch 2, so the third member breaks the slot and
+must complete with its own status and stripe_error. Slot 1 has all its members in epoch 1 and its
+target in epoch 2, so the target meets a ready slot of another C. Both targets must complete
+UNCORRECTABLE with stripe_error and without a read. Slot 2 has members in epochs 1 and 3 and its target
+in epoch 3, and the target must be rebuilt. The test checks that the case has this shape, that
+STRIPE_STATUS reads open for slot 0 and ready for slot 1 before the first commit and open for slot 2
+after it, that every line completes once, and that every slot is free at the end.
 
 top_stripe_reset holds every page on all four sequencer models until half the lines of the case are
 in flight, with no completion, and then resets the block. The lines in flight are sent again after

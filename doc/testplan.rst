@@ -82,7 +82,7 @@ Features
        top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
        top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated,
        top_stripe_reopen, top_stripe_close, top_stripe_abort_target, top_stripe_abort_phases,
-       top_stripe_dup_die
+       top_stripe_dup_die, top_stripe_c_differs
      -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
@@ -137,9 +137,11 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
    * - members cost the hard path nothing, rebuilds included, and a single rebuild completes within
        1,500 cycles of its last member
      - top_stripe_rebuild4, top_stripe_rated
-
-A member whose C differs from that of the first member has no test. It needs a commit of another R
-while a stripe is open, and the case generator refuses a case with stripes and more than one epoch.
+   * - a member whose C differs from that of the first accepted member breaks the slot and keeps its
+       own status with stripe_error, a target whose slot is broken or whose C differs from the
+       slot's completes UNCORRECTABLE with stripe_error and no read, and members of two epochs with
+       the same C rebuild the target exactly
+     - top_stripe_c_differs
 
 Corner cases
 ------------

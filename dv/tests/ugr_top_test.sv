@@ -5048,6 +5048,178 @@ module ugr_top_test;
     stripe_end_checks();
   endtask
 
+  // stripes across code commits
+  localparam int C_EPOCHS = 3;
+
+  // the epoch of a line whose model gives it one, or -1
+  function automatic int line_epoch(int c, int index);
+    if (tb.u_sb.expects[c][index].size() != 1) return -1;
+    return tb.u_sb.expects[c][index][0].epoch;
+  endfunction
+
+  // first line of every channel that belongs to a later epoch, -1 when there is none
+  function automatic void later_lines(int epoch, output int first[NUM_CHANS]);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      first[c] = -1;
+      foreach (req_lines[c][i]) if (first[c] < 0 && line_epoch(c, i) > epoch) first[c] = i;
+    end
+  endfunction
+
+  task automatic wait_lines_before(int first[NUM_CHANS], string what);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) if (first[c] < 0 || i < first[c]) wait_until_done(c, i, what);
+    end
+  endtask
+
+  // the line of a job as the model gives it, with the status and stripe_error the case needs
+  function automatic void model_line_check(line_ref_t line, cpl_status_e want, bit flagged,
+                                           string what);
+    cpl_status_e status;
+    cpl_flags_t  flags;
+    if (!expected_status(
+            line.chan, line.index, status, flags
+        ) || status != want || flags.stripe_error != flagged)
+      tb_error($sformatf(
+               "the model gives %s with %s for %s on channel %0d line %0d",
+               status_name(
+                   status
+               ),
+               flags_text(
+                   flags
+               ),
+               what,
+               line.chan,
+               line.index + 1
+               ));
+  endfunction
+
+  // Three stripes stay open across commits from 16 to 20 block rows (epoch 2) and back (epoch
+  // 3). Each line is held until the epoch that the model places it in, and an epoch's lines
+  // are let go only once those of the epoch before have completed, so the slots see their
+  // members in the model's order. A member of the new C breaks slot 0, the target of slot 1
+  // has the new C, and slot 2 is rebuilt from members of epochs 1 and 3.
+  task automatic run_stripe_c_differs();
+    localparam int BROKEN_SLOT = 0;
+    localparam int TARGET_SLOT = 1;
+    localparam int SPLIT_SLOT = 2;
+    line_ref_t   targets   [         $];
+    line_ref_t   members   [         $];
+    line_ref_t   target_of [   STRIPES];
+    line_ref_t   breaker;
+    int          first     [ NUM_CHANS];
+    int          rows_of   [C_EPOCHS+1];
+    int          tag_lines [  NUM_TAGS] = '{default: 0};
+    int          epochs_of [C_EPOCHS+1];
+    int          count;
+    int          epoch;
+    bit          found = 0;
+    bit          refused;
+    cpl_status_e status;
+    cpl_status_e want;
+    cpl_flags_t  flags;
+
+    // the case as the test needs it
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        epoch = line_epoch(c, i);
+        if (epoch < 1 || epoch > C_EPOCHS)
+          tb_error($sformatf(
+                   "channel %0d line %0d has no single epoch of 1 to %0d", c, i + 1, C_EPOCHS));
+        else if (i > 0 && epoch < line_epoch(c, i - 1))
+          tb_error($sformatf("channel %0d line %0d comes ahead of an earlier epoch", c, i + 1));
+        tag_lines[req_lines[c][i].tag]++;
+      end
+    end
+    foreach (tag_lines[t])
+      if (tag_lines[t] > 1) tb_error($sformatf("tag %0d serves %0d lines", t, tag_lines[t]));
+    stripe_lines(ROLE_TARGET, -1, -1, targets);
+    if (targets.size() != 3) begin
+      tb_error($sformatf("the case has %0d targets", targets.size()));
+      return;
+    end
+    foreach (targets[i])
+      target_of[int'(line_stripe(targets[i].chan, targets[i].index).slot)] = targets[i];
+    model_line_check(target_of[BROKEN_SLOT], CPL_UNCORRECTABLE, 1, "the target of the broken slot");
+    model_line_check(target_of[TARGET_SLOT], CPL_UNCORRECTABLE, 1, "the target of the new C");
+    model_line_check(target_of[SPLIT_SLOT], CPL_PARITY, 0, "the target of the split stripe");
+    if (line_epoch(target_of[TARGET_SLOT].chan, target_of[TARGET_SLOT].index) != 2)
+      tb_error("the target of slot 1 is not placed in epoch 2");
+    members_of(target_of[BROKEN_SLOT], members);
+    foreach (members[i]) begin
+      if (line_epoch(members[i].chan, members[i].index) != 2) continue;
+      breaker = members[i];
+      found   = 1;
+    end
+    if (!found) tb_error("slot 0 has no member in epoch 2");
+    else if (!expected_status(
+            breaker.chan, breaker.index, status, flags
+        ) || !(status inside {CPL_CLEAN, CPL_HARD, CPL_RETRY, CPL_SOFT}) || !flags.stripe_error)
+      tb_error($sformatf(
+               "the model gives %s with %s for the member of the new C",
+               status_name(
+                   status
+               ),
+               flags_text(
+                   flags
+               )
+               ));
+    members_of(target_of[SPLIT_SLOT], members);
+    epochs_of = '{default: 0};
+    foreach (members[i]) epochs_of[line_epoch(members[i].chan, members[i].index)]++;
+    if (epochs_of[1] == 0 || epochs_of[3] == 0 || epochs_of[2] != 0)
+      tb_error("the members of slot 2 are not split over epochs 1 and 3");
+
+    // epoch 1, then each commit once the lines before it have completed
+    later_lines(1, first);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = first[c];
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    rows_of[1] = tb.u_apb.shadow_rows;
+    for (int next = 2; next <= C_EPOCHS; next++) begin
+      wait_lines_before(first, $sformatf("a line of epoch %0d", next - 1));
+      if (next == 2) begin
+        stripe_state_check(BROKEN_SLOT, int'(STRIPE_OPEN), "before the commit of epoch 2");
+        stripe_state_check(TARGET_SLOT, int'(STRIPE_READY), "before the commit of epoch 2");
+      end
+      commit_next(next, refused);
+      rows_of[next] = tb.u_apb.shadow_rows;
+      if (refused) tb_error($sformatf("the commit of epoch %0d was refused", next));
+      wait_commit_done($sformatf("commit of epoch %0d", next));
+      tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | APB_DATA_W'(next), EPOCH_FIELDS, $sformatf(
+                          "epoch after commit %0d", next));
+      if (next == 2)
+        stripe_state_check(SPLIT_SLOT, int'(STRIPE_OPEN), "after the commit of epoch 2");
+      later_lines(next, first);
+      for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = first[c];
+    end
+    finish_traffic();
+    $display("FIGURE stripe_c_differs R %0d %0d %0d", rows_of[1], rows_of[2], rows_of[3]);
+    if (rows_of[2] == rows_of[1] || rows_of[3] != rows_of[1])
+      tb_error("the epochs do not go from one R to another and back");
+
+    // every line once, the refused targets without a read, and every slot freed
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        count = line_completions(c, i, status);
+        if (count != 1)
+          tb_error($sformatf("channel %0d line %0d completed %0d times", c, i + 1, count));
+      end
+    end
+    for (int slot = 0; slot <= SPLIT_SLOT; slot++) begin
+      want = (slot == SPLIT_SLOT) ? CPL_PARITY : CPL_UNCORRECTABLE;
+      if (!line_result(target_of[slot].chan, target_of[slot].index, status) || status != want)
+        tb_error($sformatf("the target of slot %0d did not complete %s", slot, status_name(want)));
+      if (slot != SPLIT_SLOT && job_reads[line_tag(
+              target_of[slot].chan, target_of[slot].index
+          )].size() != 0)
+        tb_error($sformatf("the target of slot %0d issued a read", slot));
+      $display("FIGURE stripe_c_differs slot %0d target %s", slot, status_name(status));
+    end
+    for (int slot = 0; slot <= SPLIT_SLOT; slot++) stripe_state_check(slot, 0, "at the end");
+    stripe_end_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -5177,6 +5349,7 @@ module ugr_top_test;
       "stripe_abort_target": run_stripe_abort_target();
       "stripe_reset": run_stripe_reset();
       "stripe_rated": run_stripe_rated(1);
+      "stripe_c_differs": run_stripe_c_differs();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
