@@ -194,14 +194,10 @@ netlist. The items below give each of these.
   holds no live count, which is the rule the test was written for, and every other commit of the run
   swapped within the bound. The bound of 9,000 cycles is the test's, drawn from the commit rate; the
   specification bounds only the copy (8,000 cycles).
-- No top-level test has a member whose C differs from that of the first member, because that needs
-  a commit of another R while a stripe is open and the case generator takes one epoch for a case
-  with stripes. tb_xor breaks slots on such members (5 to 10 per seed), and the rule in ugr_seq that
-  an admitted target of another C completes UNCORRECTABLE is checked by its checker and tb_seq only.
-- The path from the input multiplexer of ugr_verify into the member check of ugr_xor is timed in
-  each unit alone against its input or output delay (timing chapter), not as one path, and a
-  STRIPE_STATUS read in the cycle after an acceptance does not yet show the bind in the live count.
-- The stripe cases take one epoch, and the firmware events of the stripe tests (reopen, close, abort
+- A STRIPE_STATUS read in the cycle after an acceptance does not yet show the bind in the live
+  count. The ugr_verify to ugr_xor member path, timed as one path by `make synth
+  UNIT=ugr_verify_xor`, has +537.7 ps of setup slack (chapter Timing).
+- The firmware events of the stripe tests (reopen, close, abort
   of a waiting target, member aborts at four phases, the duplicate die) take their outcomes from the
   rules of the chapter Interface, section Stripes, because the case generator cannot describe them.
   In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start. The cover point
