@@ -56,16 +56,21 @@ logs=$out/logs/asap7/$unit/base
 reports=$out/reports/asap7/$unit/base
 results=$out/results/asap7/$unit/base
 
+# the summary lines of a report, which must hold its setup slack
+report_lines() {
+  if [[ ! -s $1 ]] || ! grep -q '^ugr setup_slack' "$1"; then
+    echo "flow: $2"
+    exit 1
+  fi
+  grep '^ugr ' "$1" | sed 's/^ugr /flow: /'
+}
+
 sta() {
   UGR_STA_STAGE=$1 UGR_STA_DESIGN=$2 UGR_STA_SDC=$3 UGR_STA_CORNERS=$4 \
     "${orfs[@]}" RUN_SCRIPT="$(realpath syn/sta.tcl)" RUN_LOG_NAME_STEM="ugr_${1}_sta" run \
     >"$out/ugr_${1}_sta.log" 2>&1
   local report=$reports/ugr_$1_timing.rpt
-  if [[ ! -s $report ]] || ! grep -q '^ugr setup_slack' "$report"; then
-    echo "flow: timing report $report is missing"
-    exit 1
-  fi
-  grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
+  report_lines "$report" "timing report $report is missing"
 }
 
 # Paths between the units of a synthesis wrapper are reported by a script of its own
@@ -80,11 +85,7 @@ cross() {
       "${orfs[@]}" RUN_SCRIPT="$script" RUN_LOG_NAME_STEM=ugr_synth_cross run \
       >"$out/ugr_synth_cross.log" 2>&1 || true
   fi
-  if [[ ! -s $report ]] || ! grep -q '^ugr setup_slack' "$report"; then
-    echo "flow: crossing report $report is missing, see $out/ugr_synth_cross.log"
-    exit 1
-  fi
-  grep '^ugr ' "$report" | sed 's/^ugr /flow: /'
+  report_lines "$report" "crossing report $report is missing, see $out/ugr_synth_cross.log"
 }
 
 # netlist only, for a design whose units are black boxes
