@@ -92,6 +92,25 @@ for source in $unformatted; do
   failed=1
 done
 
+# every row of the mutant table still finds its old text on its line, the test that make mutants
+# applies, so that a moved line fails here rather than an hour into the mutant run
+echo "lint: mutant table lines"
+table=dv/mutants/mutants.tsv
+if [[ ! -f $table ]]; then
+  echo "lint: no $table"
+  failed=1
+else
+  while IFS=$'\t' read -r id file line _ _ old _; do
+    [[ $id == M* ]] || continue
+    current=$(sed -n "${line}p" "$file" 2>/dev/null |
+      sed -e 's|//.*$||' -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+    if [[ $current != "$old" ]]; then
+      echo "lint: mutant $id: $file line $line no longer reads as the row's old text"
+      failed=1
+    fi
+  done < <(grep -v '^#' "$table")
+fi
+
 if ((failed)); then
   echo "lint: FAILED"
   exit 1
