@@ -245,7 +245,9 @@ the last two, built the testbench in 6 minutes, ran the seeds in 12 and the long
 run passed except the known top_latency_soft_cluster, whose slowest hard codeword took 2,428 and
 2,331 cycles against 1,500, and top_epoch_wrap, which its limit of 3,600 s stopped before its end
 (Known issues in the README). The earlier run on commit f914837 took 2,278 s with ``JOBS=2`` and
-gave the same figures for every test that both runs contain.
+gave the same figures for every test that both runs contain. On commit ea66e7e, which adds the
+stripe tests, seeds 2 and 3 of the 78 top-level tests were run without the long tests and
+top_epoch_wrap, and 154 of the 156 runs passed. The two failures are again top_latency_soft_cluster.
 
 ==================================  ====  ======  ======================================
 Part                                Runs  Passed  Failed

@@ -106,7 +106,9 @@ there, and that Python is 3.11 or later.
 of the top-level tests, the long tests and top_epoch_wrap are left to `make regress`, to keep
 `.ci/run` within its time aims. On commit b50e183, before the stripe parity recovery, `make regress` passed 122 of 124 seeded runs and
 the three long tests. The two failures are seeds 2 and 3 of top_latency_soft_cluster (known issue),
-and top_epoch_wrap did not finish within its limit of one hour (known issue).
+and top_epoch_wrap did not finish within its limit of one hour (known issue). On commit ea66e7e, with
+the stripe tests, seeds 2 and 3 of the 78 top-level tests passed in 154 of 156 runs, the two failures
+again those of top_latency_soft_cluster. The long tests and top_epoch_wrap were not run there.
 
 ## Documents
 
