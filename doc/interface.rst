@@ -548,6 +548,12 @@ given, because admission waits for buffer space. A job captures the epoch active
 cycle, so the captured epochs follow the acceptance order and never go back to an earlier epoch, and
 each is an epoch active from the job's acceptance to the handshake of its first READ.
 
+Stripe targets are the exception. A recorded target is admitted when it leaves its wait (section
+Stripes), outside the acceptance order, so its epoch can be earlier or later than those of jobs
+accepted before or after it, and never earlier than an epoch captured before its admission. A target
+admitted for a rebuild needs no buffer space and can be admitted in the cycle before or after another
+job. It issues no READ, so its epoch is one active from its acceptance to its admission.
+
 Every read, LLR lookup and decode of a job uses the slot of its epoch. That slot holds the RETRY rows,
 the row count and estimator settings of RETRY_CFG, the LLR entries, the strobe pairs and step of
 LLR_CFG, the parity priors of LLR_PRIOR, the CODE entries and the settings of CODE_DIM (and with it cols and the page length),
