@@ -61,9 +61,10 @@ Assertions and verification
 ---------------------------
 
 The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs, the three-cycle
-pass-through of the soft columns (every field except the LLRs), the five-cycle count, the forwarding
-of the table request and that an accumulator read is made only for an arriving soft column and at
-its column. It is armed by ``ugr_chk_arm``.
+pass-through of the soft columns (every field except the LLRs) and the five-cycle count. It is
+armed by ``ugr_chk_arm``. The forwarding of the table request and the accumulator read of an arriving
+soft column are plain assignments, so the checker has no assertion of them, and the ugr_sbuf
+testbench checks both.
 
 The ugr_sbuf testbench (``make test-bench-sbuf``) checks the counts against a count of the planes it
 wrote, including an all-ones page that is reported erased. It also checks every soft column against

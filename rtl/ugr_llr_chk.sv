@@ -9,15 +9,10 @@ module ugr_llr_chk
     input hard_pair_t   llr_bf_pair,
     input logic         llr_bf_count_valid,
 
-    input logic                        ms_llr_table_valid,
-    input logic                        llr_regs_table_valid,
     input logic                        sbuf_llr_soft_rsp_valid,
     input logic [COL_W+TAG_W+LINE_W:0] sbuf_llr_soft_rsp_fields,
     input logic                        llr_ms_col_valid,
-    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields,
-    input logic [           COL_W-1:0] sbuf_llr_soft_rsp_col,
-    input logic                        llr_xor_rd_valid,
-    input logic [           COL_W-1:0] llr_xor_rd_col
+    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields
 );
 
   logic armed;
@@ -62,14 +57,6 @@ module ugr_llr_chk
   ugr_llr_col_only_passed :
   assert property (llr_ms_col_valid |-> $past(sbuf_llr_soft_rsp_valid, SOFT_LATENCY));
 
-  // accumulator reads only for arriving soft columns, at their column
-  ugr_llr_xor_rd_with_col :
-  assert property (llr_xor_rd_valid |-> sbuf_llr_soft_rsp_valid &&
-      (llr_xor_rd_col == sbuf_llr_soft_rsp_col));
-
-  ugr_llr_table_forwarded :
-  assert property (llr_regs_table_valid == ms_llr_table_valid);
-
 endmodule
 
 bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
@@ -80,15 +67,10 @@ bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
     .llr_bf_pair_valid(llr_bf_pair_valid),
     .llr_bf_pair(llr_bf_pair),
     .llr_bf_count_valid(llr_bf_count_valid),
-    .ms_llr_table_valid(ms_llr_table_valid),
-    .llr_regs_table_valid(llr_regs_table_valid),
     .sbuf_llr_soft_rsp_valid(sbuf_llr_soft_rsp_valid),
     .sbuf_llr_soft_rsp_fields({
       sbuf_llr_soft_rsp.tag, sbuf_llr_soft_rsp.col, sbuf_llr_soft_rsp.last, sbuf_llr_soft_rsp.hard
     }),
     .llr_ms_col_valid(llr_ms_col_valid),
-    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard}),
-    .sbuf_llr_soft_rsp_col(sbuf_llr_soft_rsp.col),
-    .llr_xor_rd_valid(llr_xor_rd_valid),
-    .llr_xor_rd_col(llr_xor_rd.col)
+    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard})
 );
