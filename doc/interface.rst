@@ -715,19 +715,19 @@ clears the slot's counts, die mask and target, advances its 4-bit generation by 
 after reset, so the first opening is 1) and shows the new generation in STRIPE_OPEN and STRIPE_STATUS
 from the next access on. The write is refused with PSLVERR, and has no effect, when the slot is not
 free, when its live count is not zero, when a request bound to the slot was accepted in the cycle
-before the access cycle, or when N is 0. Bits above the N field are ignored. A write of 1 to a slot's bit of
-STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
+before the access cycle, or when N is 0. Bits above the N field are ignored. A write of 1 to a slot's
+bit of STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
 
 Firmware puts the slot and its generation in every request of the stripe: role MEMBER for a data page,
 PARITY for the parity page, TARGET for the data page to recover. The slot's expected count N is the
 number of members, the parity page included, and is the number of data pages of the stripe. A request
 with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free and the
-request's generation equals the slot's. Each bound job counts in the slot's live count from the second
-cycle after its acceptance until its completion command is sent, which is no later than its completion being
-queued. Because an open is refused while the live count is not zero and in the cycle after an
-acceptance that binds, a bound job always belongs to the slot's present opening. A job with a role that is not bound is stale. A stale job is never
-accumulated, counted or served. A request accepted in the access cycle of the STRIPE_OPEN write or
-earlier sees the slot as it was before the open.
+request's generation equals the slot's. Each bound job counts
+in the slot's live count from the second cycle after its acceptance until its completion command is
+sent, which is no later than its completion being queued. The open refusals above therefore keep every
+bound job in the slot's present opening. A job with a role that is not bound is stale. A stale job is
+never accumulated, counted or served. A request accepted in the access cycle of the STRIPE_OPEN write
+or earlier sees the slot as it was before the open.
 
 ================  ==============  ===========================================================
 Field             Bits            Meaning
@@ -806,21 +806,20 @@ ready, m failed members                                admitted as any job, stag
 
 An admitted target whose C (that of its epoch) differs from the slot's completes UNCORRECTABLE with
 stripe_error and issues no read. An abort of an admitted rebuild target before its rebuild request is
-presented to ugr_xor completes it ABORTED. Once the request is presented, the rebuild is verified and the job
-completes PARITY or UNCORRECTABLE, as a member does once its drain has begun. A PARITY completion reports zero corrected bits, iterations, steps
-and offsets. In a parity-assisted stage S, every channel LLR of the load gets +A where the
-accumulator bit is 0 and -A where it is 1, saturated to -16 to 15, where A = A[min(m, 4)] of LLR_PRIOR
-of the target's epoch and page type. The completion of a job whose stage S was parity-assisted
-carries parity_assist, whatever its status. Every other field follows the Escalation section of the
-Algorithms chapter. The accumulator is data, not a table, so members and target may belong to
-different epochs.
+presented to ugr_xor completes it ABORTED. Once the request is presented, the rebuild is verified and
+the job completes PARITY or UNCORRECTABLE, as a member does once its drain has begun. A PARITY
+completion reports zero corrected bits, iterations, steps and offsets. In a parity-assisted stage S,
+every channel LLR of the load gets +A where the accumulator bit is 0 and -A where it is 1, saturated to
+-16 to 15, where A = A[min(m, 4)] of LLR_PRIOR of the target's epoch and page type. The completion of a
+job whose stage S was parity-assisted carries parity_assist, whatever its status. Every other field
+follows the Escalation section of the Algorithms chapter. The accumulator is data, not a table, so
+members and target may belong to different epochs.
 
 A slot is freed when its target completes, whatever its status (ABORTED included), or when firmware
-closes it. It can be opened again once its live count is zero. A close after the target's admission
-does not change the target's decode. A target depends on members of other channels. A quiesce of the
-target's channel waits for the target, which waits for its members, and firmware ends that wait by
-closing the slot. An abort or quiesce of a member's channel delays a target on another channel but
-changes no other job there.
+closes it. A close after the target's admission does not change the target's decode. A target depends
+on members of other channels. A quiesce of the target's channel waits for the target, which waits for
+its members, and firmware ends that wait by closing the slot. An abort or quiesce of a member's channel
+delays a target on another channel but changes no other job there.
 
 Every completion with stripe_error counts in ERR_STRIPE and raises the STRIPE_ERROR interrupt, in the
 cycle its completion command is sent.
@@ -914,9 +913,8 @@ flush write and a cancel timeout of that channel       a timeout counted in the 
                                                        cancel_error set
 STRIPE_OPEN and the acceptance of a request of that    the request sees the slot before the open, so
 slot in its access cycle                               it is stale
-STRIPE_CLOSE and the acceptance of a bound request in  the request is bound and counts in the live
-the same cycle                                         count, so the slot cannot reopen before it
-                                                       completes
+STRIPE_CLOSE and the acceptance of a bound request in  the request is bound, so the slot cannot
+the same cycle                                         reopen before it completes
 STRIPE_CLOSE while a target waits                      the target completes UNCORRECTABLE with
                                                        stripe_error
 abort of a member's channel and the start of its       a member whose final decode result has been
