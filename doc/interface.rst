@@ -721,8 +721,8 @@ bit of STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a f
 Firmware puts the slot and its generation in every request of the stripe: role MEMBER for a data page,
 PARITY for the parity page, TARGET for the data page to recover. The slot's expected count N is the
 number of members, the parity page included, and is the number of data pages of the stripe. A request
-with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free and the
-request's generation equals the slot's. Each bound job counts
+with a role is bound to its slot when, in the cycle of its acceptance, the slot is not free, the
+request's generation equals the slot's and, for a TARGET, the slot has no target. Each bound job counts
 in the slot's live count from the second cycle after its acceptance until its completion command is
 sent, which is no later than its completion being queued. The open refusals above therefore keep every
 bound job in the slot's present opening. A job with a role that is not bound is stale. A stale job is
@@ -783,12 +783,12 @@ checked as a plain page. stripe_error never changes a member's status.
 Targets
 ~~~~~~~
 
-A TARGET request is accepted as any request. When it is bound and its slot has no target, it is
-recorded as the slot's target. A second target of the same opening and a stale target (including one
-for a free slot) are not recorded and complete UNCORRECTABLE with stripe_error without admission. A
-recorded target waits, without an epoch, a plane or a live count of an epoch, until its slot is ready,
-broken or free, and a commit never waits for it. An abort of its channel meanwhile completes it ABORTED
-as a job that was never admitted. When it leaves the wait:
+A TARGET request is accepted as any request, and a bound target is recorded as the slot's target. A
+second target of the same opening and a stale target (including one for a free slot) are not bound and
+complete UNCORRECTABLE with stripe_error without admission. A recorded target waits, without an epoch,
+a plane or a live count of an epoch, until its slot is ready, broken or free, and a commit never waits
+for it. An abort of its channel meanwhile completes it ABORTED as a job that was never admitted. When
+it leaves the wait:
 
 =====================================================  =============================================
 Slot when the target leaves its wait                   Outcome
