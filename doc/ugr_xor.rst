@@ -53,10 +53,9 @@ by the next open. The job table holds, per tag, the bound bit, the role, the slo
 is counted. ``xor_seq_bound`` is the column of bound bits.
 
 Every event below is applied at the clock edge of its cycle and seen in ``xor_slot_status`` from the
-next cycle. All events of one cycle see the slot as it was before that cycle. The exception is the
-binding bit of ``xor_slot_status``, which is set in the cycle of a bind to the slot itself. The bind
-counts in the live count only from the next cycle, and ugr_regs refuses an open on either, so that a
-job accepted before a target ended cannot be counted in the next opening.
+next cycle. All events of one cycle see the slot as it was before that cycle. The binding bit of
+``xor_slot_status`` is the exception. It is set in the cycle of a bind to the slot, because the bind
+reaches the live count only at the end of that cycle.
 
 =====================================  ==============================================================
 Event                                  Effect
@@ -75,11 +74,14 @@ verdict of an accepted member          accumulated + 1, failed + 1 unless syndro
                                        correct. The slot becomes ready when accumulated reaches N.
 =====================================  ==============================================================
 
-When several state changes fall in one cycle, free (close or target completion) wins over broken,
-which wins over ready. Counts change whatever the state, so a member accepted before a close or a
-break is still counted at its verdict, and the counts stay visible until the next open. Because an
-open needs a live count of zero and every bound job holds one count, a bound job always belongs to
-the present opening, and no accepted member can be waiting for its verdict at an open.
+When several state changes fall in one cycle, free (close or target completion) wins over broken, which
+wins over ready. Counts change whatever the state, so a member accepted before a close or a break is
+still counted at its verdict, and the counts stay visible until the next open. An open needs a live
+count of zero and no bind to the slot in its cycle, and every bound job holds one count from the cycle
+after its bind. A bound job therefore always belongs to the present opening, and no accepted member can
+be waiting for its verdict at an open. Without the binding bit, an open in the cycle after a member's
+acceptance could find the slot just freed with a live count of zero, and the member would then be
+counted in the new opening.
 
 Member check
 ------------
