@@ -180,14 +180,15 @@ stays far inside the 8,000 cycles that the interface allows a commit copy.
 Stripe slots
 ------------
 
-The slot state is kept by ``ugr_xor`` and seen here only through ``xor_slot_status``. A STRIPE_OPEN
-or STRIPE_STATUS read returns the fields of the slot addressed (bits [3:2] of the offset) in the
-access cycle. A STRIPE_OPEN write is refused when the slot state is not free, its live count is not
-zero, or N (bits [4:0]) is zero. The count field cannot hold more than 31, the largest N. An accepted
-write pulses ``regs_xor_open_valid`` with {slot, N} in its access cycle, and a STRIPE_CLOSE write
-puts bits [3:0] on ``regs_xor_close`` in its access cycle, even when the mask is zero or names a free
-slot. ``ugr_xor`` applies both at the edge that ends the access, so a request accepted in the access
-cycle still sees the slot as it was. A write to STRIPE_CLOSE is never refused and reads return zero.
+The slot state is kept by ``ugr_xor`` and seen here only through ``xor_slot_status``. A STRIPE_OPEN or
+STRIPE_STATUS read returns the fields of the slot addressed (bits [3:2] of the offset) in the access
+cycle. A STRIPE_OPEN write is refused when the slot state is not free, its live count is not zero, its
+binding bit is set (a bind to the slot in the access cycle), or N (bits [4:0]) is zero. The count field
+cannot hold more than 31, the largest N. An accepted write pulses ``regs_xor_open_valid`` with {slot,
+N} in its access cycle, and a STRIPE_CLOSE write puts bits [3:0] on ``regs_xor_close`` in its access
+cycle, even when the mask is zero or names a free slot. ``ugr_xor`` applies both at the edge that ends
+the access, so a request accepted in the access cycle still sees the slot as it was. A write to
+STRIPE_CLOSE is never refused and reads return zero.
 
 ``seq_regs_stripe_error`` pulses once per completion command with stripe_error. Each pulse adds
 one to ERR_STRIPE and raises STRIPE_ERROR (IRQ_STATUS bit 9).
@@ -230,31 +231,31 @@ Verification
 ------------
 
 The unit testbench ``dv/regs`` (``ugr_regs_tb``) drives APB and a behavioural ``ugr_code`` with random
-ready, read delays and compile times, and keeps its own model of the register map and the shadows.
-It checks the reset values, the read/write masks and configuration outputs, zero wait states, every
+ready, read delays and compile times, and keeps its own model of the register map and the shadows. It
+checks the reset values, the read/write masks and configuration outputs, zero wait states, every
 refusal listed above, shadow read-back, the CODE request decode, the commit sequence with refusals
 while copying and a compile that outlasts the copy, the slot contents through the ``ugr_seq`` and
-``ugr_llr`` read ports, the slot rotation over 12 commits under random admissions and completions,
-the swap rule (no swap while a job of the draining epoch is live), DRAIN and RETIRED, a compile
-error, the counters with several events per cycle and saturation, the interrupts, the channel
-commands and status, the history clear pulse and busy bit against a behavioural ``ugr_track``, every
-counter of both statistics windows and a die clear through each window against a behavioural
-``ugr_verify`` that drives random data outside the latency cycle, and a reset in the middle of a
-commit followed by an access in the first cycle. LLR_PRIOR is written with random values, read
-back, refused and read without wait states during a copy, and checked after every commit through
-``regs_llr_prior``, which must hold its old value one cycle after the read and show A[prior + 1] of
-the slot the next cycle. A behavioural ``ugr_xor`` keeps the slot state, applies the open and close
-pulses and checks that each falls in the access cycle of its write. Against it the testbench checks
-the reset values, the open of every slot with N from 1 to 31 and the bits above N ignored, the
-generation read back and its wrap after 16 openings, refusals of an open, ready or broken slot, of
-a free slot with live jobs and of N = 0, close masks, writes to STRIPE_STATUS refused, random slot
-states read back in the field positions of the interface chapter, and an open during a commit copy.
-ERR_STRIPE and STRIPE_ERROR are checked with pulses in consecutive and separate cycles. With a behavioural ``ugr_intake`` channel state it checks that a quiesce or abort
-raises CHAN_IDLE when the channel is idle, already quiescing or not, and not while it is busy, and
-that the cause follows when a busy quiescing channel becomes idle. One directed sequence admits a job
-in the swap cycle and reads RETIRED in the swap
-cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in seven
-rounds of two commits each.
+``ugr_llr`` read ports, the slot rotation over 12 commits under random admissions and completions, the
+swap rule (no swap while a job of the draining epoch is live), DRAIN and RETIRED, a compile error, the
+counters with several events per cycle and saturation, the interrupts, the channel commands and status,
+the history clear pulse and busy bit against a behavioural ``ugr_track``, every counter of both
+statistics windows and a die clear through each window against a behavioural ``ugr_verify`` that drives
+random data outside the latency cycle, and a reset in the middle of a commit followed by an access in
+the first cycle. LLR_PRIOR is written with random values, read back, refused and read without wait
+states during a copy, and checked after every commit through ``regs_llr_prior``, which must hold its
+old value one cycle after the read and show A[prior + 1] of the slot the next cycle. A behavioural
+``ugr_xor`` keeps the slot state, applies the open and close pulses and checks that each falls in the
+access cycle of its write. Against it the testbench checks the reset values, the open of every slot
+with N from 1 to 31 and the bits above N ignored, the generation read back and its wrap after 16
+openings, refusals of an open, ready or broken slot, of a free slot with live jobs or a bind in the
+access cycle and of N = 0, close masks, writes to STRIPE_STATUS refused, random slot states read back
+in the field positions of the interface chapter, and an open during a commit copy. ERR_STRIPE and
+STRIPE_ERROR are checked with pulses in consecutive and separate cycles. With a behavioural
+``ugr_intake`` channel state it checks that a quiesce or abort raises CHAN_IDLE when the channel is
+idle, already quiescing or not, and not while it is busy, and that the cause follows when a busy
+quiescing channel becomes idle. One directed sequence admits a job in the swap cycle and reads RETIRED
+in the swap cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in
+seven rounds of two commits each.
 
 The testbench ``ugr_regs_code_tb`` (``dv/regs/regs_code.f``) joins ``ugr_regs`` and ``ugr_code`` as
 ``ugr_top`` does, with no job in flight, and times commits from the edge that takes the COMMIT write
