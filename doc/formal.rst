@@ -176,9 +176,12 @@ stale              a verdict of a tag that is not bound         ugr_xor_stale_ne
 freed once         a slot is freed at most once per opening,    ugr_xor_freed_once,
                    and is free after an opening exactly when    ugr_xor_free_after_opening
                    it has been freed
-rebuild            a rebuild is taken only for a slot that      ugr_xor_rebuild_sealed
-                   has been ready since its open
+rebuild            a rebuild is taken only for a slot that      ugr_xor_serve_sealed, on the
+                   has been ready since its open                rebuild's reads only
 =================  ===========================================  ==============================
+
+The checker has no assertion of the rebuild rule at the request handshake, because the ready of that
+handshake is built from the sealed flag and such an assertion could not fail.
 
 The harness ``ugr_intake_stripe_fv`` follows a watched target through ugr_intake and proves to the
 stated depths that a target is admitted only while its slot is ready, broken or free, that a waiting
