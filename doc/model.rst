@@ -843,34 +843,33 @@ bad_crc    a codeword with a wrong CRC field on a clean word line, so the member
 =========  =========================================================================================
 
 The target's page is drawn with the Gaussian generator at its sigma, that of ``cells`` when absent, and
-it is not drawn again. The parity page is the XOR of the data pages as they are written, bad CRC fields
-included. Two stripes of one page type must give the same prior.
+it is not drawn again. Two stripes of one page type must give the same prior.
 
 The ``epoch`` of a page (1 when absent, at most epoch_count) is the epoch in which the test admits
-it. A page is written with the code of its epoch. The parity page is the XOR of the data pages as the
-code of its own epoch encodes their information bits, so a data page of another code still counts
-once in it. A case can therefore commit a code of another R while a stripe is open and place members
-or the target on either side of that commit.
+it. A page is written with the code of its epoch. The parity page is the codeword, under the code of
+its own epoch, of the XOR of the data pages' information bits, bad CRC fields included. Where every
+data page has that code, this is the XOR of the data pages as they are written. A case can therefore
+commit a code of another R while a stripe is open and place members or the target on either side of
+that commit.
 
 The configuration script opens the slot of every stripe after the first commit. The requests of the
 stripes lead their channels' lists, ahead of the jobs of ``jobs``, and take the first request indices
 and tags of their channels. The requests of an earlier epoch come first. Within one epoch, stripes
 follow one another in the order of the description, and within a stripe the members come in their
-order, with the target ahead of them or after them. Each request of
-this sequence is meant to be presented ``gap`` cycles (the gap of its stripe) after the one before it,
-the first one after the start of traffic, and its gap in ``req<n>.txt`` is set so, counting from the
-previous stripe request of its channel. A case whose stripe requests on a channel outnumber the tags of
-its share is refused, because a waiting target would hold back a later request with its tag.
-Every member is bound and on a die of its own, so the outcome of the target does not depend on the
-order or the timing of the requests within one epoch. The model drains the members in list order with
-the C of each member's epoch, so a member whose C differs from that of the first accepted one breaks
-the slot, and the test must let the pages of an epoch go only after those of the epochs before it
-have completed. A member of kind erased breaks the slot when its completion
-command is sent, and whether the other members drain before or after that depends on timing, so the
-care bit of their flags is clear. The members and the target get one line and one read list each,
-those of their own epoch. A member is decoded with the tables of its epoch, and the target's C check,
-rebuild or assisted decode uses those of the target's epoch. The generator refuses a case with
-stripes and abortable jobs.
+order, with the target ahead of them or after them. Each request of this sequence is meant to be
+presented ``gap`` cycles (the gap of its stripe) after the one before it, the first one after the start
+of traffic, and its gap in ``req<n>.txt`` is set so, counting from the previous stripe request of its
+channel. A case whose stripe requests on a channel outnumber the tags of its share is refused, because
+a waiting target would hold back a later request with its tag. Every member is bound and on a die of
+its own, so the outcome of the target does not depend on the order or the timing of the requests within
+one epoch. The model drains the members in submission order with the C of each member's epoch, so a
+member whose C differs from that of the first accepted one breaks the slot, and the test must let the
+pages of an epoch go only after those of the epochs before it have completed. A member of kind erased
+breaks the slot when its completion command is sent, and whether the other members drain before or
+after that depends on timing, so the care bit of their flags is clear. The members and the target get
+one line and one read list each, those of their own epoch. A member is decoded with the tables of its
+epoch, and the target's C check, rebuild or assisted decode uses those of the target's epoch. The
+generator refuses a case with stripes and abortable jobs.
 
 Tests
 -----
