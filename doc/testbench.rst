@@ -758,8 +758,8 @@ must complete with its own status and stripe_error. Slot 1 has all its members i
 target in epoch 2, so the target meets a ready slot of another C. Both targets must complete
 UNCORRECTABLE with stripe_error and without a read. Slot 2 has members in epochs 1 and 3 and its target
 in epoch 3, and the target must be rebuilt. The test checks that the case has this shape, that
-STRIPE_STATUS reads open for slot 0 and ready for slot 1 before the first commit and open for slot 2
-after it, that every line completes once, and that every slot is free at the end.
+STRIPE_STATUS reads open for slot 0 and ready for slot 1 before the commit of epoch 2 and open for slot
+2 after it, that every line completes once, and that every slot is free at the end.
 
 top_stripe_reset holds every page on all four sequencer models until half the lines of the case are
 in flight, with no completion, and then resets the block. The lines in flight are sent again after
