@@ -303,8 +303,7 @@ ugr_verify and ugr_llr, found a gap in the fix of row 11. ugr_intake binds a req
 its acceptance, and the bind counts in the live count one cycle later still. A member accepted in the
 cycle in which its slot's target ended was bound in the cycle after, when the slot read free with a
 live count of zero, so a STRIPE_OPEN in that cycle was taken and the old member was counted in the
-new opening. A scratch testbench of ugr_xor and ugr_regs_stripe showed it. ugr_xor now shows a bind in
-its own cycle in the slot status, ugr_regs refuses an open on it, and the checkers of ugr_xor and
+new opening. ugr_xor now shows a bind in its own cycle in the slot status, ugr_regs refuses an open on it, and the checkers of ugr_xor and
 ugr_regs assert that no open meets a bind. The proof xor_prove now lets a bind reach a slot that
 became free in its cycle, and passes. Without the refusal its induction fails on the assertion that
 a bound job belongs to the present opening. tb_regs refuses an open in the cycle of a bind. The same
