@@ -389,11 +389,11 @@ Unit        Testbench    ``GATE_CYCLES`` RTL run
                                          (cycles)
 =========== ============ =============== ==========
 ugr_intake  ``intake``   0 (whole run)   30,002
-ugr_regs    ``regs``     0 (whole run)   48,576
+ugr_regs    ``regs``     0 (whole run)   51,372
 ugr_out     ``tb_out``   0 (whole run)   40,763
 ugr_code    ``code``     20,000          262,743
 ugr_track   ``track``    20,000          630,468
-ugr_llr     ``sbuf``     0 (whole run)   81,941
+ugr_llr     ``sbuf``     0 (whole run)   81,910
 ugr_xor     ``tb_xor``   0 (whole run)   60,006
 =========== ============ =============== ==========
 
@@ -475,6 +475,32 @@ ugr_xor     ``make gate``         28,098      0 to 60,005 and     8 of 8   pass 
 The macros of ugr_regs and ugr_xor are fakeregfile_128x64. The second window of ugr_xor starts at
 the reset that its testbench applies in the middle of the traffic. Its run compared 578 check
 answers, 944 rebuilt pairs and 54 assisted reads. ugr_llr has not been replayed on this commit.
+
+Commit 88d1f9c adds the bind of a slot to the refusal of STRIPE_OPEN. The netlists of ugr_regs and
+ugr_xor from the ``make synth`` runs of that commit (chapter Timing), and that of ugr_llr, which
+``make gate`` synthesized on the same commit, were replayed by ``make gate UNIT=<unit>`` with the
+``GATE_CYCLES`` of the table above. The three replays ran at the same time beside other jobs, at a
+load average of 11 to 18.
+
+=========== ===================== =========== =================== ======== ====== =========
+Unit        Make target           Netlist     Replayed cycles     Outputs  Result Cycles a
+                                                                  compared        second
+=========== ===================== =========== =================== ======== ====== =========
+ugr_regs    ``make gate``         15,474      0 to 51,371 and     30 of 30 pass   35 and
+            ``UNIT=ugr_regs``     cells, 5    49,607 to 51,371                    24
+                                  macros
+ugr_xor     ``make gate``         28,114      0 to 60,005 and     8 of 8   pass   33 and
+            ``UNIT=ugr_xor``      cells, 32   30,003 to 60,005                    39
+                                  macros
+ugr_llr     ``make gate``         51,214      0 to 81,909         10 of 10 pass   29
+            ``UNIT=ugr_llr``      cells, no
+                                  macro
+=========== ===================== =========== =================== ======== ====== =========
+
+The macros are those of the table above. The ugr_xor run compared the same 578 check answers, 944
+rebuilt pairs and 54 assisted reads, the ugr_regs run 22 stripe opens and the ugr_llr run 1,043
+accumulator reads and 1,937 soft columns. The one window of ugr_llr took 2,797 s of the 3,600 s
+that ``GATE_TIMEOUT`` allows, so a slower machine needs a larger ``GATE_TIMEOUT``.
 
 Routed netlists
 ~~~~~~~~~~~~~~~

@@ -168,21 +168,30 @@ process (Yosys, ABC or OpenROAD), both as GNU time reports them.
 The stripe parity recovery added ugr_xor and changed ugr_regs, ugr_intake, ugr_seq, ugr_llr, ugr_bf,
 ugr_ms and ugr_verify, and ugr_out carries the two new completion flags. Each of these units was
 synthesized again on its RTL of commit bbb744e, beside other jobs at a load average of 10 to 20.
+Commit 88d1f9c adds the bind of a slot to the refusal of STRIPE_OPEN, which changes ugr_regs and
+ugr_xor and the slot status that ugr_intake and ugr_seq take. The rows of these four units are from
+that commit, beside other jobs at a load average of 4 to 18. Neither ugr_intake nor ugr_seq reads
+the new field. ugr_intake gives exactly its figures of commit bbb744e, and so does ugr_llr, whose
+netlist ``make gate`` made on the same commit. ugr_seq maps to 183 more cells, and its worst path,
+from ``intake_abort_vec`` to ``seq_sbuf_read_valid``, has +545 ps against +623 ps on commit
+bbb744e.
+
 Every unit meets 450 MHz. The smallest margin is now that of ugr_regs, whose worst path runs from
-``apb_pwdata`` through the refusal check of STRIPE_OPEN and STRIPE_CLOSE to ``regs_xor_close``. ugr_llr
-nearly doubles because two stages of 256 LLRs wait for the accumulator read. The path from the input
-multiplexer of ugr_verify into the member check of ugr_xor is timed as one path in section Paths
-between units, with +537.7 ps.
+``apb_pwdata`` through the refusal check of STRIPE_OPEN to ``regs_xor_open_valid`` (+499 ps). The
+same check ends at ``regs_xor_close`` with +505 ps. ugr_llr nearly doubles because two stages of
+256 LLRs wait for the accumulator read. The path from the input multiplexer of ugr_verify into the
+member check of ugr_xor is timed as one path in section Paths between units, with +537.7 ps, on
+commit ea66e7e.
 
 ============== ========================= ======= ======================= ====== =====
 Unit           make target               Cells   Macros                  Setup  Hold
                                                                          slack  slack
                                                                          (ps)   (ps)
 ============== ========================= ======= ======================= ====== =====
-ugr_xor        ``synth UNIT=ugr_xor``    28,098  32 fakeregfile_128x64   +662   +77
-ugr_regs       ``synth UNIT=ugr_regs``   15,425  5 fakeregfile_128x64    +554   +70
+ugr_xor        ``synth UNIT=ugr_xor``    28,114  32 fakeregfile_128x64   +629   +76
+ugr_regs       ``synth UNIT=ugr_regs``   15,474  5 fakeregfile_128x64    +499   +70
 ugr_intake     ``synth UNIT=ugr_intake`` 30,927  none                    +649   +76
-ugr_seq        ``synth UNIT=ugr_seq``    170,747 none                    +623   +74
+ugr_seq        ``synth UNIT=ugr_seq``    170,930 none                    +545   +74
 ugr_llr        ``synth UNIT=ugr_llr``    51,214  none                    +877   +77
 ugr_verify     ``synth UNIT=ugr_verify`` 160,088 none                    +658   +72
 ugr_ms         ``synth UNIT=ugr_ms``,    452,936 303 as before           +619   +76

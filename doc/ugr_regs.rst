@@ -269,11 +269,11 @@ make target               Seeds  Result
 ``test-bench-regs``       1 2 3  pass, 15,385 checks on seed 1
 ``test-bench-regs_code``  1 2 3  pass, 2,677 cycles for a commit that compiles the default
                                  code and 132 for one that skips the compile
-``synth UNIT=ugr_regs``   none   15,425 cells, setup slack +554 ps and hold slack +70 ps at
+``synth UNIT=ugr_regs``   none   15,474 cells, setup slack +499 ps and hold slack +70 ps at
                                  the slow corner, worst path ``apb_pwdata`` to
-                                 ``regs_xor_close`` between the port delays
+                                 ``regs_xor_open_valid`` between the port delays
 ``gate UNIT=ugr_regs``    1      pass on the netlist of that synthesis, 30 of 30 outputs equal
-                                 to the RTL run over all 51,369 cycles and the window from the
+                                 to the RTL run over all 51,372 cycles and the window from the
                                  reset in mid-commit
 ========================  =====  =============================================================
 

@@ -100,7 +100,7 @@ there, and that Python is 3.11 or later.
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7. `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
-| `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
+| `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests, the long tests and top_epoch_wrap are left to `make regress`, to keep
@@ -120,13 +120,14 @@ contains, what is known not to work in it and what it leaves out.
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
 on a clean clone of commit 5b1a9c1, whose code is that of the present main. The rows marked
 `regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
-stripe parity recovery, and have not been repeated since. The synthesis figures of the units that
-the stripe parity recovery changed come from `make synth` on their RTL of commit bbb744e, which is
-that of the present main, and those of ugr_sbuf, ugr_code and ugr_track from commit b4c8f09, whose
-RTL of those units is unchanged. The layout figures name their own commits, because those layouts
-were made on earlier RTL, and so do the gate-level replays. The plain correction limit and the
-floor are those of commit f914837, because the arithmetic of the model's fixed-point decoder has not
-changed since, and the parity-assisted limits those of commit d83c36f. The best figures of the
+stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_regs,
+ugr_xor, ugr_intake and ugr_seq come from `make synth` on commit 88d1f9c, the last commit that
+changed the RTL, those of the other units that the stripe parity recovery changed from their RTL of
+commit bbb744e, which is that of the present main, and those of ugr_sbuf, ugr_code and ugr_track
+from commit b4c8f09, whose RTL of those units is unchanged. The layout figures name their own
+commits, because those layouts were made on earlier RTL, and so do the gate-level replays. The
+plain correction limit and the floor are those of commit f914837, because the arithmetic of the
+model's fixed-point decoder has not changed since, and the parity-assisted limits those of commit d83c36f. The best figures of the
 targets missed (the whole-design timing and the ugr_xor and ugr_code layouts) are given, with their
 commits, under Known issues. The chapters Top-level testbench, Reference model, Timing and Layout
 give the details.
@@ -158,11 +159,11 @@ give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +554 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN and STRIPE_CLOSE refusal to `regs_xor_close`), then ugr_ms +619, ugr_seq +623, ugr_intake +649, ugr_verify +658 and ugr_xor +662 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
-| worst setup slack after synthesis of ugr_xor (28,098 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +662 ps, hold +77 ps | `synth UNIT=ugr_xor` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +499 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN refusal to `regs_xor_open_valid`), then ugr_seq +545, ugr_ms +619, ugr_xor +629, ugr_intake +649 and ugr_verify +658 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis of ugr_xor (28,114 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +629 ps, hold +76 ps | `synth UNIT=ugr_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit b4c8f09, ugr_regs, ugr_out and ugr_intake pass over their whole testbench runs with every output compared (26, 23 and 11 outputs); ugr_llr, ugr_code and ugr_track were replayed on commit f914837 only, where all six passed | `gate UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit 88d1f9c, ugr_regs, ugr_xor and ugr_llr pass over their whole testbench runs with every output compared (30, 8 and 10 outputs, 51,372, 60,006 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
 | ugr_out placed and routed, on commit f914837: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
@@ -253,8 +254,8 @@ netlist. The items below give each of these.
   placement), was stopped in the first pass of detailed routing at 30 % with 17.9 GiB held, so that
   the continuous-integration run beside it kept its memory. Its best figures are those of global
   routing: setup -0.89 ps at the slow corner (a minimum period of 2,222.9 ps against 2,222) and no
-  hold violation. The routed netlist of ugr_xor does not exist, so `make gate` has not replayed it,
-  and ugr_xor has no gate-level bench.
+  hold violation. The routed netlist of ugr_xor does not exist, so `make gate` has replayed only its
+  synthesized netlist.
 - Layout misses. The detailed router of ugr_code
   (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
   these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
@@ -266,7 +267,7 @@ netlist. The items below give each of these.
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
   (f914837) have been replayed in whole and those of ugr_track (8dacb1e and 0b4186b) in part. No
   top-level test has been run on a netlist. Of the synthesized netlists of the present RTL, only
-  those of ugr_regs, ugr_out and ugr_intake have been replayed.
+  those of ugr_regs, ugr_xor and ugr_llr (commit 88d1f9c) have been replayed.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
   section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
   rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
