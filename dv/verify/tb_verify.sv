@@ -1,8 +1,7 @@
 module tb_verify;
   import ugr_pkg::*;
 
-  // fewer codewords than tags keeps every tag and age unique
-  localparam int unsigned CODEWORDS = 60;
+  localparam int unsigned CODEWORDS = 84;
   localparam int unsigned CRC_BYTES = 4124;
   localparam int unsigned PARITY_START = INFO_COLS;
   localparam logic [31:0] CRC_POLY = 32'h82F6_3B78;
@@ -12,6 +11,14 @@ module tb_verify;
   // codewords from this index on are sent back to back once the earlier ones have their verdicts
   localparam int unsigned BURST_START = 40;
   localparam int unsigned BURST_REBUILDS = 5;
+  // Codewords from this index on are four rebuilds queued together and hard codewords in pairs, one
+  // pair every PAIR_SPACING cycles, which is the rated hard rate. Their tags reuse those of the
+  // first codewords, whose verdicts have all been taken by then.
+  localparam int unsigned QUEUED_START = 60;
+  localparam int unsigned QUEUED_REBUILDS = 4;
+  localparam int unsigned PAIR_SPACING = 436;
+  localparam int unsigned REBUILDS_AT = 300;
+  localparam int unsigned AXI_BEATS = 129;
   localparam int unsigned STAT_EVENTS = 20000;
   localparam int unsigned SATURATE_EVENTS = 66000;
 
@@ -222,6 +229,25 @@ module tb_verify;
     if (errors <= 20) $display("tb_verify error: %s", message);
   endfunction
 
+  // queued case: hard codewords numbered from zero, each pair sent together within 40 cycles
+  int queued_start = -1;
+  int cycle = 0;
+  int arrival[CODEWORDS];
+
+  function automatic int queued_hard(int index);
+    return index - QUEUED_START - QUEUED_REBUILDS;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (queued_start < 0 && verdicts >= QUEUED_START) begin
+      queued_start = cycle;
+      for (int index = NUM_TAGS; index < CODEWORDS; index++) begin
+        by_tag[int'(codewords[index].tag)] = index;
+      end
+    end
+  end
+
   task automatic make_codeword(int index);
     codeword_t cw;
     int flip_col;
@@ -229,14 +255,17 @@ module tb_verify;
     cw.slot = $urandom_range(0, NUM_SLOTS - 1);
     if (index < BURST_START) cw.engine = $urandom_range(0, STREAMS - 1);
     else if (index < BURST_START + BURST_REBUILDS) cw.engine = STREAM_XOR;
-    else cw.engine = index % (STREAMS - 1);
+    else if (index < QUEUED_START) cw.engine = index % (STREAMS - 1);
+    else if (index < QUEUED_START + QUEUED_REBUILDS) cw.engine = STREAM_XOR;
+    else if (queued_hard(index) % 8 == 7) cw.engine = BF_ENGINES;
+    else cw.engine = queued_hard(index) % 2;
     cw.stripe = '0;
     if (cw.engine != STREAM_XOR) begin
       cw.stripe.member = 1'($urandom_range(0, 1));
       cw.stripe.crc_zero_page = $urandom_range(0, 2) == 0;
     end
     cw.age  = AGE_W'(index);
-    cw.tag  = TAG_W'(index);
+    cw.tag  = TAG_W'(index % NUM_TAGS);
     cw.kind = kind_e'($urandom_range(0, KINDS - 1));
     foreach (cw.word[col]) begin
       for (int part = 0; part < LIFT / 32; part++) cw.word[col][part*32+:32] = $urandom;
@@ -294,7 +323,11 @@ module tb_verify;
         int pairs;
         if (codewords[index].engine != engine) continue;
         if (index < BURST_START) repeat ($urandom_range(0, 40)) @(negedge clk);
-        else wait (verdicts >= BURST_START);
+        else if (index < QUEUED_START) wait (verdicts >= BURST_START);
+        else begin
+          wait (queued_start >= 0);
+          while (cycle < queued_start + arrival[index]) @(negedge clk);
+        end
         pairs = (rows_of[codewords[index].slot] + INFO_COLS + 1) / 2;
         for (int pair = 0; pair < pairs; pair++) begin
           dec_pair_t beat;
@@ -334,6 +367,13 @@ module tb_verify;
   int unsigned rebuild_overdue_starts = 0;
   int unsigned rebuild_held_cycles = 0;
   int unsigned member_pairs = 0;
+  bit slot_rebuild[OUT_SLOTS];
+  out_slot_t claimed_slot;
+  int unsigned first_wait[STREAM_XOR];
+  int unsigned queued_hard_max_wait = 0;
+  int unsigned queued_overtakes = 0;
+  int unsigned queued_held_cycles = 0;
+  int unsigned queued_rebuild_verdicts = 0;
 
   function automatic bit older(age_t a, age_t b);
     age_t distance = b - a;
@@ -345,7 +385,11 @@ module tb_verify;
       rebuild_wait = 0;
       rebuild_holding = 0;
       expected_stream = -1;
+      foreach (slot_rebuild[slot]) slot_rebuild[slot] = 0;
+      foreach (first_wait[stream]) first_wait[stream] = 0;
     end else begin
+      int rebuild_slots;
+
       bit decoder_waiting;
       bit rebuild_claimed;
       bit rebuild_waiting;
@@ -368,7 +412,42 @@ module tb_verify;
 
       decoder_waiting = 1'b0;
       for (int stream = 0; stream < STREAM_XOR; stream++) decoder_waiting |= dec_valid[stream];
-      if (dec_valid[STREAM_XOR] && rebuild_holding) rebuild_held_cycles++;
+      if (dec_valid[STREAM_XOR] && rebuild_holding) begin
+        rebuild_held_cycles++;
+        if (queued_start >= 0) queued_held_cycles++;
+      end
+
+      // output slots held by rebuilds, from the stream that takes each claim
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (dec_valid[stream] && dec_ready[stream] && dec_pair[stream].pair == '0) begin
+          slot_rebuild[claimed_slot] = stream == STREAM_XOR;
+        end
+      end
+      rebuild_slots = 0;
+      foreach (slot_rebuild[slot]) rebuild_slots += slot_rebuild[slot] && !slot_free[slot];
+      if (rebuild_slots > 1) fail($sformatf("%0d output slots held by rebuilds", rebuild_slots));
+      if (alloc_valid) begin
+        claimed_slot = alloc_slot;
+        slot_rebuild[alloc_slot] = 0;
+      end
+
+      // In the queued case a hard first pair waits at most for the other codeword of its pair and
+      // one rebuild, since the pairs come far enough apart to find an output slot free.
+      for (int stream = 0; stream < STREAM_XOR; stream++) begin
+        if (dec_valid[stream] && dec_pair[stream].pair == '0 && queued_start >= 0) begin
+          if (dec_ready[stream]) begin
+            if (first_wait[stream] > queued_hard_max_wait)
+              queued_hard_max_wait = first_wait[stream];
+            if (first_wait[stream] > REBUILD_WAIT_MAX) begin
+              fail($sformatf(
+                   "tag %0d waited %0d cycles to start", dec_pair[stream].tag, first_wait[stream]));
+            end
+            first_wait[stream] = 0;
+          end else begin
+            first_wait[stream]++;
+          end
+        end
+      end
       if (alloc_valid) begin
         expected_stream = -1;
         if (dec_valid[STREAM_XOR] && !rebuild_holding &&
@@ -376,6 +455,7 @@ module tb_verify;
           expected_stream = STREAM_XOR;
           if (decoder_waiting) rebuild_overdue_starts++;
           else rebuild_idle_starts++;
+          if (decoder_waiting && queued_start >= 0) queued_overtakes++;
         end else begin
           for (int stream = 0; stream < STREAM_XOR; stream++) begin
             if (dec_valid[stream] && (expected_stream < 0 || older(
@@ -448,10 +528,25 @@ module tb_verify;
     end
   end
 
-  task automatic release_later(out_slot_t slot);
+  task automatic release_later(out_slot_t slot, int index);
     fork
       begin
-        repeat ($urandom_range(1, 120)) @(negedge clk);
+        if (index < QUEUED_START) begin
+          repeat ($urandom_range(1, 120)) @(negedge clk);
+        end else if (codewords[index].engine != STREAM_XOR) begin
+          repeat (AXI_BEATS + $urandom_range(0, 70)) @(negedge clk);
+        end else begin
+          // a rebuild slot is freed while one hard codeword streams and another waits, so the
+          // next rebuild, overdue by then, meets a waiting hard codeword
+          repeat (2 * AXI_BEATS) @(negedge clk);
+          for (int wait_cycle = 0; wait_cycle < 2 * PAIR_SPACING; wait_cycle++) begin
+            if (|(dec_ready[STREAM_XOR-1:0] & dec_valid[STREAM_XOR-1:0]) &&
+                |(~dec_ready[STREAM_XOR-1:0] & dec_valid[STREAM_XOR-1:0])) begin
+              break;
+            end
+            @(negedge clk);
+          end
+        end
         slot_free[slot] = 1'b1;
       end
     join_none
@@ -492,7 +587,8 @@ module tb_verify;
             break;
           end
         end
-        release_later(verdict.out_slot);
+        if (index >= QUEUED_START && cw.engine == STREAM_XOR) queued_rebuild_verdicts++;
+        release_later(verdict.out_slot, index);
       end
     end
   end
@@ -682,7 +778,12 @@ module tb_verify;
     make_code(2, $urandom_range(17, 19));
     for (int index = 0; index < CODEWORDS; index++) begin
       make_codeword(index);
-      by_tag[int'(codewords[index].tag)] = index;
+      if (index < NUM_TAGS) by_tag[int'(codewords[index].tag)] = index;
+      if (index < QUEUED_START + QUEUED_REBUILDS) arrival[index] = REBUILDS_AT;
+      else begin
+        automatic int hard = queued_hard(index);
+        arrival[index] = (hard / 2) * PAIR_SPACING + (hard % 2 == 1 ? $urandom_range(0, 40) : 0);
+      end
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -706,6 +807,12 @@ module tb_verify;
     if (rebuild_held_cycles == 0) fail("no rebuild waited for the slot of another");
     if (member_pairs == 0) fail("no member pair forwarded");
     if (zero_page_good == 0 || zero_page_bad == 0) fail("zero-page CRC not run both ways");
+    if (queued_rebuild_verdicts != QUEUED_REBUILDS) begin
+      fail($sformatf("%0d of %0d queued rebuilds served", queued_rebuild_verdicts, QUEUED_REBUILDS
+           ));
+    end
+    if (queued_overtakes == 0) fail("no queued rebuild started ahead of a waiting hard codeword");
+    if (queued_held_cycles == 0) fail("no queued rebuild waited for the slot of another");
 
     // statistics, then a reset in the middle of their traffic and a read in its first cycle
     wait (stats_done);
@@ -718,6 +825,10 @@ module tb_verify;
              stat_clears, stat_reads);
     $display("tb_verify: rebuilds %0d with the decoders idle, %0d overdue, %0d cycles held",
              rebuild_idle_starts, rebuild_overdue_starts, rebuild_held_cycles);
+    $display("tb_verify: queued rebuilds %0d served, %0d ahead of a hard codeword, %0d cycles held",
+             queued_rebuild_verdicts, queued_overtakes, queued_held_cycles);
+    $display("tb_verify: longest wait of a queued-case hard first pair %0d cycles",
+             queued_hard_max_wait);
     $display("tb_verify: %0d member pairs forwarded, zero-page CRC %0d good and %0d bad",
              member_pairs, zero_page_good, zero_page_bad);
     if (errors != 0) $display("tb_verify FAIL, %0d errors", errors);
