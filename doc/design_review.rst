@@ -298,6 +298,27 @@ The miscorrected parity page of the two tests is not a bit-flipping miscorrectio
 makes too rare to find for a case. It is the true parity page XOR a codeword with zero user data and
 K in its CRC field, so it decodes CLEAN and carries the CRC field of the other rule.
 
+When four exact rebuilds are ready together, ugr_seq passes them to ugr_xor one dispatch at a time,
+ugr_xor queues all four and streams one at a time, so ugr_verify sees a single rebuild input. A
+rebuild starts ahead of a waiting decoder codeword only after 256 cycles of waiting, and only while
+no other rebuild holds an output slot. That hold lasts until ugr_out has issued the read of the
+rebuild's last column, which covers its stream (76 cycles at C = 149), its verdict and its 129
+write beats. The next rebuild is offered only after that stream ends, and it must wait another 256
+cycles before it may pass a decoder codeword. At the rated rate (one hard codeword per 217.5 cycles
+over three decoder inputs) a hard codeword waits in ugr_verify for at most two older decoder
+codewords and one rebuild, about 230 cycles, which is shorter than a rebuild hold, so no second
+rebuild passes it. The rebuilds then add at most one stream in ugr_verify and the 129 beats of one
+rebuild ahead of it on the AXI write channel, about 76 + 172 = 248 cycles at the 75 % W ready of the
+rated tests. Added to the largest hard latency measured under rated traffic without rebuilds (1,071
+cycles over 800 codewords), this gives about 1,320 cycles, inside the specification's 1,500. This
+figure was worked out from the RTL and not measured at the top level. top_stripe_rebuild4 sends its
+stripes at the start, and a run of its seed 1 with a cover of four rebuilds queued in ugr_xor before
+the first starts did not hit that cover. A hard codeword that waits through a whole rebuild hold, for example for
+an output slot while four pages land together and a rebuild holds the fourth slot, can be passed by
+a second rebuild. That case was not worked out to a figure, and no test builds it. In tb_verify,
+four rebuilds queued among pairs of hard codewords at the rated rate left a hard first pair waiting
+at most 149 cycles on seeds 1 to 3, with never more than one rebuild in an output slot.
+
 A read of ugr_xor, ugr_seq_stripe and ugr_regs_stripe, and of the stripe parts of ugr_intake,
 ugr_verify and ugr_llr, found a gap in the fix of row 11. ugr_intake binds a request one cycle after
 its acceptance, and the bind counts in the live count one cycle later still. A member accepted in the

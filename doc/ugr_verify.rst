@@ -170,7 +170,7 @@ it asserts that CORR_MAX never exceeds CORR_SUM.
 Verification
 ------------
 
-The unit testbench ``dv/verify`` (``tb_verify``) feeds 60 codewords on all four inputs, models the
+The unit testbench ``dv/verify`` (``tb_verify``) feeds 84 codewords on all four inputs, models the
 column-list port and the output slots, and releases each slot some time after its verdict. The first
 40 codewords come on random inputs with random gaps and random verdict backpressure. The last 20 (five
 rebuilds and five codewords on each decoder input) are sent back to back once the first 40 have their
@@ -193,6 +193,21 @@ pair is taken, with every field equal. The test fails unless a rebuild started w
 idle, one started ahead of a waiting decoder, one waited for the slot of another, a member pair was
 forwarded, and zero-page codewords passed and failed.
 
+A last group of 24 codewords is sent once the first 60 have their verdicts. Four rebuilds are queued
+on the rebuild input together, the way ugr_xor holds them, while hard codewords arrive on the
+decoder inputs in pairs, one pair every 436 cycles (the rated rate of one codeword per 217.5 cycles).
+A hard slot is released 129 to 199 cycles after its verdict, the time of its write beats. A rebuild
+slot is released no earlier than 258 cycles after its verdict, in a cycle where one decoder
+codeword streams and another waits, so the next rebuild is overdue by then and meets a waiting hard
+codeword. The testbench records which stream takes each claimed slot and checks in every cycle that
+at most one slot held by a rebuild is not yet released. It checks that every hard first pair of the
+group starts within 256 cycles of being offered, which holds when each hard codeword waits for at
+most the other codeword of its pair and one rebuild, and that all four rebuilds get their verdicts.
+The group fails unless a rebuild of it started ahead of a waiting hard codeword and one waited for
+the slot of another. Copies of the RTL altered by hand with the assertions compiled out failed
+every seed: without the hold, on the count of slots held by rebuilds, and with a rebuild that
+always wins, on the order of starts.
+
 Copies of the RTL altered by hand, outside ``make mutants``, each failed seed 1. With the
 assertions compiled out (``--no-assert``), the testbench alone failed a rebuild that is never
 overdue, a rebuild that ignores the slot of another, and a forward of every taken pair. With the
@@ -210,12 +225,15 @@ a read in its first cycle after it.
 =====================================  =========================================================
 make target                            Result
 =====================================  =========================================================
-``test-bench-verify``, seeds 1 to 3    pass, 60 verdicts, 7,740 slot columns and 60 starts
-                                       compared each, 15, 12 and 19 rebuilds (9 or 10 of them
-                                       overdue), 1,510 to 2,530 cycles of a rebuild held, about
-                                       1,550 to 1,780 member pairs forwarded, 12 to 15 zero-page
-                                       codewords, about 80,200 statistics events, 1,200 clears and
-                                       5,300 reads compared each
+``test-bench-verify``, seeds 1 to 3    pass, 84 verdicts, 10,836 slot columns and 84 starts
+                                       compared each, 19, 16 and 23 rebuilds (13 or 14 of them
+                                       overdue), 2,778 to 3,633 cycles of a rebuild held, about
+                                       2,370 to 2,660 member pairs forwarded, 17 to 21 zero-page
+                                       codewords, about 80,300 statistics events, 1,200 clears and
+                                       5,300 reads compared each. In the queued group the four
+                                       rebuilds were served, three started ahead of a waiting hard
+                                       codeword, and the longest hard first-pair wait was 126,
+                                       143 and 149 cycles
 ``lint`` (Verilator -Wall, slang)      clean with the unit's checkers
 ``dv/scripts/elab.sh`` on the unit     no latch, loop, undriven or multiply driven net
 ``synth UNIT=ugr_verify`` on commit    160,088 cells, +658 ps setup and +72 ps hold slack at the
