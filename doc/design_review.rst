@@ -250,9 +250,10 @@ tests that cover them. The results are those of ``make test`` on the integration
      - Every request carries the generation that STRIPE_OPEN returned, and a job whose slot and
        generation do not both match the present opening is stale and never counted. An open is
        refused while any job bound to the slot is live.
-     - top_stripe_reopen, top_stripe_close, the formal runs xor_prove (stale jobs never counted)
-       and tb_xor
-     - pass, B's target PARITY with B's data, the old member stale with stripe_error
+     - top_stripe_reopen, top_stripe_close, top_stripe_open_bind (an open in the cycle after a
+       binding acceptance), the formal runs xor_prove (stale jobs never counted) and tb_xor
+     - pass, B's target PARITY with B's data, the old member stale with stripe_error.
+       top_stripe_open_bind passes on seeds 1 to 3 and is not part of that run
    * - A member's non-converged drain has begun when its channel is aborted. It completes ABORTED
        although it was XORed in and counted, so a resubmission cancels it out and the count fills
        early, or no resubmission comes and the target waits for ever.
@@ -307,7 +308,9 @@ new opening. A scratch testbench of ugr_xor and ugr_regs_stripe showed it. ugr_x
 its own cycle in the slot status, ugr_regs refuses an open on it, and the checkers of ugr_xor and
 ugr_regs assert that no open meets a bind. The proof xor_prove now lets a bind reach a slot that
 became free in its cycle, and passes. Without the refusal its induction fails on the assertion that
-a bound job belongs to the present opening. tb_regs refuses an open in the cycle of a bind. The same
+a bound job belongs to the present opening. tb_regs refuses an open in the cycle of a bind, and
+top_stripe_open_bind places an open at the top level in the cycle after the acceptance of a request
+bound to a slot that became free in that cycle. The same
 read found two checker assertions that restated the design and could not fail, and they were
 removed. A request held at a disabled port through 16 openings of its slot still binds to the
 seventeenth, whose 4-bit generation matches again.

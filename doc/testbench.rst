@@ -482,6 +482,9 @@ top_stripe_rated                   the same traffic with a quarter of the jobs m
 top_stripe_c_differs               three stripes open across commits from 16 to 20 block rows and back,
                                    with a member and a target of the new C and a rebuild from members
                                    of epochs 1 and 3 (see below)
+top_stripe_open_bind               STRIPE_OPEN in the cycles around the acceptance of a request of the
+                                   old opening that meets the release of its slot, one of them in the
+                                   cycle after a binding acceptance (see below)
 tb_selftest                        the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long                (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long               (long list) top_commit_rate with 200 jobs per channel
@@ -748,6 +751,28 @@ is read between two reads of COMMIT_STATUS, and the test fails when both still s
 DRAIN has shown the draining epoch without live jobs. At least three commits must fall while the
 target waits. A swap past its bound prints the jobs in flight and the completions of the draining
 epoch since the request.
+
+top_stripe_open_bind runs a stripe of N = 1 on slot 0 twelve times, each time under the next
+generation, with tR fixed at 300 cycles so that the block, idle between openings, repeats the cycles
+of each opening. Every cycle below is counted from the acceptance of the member. The first opening
+gives the cycle in which the target's completion is first presented. The next three read STRIPE_STATUS
+in every third cycle from 1,200 cycles before it to 16 after, each shifted by one, which gives the
+state and live count of every cycle there and the first cycle in which the slot reads free. Each of
+the next seven openings sends a copy of the member under an unused tag and the present generation,
+accepted 3 cycles before to 3 cycles after that cycle, and writes STRIPE_OPEN in the cycle after
+the acceptance. STRIPE_STATUS is read two cycles before the acceptance and three cycles after the
+write. The request is bound when the slot did not read free in its acceptance cycle, and the write
+must be refused exactly when the request is bound or the slot reads other than free with a live count
+of zero in the access cycle. An accepted write must return the next generation, with STRIPE_STATUS
+open, empty and without live jobs. A refused one must leave STRIPE_OPEN unchanged, and STRIPE_STATUS
+must read as in the same cycle of the calibration, plus one live job for a bound request. The copy
+completes with the member's result and stripe_error, the slot is opened again if the write was
+refused, and STRIPE_STATUS must then read open with nothing counted or live before the next opening
+sends its target and member. Every target must be rebuilt and every opening must count exactly its
+member, and each opening after the first must present its target's completion in the same cycle. The
+test fails unless at least one write was refused with a bound request while the slot read free with a
+live count of zero in its access cycle. An info line gives each cycle of the calibration and a
+FIGURE line each offset.
 
 top_stripe_c_differs runs a case of three epochs whose code goes from 16 to 20 block rows and back,
 with every page of its stripes placed in one epoch. Each channel's lines are held from the first line

@@ -123,6 +123,9 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
        has bound jobs live, a reopened slot advances its generation, a job of the old opening is
        stale, and a member that drains into a free slot carries stripe_error
      - top_stripe_close, top_stripe_reopen
+   * - STRIPE_OPEN is refused in the cycle after the acceptance of a request bound to a slot that
+       became free in that acceptance cycle, and an open accepted later does not count the request
+     - top_stripe_open_bind
    * - an abort completes a waiting target ABORTED and frees its slot, a member is never aborted
        once its drain has begun, and firmware resubmits exactly the ABORTED members
      - top_stripe_abort_target, top_stripe_abort_phases

@@ -22,6 +22,8 @@ module ugr_tb_req
   // lines from this index on wait, -1 lets every line go
   int     hold_from        [NUM_CHANS] = '{default: -1};
   longint line_accepted    [NUM_CHANS]                  [int];
+  // no line is presented before this cycle, so one presented then is accepted in the next
+  longint send_at          [NUM_CHANS] = '{default: 0};
 
   // duplicates the testbench adds: after line index of channel c is accepted, a request with its
   // tag goes to the planned channel while the job is held in flight
@@ -202,6 +204,7 @@ module ugr_tb_req
     if (pending[c].size() == 0 || pause[c]) return 0;
     index = pending[c][0];
     if (hold_from[c] >= 0 && index >= hold_from[c]) return 0;
+    if (cycle < send_at[c]) return 0;
     if (cycle < last_accept[c] + longint'(req_lines[c][index].gap)) return 0;
     t = int'(req_lines[c][index].tag);
     if (is_duplicate(c, index)) begin

@@ -5220,6 +5220,377 @@ module ugr_top_test;
     stripe_end_checks();
   endtask
 
+  // Reads of STRIPE_STATUS in the calibration openings, around the target's completion, and
+  // the offsets of the sweep around the first cycle in which the slot reads free. Cycles are
+  // counted from the acceptance of the member.
+  localparam longint BIND_READ_BEFORE = 1200;
+  localparam longint BIND_READ_AFTER = 16;
+  localparam longint BIND_SWEEP_BEFORE = 3;
+  localparam longint BIND_SWEEP_AFTER = 3;
+  localparam int BIND_TR = 300;
+  localparam int BIND_SLOT = 0;
+
+  int bind_state[longint];
+  int bind_live [longint];
+
+  function automatic string stripe_status_text(logic [APB_DATA_W-1:0] data);
+    return $sformatf(
+        "state %0d generation %0d expected %0d accumulated %0d failed %0d target %0d live %0d",
+        status_field(
+            data, UGR_STRIPE_STATUS_STATE_LSB, UGR_STRIPE_STATUS_STATE_W
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_GENERATION_LSB, UGR_STRIPE_STATUS_GENERATION_W
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_EXPECTED_LSB, UGR_STRIPE_STATUS_EXPECTED_W
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_ACCUMULATED_LSB, UGR_STRIPE_STATUS_ACCUMULATED_W
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_FAILED_LSB, UGR_STRIPE_STATUS_FAILED_W
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_TARGET_LSB, 1
+        ),
+        status_field(
+            data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W
+        )
+    );
+  endfunction
+
+  // every field of STRIPE_STATUS but state and live, which a caller checks on its own
+  function automatic void stripe_counts_check(logic [APB_DATA_W-1:0] data, int generation,
+                                              int count, int accumulated, bit target, string what);
+    if (status_field(
+            data, UGR_STRIPE_STATUS_GENERATION_LSB, UGR_STRIPE_STATUS_GENERATION_W
+        ) != generation || status_field(
+            data, UGR_STRIPE_STATUS_EXPECTED_LSB, UGR_STRIPE_STATUS_EXPECTED_W
+        ) != count || status_field(
+            data, UGR_STRIPE_STATUS_ACCUMULATED_LSB, UGR_STRIPE_STATUS_ACCUMULATED_W
+        ) != accumulated || status_field(
+            data, UGR_STRIPE_STATUS_FAILED_LSB, UGR_STRIPE_STATUS_FAILED_W
+        ) != 0 || status_field(
+            data, UGR_STRIPE_STATUS_TARGET_LSB, 1
+        ) != int'(target))
+      tb_error($sformatf(
+               "%s: STRIPE_STATUS reads %s, expected generation %0d expected %0d accumulated %0d failed 0 target %0d",
+               what,
+               stripe_status_text(
+                   data
+               ),
+               generation,
+               count,
+               accumulated,
+               target
+               ));
+  endfunction
+
+  function automatic void status_expect(logic [APB_DATA_W-1:0] data, int state, int live,
+                                        string what);
+    if (status_field(
+            data, UGR_STRIPE_STATUS_STATE_LSB, UGR_STRIPE_STATUS_STATE_W
+        ) != state || status_field(
+            data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W
+        ) != live)
+      tb_error($sformatf(
+               "%s: STRIPE_STATUS reads %s, expected state %0d live %0d",
+               what,
+               stripe_status_text(
+                   data
+               ),
+               state,
+               live
+               ));
+  endfunction
+
+  // a line of the case sent once more under another generation, with its completion added to
+  // the expected statistics
+  task automatic bind_send(line_ref_t line, int generation, bit again);
+    cpl_expect_t expected = tb.u_sb.expects[line.chan][line.index][0];
+    req_lines[line.chan][line.index].req.stripe.generation = STRIPE_GEN_W'(generation);
+    if (again) begin
+      stats_add(int'(req_lines[line.chan][line.index].req.die), expected.status,
+                expected.corrected_bits, expected.iterations);
+      tb.u_req.resubmit(line.chan, line.index);
+    end
+    wait_line_live(line.chan, line.index, "a line of the stripe");
+  endtask
+
+  // the target waits in the slot before its member is sent
+  task automatic bind_opening(line_ref_t target, line_ref_t member, int generation, bit again,
+                              output longint member_at);
+    bind_send(target, generation, again);
+    bind_send(member, generation, again);
+    member_at = tb.u_req.line_accepted[member.chan][member.index];
+  endtask
+
+  // The slot's target has completed: the opening counted its member once, and the slot is
+  // opened again under the next generation.
+  task automatic bind_close_out(line_ref_t target, longint member_at, int generation, int count,
+                                output longint latency);
+    logic [APB_DATA_W-1:0] data;
+    cpl_status_e status;
+    wait_until_done(target.chan, target.index, "the target");
+    latency = tb.u_sb.presented_at[target.chan][target.index] - member_at;
+    void'(line_completions(target.chan, target.index, status));
+    if (status != CPL_PARITY)
+      tb_error($sformatf("the target of generation %0d did not complete PARITY", generation));
+    wait_bound_idle(BIND_SLOT, "after the target");
+    stripe_status(BIND_SLOT, data);
+    status_expect(data, 0, 0, $sformatf("after the target of generation %0d", generation));
+    stripe_counts_check(data, generation, count, count, 1, $sformatf(
+                        "after the target of generation %0d", generation));
+  endtask
+
+  // STRIPE_OPEN in the cycles around the acceptance of a request of the old opening that meets
+  // the release of the slot by the completion of its target. The block is idle between
+  // openings, so the cycles of the target's completion repeat from one opening to the next. Three
+  // openings read STRIPE_STATUS in every cycle around the release, and the sweep then places
+  // the request and, in the cycle after its acceptance, the STRIPE_OPEN write at offsets
+  // around it. The outcome of every open follows from the state read there and from the
+  // binding of the request.
+  task automatic run_stripe_open_bind();
+    line_ref_t                  targets           [$];
+    line_ref_t                  members           [$];
+    line_ref_t                  target;
+    line_ref_t                  member;
+    line_ref_t                  old_request;
+    req_t                       request;
+    logic      [APB_DATA_W-1:0] data;
+    logic      [APB_DATA_W-1:0] status_before;
+    logic      [APB_DATA_W-1:0] status_after;
+    bit                         after_refused;
+    longint                     read_keys         [$];
+    logic      [APB_DATA_W-1:0] unused;
+    bit                         refused;
+    bit                         bound;
+    bit                         expect_refused;
+    bit                         first_old = 1;
+    int                         count;
+    int                         generation;
+    longint                     release_at = -1;
+    longint                     request_at;
+    int                         bind_refusals = 0;
+    longint                     member_at;
+    longint                     latency;
+    longint                     reference;
+    longint                     first_latency;
+    longint                     taken_at;
+    string                      outcome;
+
+    stripe_lines(ROLE_TARGET, BIND_SLOT, -1, targets);
+    if (targets.size() != 1) begin
+      tb_error("the case needs one target on slot 0");
+      return;
+    end
+    target = targets[0];
+    members_of(target, members);
+    if (members.size() != 1) begin
+      tb_error("the case needs a stripe of one member");
+      return;
+    end
+    member = members[0];
+    count = 1;
+    generation = int'(line_stripe(target.chan, target.index).generation);
+
+    // the old request, a copy of the member under a tag of its own
+    request = req_lines[member.chan][member.index].req;
+    request.tag = unused_tag(0);
+    old_request.chan = member.chan;
+    old_request.index =
+        add_request(member.chan, request, tb.u_sb.expects[member.chan][member.index][0]);
+    foreach (tb.u_sb.model_reads[member.chan][key]) begin
+      if (int'(key >> 20) == member.index) read_keys.push_back(key);
+    end
+    foreach (read_keys[i])
+      tb.u_sb.model_reads[member.chan][
+          tb.u_sb.read_key(old_request.index, int'(read_keys[i]&'hfffff))] =
+          tb.u_sb.model_reads[member.chan][read_keys[i]];
+    expect_member_flag(old_request, 1);
+    tb.u_req.hold_from[old_request.chan] = old_request.index;
+
+    for (int c = 0; c < NUM_CHANS; c++) tb.set_tr(c, BIND_TR, BIND_TR);
+    boot();
+    start_script();
+    while (!script_done) @(posedge tb.clk);
+
+    // first opening, from the configuration script
+    bind_opening(target, member, generation, 0, member_at);
+    bind_close_out(target, member_at, generation, count, first_latency);
+    $display("FIGURE open_bind first target completion %0d cycles after its member", first_latency);
+    generation = (generation + 1) % (1 << STRIPE_GEN_W);
+    stripe_open(BIND_SLOT, count, 0, generation, "second open");
+
+    // three openings with a read of STRIPE_STATUS in every third cycle
+    for (int phase = 0; phase < 3; phase++) begin
+      bind_opening(target, member, generation, 1, member_at);
+      for (
+          longint k = first_latency - BIND_READ_BEFORE + longint'(phase);
+          k <= first_latency + BIND_READ_AFTER;
+          k += 3
+      ) begin
+        tb.u_apb.access_at(member_at + k, 0,
+                           UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
+                           '0, data, refused);
+        if (refused) tb_error("STRIPE_STATUS read refused");
+        bind_state[k] = status_field(data, UGR_STRIPE_STATUS_STATE_LSB, UGR_STRIPE_STATUS_STATE_W);
+        bind_live[k]  = status_field(data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W);
+      end
+      bind_close_out(target, member_at, generation, count, latency);
+      if (phase == 0) reference = latency;
+      if (latency != reference)
+        tb_error($sformatf(
+                 "calibration %0d: the target completed %0d cycles after its member, not %0d",
+                 phase,
+                 latency,
+                 reference
+                 ));
+      generation = (generation + 1) % (1 << STRIPE_GEN_W);
+      stripe_open(BIND_SLOT, count, 0, generation, "open after a calibration");
+    end
+    for (
+        longint k = first_latency - BIND_READ_BEFORE; k <= first_latency + BIND_READ_AFTER; k++
+    ) begin
+      if (k > first_latency - BIND_READ_BEFORE && bind_state[k] == 0 && bind_state[k-1] != 0 &&
+          release_at < 0)
+        release_at = k;
+      if (k == first_latency - BIND_READ_BEFORE || bind_state[k] != bind_state[k-1] ||
+          bind_live[k] != bind_live[k-1])
+        $display(
+            "info open_bind calibration from cycle %0d state %0d live %0d",
+            k,
+            bind_state[k],
+            bind_live[k]
+        );
+    end
+    if (release_at < 0) begin
+      tb_error($sformatf(
+               "the slot never reads free from %0d to %0d cycles after the member",
+               first_latency - BIND_READ_BEFORE,
+               first_latency + BIND_READ_AFTER
+               ));
+      return;
+    end
+    $display("FIGURE open_bind slot free from cycle %0d, target presented in cycle %0d",
+             release_at, reference);
+    if (release_at - BIND_SWEEP_BEFORE - 2 < first_latency - BIND_READ_BEFORE ||
+        release_at + BIND_SWEEP_AFTER + 4 > first_latency + BIND_READ_AFTER) begin
+      tb_error("the release of the slot is too close to the edge of the calibration reads");
+      return;
+    end
+
+    // the sweep
+    for (longint offset = -BIND_SWEEP_BEFORE; offset <= BIND_SWEEP_AFTER; offset++) begin
+      request_at = release_at + offset;
+      bind_opening(target, member, generation, 1, member_at);
+
+      bound = bind_state[request_at] != 0;
+      expect_refused = bound || bind_state[request_at+1] != 0 || bind_live[request_at+1] != 0;
+      req_lines[old_request.chan][old_request.index].req.stripe.generation =
+          STRIPE_GEN_W'(generation);
+      stats_add(int'(request.die), tb.u_sb.expects[old_request.chan][old_request.index][0].status,
+                tb.u_sb.expects[old_request.chan][old_request.index][0].corrected_bits,
+                tb.u_sb.expects[old_request.chan][old_request.index][0].iterations);
+      tb.u_req.send_at[old_request.chan] = member_at + request_at - 1;
+      if (first_old) tb.u_req.hold_from[old_request.chan] = -1;
+      else tb.u_req.resubmit(old_request.chan, old_request.index);
+      first_old = 0;
+
+      tb.u_apb.access_at(member_at + request_at - 2, 0,
+                         UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE), '0,
+                         status_before, refused);
+      tb.u_apb.access_at(member_at + request_at + 1, 1,
+                         UGR_REG_STRIPE_OPEN + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
+                         APB_DATA_W'(count), unused, refused);
+      tb.u_apb.access_at(member_at + request_at + 4, 0,
+                         UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE), '0,
+                         status_after, after_refused);
+      tb.u_req.send_at[old_request.chan] = 0;
+      if (after_refused) tb_error($sformatf("offset %0d: STRIPE_STATUS read refused", offset));
+      taken_at = tb.u_req.line_accepted[old_request.chan][old_request.index] - member_at;
+      if (taken_at != request_at)
+        tb_error($sformatf(
+                 "offset %0d: the old request was taken in cycle %0d, not %0d",
+                 offset,
+                 taken_at,
+                 request_at
+                 ));
+
+      outcome = refused ? "refused" : "accepted";
+      if (bound && bind_state[request_at+1] == 0 && bind_live[request_at+1] == 0)
+        outcome = {outcome, " by the bind alone"};
+      $display(
+          "FIGURE open_bind offset %0d request %s in cycle %0d open in cycle %0d %s, status before %s, after %s",
+          offset, bound ? "bound" : "stale", request_at, request_at + 1, outcome,
+          stripe_status_text(status_before), stripe_status_text(status_after));
+      if (refused != expect_refused)
+        tb_error($sformatf(
+                 "offset %0d: STRIPE_OPEN %s, the slot read state %0d live %0d there and the request was %s",
+                 offset,
+                 refused ? "refused" : "accepted",
+                 bind_state[request_at+1],
+                 bind_live[request_at+1],
+                 bound ? "bound" : "stale"
+                 ));
+
+      // the opening before the write counted its member once
+      status_expect(status_before, bind_state[request_at-2], bind_live[request_at-2], $sformatf(
+                    "offset %0d, before the open", offset));
+      stripe_counts_check(status_before, generation, count, count, 1, $sformatf(
+                          "offset %0d, before the open", offset));
+
+      if (!refused) begin
+        generation = (generation + 1) % (1 << STRIPE_GEN_W);
+        status_expect(status_after, 1, 0, $sformatf("offset %0d, after the open", offset));
+        stripe_counts_check(status_after, generation, count, 0, 0, $sformatf(
+                            "offset %0d, after the open", offset));
+      end else begin
+        status_expect(status_after, bind_state[request_at+4], bind_live[request_at+4] + int'(bound),
+                      $sformatf("offset %0d, after the refused open", offset));
+        stripe_counts_check(status_after, generation, count, count, 1, $sformatf(
+                            "offset %0d, after the refused open", offset));
+        if (bound && bind_state[request_at+1] == 0 && bind_live[request_at+1] == 0) bind_refusals++;
+      end
+      tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
+                          APB_DATA_W'(generation),
+                          APB_DATA_W'((1 << UGR_STRIPE_OPEN_GENERATION_W) - 1), $sformatf(
+                          "offset %0d, STRIPE_OPEN", offset));
+
+      // the old request completes with stripe_error and leaves the new opening untouched
+      wait_until_done(old_request.chan, old_request.index, "the old request");
+      wait_until_done(target.chan, target.index, "the target");
+      latency = tb.u_sb.presented_at[target.chan][target.index] - member_at;
+      if (latency != reference)
+        tb_error($sformatf(
+                 "offset %0d: the target completed %0d cycles after its member, not %0d",
+                 offset,
+                 latency,
+                 reference
+                 ));
+      if (refused) begin
+        wait_bound_idle(BIND_SLOT, "after the old request");
+        generation = (generation + 1) % (1 << STRIPE_GEN_W);
+        stripe_open(BIND_SLOT, count, 0, generation, "open after the old request");
+      end
+      stripe_status(BIND_SLOT, data);
+      status_expect(data, 1, 0, $sformatf("offset %0d, after the old request", offset));
+      stripe_counts_check(data, generation, count, 0, 0, $sformatf(
+                          "offset %0d, after the old request", offset));
+    end
+
+    // the last opening, whose target must be rebuilt from its own member alone
+    bind_opening(target, member, generation, 1, member_at);
+    bind_close_out(target, member_at, generation, count, latency);
+    $display("FIGURE open_bind refusals by the bind alone %0d", bind_refusals);
+    if (bind_refusals == 0)
+      tb_error(
+          "no open of the sweep was refused by the bind alone, so the sweep missed the window");
+    finish_traffic();
+    stripe_end_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -5350,6 +5721,7 @@ module ugr_top_test;
       "stripe_reset": run_stripe_reset();
       "stripe_rated": run_stripe_rated(1);
       "stripe_c_differs": run_stripe_c_differs();
+      "stripe_open_bind": run_stripe_open_bind();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

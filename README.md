@@ -208,9 +208,7 @@ netlist. The items below give each of these.
   point with random lane shifts, and the prior magnitude is set from the measured error rate of the
   accumulator rather than from a table firmware would use.
 - A request of a stripe held at a disabled port through 16 openings of its slot binds to the
-  seventeenth, because the generation has 4 bits. The open refusal in the cycle of a bind (chapter
-  Design review, section Stripe parity recovery) has its proof and a unit test, and no top-level
-  test places an open in that cycle.
+  seventeenth, because the generation has 4 bits.
 - The eqy equivalence proofs of the refactors (chapter Formal verification) compare commit 3e0a2b2
   with the RTL before the stripe parity recovery. Their units have new ports now, so the proofs no
   longer apply to the present RTL and were not run again.
