@@ -57,7 +57,13 @@ module ugr_top_cover_chk
     input logic                                verify_xor_dec_ready,
     input logic               [BF_ENGINES-1:0] bf_verify_dec_valid,
     input logic                                ms_verify_dec_valid,
-    input logic                                verify_rebuild_hold
+    input logic                                verify_rebuild_hold,
+
+    input logic                              apb_pslverr,
+    input logic                              apb_pwrite,
+    input logic         [STRIPE_COUNT_W-1:0] apb_open_count,
+    input logic                              apb_stripe_open,
+    input stripe_slot_t                      apb_stripe_slot
 );
 
   function automatic logic [NUM_CHANS-1:0] status_match(input cpl_t [NUM_CHANS-1:0] data,
@@ -214,6 +220,17 @@ module ugr_top_cover_chk
   cover property (
       xor_verify_dec_valid && !verify_xor_dec_ready && (|bf_verify_dec_valid || ms_verify_dec_valid));
 
+  // open refused by a bind alone
+  logic open_refused;
+
+  assign open_refused = apb_pslverr && apb_pwrite && apb_stripe_open;
+
+  cov_open_refused_bind :
+  cover property (
+      open_refused && xor_slot_status[apb_stripe_slot].state == STRIPE_FREE &&
+      xor_slot_status[apb_stripe_slot].live == '0 && xor_slot_status[apb_stripe_slot].binding &&
+      apb_open_count != '0);
+
 endmodule
 
 bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
@@ -261,5 +278,10 @@ bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
     .verify_xor_dec_ready      (verify_xor_dec_ready),
     .bf_verify_dec_valid       (bf_verify_dec_valid),
     .ms_verify_dec_valid       (ms_verify_dec_valid),
-    .verify_rebuild_hold       (u_verify.rebuild_hold_q)
+    .verify_rebuild_hold       (u_verify.rebuild_hold_q),
+    .apb_pslverr               (apb_pslverr),
+    .apb_pwrite                (apb_pwrite),
+    .apb_open_count            (u_regs.u_stripe.open_count),
+    .apb_stripe_open           (u_regs.u_apb.decode_q.stripe_open),
+    .apb_stripe_slot           (u_regs.u_apb.apb_stripe_slot)
 );
