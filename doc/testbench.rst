@@ -113,7 +113,9 @@ tag, which orders jobs that meet in the read-level history. A test can pause a c
 back every line from a given index on, and rewind every list once all jobs have completed, so that
 the same traffic runs a second time. The stripe field of a line is sent as the request's ``stripe``
 unchanged. A test can also take a held line out of the list without sending it, as firmware does
-when a member that it meant to resubmit was not aborted, and the line then counts as done.
+when a member that it meant to resubmit was not aborted, and the line then counts as done. A line
+can be set aside, so the lines behind it go on, and brought back later ahead of the lines still
+waiting on its channel.
 
 Scoreboard
 ^^^^^^^^^^
@@ -479,6 +481,9 @@ top_stripe_rebuild4                four stripes of N = 4 rebuilt together under 
                                    top_throughput_rated, with its stall and latency checks
 top_stripe_rated                   the same traffic with a quarter of the jobs members of two stripes of
                                    N = 12, each rebuild within 1,500 cycles of its last member (see below)
+top_stripe_rebuild4_held           four stripes of N = 4 whose targets are held at the request ports until
+                                   every slot is ready and then sent in one cycle, under the traffic of
+                                   top_throughput_rated (see below)
 top_stripe_c_differs               three stripes open across commits from 16 to 20 block rows and back,
                                    with a member and a target of the new C and a rebuild from members
                                    of epochs 1 and 3 (see below)
@@ -748,6 +753,23 @@ is read between two reads of COMMIT_STATUS, and the test fails when both still s
 DRAIN has shown the draining epoch without live jobs. At least three commits must fall while the
 target waits. A swap past its bound prints the jobs in flight and the completions of the draining
 epoch since the request.
+
+top_stripe_rebuild4_held runs four stripes of N = 4, one per slot, with members on all four
+channels and the targets on four different channels, among 36 hard jobs per channel at the rates of
+top_throughput_rated. The case leaves four tags unused, and the targets are moved to them and set
+aside before the run, so no hard job waits for them. Once every member has completed, STRIPE_STATUS
+must read ready for all four slots. The request model is then paused until no channel is presenting,
+and the four targets are brought back together. They must be presented at the request ports in one
+cycle (the release), while every channel still has hard jobs to run. A ready slot with no failed
+member admits its target without a read, so the four rebuilds are requested within a few cycles of
+each other. The test has the sense-port and latency checks of top_throughput and the iteration check
+of top_throughput_rated, in which a rebuilt target counts no decode. Every target must complete
+PARITY with the model's data, every line must complete exactly once, at least one hard codeword must
+complete between the release and the last rebuild, and every slot must be free at the end. The
+specification bounds a single rebuild by 1,500 cycles and lets one rebuild at a time hold an output
+slot, so the k-th rebuild to complete must do so within k x 1,500 cycles of the release. The test
+prints the release cycle, the acceptance and completion cycles of every target and the cycles
+between successive rebuild completions.
 
 top_stripe_c_differs runs a case of three epochs whose code goes from 16 to 20 block rows and back,
 with every page of its stripes placed in one epoch. Each channel's lines are held from the first line

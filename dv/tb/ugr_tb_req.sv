@@ -249,6 +249,26 @@ module ugr_tb_req
     pending[c].push_front(index);
   endfunction
 
+  // A line taken out of its channel's order, so the lines behind it go on. It stays waiting
+  // until bring_back puts it ahead of the others.
+  function automatic void set_aside(int c, int index);
+    foreach (pending[c][i]) begin
+      if (pending[c][i] == index) begin
+        pending[c].delete(i);
+        return;
+      end
+    end
+    tb_error($sformatf("req%0d.txt line %0d: set aside while not waiting", c, index + 1));
+  endfunction
+
+  function automatic void bring_back(int c, int index);
+    if (line_state[c][index] != LINE_WAITING) begin
+      tb_error($sformatf("req%0d.txt line %0d: brought back while not waiting", c, index + 1));
+      return;
+    end
+    pending[c].push_front(index);
+  endfunction
+
   // a request that the test adds to a channel's list, sent after the lines waiting there or
   // ahead of them
   function automatic int add_line(int c, req_t req, bit ahead);

@@ -16,6 +16,7 @@ TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assis
   stripe_parity_miscorrect_odd stripe_parity_miscorrect_even stripe_errors stripe_reset \
   stripe_commit stripe_rebuild4 stripe_rated stripe_reopen stripe_abort_phases stripe_dup_die \
   stripe_close stripe_abort_target stripe_c_differs
+TOP_TESTS += stripe_rebuild4_held
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 
@@ -39,6 +40,7 @@ top_soft_long_tr_TIMEOUT := 3600
 top_stripe_commit_TIMEOUT := 600
 top_stripe_rebuild4_TIMEOUT := 600
 top_stripe_rated_TIMEOUT := 600
+top_stripe_rebuild4_held_TIMEOUT := 600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
@@ -52,7 +54,8 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := $(TOP_SEEDS)))
 # tests with the longest seeds start first, the rest follow in list order
 TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate soft_throughput \
   commit_code history_order latency_soft_cluster throughput throughput_short_tr soft_page_types \
-  soft_mixed history_evict history_lru stripe_commit stripe_rebuild4 stripe_rated
+  soft_mixed history_evict history_lru stripe_commit stripe_rebuild4 stripe_rated \
+  stripe_rebuild4_held
 TEST_FIRST += $(addprefix top_,$(filter $(TOP_TESTS),$(TOP_SLOW)) \
   $(filter-out $(TOP_SLOW),$(TOP_TESTS)))
 

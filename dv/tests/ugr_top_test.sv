@@ -339,9 +339,14 @@ module ugr_top_test;
   // back in read order, so that the request lists, which reuse tags in order, keep every
   // channel supplied.
   task automatic run_throughput(int tr_min, int tr_max);
-    real rate;
-    bit  stalled = 0;
+    rated_setup(tr_min, tr_max);
+    boot();
+    start_script();
+    finish_traffic();
+    rated_checks();
+  endtask
 
+  function automatic void rated_setup(int tr_min, int tr_max);
     tb.set_sequencers(tr_min, tr_max, RATE_NUM, RATE_DEN, 0, 100, 100);
     tb.set_order_random(0);
     $display("FIGURE throughput_setup tR %0d to %0d cycles, %0d/%0d beat per cycle", tr_min,
@@ -350,9 +355,13 @@ module ugr_top_test;
     tb.u_dram.w_ready_pct   = 75;
     tb.u_dram.b_latency_min = 10;
     tb.u_dram.b_latency_max = 30;
-    boot();
-    start_script();
-    finish_traffic();
+  endfunction
+
+  // stall cycles and stream rate of every sense port, and the hard latency
+  function automatic void rated_checks();
+    real rate;
+    bit  stalled = 0;
+
     for (int c = 0; c < NUM_CHANS; c++) begin
       rate = tb.stream_rate(c);
       $display("FIGURE sense_port %0d stall_cycles %0d beats %0d beats_per_cycle %0.3f", c,
@@ -372,7 +381,7 @@ module ugr_top_test;
     if (tb.u_sb.hard_latency_max > longint'(HARD_LATENCY_LIMIT))
       tb_error($sformatf("a hard codeword took %0d cycles", tb.u_sb.hard_latency_max));
     if (tb.u_sb.hard_latency_count == 0) tb_error("no hard codeword was measured");
-  endtask
+  endfunction
 
   // The read of channel 0 that runs ugr_bf to its limit passes the hold. Once every sequencer
   // has a page ready, the holds are released together, so the pages land behind that decode.
@@ -3094,7 +3103,7 @@ module ugr_top_test;
     decodes = 0;
     iterations = 0;
     case (exp.status)
-      CPL_CLEAN: ;
+      CPL_CLEAN, CPL_PARITY: ;
       CPL_HARD: begin
         decodes = 1;
         iterations = longint'(exp.iterations);
@@ -3107,7 +3116,7 @@ module ugr_top_test;
         decodes = longint'(exp.steps);
         iterations = limit * longint'(exp.steps);
       end
-      default:   return 0;
+      default: return 0;
     endcase
     return 1;
   endfunction
@@ -5048,6 +5057,163 @@ module ugr_top_test;
     stripe_end_checks();
   endtask
 
+  // The targets of four stripes are set aside at the request ports until every member has
+  // completed, so every slot is ready, and are then presented in one cycle, one per channel,
+  // while the rated hard traffic runs on. One rebuild holds an output slot at a time, so the
+  // k-th rebuild to complete is allowed k times the rebuild limit from that cycle.
+  localparam longint HELD_WAIT_LIMIT = 1000;
+
+  task automatic run_stripe_held();
+    line_ref_t                   targets            [$];
+    line_ref_t                   members            [$];
+    logic        [NUM_CHANS-1:0] chans;
+    logic        [NUM_CHANS-1:0] used;
+    logic        [  STRIPES-1:0] slots;
+    logic        [NUM_CHANS-1:0] presented;
+    tag_t                        tag;
+    tag_t                        free_tags          [$];
+    int                          slot;
+    int                          waiting;
+    int                          count;
+    int                          hard_between;
+    longint                      release_cycle = -1;
+    longint                      start;
+    longint                      in_order           [$];
+    cpl_status_e                 status;
+
+    // four targets, one per slot and channel, each with members on every channel
+    targets_expect(CPL_PARITY, 0, targets);
+    if (targets.size() != STRIPES) begin
+      tb_error($sformatf("the case has %0d targets", targets.size()));
+      return;
+    end
+    chans = '0;
+    slots = '0;
+    foreach (targets[i]) begin
+      chans[targets[i].chan] = 1'b1;
+      slots[line_stripe(targets[i].chan, targets[i].index).slot] = 1'b1;
+      members_of(targets[i], members);
+      used = '0;
+      foreach (members[k]) used[members[k].chan] = 1'b1;
+      if (used != '1)
+        tb_error($sformatf("the members of target %0d use channels %b only", i, used));
+    end
+    if (chans != '1 || slots != '1)
+      tb_error($sformatf("the targets use channels %b and slots %b", chans, slots));
+
+    // targets on free tags, out of the lists
+    foreach (targets[i]) free_tags.push_back(unused_tag(i));
+    foreach (targets[i]) begin
+      tag = free_tags[i];
+      tb.u_req.retag(targets[i].chan, targets[i].index, tag);
+      tb.u_sb.retag(targets[i].chan, targets[i].index, tag);
+      tb.u_req.set_aside(targets[i].chan, targets[i].index);
+    end
+
+    rated_setup(2000, 3000);
+    boot();
+    start_script();
+    while (!traffic_go) @(posedge tb.clk);
+    foreach (targets[i]) begin
+      members_of(targets[i], members);
+      foreach (members[k]) wait_until_done(members[k].chan, members[k].index, "a member");
+    end
+    for (slot = 0; slot < STRIPES; slot++)
+      stripe_state_check(slot, int'(STRIPE_READY), "before the release");
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      waiting = 0;
+      foreach (req_lines[c][i]) if (line_state[c][i] != LINE_DONE) waiting++;
+      $display("FIGURE stripe_held channel %0d lines_open_at_release %0d", c, waiting - 1);
+      if (waiting < 2) tb_error($sformatf("channel %0d has no hard traffic left to run", c));
+    end
+
+    // all four presented in one cycle
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.pause[c] = 1;
+    start = cycle;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      while (tb.u_req.presenting[c] && cycle - start < HELD_WAIT_LIMIT) @(posedge tb.clk);
+    end
+    foreach (targets[i]) tb.u_req.bring_back(targets[i].chan, targets[i].index);
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.pause[c] = 0;
+    while (release_cycle < 0 && cycle - start < HELD_WAIT_LIMIT) begin
+      @(posedge tb.clk);
+      presented = '0;
+      foreach (targets[i]) begin
+        presented[targets[i].chan] = tb.req_valid[targets[i].chan] &&
+            tb.req_data[targets[i].chan].tag == line_tag(targets[i].chan, targets[i].index);
+      end
+      if (presented == '1) release_cycle = cycle;
+      else if (presented != '0) begin
+        tb_error($sformatf(
+                 "only the targets of channels %b were presented in cycle %0d", presented, cycle));
+        break;
+      end
+    end
+    $display("FIGURE stripe_held release_cycle %0d", release_cycle);
+    if (release_cycle < 0) tb_error("the four targets were not presented together");
+    foreach (targets[i]) begin
+      wait_line_live(targets[i].chan, targets[i].index, "a target");
+      $display("FIGURE stripe_held target %0d channel %0d tag %0d accepted %0d", i,
+               targets[i].chan, line_tag(targets[i].chan, targets[i].index),
+               tb.u_req.line_accepted[targets[i].chan][targets[i].index]);
+    end
+
+    finish_traffic();
+    rated_checks();
+    rated_iterations_check();
+
+    // each rebuild once and in time, and hard codewords completing among them
+    foreach (targets[i]) begin
+      if (!line_result(targets[i].chan, targets[i].index, status) || status != CPL_PARITY) begin
+        tb_error($sformatf("target %0d did not complete PARITY once", i));
+        continue;
+      end
+      in_order.push_back(tb.u_sb.presented_at[targets[i].chan][targets[i].index]);
+      $display(
+          "FIGURE stripe_held target %0d completed %0d cycles_after_release %0d cycles_after_last_member %0d",
+          i, in_order[$], in_order[$] - release_cycle, rebuild_latency(targets[i]));
+    end
+    in_order.sort();
+    foreach (in_order[k]) begin
+      if (in_order[k] - release_cycle > (longint'(k) + 1) * longint'(REBUILD_LATENCY_LIMIT))
+        tb_error($sformatf(
+                 "rebuild %0d of %0d completed %0d cycles after the release",
+                 k + 1,
+                 in_order.size(),
+                 in_order[k] - release_cycle
+                 ));
+      if (k > 0)
+        $display(
+            "FIGURE stripe_held completion %0d cycles_after_previous %0d",
+            k + 1,
+            in_order[k] - in_order[k-1]
+        );
+    end
+    if (in_order.size() == STRIPES) begin
+      hard_between = 0;
+      foreach (tb.u_sb.cpl_log[k]) begin
+        if (tb.u_sb.cpl_log[k].status inside {CPL_CLEAN, CPL_HARD} &&
+            tb.u_sb.cpl_log[k].cycle > release_cycle && tb.u_sb.cpl_log[k].cycle < in_order[$])
+          hard_between++;
+      end
+      $display(
+          "FIGURE stripe_held rebuilds %0d first %0d last %0d spread %0d limit_per_place %0d hard_completions_between %0d",
+          in_order.size(), in_order[0] - release_cycle, in_order[$] - release_cycle,
+          in_order[$] - in_order[0], REBUILD_LATENCY_LIMIT, hard_between);
+      if (hard_between == 0) tb_error("no hard codeword completed among the rebuilds");
+    end
+
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      foreach (req_lines[c][i]) begin
+        count = line_completions(c, i, status);
+        if (count != 1)
+          tb_error($sformatf("channel %0d line %0d completed %0d times", c, i + 1, count));
+      end
+    end
+    for (slot = 0; slot < STRIPES; slot++) stripe_state_check(slot, 0, "at the end");
+    stripe_end_checks();
+  endtask
+
   // stripes across code commits
   localparam int C_EPOCHS = 3;
 
@@ -5344,6 +5510,7 @@ module ugr_top_test;
       "stripe_parity_miscorrect_odd": run_stripe_miscorrect(0);
       "stripe_parity_miscorrect_even": run_stripe_miscorrect(1);
       "stripe_rebuild4": run_stripe_rated(0);
+      "stripe_rebuild4_held": run_stripe_held();
       "stripe_errors": run_stripe_errors();
       "stripe_close": run_stripe_close();
       "stripe_abort_target": run_stripe_abort_target();
