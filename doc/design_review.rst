@@ -288,11 +288,13 @@ tests that cover them. The results are those of ``make test`` on the integration
      - major
      - ugr_verify takes a rebuild after the ready hard codewords, unless it has waited 256 cycles,
        and at most one rebuild holds an output slot at a time.
-     - top_stripe_rebuild4 (four rebuilds landing together under rated hard traffic),
-       top_stripe_rated, tb_verify
-     - pass, 0 stall cycles, hard codewords at most 988 cycles, rebuilds at most 181 cycles after
-       their last member, a rebuild held behind another's output slot (cover point
-       cov_rebuild_slot_held), four slots never ready at once
+     - top_stripe_rebuild4_held (four targets held until every slot is ready, then sent in one
+       cycle under rated hard traffic), top_stripe_rebuild4, top_stripe_rated, tb_verify
+     - pass. In top_stripe_rebuild4_held on seed 1, 0 stall cycles, hard codewords at most 1,216
+       cycles, the four rebuilds 538 to 1,953 cycles after the release and 336 to 546 cycles
+       apart. In top_stripe_rebuild4, hard codewords at most 988 cycles and rebuilds at most 181
+       cycles after their last member, with a rebuild held behind another's output slot (cover
+       point cov_rebuild_slot_held)
 
 The miscorrected parity page of the two tests is not a bit-flipping miscorrection, which the code
 makes too rare to find for a case. It is the true parity page XOR a codeword with zero user data and

@@ -200,10 +200,11 @@ netlist. The items below give each of these.
 - The firmware events of the stripe tests (reopen, close, abort
   of a waiting target, member aborts at four phases, the duplicate die) take their outcomes from the
   rules of the chapter Interface, section Stripes, because the case generator cannot describe them.
-  In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start. The cover point
-  cov_rebuild_slot_held shows a rebuild waiting behind the output slot of another (259 cycles in
-  that test), but a trial cover of two slots ready at once was never hit there, so four rebuilds
-  ready together, the case of the design review, is not reached by any test.
+  In top_stripe_rebuild4 the four rebuilds come from four stripes sent at the start and are never
+  ready at once. top_stripe_rebuild4_held reaches that case by holding the four targets until every
+  slot is ready. On seed 1 the fourth rebuild completes 1,953 cycles after the targets are sent,
+  within the test's bound of k x 1,500 cycles for the k-th rebuild to complete, though past the
+  1,500 cycles that the specification gives a single rebuild.
 - The parity-assisted limits of `make accuracy` reuse up to 256 error patterns of failed members per
   point with random lane shifts, and the prior magnitude is set from the measured error rate of the
   accumulator rather than from a table firmware would use.
