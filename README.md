@@ -163,6 +163,7 @@ give the details.
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +499 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN refusal to `regs_xor_open_valid`), then ugr_seq +545, ugr_ms +619, ugr_xor +629, ugr_intake +649 and ugr_verify +658 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | worst setup slack after synthesis of ugr_xor (28,114 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +629 ps, hold +76 ps | `synth UNIT=ugr_xor` |
+| worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on the RTL of commit ea66e7e | 0 or more | +537.7 ps (decoder drain through the member check to `job_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit 88d1f9c, ugr_regs, ugr_xor and ugr_llr pass over their whole testbench runs with every output compared (30, 8 and 10 outputs, 51,372, 60,006 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
@@ -197,9 +198,6 @@ netlist. The items below give each of these.
   holds no live count, which is the rule the test was written for, and every other commit of the run
   swapped within the bound. The bound of 9,000 cycles is the test's, drawn from the commit rate; the
   specification bounds only the copy (8,000 cycles).
-- A STRIPE_STATUS read in the cycle after an acceptance does not yet show the bind in the live
-  count. The ugr_verify to ugr_xor member path, timed as one path by `make synth
-  UNIT=ugr_verify_xor`, has +537.7 ps of setup slack (chapter Timing).
 - The firmware events of the stripe tests (reopen, close, abort
   of a waiting target, member aborts at four phases, the duplicate die) take their outcomes from the
   rules of the chapter Interface, section Stripes, because the case generator cannot describe them.
