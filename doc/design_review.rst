@@ -312,6 +312,20 @@ read found two checker assertions that restated the design and could not fail, a
 removed. A request held at a disabled port through 16 openings of its slot still binds to the
 seventeenth, whose 4-bit generation matches again.
 
+A later read of ugr_xor found that it counted a member as failed only when its syndrome or CRC check
+failed. A stage-S decode can stop at the iteration limit without converging while its final word is
+a codeword with a correct CRC. ugr_seq completes such a member UNCORRECTABLE and writes nothing, but
+ugr_xor counted it as a success. With every other member successful the slot became ready with no
+failed member, and the target was rebuilt and completed PARITY where the chapter Interface, section
+Stripes, and the reference model give one failed member and a parity-assisted decode. With other
+failed members the prior was one step too low. ugr_seq now passes its per-tag flag of a drain that
+did not converge to ugr_xor (``seq_xor_unconverged``), and ugr_xor counts a member as failed unless
+its decode converged and both checks passed. ``ugr_seq_chk`` asserts that the flag matches its own
+record at every verdict and that a member completes UNCORRECTABLE exactly when it is counted as
+failed. The directed case of tb_xor for such a member failed with the old count rule and
+passes after it. The fault was found by reading the RTL and has not been reproduced in a top-level
+test.
+
 Findings of the code read
 -------------------------
 

@@ -251,6 +251,8 @@ Signal                     Dir    Use
 ``xor_seq_bound``          in     bound jobs, for ``crc_zero_page``
 ``xor_seq_check_*``        in     result of the member check, sets the tag's stripe_error
 ``seq_xor_end_*``          out    end of a job with a role, with ``break_slot``
+``seq_xor_unconverged``    out    one bit per tag, set from a drain that did not converge until
+                                  the next admission of the tag
 ``seq_xor_rebuild_*``      out    rebuild request of a target whose slot is ready with no failed
                                   member, with ``xor_seq_rebuild_ready`` as its ready
 ``seq_regs_stripe_error``  out    completion command with stripe_error
@@ -349,6 +351,9 @@ Bound checker
   rebuild targets) are left out of the first case.
 * A job whose decode drained, or whose rebuild was taken, never completes ABORTED. A drain that did
   not converge completes UNCORRECTABLE with its output slot freed and no data.
+* At every verdict ``seq_xor_unconverged`` shows whether the tag's drain converged, and a member
+  that had a verdict completes UNCORRECTABLE exactly when ugr_xor counts it as failed, that is
+  unless its drain converged and syndrome and CRC are both correct.
 * Decode requests carry ``stripe.member`` for members only, ``drain_always`` only on the stage-S
   request of a member, ``crc_zero_page`` exactly for a bound PARITY job with an even N, and
   ``assist`` on every stage-S request of a target with the prior of its slot's failed count.
@@ -372,8 +377,8 @@ The unit is tested at the top level and, for its stripe paths, by the directed t
 Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds after
 fixed delays, the read ports, decoders and completion port apply random backpressure, and the bound
 checker runs with them. The bench checks the completion command, the end event, the release and the
-statistics event of every job, and the stripe fields of every decode and rebuild request, against
-expectations written from the interface chapter.
+statistics event of every job, the stripe fields of every decode and rebuild request, and
+``seq_xor_unconverged`` at every verdict, against expectations written from the interface chapter.
 
 =====  =============  ====================================================================
 Tag    Role           Case and expected completion

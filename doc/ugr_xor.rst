@@ -30,6 +30,7 @@ Port                           Direction  Use
 ``xor_seq_check_*``            out        answer of the member check (``stripe_check_t``)
 ``verify_seq_verdict_*``       in         verdicts, counted at the handshake
 ``seq_verify_verdict_ready``   in         ready of the verdict handshake
+``seq_xor_unconverged``        in         one bit per tag, set when its drained decode did not converge
 ``seq_xor_rebuild_*``          in         rebuild request (``rebuild_req_t``)
 ``xor_seq_rebuild_ready``      out        ready of the rebuild request
 ``xor_verify_dec_*``           out        rebuilt codeword, valid/ready (``dec_pair_t``)
@@ -71,8 +72,9 @@ completion of a bound tag              tag unbound, live count - 1. ``break_slot
 completion of an unbound tag           none
 member accepted (pair 0)               reserved + 1, die set in the mask, C recorded if first
 member with a different C (pair 0)     an open slot is broken
-verdict of an accepted member          accumulated + 1, failed + 1 unless syndrome and CRC are both
-                                       correct. The slot becomes ready when accumulated reaches N.
+verdict of an accepted member          accumulated + 1, failed + 1 unless the decode converged and
+                                       syndrome and CRC are both correct. The slot becomes ready when
+                                       accumulated reaches N.
 =====================================  ==============================================================
 
 When several state changes fall in one cycle, free (close or target completion) wins over broken,
@@ -197,13 +199,17 @@ without a drain, random closes, some of them in the cycle of another event of th
 opens of N from 1 to 31. A target leaves its wait when the model
 shows its slot ready, broken or free, and then completes, requests a rebuild, or makes up to 12
 assisted reads of random columns. A reset is applied in the middle of the traffic, and a slot is
-opened in the first cycle after it.
+opened in the first cycle after it. About one drain in five is marked as not converged on
+``seq_xor_unconverged``, whatever its verdict says. Before the random traffic a directed case opens a
+slot for two members and drains both, the second with syndrome and CRC correct but not converged,
+and the model expects one failed member.
 
 Every cycle the testbench compares every field of ``xor_slot_status`` and every bit of
 ``xor_seq_bound`` with the model, and every check answer, in the cycle after pair 0, with the
 model's decision. Every rebuilt pair is compared with the model's accumulator bit for bit, with its
 header, ``cols_valid`` and ``last``, and every assisted read is compared two cycles after its request.
-A seed fails when no rebuild, no assisted read, no break, no rejection or no ready slot was seen.
+A seed fails when no rebuild, no assisted read, no break, no rejection, no ready slot or no counted
+member with both checks passed but not converged was seen.
 
 The formal harness ``dv/formal/ugr_xor_fv.sv`` (``dv/formal/xor.sby``) instantiates the unit with
 ``COLS`` = 4 and limits all tags to 0 to 3. Opens and binds are constrained as ugr_regs and ugr_intake
@@ -219,14 +225,16 @@ target is admitted only with its slot ready, broken or closed belongs to ugr_int
 =======================================  ===========================================================
 Run                                      Result
 =======================================  ===========================================================
-``test-bench-tb_xor``, seeds 1 to 4      pass, 171 to 196 members accepted and 376 to 401 rejected
-                                         (1 to 11 past N, 0 to 6 on a die already in the mask),
-                                         5 to 10 breaking a slot by their C, 21 to 33 ready slots,
-                                         9 to 24 rebuilds (675 to 1,798 pairs) and 54 to 94
-                                         assisted reads compared per seed, 6 to 18 closes in the
-                                         cycle of a check, count or bind of the same slot
+``test-bench-tb_xor``, seeds 1 to 4      pass, the directed case with one failed member, 138 to
+                                         198 members accepted and 377 to 430 rejected (2 to 8 past
+                                         N, 0 to 4 on a die already in the mask), 4 to 9 breaking a
+                                         slot by their C, 18 to 39 counted with both checks passed
+                                         but not converged, 16 to 33 ready slots, 6 to 13 rebuilds
+                                         (450 to 975 pairs) and 49 to 142 assisted reads compared
+                                         per seed, 11 to 15 closes in the cycle of a check, count or
+                                         bind of the same slot
 ``formal``, ``xor_prove``                pass, k-induction of depth 4
-``formal``, ``xor_cover``                pass, all three covers reached within 6 steps
+``formal``, ``xor_cover``                pass, all three covers reached within 7 steps
 ``lint`` (Verilator -Wall, slang)        clean for ``ugr_xor`` with its checker
 Yosys elaboration of ``ugr_xor``         no latch, loop, undriven or multiply driven net
 mutants M036 and M037 (``tb_xor``)       both killed on seed 1
@@ -237,6 +245,9 @@ mutants M036 and M037 (``tb_xor``)       both killed on seed 1
                                          to the RTL run over all 60,006 cycles of seed 1 and the
                                          window from the reset in mid-run
 =======================================  ===========================================================
+
+The synthesis and gate-level rows were run before the input ``seq_xor_unconverged`` was added and
+have not been repeated since.
 
 The worst setup path runs from ``verify_xor_pair`` through the member check into the stage-1
 registers. No place and route has been made of this unit. The gate-level replay is described in

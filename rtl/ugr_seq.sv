@@ -100,6 +100,7 @@ module ugr_seq
     input  stripe_check_t      xor_seq_check,
     output logic               seq_xor_end_valid,
     output stripe_end_t        seq_xor_end,
+    output tag_vec_t           seq_xor_unconverged,
     output logic               seq_xor_rebuild_valid,
     output rebuild_req_t       seq_xor_rebuild,
     input  logic               xor_seq_rebuild_ready,
@@ -549,12 +550,15 @@ module ugr_seq
     end
   end
 
-  assign v1_tag   = v1_q.tag;
-  assign v1_pass  = v1_q.syndrome_ok && v1_q.crc_ok;
-  assign v1_hit   = tag_bit(v1_valid_q, v1_tag);
+  assign v1_tag = v1_q.tag;
+  assign v1_pass = v1_q.syndrome_ok && v1_q.crc_ok;
+  assign v1_hit = tag_bit(v1_valid_q, v1_tag);
 
   // a drain that did not converge writes nothing whatever the checks say
   assign v1_write = v1_pass && !unconverged_q[v1_tag];
+
+  // ugr_xor counts a member failed on the same terms
+  assign seq_xor_unconverged = unconverged_q;
 
   // a miscorrection ends the job at once
   always_comb begin

@@ -72,6 +72,7 @@ module ugr_seq_chk
     input stripe_check_t      xor_seq_check,
     input logic               seq_xor_end_valid,
     input stripe_end_t        seq_xor_end,
+    input tag_vec_t           seq_xor_unconverged,
     input logic               seq_xor_rebuild_valid,
     input rebuild_req_t       seq_xor_rebuild,
     input logic               xor_seq_rebuild_ready,
@@ -124,6 +125,8 @@ module ugr_seq_chk
   tag_vec_t                                rebuild_sent_q;
   tag_vec_t                                check_error_q;
   tag_vec_t                                assisted_q;
+  tag_vec_t                                verdict_seen_q;
+  tag_vec_t                                verdict_success_q;
   tag_vec_t                                is_member;
   tag_vec_t                                is_target;
   stripe_role_e                            admit_role;
@@ -592,6 +595,8 @@ module ugr_seq_chk
       rebuild_sent_q    <= '0;
       check_error_q     <= '0;
       assisted_q        <= '0;
+      verdict_seen_q    <= '0;
+      verdict_success_q <= '0;
     end else begin
       if (intake_seq_admit_valid) begin
         role_q[admit_tag] <= admit_role;
@@ -608,6 +613,13 @@ module ugr_seq_chk
         rebuild_sent_q[admit_tag] <= 1'b0;
         check_error_q[admit_tag] <= 1'b0;
         assisted_q[admit_tag] <= 1'b0;
+        verdict_seen_q[admit_tag] <= 1'b0;
+        verdict_success_q[admit_tag] <= 1'b0;
+      end
+      if (verdict_fire) begin
+        verdict_seen_q[verify_seq_verdict.tag] <= 1'b1;
+        verdict_success_q[verify_seq_verdict.tag] <= verify_seq_verdict.syndrome_ok &&
+            verify_seq_verdict.crc_ok && !seq_xor_unconverged[verify_seq_verdict.tag];
       end
       if (ms_fire) begin
         ms_drain_always_q[seq_ms_req.tag] <= seq_ms_req.drain_always;
@@ -640,6 +652,15 @@ module ugr_seq_chk
   assert property (out_fire && unconverged_q[out_tag] |->
       seq_out_cmd.cpl.status == CPL_UNCORRECTABLE && seq_out_cmd.slot_valid &&
       !seq_out_cmd.write_data);
+
+  // ugr_xor counts a member failed exactly when its completion is UNCORRECTABLE
+  ugr_seq_chk_unconverged_verdict :
+  assert property (verdict_fire |->
+      seq_xor_unconverged[verify_seq_verdict.tag] == unconverged_q[verify_seq_verdict.tag]);
+
+  ugr_seq_chk_member_failed_status :
+  assert property (out_fire && is_member[out_tag] && verdict_seen_q[out_tag] |->
+      (seq_out_cmd.cpl.status == CPL_UNCORRECTABLE) == !verdict_success_q[out_tag]);
 
   // decode requests carry the member rules
   ugr_seq_chk_bf_stripe :
@@ -818,6 +839,7 @@ bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
     .xor_seq_check            (xor_seq_check),
     .seq_xor_end_valid        (seq_xor_end_valid),
     .seq_xor_end              (seq_xor_end),
+    .seq_xor_unconverged      (seq_xor_unconverged),
     .seq_xor_rebuild_valid    (seq_xor_rebuild_valid),
     .seq_xor_rebuild          (seq_xor_rebuild),
     .xor_seq_rebuild_ready    (xor_seq_rebuild_ready),

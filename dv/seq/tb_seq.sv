@@ -91,6 +91,7 @@ module tb_seq
   stripe_check_t                       xor_seq_check = '0;
   logic                                seq_xor_end_valid;
   stripe_end_t                         seq_xor_end;
+  tag_vec_t                            seq_xor_unconverged;
   logic                                seq_xor_rebuild_valid;
   rebuild_req_t                        seq_xor_rebuild;
   logic                                xor_seq_rebuild_ready;
@@ -215,6 +216,7 @@ module tb_seq
   bit           flush_owed     [NUM_CHANS];
   bit           ms_drain_always[ NUM_TAGS];
   bit           ms_member      [ NUM_TAGS];
+  bit           unconverged    [ NUM_TAGS];
   bit           bf_member      [ NUM_TAGS];
   int           ms_results_seen[ NUM_TAGS];
   int           reads_seen     [ NUM_TAGS];
@@ -325,7 +327,10 @@ module tb_seq
         result = ev.result;
         bf_seq_result_valid <= 1'b1;
         bf_seq_result <= result;
-        if (result.converged && !result.erased) schedule_drain(result.tag, bf_member[result.tag]);
+        if (result.converged && !result.erased) begin
+          unconverged[result.tag] = 1'b0;
+          schedule_drain(result.tag, bf_member[result.tag]);
+        end
       end
 
       if (seq_ms_req_valid && ms_seq_req_ready) begin
@@ -337,7 +342,10 @@ module tb_seq
         tag_t tag;
         tag = ms_seq_result.tag;
         ms_results_seen[tag]++;
-        if (ms_seq_result.converged || ms_drain_always[tag]) schedule_drain(tag, ms_member[tag]);
+        if (ms_seq_result.converged || ms_drain_always[tag]) begin
+          unconverged[tag] = !ms_seq_result.converged;
+          schedule_drain(tag, ms_member[tag]);
+        end
         if (plan[tag].abort_after_ms_result >= 0) intake_abort_vec[tag] <= 1'b1;
       end
       if (!(ms_seq_result_valid && !seq_ms_result_ready) && ms_results.size() != 0 &&
@@ -352,6 +360,7 @@ module tb_seq
         intake_abort_vec[seq_xor_rebuild.tag] <= 1'b1;
       end
       if (seq_xor_rebuild_valid && xor_seq_rebuild_ready) begin
+        unconverged[seq_xor_rebuild.tag] = 1'b0;
         verdicts.push_back('{due: cycle + VERDICT_DELAY, tag: seq_xor_rebuild.tag,
                            pass: plan[seq_xor_rebuild.tag].verdict_pass});
       end
@@ -421,6 +430,12 @@ module tb_seq
         tag = seq_xor_rebuild.tag;
         check(plan[tag].rebuild && seq_xor_rebuild.stripe == plan[tag].stripe.slot, $sformatf(
               "tag %0d rebuild request", tag));
+      end
+      if (verify_seq_verdict_valid && seq_verify_verdict_ready) begin
+        tag_t tag;
+        tag = verify_seq_verdict.tag;
+        check(seq_xor_unconverged[tag] == unconverged[tag], $sformatf(
+              "tag %0d unconverged flag %0d at its verdict", tag, seq_xor_unconverged[tag]));
       end
       if (rd_valid != '0) begin
         for (int c = 0; c < NUM_CHANS; c++) begin

@@ -29,6 +29,7 @@ module tb_xor;
   typedef struct {
     tag_t tag;
     logic ok;
+    logic converged;
     int   due;
   } verdict_entry_t;
 
@@ -63,6 +64,7 @@ module tb_xor;
   logic                             verdict_valid = 1'b0;
   verdict_t                         verdict = '0;
   logic                             verdict_ready = 1'b0;
+  tag_vec_t                         unconverged = '0;
   logic                             rebuild_valid = 1'b0;
   rebuild_req_t                     rebuild = '0;
   logic                             rebuild_ready;
@@ -98,6 +100,7 @@ module tb_xor;
       .verify_seq_verdict_valid(verdict_valid),
       .verify_seq_verdict      (verdict),
       .seq_verify_verdict_ready(verdict_ready),
+      .seq_xor_unconverged     (unconverged),
       .seq_xor_rebuild_valid   (rebuild_valid),
       .seq_xor_rebuild         (rebuild),
       .xor_seq_rebuild_ready   (rebuild_ready),
@@ -110,39 +113,39 @@ module tb_xor;
   );
 
   // reference slots
-  stripe_state_e         m_state               [ STRIPES];
-  int                    m_generation          [ STRIPES];
-  int                    m_expected            [ STRIPES];
-  int                    m_reserved            [ STRIPES];
-  int                    m_accumulated         [ STRIPES];
-  int                    m_failed              [ STRIPES];
-  logic           [31:0] m_dies                [ STRIPES];
-  int                    m_cols                [ STRIPES];
-  int                    m_live                [ STRIPES];
-  logic                  m_target              [ STRIPES];
-  tag_t                  m_target_tag          [ STRIPES];
-  line_t                 m_acc                 [ STRIPES] [COLS_MAX];
+  stripe_state_e         m_state                [ STRIPES];
+  int                    m_generation           [ STRIPES];
+  int                    m_expected             [ STRIPES];
+  int                    m_reserved             [ STRIPES];
+  int                    m_accumulated          [ STRIPES];
+  int                    m_failed               [ STRIPES];
+  logic           [31:0] m_dies                 [ STRIPES];
+  int                    m_cols                 [ STRIPES];
+  int                    m_live                 [ STRIPES];
+  logic                  m_target               [ STRIPES];
+  tag_t                  m_target_tag           [ STRIPES];
+  line_t                 m_acc                  [ STRIPES] [COLS_MAX];
 
   // reference jobs
-  logic                  m_bound               [NUM_TAGS];
-  stripe_role_e          m_role                [NUM_TAGS];
-  stripe_slot_t          m_slot                [NUM_TAGS];
-  int                    m_die                 [NUM_TAGS];
-  logic                  m_accepted            [NUM_TAGS];
+  logic                  m_bound                [NUM_TAGS];
+  stripe_role_e          m_role                 [NUM_TAGS];
+  stripe_slot_t          m_slot                 [NUM_TAGS];
+  int                    m_die                  [NUM_TAGS];
+  logic                  m_accepted             [NUM_TAGS];
 
   // stimulus state of every tag
-  phase_e                phase                 [NUM_TAGS];
-  int                    end_due               [NUM_TAGS];
-  logic                  end_break             [NUM_TAGS];
-  int                    assist_left           [NUM_TAGS];
+  phase_e                phase                  [NUM_TAGS];
+  int                    end_due                [NUM_TAGS];
+  logic                  end_break              [NUM_TAGS];
+  int                    assist_left            [NUM_TAGS];
 
-  int                    bind_count            [ STRIPES];
-  logic           [31:0] bind_dies             [ STRIPES];
+  int                    bind_count             [ STRIPES];
+  logic           [31:0] bind_dies              [ STRIPES];
 
-  verdict_entry_t        verdicts              [       $];
-  rebuild_entry_t        rebuilds              [       $];
-  line_t                 assist_expect         [       $];
-  logic                  assist_check          [       $];
+  verdict_entry_t        verdicts               [       $];
+  rebuild_entry_t        rebuilds               [       $];
+  line_t                 assist_expect          [       $];
+  logic                  assist_check           [       $];
 
   int                    errors = 0;
   int                    cycle = 0;
@@ -178,6 +181,7 @@ module tb_xor;
   int                    n_break = 0;
   int                    n_ready = 0;
   int                    n_counted = 0;
+  int                    n_unconverged_pass = 0;
   int                    n_rebuild_pairs = 0;
   int                    n_rebuilds = 0;
   int                    n_assist = 0;
@@ -190,6 +194,11 @@ module tb_xor;
     line_t value;
     for (int w = 0; w < WORDS; w++) value[w*32+:32] = $urandom;
     return value;
+  endfunction
+
+  // a member counts as a success only if its decode converged and both checks passed
+  function automatic logic counts_failed(verdict_t result, logic not_converged);
+    return !(result.syndrome_ok && result.crc_ok && !not_converged);
   endfunction
 
   function automatic void fail(string what);
@@ -381,10 +390,12 @@ module tb_xor;
       if (pair.last) begin
         verdict_entry_t entry;
         drain_busy = 1'b0;
-        entry.tag  = drain_tag;
-        entry.ok   = $urandom_range(0, 99) < 70;
-        entry.due  = cycle + VERDICT_DELAY;
+        entry.tag = drain_tag;
+        entry.ok = $urandom_range(0, 99) < 70;
+        entry.converged = $urandom_range(0, 99) < 80;
+        entry.due = cycle + VERDICT_DELAY;
         verdicts.push_back(entry);
+        unconverged[drain_tag] = !entry.converged;
         if (phase[drain_tag] == PHASE_DRAINING) phase[drain_tag] = PHASE_VERDICT;
       end
     end
@@ -404,7 +415,8 @@ module tb_xor;
         if (m_bound[tag] && m_accepted[tag]) begin
           count_now = 1'b1;
           count_slot_now = int'(m_slot[tag]);
-          count_failed_now = !(verdict.syndrome_ok && verdict.crc_ok);
+          count_failed_now = counts_failed(verdict, unconverged[tag]);
+          if (verdict.syndrome_ok && verdict.crc_ok && unconverged[tag]) n_unconverged_pass++;
           n_counted++;
         end
         if (phase[tag] == PHASE_VERDICT) begin
@@ -758,6 +770,7 @@ module tb_xor;
     dec_ready = 1'b0;
     assist_valid = 1'b0;
     rst_n = 1'b0;
+    unconverged = '0;
     model_reset();
     n_resets++;
     repeat (3) @(negedge clk);
@@ -766,10 +779,122 @@ module tb_xor;
     open_first = 1'b1;
   endtask
 
+  // directed case: two members of one slot, the second passing both checks without converging
+  task automatic idle_inputs();
+    open_valid = 1'b0;
+    close_cmd = '0;
+    bind_valid = 1'b0;
+    end_valid = 1'b0;
+    pair_valid = 1'b0;
+    verdict_valid = 1'b0;
+    verdict_ready = 1'b0;
+    rebuild_valid = 1'b0;
+    dec_ready = 1'b0;
+    assist_valid = 1'b0;
+  endtask
+
+  task automatic directed_step();
+    @(negedge clk);
+    check_cycle();
+    idle_inputs();
+  endtask
+
+  task automatic directed_member(tag_t tag, logic converged);
+    int cols;
+    int last_pair;
+    cols = int'(SLOT_COLS[0]);
+    last_pair = (cols + 1) / 2 - 1;
+
+    // drain
+    for (int p = 0; p <= last_pair; p++) begin
+      pair_valid = 1'b1;
+      pair.tag = tag;
+      pair.slot = '0;
+      pair.age = '0;
+      pair.stripe.member = 1'b1;
+      pair.stripe.crc_zero_page = 1'b0;
+      pair.pair = pair_t'(p);
+      pair.cols_valid = {2 * p + 1 < cols, 1'b1};
+      pair.last = (p == last_pair);
+      pair.data[0] = random_line();
+      pair.data[1] = random_line();
+      if (p == 0) begin
+        check_expected = 1'b1;
+        check_expect.tag = tag;
+        check_expect.stripe_error = 1'b0;
+        if (m_reserved[0] == 0) m_cols[0] = cols;
+        m_reserved[0]++;
+        m_dies[0][m_die[tag]] = 1'b1;
+        m_accepted[tag] = 1'b1;
+      end
+      m_acc[0][2*p] ^= pair.data[0];
+      if (pair.cols_valid[1]) m_acc[0][2*p+1] ^= pair.data[1];
+      directed_step();
+    end
+    unconverged[tag] = !converged;
+    repeat (VERDICT_DELAY) directed_step();
+
+    // verdict with both checks passed
+    verdict_valid = 1'b1;
+    verdict_ready = 1'b1;
+    verdict.tag = tag;
+    verdict.syndrome_ok = 1'b1;
+    verdict.crc_ok = 1'b1;
+    verdict.out_slot = '0;
+    m_accumulated[0]++;
+    if (counts_failed(verdict, unconverged[tag])) m_failed[0]++;
+    m_accepted[tag] = 1'b0;
+    if (m_accumulated[0] == m_expected[0]) m_state[0] = STRIPE_READY;
+    directed_step();
+  endtask
+
+  task automatic directed_unconverged();
+    int errors_before;
+    errors_before = errors;
+    idle_inputs();
+
+    // open slot 0 for two members
+    open_valid = 1'b1;
+    open_cmd.slot = '0;
+    open_cmd.expected = STRIPE_COUNT_W'(2);
+    m_state[0] = STRIPE_OPEN;
+    m_generation[0]++;
+    m_expected[0] = 2;
+    for (int col = 0; col < COLS_MAX; col++) m_acc[0][col] = '0;
+    directed_step();
+
+    // bind the members on dies 0 and 1
+    for (int t = 0; t < 2; t++) begin
+      bind_valid = 1'b1;
+      bind_cmd.tag = tag_t'(t);
+      bind_cmd.slot = '0;
+      bind_cmd.die = STRIPE_DIE_W'(t);
+      bind_cmd.role = ROLE_MEMBER;
+      m_bound[t] = 1'b1;
+      m_role[t] = ROLE_MEMBER;
+      m_slot[t] = '0;
+      m_die[t] = t;
+      m_accepted[t] = 1'b0;
+      m_live[0]++;
+      directed_step();
+    end
+
+    directed_member(tag_t'(0), 1'b1);
+    directed_member(tag_t'(1), 1'b0);
+    directed_step();
+    if (m_state[0] != STRIPE_READY || m_failed[0] != 1) begin
+      fail("directed case did not leave slot 0 ready with one failed member");
+    end
+    $display("tb_xor: directed unconverged member %s, failed count %0d",
+             errors == errors_before ? "PASS" : "FAIL", slot_status[0].failed);
+  endtask
+
   initial begin
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    directed_unconverged();
+    reset_cycle();
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       if (cycle == RESET_CYCLE) reset_cycle();
       drive_cycle();
@@ -785,7 +910,9 @@ module tb_xor;
              n_rebuilds, n_rebuild_pairs, n_assist, n_frees, n_resets);
     $display("tb_xor: %0d closes met a check, count or bind of their slot, %0d breaks met a count",
              n_meet_close, n_meet_break);
-    if (n_rebuilds == 0 || n_assist == 0 || n_break == 0 || n_reject == 0 || n_ready == 0) begin
+    $display("tb_xor: %0d counted with both checks passed but not converged", n_unconverged_pass);
+    if (n_rebuilds == 0 || n_assist == 0 || n_break == 0 || n_reject == 0 || n_ready == 0 ||
+        n_unconverged_pass == 0) begin
       fail("a part of the unit was never exercised");
     end
     if (errors != 0) $display("tb_xor FAIL, %0d errors", errors);
