@@ -209,6 +209,13 @@ netlist. The items below give each of these.
 - The parity-assisted limits of `make accuracy` reuse up to 256 error patterns of failed members per
   point with random lane shifts, and the prior magnitude is set from the measured error rate of the
   accumulator rather than from a table firmware would use.
+- A member whose final decode did not converge but whose word passes the syndrome and CRC checks
+  is counted as failed by ugr_xor, as the chapter Interface requires, since the fix described in
+  the chapter Design review. tb_xor and tb_seq check that rule, and no top-level test has such a
+  member, because the case generator cannot aim at one.
+- ugr_bf can drain a non-converged final decode of a member, and tb_bf checks it, but in ugr_top
+  the final decode of a member that does not converge is always the min-sum decode of stage S, so
+  ugr_seq never asks ugr_bf for it and that path is unused at the top level.
 - A request of a stripe held at a disabled port through 16 openings of its slot binds to the
   seventeenth, because the generation has 4 bits.
 - The eqy equivalence proofs of the refactors (chapter Formal verification) compare commit 3e0a2b2
