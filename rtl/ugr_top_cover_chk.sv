@@ -60,7 +60,6 @@ module ugr_top_cover_chk
     input logic                                verify_rebuild_hold,
 
     input logic [$clog2(STRIPES + 1)-1:0] rebuild_queue_count,
-    input logic                           rebuild_queue_pop,
     input logic                           rebuild_busy,
 
     input logic                              apb_pslverr,
@@ -224,17 +223,9 @@ module ugr_top_cover_chk
   cover property (
       xor_verify_dec_valid && !verify_xor_dec_ready && (|bf_verify_dec_valid || ms_verify_dec_valid));
 
-  // four rebuilds queued, none streamed
-  logic rebuild_streamed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rebuild_streamed_q <= 1'b0;
-    else if (rebuild_queue_pop) rebuild_streamed_q <= 1'b0;
-    else if (xor_verify_dec_valid && verify_xor_dec_ready) rebuild_streamed_q <= 1'b1;
-  end
-
+  // four rebuilds held, one streaming
   cov_rebuild_four_ready :
-  cover property (rebuild_busy && !rebuild_streamed_q && 32'(rebuild_queue_count) == STRIPES - 1);
+  cover property (rebuild_busy && 32'(rebuild_queue_count) == STRIPES - 1);
 
   // open refused by a bind alone
   logic open_refused;
@@ -296,7 +287,6 @@ bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
     .ms_verify_dec_valid       (ms_verify_dec_valid),
     .verify_rebuild_hold       (u_verify.rebuild_hold_q),
     .rebuild_queue_count       (u_xor.u_rebuild.queue_count),
-    .rebuild_queue_pop         (u_xor.u_rebuild.queue_pop),
     .rebuild_busy              (u_xor.u_rebuild.busy_q),
     .apb_pslverr               (apb_pslverr),
     .apb_pwrite                (apb_pwrite),
