@@ -758,17 +758,8 @@ module tb_xor;
 
   // reset in mid-traffic, with an open in the first cycle after it
   task automatic reset_cycle();
-    open_valid = 1'b0;
-    close_cmd = '0;
-    bind_valid = 1'b0;
-    end_valid = 1'b0;
-    pair_valid = 1'b0;
-    verdict_valid = 1'b0;
-    verdict_ready = 1'b0;
-    rebuild_valid = 1'b0;
+    idle_inputs();
     rebuild_taken = 1'b0;
-    dec_ready = 1'b0;
-    assist_valid = 1'b0;
     rst_n = 1'b0;
     unconverged = '0;
     model_reset();
@@ -779,7 +770,7 @@ module tb_xor;
     open_first = 1'b1;
   endtask
 
-  // directed case: two members of one slot, the second passing both checks without converging
+  // every request input low
   task automatic idle_inputs();
     open_valid = 1'b0;
     close_cmd = '0;
@@ -793,6 +784,7 @@ module tb_xor;
     assist_valid = 1'b0;
   endtask
 
+  // directed case: two members of one slot, the second passing both checks without converging
   task automatic directed_step();
     @(negedge clk);
     check_cycle();
