@@ -42,41 +42,16 @@ module ugr_tb_apb
     while (busy) @(posedge clk);
     busy = 1;
     @(posedge clk);
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite <= write;
-    apb_paddr <= addr;
-    apb_pwdata <= write ? wdata : $urandom();
-    apb_pstrb <= '1;
-    apb_pprot <= '0;
-    @(posedge clk);
-    apb_penable <= 1'b1;
-    do @(posedge clk); while (!apb_pready);
-    rdata = apb_prdata;
-    error = apb_pslverr;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
-    accesses++;
-    if (write && !error) note_write(addr, wdata);
-    if (!write && !error) note_read(addr, rdata);
+    transfer(write, addr, wdata, rdata, error);
     busy = 0;
   endtask
 
-  // One transfer whose access phase begins in the given cycle, counted as the cycle variable
-  // reads after that rising edge. A call that comes too late for the setup phase is an error.
-  // The cycle in which the access ended is left in access_end. Select is driven one edge after
-  // the call at the earliest, because a select raised at the edge that ends the access before
-  // can lose to that access's own release of it.
+  // setup and access phases from the next edge, the cycle of the end kept in access_end
   longint access_end = -1;
 
-  task automatic access_at(input longint at, input bit write, input logic [APB_ADDR_W-1:0] addr,
-                           input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
-                           output bit error);
-    while (busy) @(posedge clk);
-    busy = 1;
-    do @(posedge clk); while (cycle < at - 2);
-    if (cycle != at - 2)
-      tb_error($sformatf("apb access for cycle %0d asked for in cycle %0d", at, cycle));
+  task automatic transfer(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                          output bit error);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite <= write;
@@ -95,6 +70,22 @@ module ugr_tb_apb
     accesses++;
     if (write && !error) note_write(addr, wdata);
     if (!write && !error) note_read(addr, rdata);
+  endtask
+
+  // One transfer whose access phase begins in the given cycle, counted as the cycle variable
+  // reads after that rising edge. A call that comes too late for the setup phase is an error.
+  // The cycle in which the access ended is left in access_end. Select is driven one edge after
+  // the call at the earliest, because a select raised at the edge that ends the access before
+  // can lose to that access's own release of it.
+  task automatic access_at(input longint at, input bit write, input logic [APB_ADDR_W-1:0] addr,
+                           input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                           output bit error);
+    while (busy) @(posedge clk);
+    busy = 1;
+    do @(posedge clk); while (cycle < at - 2);
+    if (cycle != at - 2)
+      tb_error($sformatf("apb access for cycle %0d asked for in cycle %0d", at, cycle));
+    transfer(write, addr, wdata, rdata, error);
     busy = 0;
   endtask
 
