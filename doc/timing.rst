@@ -169,29 +169,37 @@ The stripe parity recovery added ugr_xor and changed ugr_regs, ugr_intake, ugr_s
 ugr_ms and ugr_verify, and ugr_out carries the two new completion flags. Each of these units was
 synthesized again on its RTL of commit bbb744e, beside other jobs at a load average of 10 to 20.
 Commit 88d1f9c adds the bind of a slot to the refusal of STRIPE_OPEN, which changes ugr_regs and
-ugr_xor and the slot status that ugr_intake and ugr_seq take. The rows of these four units are from
+ugr_xor and the slot status that ugr_intake and ugr_seq take. These four units were synthesized on
 that commit, beside other jobs at a load average of 4 to 18. Neither ugr_intake nor ugr_seq reads
 the new field. ugr_intake gives exactly its figures of commit bbb744e, and so does ugr_llr, whose
 netlist ``make gate`` made on the same commit. ugr_seq maps to 183 more cells, and its worst path,
 from ``intake_abort_vec`` to ``seq_sbuf_read_valid``, has +545 ps against +623 ps on commit
 bbb744e.
 
+Commit 32a3257 gives ugr_xor the flags of non-converged drains from ugr_seq (``seq_xor_unconverged``),
+so ugr_xor and ugr_seq were synthesized again on commit baded31, whose RTL of both is that of the
+present main. ugr_xor has 28,191 cells and +676 ps, its worst path now from ``verify_xor_pair`` into
+the stage-1 registers of the accumulation (``acc_slot_s1``). ugr_seq has 169,835 cells and +634 ps,
+from ``intake_abort_vec`` to the cancel flags of ``u_ctx``. The spread of these two against their
+figures of commit 88d1f9c (+629 and +545 ps) is that of the synthesis runs, since the change adds
+one gate to a count of ugr_xor and a port to ugr_seq.
+
 Every unit meets 450 MHz. The smallest margin is now that of ugr_regs, whose worst path runs from
 ``apb_pwdata`` through the refusal check of STRIPE_OPEN to ``regs_xor_open_valid`` (+499 ps). The
 same check ends at ``regs_xor_close`` with +505 ps. ugr_llr nearly doubles because two stages of
 256 LLRs wait for the accumulator read. The path from the input multiplexer of ugr_verify into the
-member check of ugr_xor is timed as one path in section Paths between units, with +537.7 ps, on
-commit ea66e7e.
+member check of ugr_xor is timed as one path in section Paths between units, with +436.6 ps, on
+commit baded31.
 
 ============== ========================= ======= ======================= ====== =====
 Unit           make target               Cells   Macros                  Setup  Hold
                                                                          slack  slack
                                                                          (ps)   (ps)
 ============== ========================= ======= ======================= ====== =====
-ugr_xor        ``synth UNIT=ugr_xor``    28,114  32 fakeregfile_128x64   +629   +76
+ugr_xor        ``synth UNIT=ugr_xor``    28,191  32 fakeregfile_128x64   +676   +75
 ugr_regs       ``synth UNIT=ugr_regs``   15,474  5 fakeregfile_128x64    +499   +70
 ugr_intake     ``synth UNIT=ugr_intake`` 30,927  none                    +649   +76
-ugr_seq        ``synth UNIT=ugr_seq``    170,930 none                    +545   +74
+ugr_seq        ``synth UNIT=ugr_seq``    169,835 none                    +634   +74
 ugr_llr        ``synth UNIT=ugr_llr``    51,214  none                    +877   +77
 ugr_verify     ``synth UNIT=ugr_verify`` 160,088 none                    +658   +72
 ugr_ms         ``synth UNIT=ugr_ms``,    452,936 303 as before           +619   +76
@@ -608,22 +616,26 @@ The selected input pair is a wrapper pin for the drains of ugr_bf and ugr_ms, wi
 of a quarter period, and the rebuild output buffer for the rebuild stream, which therefore returns
 through ugr_verify into the member check of ugr_xor.
 
-The figures below are from ``make synth UNIT=ugr_verify_xor`` on the RTL of commit ea66e7e (191,102
-cells, 32 fakeregfile_128x64). The worst path of the wrapper is a crossing path. Setup slack is
-+537.7 ps and hold slack +71.9 ps at the slow corner, so the joined path meets 450 MHz.
+The figures below are from ``make synth UNIT=ugr_verify_xor`` on the RTL of commit baded31 (190,839
+cells, 32 fakeregfile_128x64), which counts a member that did not converge as failed. The worst path
+of the wrapper is a crossing path. Setup slack is +436.6 ps and hold slack +71.9 ps at the slow
+corner, so the joined path meets 450 MHz. On commit ea66e7e, before that change, the same run gave
++537.7 ps on the same crossing.
 
 ================================  =========  ==========================================================
 Crossing                          Slack      Path
 ================================  =========  ==========================================================
-decoder drain to ugr_xor          +537.7     ``ms_verify_dec`` tag bit through the input multiplexer,
-                                             the job table and the slot record to ``job_q`` of ugr_xor
-ugr_verify flops to ugr_xor       +934.7     ``source_q`` through the multiplexer to ``acc_pair_s1``
-verdict to ugr_xor                +1,163.0   verdict queue entry to the counts of a slot record
-ready to the rebuild              +1,356.7   ``source_q`` to a read address pin of an accumulator
+decoder drain to ugr_xor          +436.6     ``bf_verify_dec`` tag bit through the input multiplexer,
+                                             the job table and the member check to ``slot_q`` of
+                                             ugr_xor
+ugr_verify flops to ugr_xor       +835.9     ``source_q`` through the multiplexer and the member check
+                                             to ``slot_q``
+verdict to ugr_xor                +1,195.9   verdict queue entry to the slot status of ugr_xor
+ready to the rebuild              +1,337.8   ``source_q`` to a read address pin of an accumulator
                                              macro
-rebuild back into the check       +1,008.1   rebuild request tag through ugr_verify to ``acc_pair_s1``
-ugr_xor flops to ugr_verify pins  +1,273.0   rebuild output count to ``verify_out_alloc_valid``
-ugr_xor flops to ugr_verify       +1,573.5   rebuild request tag to ``s1_tag_q``
+rebuild back into the check       +913.7     rebuild output pair through ugr_verify to ``slot_q``
+ugr_xor flops to ugr_verify pins  +1,290.4   rebuild output count to ``verify_code_valid``
+ugr_xor flops to ugr_verify       +1,619.5   rebuild output entry to ``verify_out_wr``
 ================================  =========  ==========================================================
 
 The drain pins carry the quarter-period input delay, while the drains of ugr_bf

@@ -405,9 +405,8 @@ Tag    Role           Case and expected completion
 =====  =============  ====================================================================
 
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 88d1f9c
-gives 170,930 cells with a worst setup slack of +545 ps (hold +74 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` to ``seq_sbuf_read_valid``, and the worst
-from the same input to a register ends at ``cancel_accept_id`` of a read port (+569 ps).
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit baded31
+gives 169,835 cells with a worst setup slack of +634 ps (hold +74 ps) at the slow corner and
+2,222 ps. The worst path runs from ``intake_abort_vec`` to the cancel flags of ``u_ctx``.
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
 which is the only path from an input to an output that the stripe logic adds.

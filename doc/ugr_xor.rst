@@ -240,17 +240,17 @@ Run                                      Result
 ``lint`` (Verilator -Wall, slang)        clean for ``ugr_xor`` with its checker
 Yosys elaboration of ``ugr_xor``         no latch, loop, undriven or multiply driven net
 mutants M036 and M037 (``tb_xor``)       both killed on seed 1
-``synth UNIT=ugr_xor``                   28,114 cells, 32 ``fakeregfile_128x64`` macros, cell area
-                                         12,613 µm², worst setup slack +628.6 ps and hold slack
-                                         +76.3 ps at the slow corner with a 2,222 ps clock
+``synth UNIT=ugr_xor``                   28,191 cells, 32 ``fakeregfile_128x64`` macros, cell area
+                                         12,616 µm², worst setup slack +676.1 ps and hold slack
+                                         +75.2 ps at the slow corner with a 2,222 ps clock
 ``gate UNIT=ugr_xor``                    pass on the netlist of that synthesis, 8 of 8 outputs equal
                                          to the RTL run over all 60,006 cycles of seed 1 and the
                                          window from the reset in mid-run
 =======================================  ===========================================================
 
-The synthesis and gate-level rows were run before the input ``seq_xor_unconverged`` was added and
-have not been repeated since.
+The synthesis row is from commit baded31, which has the input ``seq_xor_unconverged``. The
+gate-level row is from commit 88d1f9c, before that input.
 
-The worst setup path runs from ``verify_xor_pair`` through the member check into the slot
-registers (``slot_q``). No place and route has been made of this unit. The gate-level replay is described in
+The worst setup path runs from ``verify_xor_pair`` into the stage-1 registers of the accumulation
+(``acc_slot_s1``). No place and route has been made of this unit. The gate-level replay is described in
 the chapter Layout, section Reset from unknown values.

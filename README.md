@@ -122,9 +122,10 @@ contains, what is known not to work in it and what it leaves out.
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
 on a clean clone of commit 5b1a9c1, whose code is that of the present main. The rows marked
 `regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
-stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_regs,
-ugr_xor, ugr_intake and ugr_seq come from `make synth` on commit 88d1f9c, the last commit that
-changed the RTL, those of the other units that the stripe parity recovery changed from their RTL of
+stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_xor,
+ugr_seq and the joined ugr_verify and ugr_xor come from `make synth` on commit baded31, whose RTL
+is that of the present main, those of ugr_regs and ugr_intake from commit 88d1f9c, whose RTL of
+those units is unchanged since, those of the other units that the stripe parity recovery changed from their RTL of
 commit bbb744e, which is that of the present main, and those of ugr_sbuf, ugr_code and ugr_track
 from commit b4c8f09, whose RTL of those units is unchanged. The layout figures name their own
 commits, because those layouts were made on earlier RTL, and so do the gate-level replays. The
@@ -161,9 +162,9 @@ give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +499 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN refusal to `regs_xor_open_valid`), then ugr_seq +545, ugr_ms +619, ugr_xor +629, ugr_intake +649 and ugr_verify +658 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
-| worst setup slack after synthesis of ugr_xor (28,114 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +629 ps, hold +76 ps | `synth UNIT=ugr_xor` |
-| worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on the RTL of commit ea66e7e | 0 or more | +537.7 ps (decoder drain through the member check to `job_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +499 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN refusal to `regs_xor_open_valid`), then ugr_ms +619, ugr_seq +634, ugr_intake +649, ugr_verify +658 and ugr_xor +676 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis of ugr_xor (28,191 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +676 ps, hold +75 ps | `synth UNIT=ugr_xor` |
+| worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit 88d1f9c, ugr_regs, ugr_xor and ugr_llr pass over their whole testbench runs with every output compared (30, 8 and 10 outputs, 51,372, 60,006 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
