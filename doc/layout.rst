@@ -394,7 +394,7 @@ ugr_out     ``tb_out``   0 (whole run)   40,763
 ugr_code    ``code``     20,000          262,743
 ugr_track   ``track``    20,000          630,468
 ugr_llr     ``sbuf``     0 (whole run)   81,910
-ugr_xor     ``tb_xor``   0 (whole run)   60,006
+ugr_xor     ``tb_xor``   0 (whole run)   60,177
 =========== ============ =============== ==========
 
 The whole runs of ugr_code and ugr_track would take about 40 minutes and between 16 and 65 minutes
@@ -501,6 +501,11 @@ The macros are those of the table above. The ugr_xor run compared the same 578 c
 rebuilt pairs and 54 assisted reads, the ugr_regs run 22 stripe opens and the ugr_llr run 1,043
 accumulator reads and 1,937 soft columns. The one window of ugr_llr took 2,797 s of the 3,600 s
 that ``GATE_TIMEOUT`` allows, so a slower machine needs a larger ``GATE_TIMEOUT``.
+
+Commit 32a3257 adds the input ``seq_xor_unconverged`` to ugr_xor, and tb_xor drives it. The
+netlist of ``make gate UNIT=ugr_xor`` on commit baded31 (28,191 cells, 32 macros) passed with 8 of 8
+outputs compared over cycles 0 to 60,176 and the windows 171 to 30,173 and 30,174 to 60,176, at 116,
+81 and 136 cycles a second.
 
 Routed netlists
 ~~~~~~~~~~~~~~~

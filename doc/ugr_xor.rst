@@ -244,12 +244,12 @@ mutants M036 and M037 (``tb_xor``)       both killed on seed 1
                                          12,616 µm², worst setup slack +676.1 ps and hold slack
                                          +75.2 ps at the slow corner with a 2,222 ps clock
 ``gate UNIT=ugr_xor``                    pass on the netlist of that synthesis, 8 of 8 outputs equal
-                                         to the RTL run over all 60,006 cycles of seed 1 and the
+                                         to the RTL run over all 60,177 cycles of seed 1 and the
                                          window from the reset in mid-run
 =======================================  ===========================================================
 
-The synthesis row is from commit baded31, which has the input ``seq_xor_unconverged``. The
-gate-level row is from commit 88d1f9c, before that input.
+The synthesis and gate-level rows are from commit baded31, which has the input
+``seq_xor_unconverged``.
 
 The worst setup path runs from ``verify_xor_pair`` into the stage-1 registers of the accumulation
 (``acc_slot_s1``). No place and route has been made of this unit. The gate-level replay is described in

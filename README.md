@@ -167,7 +167,7 @@ give the details.
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | on commit 88d1f9c, ugr_regs, ugr_xor and ugr_llr pass over their whole testbench runs with every output compared (30, 8 and 10 outputs, 51,372, 60,006 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, whose RTL of those two is unchanged since, pass over their whole testbench runs with every output compared (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
 | ugr_out placed and routed, on commit f914837: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
@@ -274,7 +274,7 @@ netlist. The items below give each of these.
   runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
   (f914837) have been replayed in whole and those of ugr_track (8dacb1e and 0b4186b) in part. No
   top-level test has been run on a netlist. Of the synthesized netlists of the present RTL, only
-  those of ugr_regs, ugr_xor and ugr_llr (commit 88d1f9c) have been replayed.
+  those of ugr_xor (commit baded31), ugr_regs and ugr_llr (commit 88d1f9c) have been replayed.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
   section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
   rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
