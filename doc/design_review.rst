@@ -293,7 +293,7 @@ tests that cover them. The results are those of ``make test`` on the integration
        cycle under rated hard traffic), top_stripe_rebuild4, top_stripe_rated, tb_verify
      - pass. In top_stripe_rebuild4_held on seed 1, 0 stall cycles, hard codewords at most 1,216
        cycles, the four rebuilds 538 to 1,953 cycles after the release and 336 to 546 cycles
-       apart. In top_stripe_rebuild4, hard codewords at most 988 cycles and rebuilds at most 181
+       apart, with ugr_xor holding all four at once (cover point cov_rebuild_four_ready). In top_stripe_rebuild4, hard codewords at most 988 cycles and rebuilds at most 181
        cycles after their last member, with a rebuild held behind another's output slot (cover
        point cov_rebuild_slot_held)
 
