@@ -82,8 +82,10 @@ Features
        top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
        top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated,
        top_stripe_reopen, top_stripe_close, top_stripe_abort_target, top_stripe_abort_phases,
-       top_stripe_dup_die, top_stripe_c_differs
-     -
+       top_stripe_dup_die, top_stripe_c_differs, top_stripe_open_bind, top_stripe_rebuild4_held
+     - cov_cpl_parity, cov_cpl_parity_assist, cov_cpl_stripe_error, cov_stripe_broken,
+       cov_rebuild_slot_held, cov_rebuild_behind_decode, cov_rebuild_four_ready,
+       cov_open_refused_bind
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
@@ -140,6 +142,10 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
    * - members cost the hard path nothing, rebuilds included, and a single rebuild completes within
        1,500 cycles of its last member
      - top_stripe_rebuild4, top_stripe_rated
+   * - four rebuilds ready together under rated hard traffic leave every hard codeword within
+       1,500 cycles of its last beat, with one rebuild at a time in an output slot, so the k-th
+       rebuild completes within k x 1,500 cycles
+     - top_stripe_rebuild4_held
    * - a member whose C differs from that of the first accepted member breaks the slot and keeps its
        own status with stripe_error, a target whose slot is broken or whose C differs from the
        slot's completes UNCORRECTABLE with stripe_error and no read, and members of two epochs with
