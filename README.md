@@ -151,6 +151,8 @@ give the details.
 | sense-port stall cycles, four channels merging strobes at once | 0 | 0 on every port | `test-bench-top_soft_merge` |
 | exact rebuild of a target whose own page is beyond the soft decoder, members on all four channels, N = 7 and N = 8, from the first presentation of the last member's completion (which follows its verdict) | at most 1,500 cycles after the last member's verdict | 129 and 129 cycles, data equal to the model's | `test-bench-top_stripe_rebuild_odd`, `test-bench-top_stripe_rebuild_even` |
 | four rebuilds landing together under rated hard traffic: sense-port stalls, hard latency, worst rebuild after its last member | 0, at most 1,500, at most 1,500 | 0 on every port, at most 988 cycles (average 712), 181 cycles | `test-bench-top_stripe_rebuild4` |
+| four targets held until every slot is ready, then sent in one cycle under rated hard traffic (four rebuilds held in ugr_xor at once): sense-port stalls, hard latency, the k-th rebuild after the release | 0, at most 1,500, at most k x 1,500 (the test's bound, one rebuild in an output slot at a time) | 0 on every port, at most 1,216 cycles (average 728), 538, 874, 1,420 and 1,953 cycles | `test-bench-top_stripe_rebuild4_held` |
+| STRIPE_OPEN in the cycle after a binding acceptance, swept over seven cycles | refused exactly in the cycles the chapter Interface gives | refused by the bind alone in one cycle, refused on a ready slot in two, accepted with the request stale in four | `test-bench-top_stripe_open_bind` |
 | rated hard traffic with a quarter of the jobs stripe members and two rebuilds mixed in, the same three figures | 0, at most 1,500, at most 1,500 | 0 on every port, at most 864 cycles (average 747), 179 cycles | `test-bench-top_stripe_rated` |
 | parity-assisted soft decode with one and with two failed members of targets whose plain decode fails in the model | SOFT with parity_assist, data equal to the model's | SOFT with parity_assist in both | `test-bench-top_stripe_assist_1`, `test-bench-top_stripe_assist_2` |
 | soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
@@ -176,7 +178,7 @@ give the details.
 | the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,548 of 5,564), 99.2 % branches (2,949 of 2,974), 28 of 28 cover points | `coverage` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,549 of 5,565), 99.2 % branches (2,949 of 2,974), 30 of 30 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit 5b1a9c1. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit 5b1a9c1 | `formal` |
