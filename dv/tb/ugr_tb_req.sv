@@ -228,19 +228,6 @@ module ugr_tb_req
     return 1;
   endfunction
 
-  // A line that firmware would not send after all, such as the resubmission of a member that
-  // was not aborted. It leaves the list and counts as done without a completion.
-  function automatic void skip_line(int c, int index);
-    foreach (pending[c][i]) begin
-      if (pending[c][i] == index) begin
-        pending[c].delete(i);
-        line_state[c][index] = LINE_DROPPED;
-        return;
-      end
-    end
-    tb_error($sformatf("req%0d.txt line %0d: skipped while not waiting", c, index + 1));
-  endfunction
-
   // Send a completed line again, as firmware resubmits an aborted member. It goes ahead of the
   // lines still waiting on its channel.
   function automatic void resubmit(int c, int index);
