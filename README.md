@@ -120,7 +120,10 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
-on a clean clone of commit 5b1a9c1, whose code is that of the present main. The rows marked
+on a clean clone of commit baded31. Its RTL is that of the present main. The later commits change
+documents, remove an unused function of the request model and share code in the APB driver and in
+tb_xor, and those two were run again only on tb_xor, top_stripe_open_bind, top_stripe_reopen and
+top_commit. The rows marked
 `regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
 stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_xor,
 ugr_seq and the joined ugr_verify and ugr_xor come from `make synth` on commit baded31, whose RTL
@@ -179,9 +182,9 @@ give the details.
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,549 of 5,565), 99.2 % branches (2,949 of 2,974), 30 of 30 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit 5b1a9c1. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit baded31. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
-| formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit 5b1a9c1 | `formal` |
+| formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit baded31 | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
 
@@ -331,10 +334,11 @@ netlist. The items below give each of these.
   only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
   60 minutes on a two-core machine, with 90 minutes as its limit, and the stripe parity recovery
-  added 16 top-level tests, a unit bench, five proofs and nine mutants to it. The run of commit
-  5b1a9c1, whose code is that of the present main, on a clean clone with an empty HOME held to two
-  cores (`taskset -c 0,1`) while mutant runs used some of the other six, passed (exit status 0) in
-  5,326 s (88.8 minutes), under the limit and over the aim. It passed lint, the tests (147 passed
-  and the two known failures), elaboration, coverage and the proofs within 61 minutes, and the
-  mutants took the rest. On commit 9471325 the full run took 76 minutes (4,539 s) beside other
-  jobs, and on commit f914837 with no other build on the machine 36 minutes (2,164 s).
+  added 19 top-level tests, a unit bench, five proofs and nine mutants to it. The run of commit
+  baded31 on a clean clone with an empty HOME, held to two cores (`taskset -c 0,1`) while synthesis,
+  a gate-level replay and testbench builds used some of the other six, passed (exit status 0) in
+  5,311 s (88.5 minutes), under the limit and over the aim. It passed lint, the tests (150 passed
+  and the two known failures), elaboration, coverage and the proofs within about 55 minutes, and
+  the mutants took the rest. The run of commit 46e339f, beside heavier jobs, took 6,090 s, over
+  the limit. On commit f914837 with no other build on the machine the full run took 36 minutes
+  (2,164 s).
