@@ -253,7 +253,7 @@ tests that cover them. The results are those of ``make test`` on the integration
      - top_stripe_reopen, top_stripe_close, top_stripe_open_bind (an open in the cycle after a
        binding acceptance), the formal runs xor_prove (stale jobs never counted) and tb_xor
      - pass, B's target PARITY with B's data, the old member stale with stripe_error.
-       top_stripe_open_bind passes on seeds 1 to 3 and is not part of that run
+       top_stripe_open_bind passes on seeds 1 to 3, seed 1 in ``.ci/run`` on commit baded31
    * - A member's non-converged drain has begun when its channel is aborted. It completes ABORTED
        although it was XORed in and counted, so a resubmission cancels it out and the count fills
        early, or no resubmission comes and the target waits for ever.

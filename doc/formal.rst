@@ -43,7 +43,7 @@ xor_cover                ``ugr_xor_fv``            cover, depth 12 from reset   
 The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
 run, because the bounded check of all groups together takes several times longer than the three
 apart. The inductions use the smtbmc engine (bitwuzla for ``ugr_intake``, yices for the queue), the
-bounded runs use abc bmc3, and the covers smtbmc. ``.ci/run`` on commit 5b1a9c1 passed all fourteen runs.
+bounded runs use abc bmc3, and the covers smtbmc. ``.ci/run`` on commit baded31 passed all fourteen runs.
 
 Epoch handover
 --------------
