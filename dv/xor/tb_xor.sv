@@ -29,7 +29,6 @@ module tb_xor;
   typedef struct {
     tag_t tag;
     logic ok;
-    logic converged;
     int   due;
   } verdict_entry_t;
 
@@ -392,10 +391,9 @@ module tb_xor;
         drain_busy = 1'b0;
         entry.tag = drain_tag;
         entry.ok = $urandom_range(0, 99) < 70;
-        entry.converged = $urandom_range(0, 99) < 80;
+        unconverged[drain_tag] = $urandom_range(0, 99) >= 80;
         entry.due = cycle + VERDICT_DELAY;
         verdicts.push_back(entry);
-        unconverged[drain_tag] = !entry.converged;
         if (phase[drain_tag] == PHASE_DRAINING) phase[drain_tag] = PHASE_VERDICT;
       end
     end
