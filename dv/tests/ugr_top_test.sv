@@ -4113,8 +4113,13 @@ module ugr_top_test;
     return 1;
   endfunction
 
+  // a register of one stripe slot
+  function automatic logic [APB_ADDR_W-1:0] stripe_addr(logic [APB_ADDR_W-1:0] base, int slot);
+    return base + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE);
+  endfunction
+
   task automatic stripe_status(int slot, output logic [APB_DATA_W-1:0] data);
-    tb.u_apb.read(UGR_REG_STRIPE_STATUS + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE), data);
+    tb.u_apb.read(stripe_addr(UGR_REG_STRIPE_STATUS, slot), data);
   endtask
 
   function automatic int status_field(logic [APB_DATA_W-1:0] data, int lsb, int width);
@@ -4134,8 +4139,7 @@ module ugr_top_test;
   task automatic stripe_open(int slot, int count, bit refused, int generation, string what);
     logic [APB_DATA_W-1:0] data;
     bit error;
-    tb.u_apb.access(1, UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE),
-                    APB_DATA_W'(count), data, error);
+    tb.u_apb.access(1, stripe_addr(UGR_REG_STRIPE_OPEN, slot), APB_DATA_W'(count), data, error);
     if (error != refused)
       tb_error($sformatf(
                "%s: STRIPE_OPEN of slot %0d with %0d members %s",
@@ -4145,8 +4149,7 @@ module ugr_top_test;
                error ? "refused" : "accepted"
                ));
     if (refused) return;
-    tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE),
-                        APB_DATA_W'(generation),
+    tb.u_apb.read_check(stripe_addr(UGR_REG_STRIPE_OPEN, slot), APB_DATA_W'(generation),
                         APB_DATA_W'((1 << UGR_STRIPE_OPEN_GENERATION_W) - 1), what);
   endtask
 
@@ -5022,8 +5025,7 @@ module ugr_top_test;
       stripe_status(slot, data);
       if (data != '0)
         tb_error($sformatf("STRIPE_STATUS of slot %0d reads %h after reset", slot, data));
-      tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(slot * UGR_REG_STRIPE_STRIDE), 0, '1,
-                          "STRIPE_OPEN after reset");
+      tb.u_apb.read_check(stripe_addr(UGR_REG_STRIPE_OPEN, slot), 0, '1, "STRIPE_OPEN after reset");
     end
     start_script();
     finish_traffic();
@@ -5518,8 +5520,8 @@ module ugr_top_test;
   // around it. The outcome of every open follows from the state read there and from the
   // binding of the request.
   task automatic run_stripe_open_bind();
-    line_ref_t                  targets           [$];
-    line_ref_t                  members           [$];
+    line_ref_t                  targets                                                     [$];
+    line_ref_t                  members                                                     [$];
     line_ref_t                  target;
     line_ref_t                  member;
     line_ref_t                  old_request;
@@ -5528,10 +5530,13 @@ module ugr_top_test;
     logic      [APB_DATA_W-1:0] status_before;
     logic      [APB_DATA_W-1:0] status_after;
     bit                         after_refused;
-    longint                     read_keys         [$];
+    longint                     read_keys                                                   [$];
     logic      [APB_DATA_W-1:0] unused;
     bit                         refused;
     bit                         bound;
+    bit                         bind_alone;
+    logic      [APB_ADDR_W-1:0] status_addr = stripe_addr(UGR_REG_STRIPE_STATUS, BIND_SLOT);
+    logic      [APB_ADDR_W-1:0] open_addr = stripe_addr(UGR_REG_STRIPE_OPEN, BIND_SLOT);
     bit                         expect_refused;
     bit                         first_old = 1;
     int                         count;
@@ -5597,9 +5602,7 @@ module ugr_top_test;
           k <= first_latency + BIND_READ_AFTER;
           k += 3
       ) begin
-        tb.u_apb.access_at(member_at + k, 0,
-                           UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
-                           '0, data, refused);
+        tb.u_apb.access_at(member_at + k, 0, status_addr, '0, data, refused);
         if (refused) tb_error("STRIPE_STATUS read refused");
         bind_state[k] = status_field(data, UGR_STRIPE_STATUS_STATE_LSB, UGR_STRIPE_STATUS_STATE_W);
         bind_live[k]  = status_field(data, UGR_STRIPE_STATUS_LIVE_LSB, UGR_STRIPE_STATUS_LIVE_W);
@@ -5664,15 +5667,11 @@ module ugr_top_test;
       else tb.u_req.resubmit(old_request.chan, old_request.index);
       first_old = 0;
 
-      tb.u_apb.access_at(member_at + request_at - 2, 0,
-                         UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE), '0,
-                         status_before, refused);
-      tb.u_apb.access_at(member_at + request_at + 1, 1,
-                         UGR_REG_STRIPE_OPEN + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
-                         APB_DATA_W'(count), unused, refused);
-      tb.u_apb.access_at(member_at + request_at + 4, 0,
-                         UGR_REG_STRIPE_STATUS + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE), '0,
-                         status_after, after_refused);
+      tb.u_apb.access_at(member_at + request_at - 2, 0, status_addr, '0, status_before, refused);
+      tb.u_apb.access_at(member_at + request_at + 1, 1, open_addr, APB_DATA_W'(count), unused,
+                         refused);
+      tb.u_apb.access_at(member_at + request_at + 4, 0, status_addr, '0, status_after,
+                         after_refused);
       tb.u_req.send_at[old_request.chan] = 0;
       if (after_refused) tb_error($sformatf("offset %0d: STRIPE_STATUS read refused", offset));
       taken_at = tb.u_req.line_accepted[old_request.chan][old_request.index] - member_at;
@@ -5684,9 +5683,9 @@ module ugr_top_test;
                  request_at
                  ));
 
+      bind_alone = bound && bind_state[request_at+1] == 0 && bind_live[request_at+1] == 0;
       outcome = refused ? "refused" : "accepted";
-      if (bound && bind_state[request_at+1] == 0 && bind_live[request_at+1] == 0)
-        outcome = {outcome, " by the bind alone"};
+      if (bind_alone) outcome = {outcome, " by the bind alone"};
       $display(
           "FIGURE open_bind offset %0d request %s in cycle %0d open in cycle %0d %s, status before %s, after %s",
           offset, bound ? "bound" : "stale", request_at, request_at + 1, outcome,
@@ -5717,10 +5716,9 @@ module ugr_top_test;
                       $sformatf("offset %0d, after the refused open", offset));
         stripe_counts_check(status_after, generation, count, count, 1, $sformatf(
                             "offset %0d, after the refused open", offset));
-        if (bound && bind_state[request_at+1] == 0 && bind_live[request_at+1] == 0) bind_refusals++;
+        if (bind_alone) bind_refusals++;
       end
-      tb.u_apb.read_check(UGR_REG_STRIPE_OPEN + APB_ADDR_W'(BIND_SLOT * UGR_REG_STRIPE_STRIDE),
-                          APB_DATA_W'(generation),
+      tb.u_apb.read_check(open_addr, APB_DATA_W'(generation),
                           APB_DATA_W'((1 << UGR_STRIPE_OPEN_GENERATION_W) - 1), $sformatf(
                           "offset %0d, STRIPE_OPEN", offset));
 
