@@ -121,9 +121,10 @@ contains, what is known not to work in it and what it leaves out.
 
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
 on a clean clone of commit baded31. Its RTL is that of the present main. The later commits change
-documents, remove an unused function of the request model and share code in the APB driver and in
-tb_xor, and those two were run again only on tb_xor, top_stripe_open_bind, top_stripe_reopen and
-top_commit. The rows marked
+documents and tidy testbench code without changing a check: the APB driver, tb_xor, the request
+model and the stripe register helpers of the top-level test. They were run again only on tb_xor
+(seeds 1 to 4, the same output as before), top_stripe_open_bind, top_stripe_reopen,
+top_stripe_reset, top_stripe_errors, top_stripe_close and top_commit. The rows marked
 `regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
 stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_xor,
 ugr_seq and the joined ugr_verify and ugr_xor come from `make synth` on commit baded31, whose RTL
