@@ -94,6 +94,8 @@ ugr_xor    ``make pnr UNIT=ugr_xor NUM_CORES=2``      3a34b1e      present rule 
                                                                                    placement
 ugr_xor    ``make pnr UNIT=ugr_xor NUM_CORES=2``      3a34b1e      present rule    stopped in
                                                                                    detailed routing
+ugr_xor    ``make pnr UNIT=ugr_xor NUM_CORES=4``      73e831e      present rule    killed in
+                                                                                   detailed routing
 ========== ========================================== ============ =============== ===============
 
 The ugr_regs layout of commit a18e242 is that of the unit before the stripe registers, with the 6 um
@@ -110,8 +112,14 @@ um2 of the core. At 20 % (253.0 um die) placement, clock tree synthesis and glob
 with a worst setup slack of -0.89 ps at the slow corner and no hold violation after global routing.
 The detailed router then held 17.9 GiB at 30 % of its first pass with 2,102 violations, and the run
 was stopped there to leave the memory of the machine to a continuous-integration run. Both attempts
-are listed as a miss in the README. Both were made on commit 3a34b1e, whose ugr_xor RTL is that of
-the present main, the second with the utilization of 20 % that ``syn/config.mk`` now sets.
+were made on commit 3a34b1e.
+
+The third attempt, on commit 73e831e at 30 % utilization (207.1 um die), which ``syn/config.mk`` now
+sets, placed the macros and passed placement, clock tree synthesis and global routing with a worst
+setup slack of +9.73 ps at the slow corner, no negative total slack and no hold violation. The
+detailed router had no violation at 10 % and 20 % of its first pass, and at 15.4 GiB it was ended by
+the kernel for want of memory, 24 minutes into routing, because testbench builds ran beside it. The
+three attempts are listed as a miss in the README, with the figures of global routing as the best.
 
 ugr_llr and ugr_intake were laid out again on commit f914837 with the present constraints
 (section Input delays), side by side with no other layout running. The table gives these runs.
