@@ -38,6 +38,9 @@ module ugr_intake
     output logic               intake_xor_bind_valid,
     output stripe_bind_t       intake_xor_bind,
 
+    // requests presented for the next opening of their slot, to ugr_regs
+    output logic [STRIPES-1:0] intake_regs_stripe_held,
+
     // tag release at the completion handshake
     input tag_vec_t out_intake_tag_free
 );
@@ -100,6 +103,11 @@ module ugr_intake
   logic refuse;
   logic bound;
   logic queued;
+
+  // requests that would alias with the next opening of their slot
+  logic [STRIPES-1:0] stripe_held;
+  logic [STRIPES-1:0] stripe_held_q;
+  logic stripe_held_en;
 
   // recorded targets, one per stripe slot
   logic [STRIPES-1:0] target_valid_q;
@@ -291,6 +299,34 @@ module ugr_intake
           slot: s1_stripe.slot,
           die: {s1_chan, s1_req.die}
       };
+
+  // A presented request names the generation that the next open of its slot would give. Every
+  // port counts, enabled or not, accepted or not. The slot's generation is taken a cycle ahead of
+  // the access cycle that uses the result, which is the same value because two APB access cycles
+  // are at least two cycles apart, so no open lands in between.
+  always_comb begin
+    stripe_held = '0;
+    for (int chan = 0; chan < NUM_CHANS; chan++) begin
+      stripe_t stripe;
+      stripe = req_data[chan].stripe;
+      if (req_valid[chan] && (stripe.role != ROLE_NONE) &&
+          (stripe.generation == xor_slot_status[stripe.slot].generation + STRIPE_GEN_W'(1))) begin
+        stripe_held[stripe.slot] = 1'b1;
+      end
+    end
+  end
+
+  assign stripe_held_en = (stripe_held != '0) || (stripe_held_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stripe_held_q <= '0;
+    end else if (stripe_held_en) begin
+      stripe_held_q <= stripe_held;
+    end
+  end
+
+  assign intake_regs_stripe_held = stripe_held_q;
 
   // tag table
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag

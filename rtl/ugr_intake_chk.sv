@@ -45,6 +45,7 @@ module ugr_intake_chk
     input stripe_status_vec_t                               xor_slot_status,
     input logic                                             intake_xor_bind_valid,
     input stripe_bind_t                                     intake_xor_bind,
+    input logic               [    STRIPES-1:0]             intake_regs_stripe_held,
     input logic                                             exit_take,
     input logic               [     LIVE_W-1:0]             refused_count
 );
@@ -138,7 +139,7 @@ module ugr_intake_chk
   assign unused = ^{intake_seq_admit_job, s1_req};
 
   // channel queues
-  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_chan
+  for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_naming
     tag_t head_tag;
     assign head_tag = head[chan];
 
@@ -549,6 +550,27 @@ module ugr_intake_chk
   ugr_intake_refused_bounded :
   assert property (32'(refused_count) <= NUM_TAGS);
 
+  // requests presented for the next opening of their slot, at any port
+  logic [STRIPES-1:0] next_named;
+
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_next_named
+    logic [NUM_CHANS-1:0] naming;
+    logic [STRIPE_GEN_W-1:0] next_generation;
+
+    assign next_generation = xor_slot_status[slot].generation + 1'b1;
+
+    for (genvar chan = 0; chan < NUM_CHANS; chan++) begin : g_next_port
+      assign naming[chan] = req_valid[chan] && (req_data[chan].stripe.role != ROLE_NONE) &&
+          (req_data[chan].stripe.slot == stripe_slot_t'(slot)) &&
+          (req_data[chan].stripe.generation == next_generation);
+    end
+
+    assign next_named[slot] = naming != '0;
+  end
+
+  ugr_intake_stripe_held :
+  assert property ($past(armed) |-> intake_regs_stripe_held == $past(next_named));
+
 endmodule
 
 bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
@@ -596,6 +618,7 @@ bind ugr_intake ugr_intake_chk u_ugr_intake_chk (
     .xor_slot_status          (xor_slot_status),
     .intake_xor_bind_valid    (intake_xor_bind_valid),
     .intake_xor_bind          (intake_xor_bind),
+    .intake_regs_stripe_held  (intake_regs_stripe_held),
     .exit_take                (exit_take),
     .refused_count            (refused_count)
 );

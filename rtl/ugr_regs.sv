@@ -77,6 +77,7 @@ module ugr_regs
     output logic                             regs_xor_open_valid,
     output stripe_open_t                     regs_xor_open,
     output logic               [STRIPES-1:0] regs_xor_close,
+    input  logic               [STRIPES-1:0] intake_regs_stripe_held,
     input  logic                             seq_regs_stripe_error,
 
     // per-die statistics
@@ -472,7 +473,8 @@ module ugr_regs
       .xor_slot_status        (xor_slot_status),
       .regs_xor_open_valid    (regs_xor_open_valid),
       .regs_xor_open          (regs_xor_open),
-      .regs_xor_close         (regs_xor_close)
+      .regs_xor_close         (regs_xor_close),
+      .intake_regs_stripe_held(intake_regs_stripe_held)
   );
 
   ugr_regs_events u_events (

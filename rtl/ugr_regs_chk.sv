@@ -55,6 +55,7 @@ module ugr_regs_chk
     input logic                                            regs_xor_open_valid,
     input stripe_open_t                                    regs_xor_open,
     input logic               [   STRIPES-1:0]             regs_xor_close,
+    input logic               [   STRIPES-1:0]             intake_regs_stripe_held,
     input llr_row_t                                        regs_llr_table_row,
     input logic               [   PRIOR_W-1:0]             regs_llr_prior
 );
@@ -313,6 +314,19 @@ module ugr_regs_chk
       (xor_slot_status[regs_xor_open.slot].live == '0) &&
       !xor_slot_status[regs_xor_open.slot].binding && (regs_xor_open.expected != '0));
 
+  // No request presented in the cycle before the access names the generation of the new opening.
+  // ugr_intake compares with the generation of that cycle, which must still be the slot's.
+  ugr_regs_stripe_open_not_held :
+  assert property (regs_xor_open_valid |-> !intake_regs_stripe_held[regs_xor_open.slot]);
+
+  for (genvar slot = 0; slot < STRIPES; slot++) begin : g_open_generation
+    ugr_regs_stripe_open_generation_settled :
+    assert property (regs_xor_open_valid && (regs_xor_open.slot == stripe_slot_t'(slot)) |->
+        $stable(
+        xor_slot_status[slot].generation
+    ));
+  end
+
   // llr row and prior change only as a read returns
   ugr_regs_llr_row_held :
   assert property (!$past(
@@ -384,6 +398,7 @@ bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
     .regs_xor_open_valid       (regs_xor_open_valid),
     .regs_xor_open             (regs_xor_open),
     .regs_xor_close            (regs_xor_close),
+    .intake_regs_stripe_held   (intake_regs_stripe_held),
     .regs_llr_table_row        (regs_llr_table_row),
     .regs_llr_prior            (regs_llr_prior)
 );

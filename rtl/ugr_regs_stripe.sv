@@ -14,7 +14,10 @@ module ugr_regs_stripe
     input  stripe_status_vec_t               xor_slot_status,
     output logic                             regs_xor_open_valid,
     output stripe_open_t                     regs_xor_open,
-    output logic               [STRIPES-1:0] regs_xor_close
+    output logic               [STRIPES-1:0] regs_xor_close,
+
+    // ugr_intake
+    input logic [STRIPES-1:0] intake_regs_stripe_held
 );
 
   // The count field cannot hold more than the members of a stripe, so only N = 0 is out of range.
@@ -35,8 +38,10 @@ module ugr_regs_stripe
   // A job accepted in the cycle before the access is bound in the access cycle and counts in live
   // only after it, so its bind refuses the open too. Otherwise a member of the old opening would be
   // counted in the new one.
+  // A request presented in the cycle before the access with the generation this open would give
+  // refuses it too, because once accepted it would bind to the new opening.
   assign stripe_apb_open_refused = (status.state != STRIPE_FREE) || (status.live != '0) ||
-      status.binding || (open_count == '0);
+      status.binding || intake_regs_stripe_held[apb_stripe_slot] || (open_count == '0);
 
   // Open and close go out in the access cycle, so a request accepted in that cycle still sees
   // the slot as it was and every later one sees the change.

@@ -112,6 +112,7 @@ module ugr_top
   tag_vec_t                                    intake_abort_vec;
   logic                                        intake_xor_bind_valid;
   stripe_bind_t                                intake_xor_bind;
+  logic               [           STRIPES-1:0] intake_regs_stripe_held;
 
   // ugr_seq
   logic                                        seq_regs_retry_valid;
@@ -339,6 +340,7 @@ module ugr_top
       .regs_xor_open_valid    (regs_xor_open_valid),
       .regs_xor_open          (regs_xor_open),
       .regs_xor_close         (regs_xor_close),
+      .intake_regs_stripe_held(intake_regs_stripe_held),
       .regs_llr_prior         (regs_llr_prior),
       .seq_regs_stripe_error  (seq_regs_stripe_error)
   );
@@ -368,7 +370,8 @@ module ugr_top
       .out_intake_tag_free      (out_intake_tag_free),
       .xor_slot_status          (xor_slot_status),
       .intake_xor_bind_valid    (intake_xor_bind_valid),
-      .intake_xor_bind          (intake_xor_bind)
+      .intake_xor_bind          (intake_xor_bind),
+      .intake_regs_stripe_held  (intake_regs_stripe_held)
   );
 
   ugr_seq u_seq (

@@ -81,6 +81,7 @@ module ugr_intake_epoch_fv
   tag_vec_t                        intake_abort_vec;
   logic                            intake_xor_bind_valid;
   stripe_bind_t                    intake_xor_bind;
+  logic            [  STRIPES-1:0] intake_regs_stripe_held;
   logic                            out_regs_live_dec_valid;
   slot_t                           out_regs_live_dec_slot;
   logic                            code_regs_compile_done;
@@ -115,6 +116,7 @@ module ugr_intake_epoch_fv
       .xor_slot_status          (xor_slot_status),
       .intake_xor_bind_valid    (intake_xor_bind_valid),
       .intake_xor_bind          (intake_xor_bind),
+      .intake_regs_stripe_held  (intake_regs_stripe_held),
       .out_intake_tag_free      (out_intake_tag_free)
   );
 

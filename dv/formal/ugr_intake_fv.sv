@@ -61,6 +61,7 @@ module ugr_intake_fv
   tag_vec_t                        intake_abort_vec;
   logic                            intake_xor_bind_valid;
   stripe_bind_t                    intake_xor_bind;
+  logic            [  STRIPES-1:0] intake_regs_stripe_held;
 
   ugr_intake u_intake (
       .clk                      (clk),
@@ -87,6 +88,7 @@ module ugr_intake_fv
       .xor_slot_status          (xor_slot_status),
       .intake_xor_bind_valid    (intake_xor_bind_valid),
       .intake_xor_bind          (intake_xor_bind),
+      .intake_regs_stripe_held  (intake_regs_stripe_held),
       .out_intake_tag_free      (out_intake_tag_free)
   );
 

@@ -51,6 +51,7 @@ module ugr_intake_stripe_fv
   tag_vec_t                        intake_abort_vec;
   logic                            intake_xor_bind_valid;
   stripe_bind_t                    intake_xor_bind;
+  logic            [  STRIPES-1:0] intake_regs_stripe_held;
 
   ugr_intake u_intake (
       .clk                      (clk),
@@ -77,6 +78,7 @@ module ugr_intake_stripe_fv
       .xor_slot_status          (xor_slot_status),
       .intake_xor_bind_valid    (intake_xor_bind_valid),
       .intake_xor_bind          (intake_xor_bind),
+      .intake_regs_stripe_held  (intake_regs_stripe_held),
       .out_intake_tag_free      (out_intake_tag_free)
   );
 

@@ -127,6 +127,7 @@ module ugr_regs_code_tb
       .regs_xor_open_valid    (regs_xor_open_valid),
       .regs_xor_open          (regs_xor_open),
       .regs_xor_close         (regs_xor_close),
+      .intake_regs_stripe_held('0),
       .seq_regs_stripe_error  (1'b0),
       .verify_regs_stat_rdata ('0),
       .regs_out_data_base     (regs_out_data_base),
