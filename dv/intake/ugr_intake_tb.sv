@@ -37,6 +37,7 @@ module ugr_intake_tb
   stripe_status_vec_t xor_slot_status = '0;
   logic intake_xor_bind_valid;
   stripe_bind_t intake_xor_bind;
+  logic [STRIPES-1:0] intake_regs_stripe_held;
 
   ugr_intake u_dut (.*);
 
@@ -279,6 +280,123 @@ module ugr_intake_tb
     return req;
   endfunction
 
+  // Requests presented for the next opening of a slot, seen in the cycle after. The interface
+  // chapter refuses a STRIPE_OPEN whose access cycle follows such a request, whatever the port's
+  // state and whether or not the request is accepted. A request at a disabled port stays until
+  // the port is enabled and takes it.
+  function automatic req_t stripe_req(input stripe_role_e role, input int slot,
+                                      input int generation);
+    req_t req = random_req();
+    req.stripe = '{
+        role: role,
+        slot: stripe_slot_t'(slot),
+        generation: STRIPE_GEN_W'(generation)
+    };
+    return req;
+  endfunction
+
+  task automatic held_drive(input logic [NUM_CHANS-1:0] valid, input req_t requests[NUM_CHANS],
+                            input logic [NUM_CHANS-1:0] enable, input logic [NUM_CHANS-1:0] quiesce,
+                            input logic [NUM_CHANS-1:0] ready, input string what);
+    @(negedge clk);
+    req_valid = valid;
+    for (int chan = 0; chan < NUM_CHANS; chan++) req_data[chan] = requests[chan];
+    regs_intake_chan_cmd = '0;
+    regs_intake_chan_cmd.enable = enable;
+    regs_intake_chan_cmd.quiesce = quiesce;
+    #1;
+    check(req_ready == ready, $sformatf("ready %b, expected %b (%s)", req_ready, ready, what));
+  endtask
+
+  task automatic held_step(input logic [NUM_CHANS-1:0] valid, input req_t requests[NUM_CHANS],
+                           input logic [NUM_CHANS-1:0] enable, input logic [NUM_CHANS-1:0] quiesce,
+                           input logic [NUM_CHANS-1:0] ready, input logic [STRIPES-1:0] expected,
+                           input string what);
+    held_drive(valid, requests, enable, quiesce, ready, what);
+    check(intake_regs_stripe_held == expected, $sformatf(
+          "held slots %b, expected %b (%s)", intake_regs_stripe_held, expected, what));
+  endtask
+
+  task automatic held_slots(input int generation[STRIPES], input stripe_state_e state[STRIPES]);
+    for (int slot = 0; slot < STRIPES; slot++) begin
+      xor_slot_status[slot] = '0;
+      xor_slot_status[slot].state = state[slot];
+      xor_slot_status[slot].generation = STRIPE_GEN_W'(generation[slot]);
+    end
+  endtask
+
+  task automatic test_stripe_held();
+    req_t r[NUM_CHANS];
+    int generation[STRIPES] = '{5, 15, 0, 9};
+    stripe_state_e state[STRIPES] = '{STRIPE_FREE, STRIPE_FREE, STRIPE_FREE, STRIPE_OPEN};
+
+    // from reset, with every port disabled and no epoch
+    @(negedge clk);
+    req_valid = '0;
+    regs_intake_chan_cmd = '0;
+    out_intake_tag_free = '0;
+    regs_epoch_valid = 1'b0;
+    rst_n = 1'b0;
+    held_slots(generation, state);
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    foreach (r[chan]) r[chan] = random_req();
+    held_step('0, r, '0, '0, '0, '0, "idle");
+    held_step('0, r, '0, '0, '0, '0, "idle");
+
+    // slot 0 is at generation 5, so its next opening is 6
+    r[0] = stripe_req(ROLE_MEMBER, 0, 6);
+    held_step(4'b0001, r, '0, '0, '0, 4'b0000, "member presented in this cycle only");
+    held_step(4'b0001, r, '0, '0, '0, 4'b0001, "member held at a disabled port");
+    held_step(4'b0001, r, 4'b0001, '0, '0, 4'b0001, "member held, port enabled");
+    held_step(4'b0001, r, '0, '0, 4'b0001, 4'b0001, "member held and accepted");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0001, "member accepted in the cycle before");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0000, "member presented two cycles before only");
+
+    r[0] = stripe_req(ROLE_TARGET, 0, 6);
+    held_step(4'b0001, r, '0, '0, 4'b0001, 4'b0000, "target presented and accepted in this cycle");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0001, "target accepted in the cycle before");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0000, "target presented two cycles before only");
+
+    // another slot, the present and the second next generation, and role NONE
+    r[0] = stripe_req(ROLE_MEMBER, 1, 6);
+    r[1] = stripe_req(ROLE_PARITY, 0, 5);
+    r[2] = stripe_req(ROLE_MEMBER, 0, 7);
+    r[3] = stripe_req(ROLE_NONE, 0, 6);
+    held_step(4'b1111, r, '0, '0, 4'b0001, 4'b0000, "other slot, generations and role NONE");
+    held_step(4'b1110, r, '0, '0, '0, 4'b0000, "the same in the cycle before");
+    held_step(4'b1110, r, '0, '0, '0, 4'b0000, "the same held");
+
+    // Slot 0 opens generation 6, so the held member of 7 names its next opening. No access cycle
+    // can follow the access cycle of the open directly, so the cycle after the change is free.
+    generation[0] = 6;
+    held_slots(generation, state);
+    held_drive(4'b1110, r, '0, '0, '0, "slot 0 reopened");
+    held_step(4'b1110, r, '0, '0, '0, 4'b0001, "held member names the next opening");
+
+    // ports 1 to 3 take their requests in turn, then are disabled again
+    held_step(4'b1110, r, 4'b1110, '0, '0, 4'b0001, "held, ports enabled");
+    held_step(4'b1110, r, '0, '0, 4'b0010, 4'b0001, "parity accepted");
+    held_step(4'b1100, r, '0, '0, 4'b0100, 4'b0001, "member of 7 accepted");
+    held_step(4'b1000, r, '0, '0, 4'b1000, 4'b0001, "role NONE accepted");
+    held_step(4'b0000, r, '0, 4'b1110, '0, 4'b0000, "ports quiesced");
+
+    // slot 1 wraps from 15 to 0, and slot 3 counts although it is open
+    r[0] = stripe_req(ROLE_NONE, 2, 1);
+    r[1] = stripe_req(ROLE_MEMBER, 1, 0);
+    r[2] = stripe_req(ROLE_TARGET, 3, 10);
+    r[3] = stripe_req(ROLE_PARITY, 2, 1);
+    held_step(4'b1110, r, '0, '0, '0, 4'b0000, "three slots named in this cycle");
+    held_step(4'b1110, r, '0, '0, '0, 4'b1110, "three slots named and held");
+    held_step(4'b1111, r, '0, '0, 4'b0001, 4'b1110, "role NONE for slot 2 accepted");
+    held_step(4'b1110, r, 4'b1110, '0, '0, 4'b1110, "three slots held, ports enabled");
+    held_step(4'b1110, r, '0, '0, 4'b0010, 4'b1110, "slot 1 member accepted");
+    held_step(4'b1100, r, '0, '0, 4'b0100, 4'b1110, "slot 3 target accepted");
+    held_step(4'b1000, r, '0, '0, 4'b1000, 4'b1100, "slot 2 parity accepted");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0100, "slot 2 parity accepted in the cycle before");
+    held_step(4'b0000, r, '0, '0, '0, 4'b0000, "idle again");
+  endtask
+
   initial begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       code_slot_cfg[slot].cols = COL_W'(ROWS_MIN + INFO_COLS + $urandom_range(0, 4));
@@ -292,6 +410,10 @@ module ugr_intake_tb
   initial begin
     automatic int unsigned cycle = 0;
     automatic logic [NUM_CHANS-1:0] accepted = '0;
+    automatic logic [NUM_CHANS-1:0] presented_valid = '0;
+    automatic req_t [NUM_CHANS-1:0] presented_data = '0;
+    automatic logic [STRIPE_GEN_W-1:0] presented_generation[STRIPES] = '{default: '0};
+    automatic int unsigned held_checks = 0;
 
     wait (rst_n);
     repeat (2) @(negedge clk);
@@ -362,6 +484,29 @@ module ugr_intake_tb
         check(accepted == (expected_chan < 0 ? '0 : (4'b1 << expected_chan)), $sformatf(
               "acceptance %b, expected port %0d", accepted, expected_chan));
         check((req_ready & ~req_valid) == '0, "ready without valid");
+      end
+
+      // A request of the last cycle for the next opening of its slot is seen now. The check is
+      // made where an open could have its access cycle, that is with the generation unchanged.
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        automatic bit named = 1'b0;
+        automatic logic [STRIPE_GEN_W-1:0] next = xor_slot_status[slot].generation + 1'b1;
+        for (int chan = 0; chan < NUM_CHANS; chan++) begin
+          if (presented_valid[chan] && presented_data[chan].stripe.role != ROLE_NONE &&
+              presented_data[chan].stripe.slot == stripe_slot_t'(slot) &&
+              presented_data[chan].stripe.generation == next) begin
+            named = 1'b1;
+          end
+        end
+        if (presented_generation[slot] == xor_slot_status[slot].generation) begin
+          check(intake_regs_stripe_held[slot] == named, $sformatf("held bit of slot %0d", slot));
+          if (named) held_checks++;
+        end
+      end
+      presented_valid = req_valid;
+      presented_data  = req_data;
+      for (int slot = 0; slot < STRIPES; slot++) begin
+        presented_generation[slot] = xor_slot_status[slot].generation;
       end
 
       check(intake_regs_dup_tag == dup_expected, "dup report");
@@ -635,6 +780,7 @@ module ugr_intake_tb
             refused_closed
         )
         ));
+    check(held_checks > 20, $sformatf("%0d cycles with a slot held", held_checks));
     check(accepts > 1000 && dups > 50 && admits > 500 && aborted_admits > 10 && frees > 300,
           $sformatf(
           "too little traffic: %0d accepted, %0d dups, %0d admitted, %0d aborted, %0d freed",
@@ -644,6 +790,7 @@ module ugr_intake_tb
           aborted_admits,
           frees
           ));
+    test_stripe_held();
     if (errors != 0) begin
       $display("ugr_intake_tb: %0d of %0d checks failed", errors, checks);
       $fatal(1, "ugr_intake_tb FAIL");
@@ -654,6 +801,8 @@ module ugr_intake_tb
              binds, stale, second_targets, recorded_targets,
              $sformatf("%0d rebuilds, %0d with a plane, %0d aborted, %0d broken, %0d closed",
                        rebuilds, plane_targets, aborted_targets, refused_broken, refused_closed));
+    $display("ugr_intake_tb held slots: %0d slot cycles named by a request of the last cycle",
+             held_checks);
     $finish;
   end
 

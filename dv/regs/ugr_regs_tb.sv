@@ -278,6 +278,30 @@ module ugr_regs_tb
     foreach (xor_model[slot]) xor_model[slot] = '0;
   endtask
 
+  // Behavioural ugr_intake for the stripe hold: the requests presented at the ports in the last
+  // cycle, each marking its slot when it names the generation that the slot's next open gives.
+  logic [NUM_CHANS-1:0] present_valid = '0;
+  stripe_t [NUM_CHANS-1:0] present_stripe = '0;
+  logic [NUM_CHANS-1:0] presented_valid = '0;
+  stripe_t [NUM_CHANS-1:0] presented_stripe = '0;
+  logic [STRIPES-1:0] intake_regs_stripe_held;
+
+  always @(posedge clk) begin
+    presented_valid  <= present_valid;
+    presented_stripe <= present_stripe;
+  end
+
+  always_comb begin
+    intake_regs_stripe_held = '0;
+    for (int chan = 0; chan < NUM_CHANS; chan++) begin
+      automatic stripe_t stripe = presented_stripe[chan];
+      if (presented_valid[chan] && stripe.role != ROLE_NONE &&
+          stripe.generation == xor_slot_status[stripe.slot].generation + 4'd1) begin
+        intake_regs_stripe_held[stripe.slot] = 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && regs_xor_open_valid) begin
       automatic int slot = int'(regs_xor_open.slot);
@@ -289,6 +313,9 @@ module ugr_regs_tb
           xor_model[slot].state == STRIPE_FREE && xor_model[slot].live == '0 &&
                 !xor_model[slot].binding,
           $sformatf("stripe slot %0d opened while not free, with live jobs or a bind", slot));
+      check(!intake_regs_stripe_held[slot], $sformatf(
+            "stripe slot %0d opened the generation of a request presented before the access", slot
+            ));
       xor_opens++;
       xor_last_open = regs_xor_open;
       xor_model[slot].state = STRIPE_OPEN;
@@ -745,6 +772,119 @@ module ugr_regs_tb
     check(last_waits == 0, "STRIPE_OPEN read with wait states");
     read_expect(16'h00B0 + 16'(4 * slot), stripe_word(xor_model[slot]));
     check(last_waits == 0, "STRIPE_STATUS read with wait states");
+  endtask
+
+  // A STRIPE_OPEN write of N = 2 with a request presented at port 1 in chosen cycles: when[2] two
+  // cycles before the access cycle, when[1] the cycle before it, when[0] the access cycle itself.
+  task automatic open_presented(input int slot, input stripe_t stripe, input logic [2:0] when,
+                                input bit refused, input string why);
+    int unsigned opens_before = xor_opens;
+    @(negedge clk);
+    present_stripe[1] = stripe;
+    present_valid[1]  = when[2];
+    @(negedge clk);
+    present_valid[1] = when[1];
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b1;
+    apb_paddr = 16'h00A0 + 16'(4 * slot);
+    apb_pwdata = 32'd2;
+    @(negedge clk);
+    present_valid[1] = when[0];
+    apb_penable = 1'b1;
+    #1;
+    check(apb_pready, $sformatf("STRIPE_OPEN write with wait states (%s)", why));
+    check(apb_pslverr == refused, $sformatf(
+          "STRIPE_OPEN PSLVERR %b, expected %b (%s)", apb_pslverr, refused, why));
+    @(posedge clk);
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    @(negedge clk);
+    present_valid[1] = 1'b0;
+    check(xor_opens == opens_before + (refused ? 0 : 1), $sformatf(
+          "STRIPE_OPEN opened %0d times (%s)", xor_opens - opens_before, why));
+  endtask
+
+  function automatic stripe_t stripe_of(input stripe_role_e role, input int slot,
+                                        input int generation);
+    return '{role: role, slot: stripe_slot_t'(slot), generation: STRIPE_GEN_W'(generation)};
+  endfunction
+
+  task automatic test_stripe_held();
+    stripe_role_e roles[3] = '{ROLE_MEMBER, ROLE_PARITY, ROLE_TARGET};
+
+    // every slot free, at generation 0
+    @(negedge clk);
+    xor_reset();
+    present_valid = '0;
+
+    // slot 0 opens generation 1 next
+    open_presented(0, stripe_of(ROLE_MEMBER, 0, 1), 3'b110, 1'b1,
+                   "member of 1 presented two cycles before and in the cycle before");
+    read_expect(16'h00B0, 32'h0);
+    open_presented(0, stripe_of(ROLE_MEMBER, 0, 1), 3'b011, 1'b1,
+                   "member of 1 presented in the cycle before and in the access cycle");
+    read_expect(16'h00A0, 32'h0);
+    foreach (roles[index]) begin
+      open_presented(0, stripe_of(roles[index], 0, 1), 3'b010, 1'b1, $sformatf(
+                     "role %s of 1 presented in the cycle before", roles[index].name()));
+    end
+    read_expect(16'h00B0, 32'h0);
+    open_presented(0, stripe_of(ROLE_MEMBER, 0, 1), 3'b100, 1'b0,
+                   "member of 1 presented two cycles before only");
+    read_expect(16'h00A0, 32'd1);
+    read_expect(16'h00B0, 32'h0000_0211);
+    write_ok(16'h00C0, 32'b0001);
+
+    // slot 0 at 1 opens 2 next
+    open_presented(0, stripe_of(ROLE_TARGET, 0, 2), 3'b001, 1'b0,
+                   "target of 2 presented in the access cycle only");
+    read_expect(16'h00A0, 32'd2);
+    write_ok(16'h00C0, 32'b0001);
+    open_presented(0, stripe_of(ROLE_MEMBER, 0, 2), 3'b111, 1'b0,
+                   "member of the present generation 2");
+    read_expect(16'h00A0, 32'd3);
+    write_ok(16'h00C0, 32'b0001);
+    open_presented(0, stripe_of(ROLE_PARITY, 0, 5), 3'b111, 1'b0,
+                   "parity of 5, two openings ahead");
+    read_expect(16'h00A0, 32'd4);
+    write_ok(16'h00C0, 32'b0001);
+    open_presented(0, stripe_of(ROLE_NONE, 0, 5), 3'b111, 1'b0, "role NONE of 5");
+    read_expect(16'h00A0, 32'd5);
+    write_ok(16'h00C0, 32'b0001);
+
+    // a request for the next opening of slot 1 refuses slot 1 only
+    open_presented(0, stripe_of(ROLE_MEMBER, 1, 1), 3'b111, 1'b0, "member of slot 1");
+    read_expect(16'h00A0, 32'd6);
+    open_presented(1, stripe_of(ROLE_MEMBER, 1, 1), 3'b111, 1'b1,
+                   "member of slot 1 for its next opening");
+    read_expect(16'h00A4, 32'd0);
+    write_ok(16'h00C0, 32'b0001);
+
+    // A target and a member of opening 0 of slot 2 wait at their ports while the slot is opened
+    // and closed 15 times. The 16th open would give 0 again and is refused, until they go.
+    @(negedge clk);
+    present_stripe[2] = stripe_of(ROLE_TARGET, 2, 0);
+    present_stripe[3] = stripe_of(ROLE_MEMBER, 2, 0);
+    present_valid[2]  = 1'b1;
+    present_valid[3]  = 1'b1;
+    for (int opening = 1; opening <= 15; opening++) begin
+      write_ok(16'h00A8, 32'd3);
+      read_expect(16'h00A8, 32'(opening));
+      write_ok(16'h00C0, 32'b0100);
+    end
+    stripe_open_refused(2, 32'd3, "requests of opening 0 held through 15 openings");
+    read_expect(16'h00B0 + 16'd8, 32'h0000_03F0);
+    @(negedge clk);
+    present_valid[2] = 1'b0;
+    stripe_open_refused(2, 32'd3, "member of opening 0 still held");
+    @(negedge clk);
+    present_valid[3] = 1'b0;
+    write_ok(16'h00A8, 32'd3);
+    read_expect(16'h00A8, 32'd0);
+    read_expect(16'h00B0 + 16'd8, 32'h0000_0301);
+    write_ok(16'h00C0, 32'b0100);
   endtask
 
   task automatic test_stripes();
@@ -1245,6 +1385,7 @@ module ugr_regs_tb
 
     // stripe slots
     test_stripes();
+    test_stripe_held();
 
     // history clear: one pulse per write of bit 8, bit 9 follows the walk
     begin
