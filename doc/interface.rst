@@ -721,8 +721,17 @@ clears the slot's counts, die mask and target, advances its 4-bit generation by 
 after reset, so the first opening is 1) and shows the new generation in STRIPE_OPEN and STRIPE_STATUS
 from the next access on. The write is refused with PSLVERR, and has no effect, when the slot is not
 free, when its live count is not zero, when a request bound to the slot was accepted in the cycle
-before the access cycle, or when N is 0. Bits above the N field are ignored. A write of 1 to a slot's
-bit of STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
+before the access cycle, or when N is 0. It is also refused with PSLVERR, and has no effect, when in
+the cycle before its access cycle any request port presented a request (req_valid high, whether or
+not the port is enabled and whether or not the request is accepted in that cycle) whose stripe role
+is MEMBER, PARITY or TARGET, whose stripe slot is the slot written and whose stripe generation equals
+the generation that the open would give the slot (its present generation plus one, modulo 16). A
+request waiting at a port keeps its fields until it is accepted, so such a request blocks exactly the
+one opening that would alias with its own, and firmware can open the slot up to 15 times while it
+waits. A request first presented in the access cycle or later, and requests still held in a channel
+controller, are firmware's responsibility. Firmware must not present a request of an opening that is
+16 or more openings old. Bits above the N field are ignored. A write of 1 to a slot's bit of
+STRIPE_CLOSE frees the slot, whatever its state, and has no effect on a free slot.
 
 Firmware puts the slot and its generation in every request of the stripe: role MEMBER for a data page,
 PARITY for the parity page, TARGET for the data page to recover. The slot's expected count N is the
@@ -919,6 +928,11 @@ flush write and a cancel timeout of that channel       a timeout counted in the 
                                                        cancel_error set
 STRIPE_OPEN and the acceptance of a request of that    the request sees the slot before the open, so
 slot in its access cycle                               it is stale
+STRIPE_OPEN and a request of that slot for the         the write is refused with PSLVERR when the
+generation that the open would give                    request was presented in the cycle before the
+                                                       access cycle, at an enabled port or not,
+                                                       accepted or not. A request first presented
+                                                       in the access cycle does not refuse it
 STRIPE_CLOSE and the acceptance of a bound request in  the request is bound, so the slot cannot
 the same cycle                                         reopen before it completes
 STRIPE_CLOSE while a target waits                      the target completes UNCORRECTABLE with

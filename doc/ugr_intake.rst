@@ -40,6 +40,8 @@ tag state        flops                64 x 5    in flight, admitted, abort, chan
 slot view        flops                4 x 6     in use, target and generation of every slot,
                                                 sampled at acceptance
 target entries   flops                4 x 10    valid, tag, channel, abort
+held slots       flops                4 x 1     a request of the last cycle names the next
+                                                generation of the slot
 exit stage       flops                1 x 12    valid, tag, channel, kind, abort
 ===============  ===================  ========  =============================================
 
@@ -109,6 +111,13 @@ queues and the acceptance order, so the jobs accepted after it are admitted past
 epoch, no plane and no live count while it waits. Every other TARGET (a second target of the opening,
 a stale one, or one for a free slot) is refused. It does not bind, and it joins the refused queue.
 
+``intake_regs_stripe_held`` has one flop per slot. A slot's bit is set in the cycle after any port
+presents a request (``req_valid`` high, enabled or not, accepted or not) with role MEMBER, PARITY or
+TARGET, that slot, and the slot's generation plus one, modulo 16. ``ugr_regs`` refuses a STRIPE_OPEN
+of the slot whose access cycle sees the bit. The generation is compared in the cycle before the
+access cycle. No open can change it there, because two APB access cycles are at least two cycles
+apart.
+
 A target leaves its entry when its slot state is ready, broken or free, or when its abort bit is set.
 The first leaving entry, in slot order, or else the head of the refused queue, is loaded into the exit
 stage. The stage is loaded only while it is empty, so the admission decision never feeds back into
@@ -176,8 +185,10 @@ non-aborted head. For stripes it checks the bind pulse against the slot view tha
 at acceptance, at most one target bind per opening, a bind for every bound target of a slot without
 one, that a target takes a live count or a plane only once its slot is ready, broken or free, that
 ``stripe_refused`` and ``rebuild`` come only with TARGET requests, that no channel queue hands out a
-target, and that the live count and reservation follow the flags of the job. The checks are armed by
-``ugr_chk_arm``, so they are off while ``rst_n`` is low and until the first clock edge.
+target, that the live count and reservation follow the flags of the job, and that each bit of
+``intake_regs_stripe_held`` equals, one cycle later, whether a port presented a request for the next
+generation of the slot. The checks are armed by ``ugr_chk_arm``, so they are off while ``rst_n`` is low
+and until the first clock edge.
 
 Verification
 ------------
@@ -202,6 +213,16 @@ reservation and the pool, and that a released target that needs no room leaves w
 Each seed must reach bound and stale jobs, second targets, normal admissions past a waiting target,
 rebuilds, targets admitted with a plane, aborted waiting targets and targets released by a broken and
 by a closed slot.
+
+In every cycle in which the slot generations are those of the cycle before, as in any access cycle,
+the testbench checks each bit of ``intake_regs_stripe_held`` against the requests that it presented
+in the cycle before and the generation that the slot's next open gives. Each seed must see more than
+20 slot cycles with a bit set (187 to 372 in the runs below). After the random run, a reset and a
+directed sequence check the bits cycle by cycle: a request presented and not yet held, held at a
+disabled port, accepted once its port is enabled, presented two cycles before only, presented and
+accepted in one cycle, of the present or the second next generation, of role NONE, of another slot,
+of slot generation 15 wrapping to 0, of an open slot, four ports naming one slot, and a held request
+that names the next generation after its slot is reopened.
 
 =====================  =====  ==========================================
 make target            Seeds  Result

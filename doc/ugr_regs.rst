@@ -73,13 +73,13 @@ These outputs depend on inputs of the same cycle, with no flop between them.
 Output                             Inputs of the same cycle
 =================================  ==================================================================
 ``apb_pready``, ``apb_pslverr``    ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
-                                   ``xor_slot_status``
+                                   ``xor_slot_status``, ``intake_regs_stripe_held``
 ``apb_prdata``                     ``top_init_done``, ``intake_regs_chan_state``,
                                    ``seq_regs_chan_synced``, ``track_regs_clear_busy``,
                                    ``xor_slot_status`` (STATUS, CHAN_STATUS, HIST_CFG, STRIPE_OPEN
                                    and STRIPE_STATUS are read in the access cycle)
 ``regs_xor_*``                     ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
-                                   ``xor_slot_status``
+                                   ``xor_slot_status``, ``intake_regs_stripe_held``
 =================================  ==================================================================
 
 The refusal of a write depends on ``apb_pwdata`` (the range checks of RETRY_CFG and LLR_CFG, the
@@ -183,12 +183,15 @@ Stripe slots
 The slot state is kept by ``ugr_xor`` and seen here only through ``xor_slot_status``. A STRIPE_OPEN or
 STRIPE_STATUS read returns the fields of the slot addressed (bits [3:2] of the offset) in the access
 cycle. A STRIPE_OPEN write is refused when the slot state is not free, its live count is not zero, its
-binding bit is set (a bind to the slot in the access cycle), or N (bits [4:0]) is zero. The count field
-cannot hold more than 31, the largest N. An accepted write pulses ``regs_xor_open_valid`` with {slot,
-N} in its access cycle, and a STRIPE_CLOSE write puts bits [3:0] on ``regs_xor_close`` in its access
-cycle, even when the mask is zero or names a free slot. ``ugr_xor`` applies both at the edge that ends
-the access, so a request accepted in the access cycle still sees the slot as it was. A write to
-STRIPE_CLOSE is never refused and reads return zero.
+binding bit is set (a bind to the slot in the access cycle), its bit of ``intake_regs_stripe_held`` is
+set, or N (bits [4:0]) is zero. ``ugr_intake`` sets that bit, from a flop, in the cycle after any port
+presents a request with a role, the slot and the generation that the slot's next open gives. The
+refusal therefore takes one more flop, selected by the slot in parallel with the slot status. The count
+field cannot hold more than 31, the largest N. An accepted write pulses ``regs_xor_open_valid`` with
+{slot, N} in its access cycle, and a STRIPE_CLOSE write puts bits [3:0] on ``regs_xor_close`` in its
+access cycle, even when the mask is zero or names a free slot. ``ugr_xor`` applies both at the edge
+that ends the access, so a request accepted in the access cycle still sees the slot as it was. A write
+to STRIPE_CLOSE is never refused and reads return zero.
 
 ``seq_regs_stripe_error`` pulses once per completion command with stripe_error. Each pulse adds
 one to ERR_STRIPE and raises STRIPE_ERROR (IRQ_STATUS bit 9).
@@ -219,13 +222,15 @@ Checker
 setup, stable address and data while waiting), ``apb_pready`` only in an access and never before
 ``top_init_done``, a held ``ugr_code`` request, no shadow write during a copy, distinct slot roles, no
 live job in the staging slot, live counts within 0 to 64 without underflow, admissions only into the
-active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps
-by exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the
-ports, single-cycle clear and statistics requests, stripe opens and closes only in the access cycle
-of an accepted write, opens only of a free slot with no live job and a nonzero N, and an LLR row and
-prior that change only ``LLR_RD_LATENCY`` cycles after a read. It is armed by ``ugr_chk_arm``, so the checks
-are off while ``rst_n`` is low and until the first clock edge, because a synchronized reset that
-starts low never falls and leaves the unit with its random initial state until that edge.
+active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps by
+exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the ports,
+single-cycle clear and statistics requests, stripe opens and closes only in the access cycle of an
+accepted write, opens only of a free slot with no live job and a nonzero N, no open while the slot's
+bit of ``intake_regs_stripe_held`` is set, a slot generation at an open equal to that of the cycle
+before (the cycle in which ``ugr_intake`` compared it), and an LLR row and prior that change only
+``LLR_RD_LATENCY`` cycles after a read. It is armed by ``ugr_chk_arm``, so the checks are off while
+``rst_n`` is low and until the first clock edge, because a synchronized reset that starts low never
+falls and leaves the unit with its random initial state until that edge.
 
 Verification
 ------------
@@ -249,13 +254,20 @@ access cycle of its write. Against it the testbench checks the reset values, the
 with N from 1 to 31 and the bits above N ignored, the generation read back and its wrap after 16
 openings, refusals of an open, ready or broken slot, of a free slot with live jobs or a bind in the
 access cycle and of N = 0, close masks, writes to STRIPE_STATUS refused, random slot states read back
-in the field positions of the interface chapter, and an open during a commit copy. ERR_STRIPE and
-STRIPE_ERROR are checked with pulses in consecutive and separate cycles. With a behavioural
-``ugr_intake`` channel state it checks that a quiesce or abort raises CHAN_IDLE when the channel is
-idle, already quiescing or not, and not while it is busy, and that the cause follows when a busy
-quiescing channel becomes idle. One directed sequence admits a job in the swap cycle and reads RETIRED
-in the swap cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in
-seven rounds of two commits each.
+in the field positions of the interface chapter, and an open during a commit copy. A behavioural
+``ugr_intake`` registers the requests presented at the ports and sets a slot's held bit when one of
+them names the slot's next generation. Against it the testbench refuses an open when a MEMBER, PARITY
+or TARGET request of the next generation was presented in the cycle before the access cycle, alone or
+also two cycles before or in the access cycle, and accepts it when the request was presented two cycles
+before only or in the access cycle only, when it names the present or a later generation, when its role
+is NONE or when it names another slot. A target and a member of opening 0 held through 15 openings of
+their slot refuse the 16th, which leaves the slot free at generation 15, and once both are gone the
+open returns 0. ERR_STRIPE and STRIPE_ERROR are checked with pulses in consecutive and separate cycles.
+With a behavioural ``ugr_intake`` channel state it checks that a quiesce or abort raises CHAN_IDLE when
+the channel is idle, already quiescing or not, and not while it is busy, and that the cause follows
+when a busy quiescing channel becomes idle. One directed sequence admits a job in the swap cycle and
+reads RETIRED in the swap cycle and in each of the three cycles after it, and DRAIN in each of those
+three cycles, in seven rounds of two commits each.
 
 The testbench ``ugr_regs_code_tb`` (``dv/regs/regs_code.f``) joins ``ugr_regs`` and ``ugr_code`` as
 ``ugr_top`` does, with no job in flight, and times commits from the edge that takes the COMMIT write
@@ -267,7 +279,7 @@ CODE shadow.
 ========================  =====  =============================================================
 make target               Seeds  Result
 ========================  =====  =============================================================
-``test-bench-regs``       1 2 3  pass, 15,385 checks on seed 1
+``test-bench-regs``       1 2 3  pass, 15,636 checks on seed 1
 ``test-bench-regs_code``  1 2 3  pass, 2,677 cycles for a commit that compiles the default
                                  code and 132 for one that skips the compile
 ``synth UNIT=ugr_regs``   none   15,474 cells, setup slack +499 ps and hold slack +70 ps at

@@ -83,7 +83,9 @@ count of zero and no bind to the slot in its cycle, and every bound job holds on
 after its bind. A bound job therefore always belongs to the present opening, and no accepted member can
 be waiting for its verdict at an open. Without the binding bit, an open in the cycle after a member's
 acceptance could find the slot just freed with a live count of zero, and the member would then be
-counted in the new opening.
+counted in the new opening. ``ugr_regs`` also refuses an open when a request for the generation that it
+would give was presented in the cycle before its access cycle, so a request held at a port through 15
+openings cannot bind to the 16th, which would reuse its generation.
 
 Member check
 ------------
