@@ -492,6 +492,9 @@ top_stripe_c_differs               three stripes open across commits from 16 to 
 top_stripe_open_bind               STRIPE_OPEN in the cycles around the acceptance of a request of the
                                    old opening that meets the release of its slot, one of them in the
                                    cycle after a binding acceptance (see below)
+top_stripe_gen_wrap                a target and a member of one opening held at quiesced ports while
+                                   the slot is opened 15 times, the 16th open refused, then a rebuild
+                                   in the opening of their generation (see below)
 tb_selftest                        the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long                (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long               (long list) top_commit_rate with 200 jobs per channel
@@ -780,6 +783,19 @@ member, and each opening after the first must present its target's completion in
 test fails unless at least one write was refused with a bound request while the slot read free with a
 live count of zero in its access cycle. An info line gives each cycle of the calibration and a
 FIGURE line each offset.
+
+top_stripe_gen_wrap holds copies of the target and of the data member on channel 2, die 0, under
+unused tags at the request ports of channels 0 and 2, which are quiesced after the script so that
+the copies wait there with ``req_valid`` high. The case's own requests wait behind them in the
+testbench. A monitor checks in every cycle, until the enable, that both copies are presented with
+their own fields and ``req_ready`` low. The slot, opened by the script in generation g, is closed
+and opened 15 times, and each open must return the next generation with STRIPE_STATUS open and
+empty. The 16th open would give g again and must be refused, with STRIPE_STATUS and STRIPE_OPEN
+unchanged. The two channels are then enabled, and both copies are stale. The copy of the target must
+complete UNCORRECTABLE with stripe_error and issue no read, and the copy of the member must complete
+with the model's result for its page, its image and stripe_error. STRIPE_STATUS must not change while
+the member's copy runs or after it. The next open must return g, and the stripe of the case, sent in
+that opening, must rebuild its target.
 
 top_stripe_rebuild4_held runs four stripes of N = 4, one per slot, with members on all four
 channels and the targets on four different channels, among 36 hard jobs per channel at the rates of

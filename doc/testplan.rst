@@ -82,7 +82,8 @@ Features
        top_stripe_parity_miscorrect_odd, top_stripe_parity_miscorrect_even, top_stripe_errors,
        top_stripe_reset, top_stripe_commit, top_stripe_rebuild4, top_stripe_rated,
        top_stripe_reopen, top_stripe_close, top_stripe_abort_target, top_stripe_abort_phases,
-       top_stripe_dup_die, top_stripe_c_differs, top_stripe_open_bind, top_stripe_rebuild4_held
+       top_stripe_dup_die, top_stripe_c_differs, top_stripe_open_bind, top_stripe_rebuild4_held,
+       top_stripe_gen_wrap
      - cov_cpl_parity, cov_cpl_parity_assist, cov_cpl_stripe_error, cov_stripe_broken,
        cov_rebuild_slot_held, cov_rebuild_behind_decode, cov_rebuild_four_ready,
        cov_open_refused_bind
@@ -128,6 +129,10 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
    * - STRIPE_OPEN is refused in the cycle after the acceptance of a request bound to a slot that
        became free in that acceptance cycle, and an open accepted later does not count the request
      - top_stripe_open_bind
+   * - STRIPE_OPEN is refused while a request of the generation that it would give waits at a
+       request port, so requests held through 15 openings block the 16th, and once accepted they
+       are stale and counted nowhere
+     - top_stripe_gen_wrap
    * - an abort completes a waiting target ABORTED and frees its slot, a member is never aborted
        once its drain has begun, and firmware resubmits exactly the ABORTED members
      - top_stripe_abort_target, top_stripe_abort_phases

@@ -15,7 +15,7 @@ TOP_LONG_TESTS += soft_long_tr
 TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assist_2 \
   stripe_parity_miscorrect_odd stripe_parity_miscorrect_even stripe_errors stripe_reset \
   stripe_commit stripe_rebuild4 stripe_rated stripe_reopen stripe_abort_phases stripe_dup_die \
-  stripe_close stripe_abort_target stripe_c_differs stripe_open_bind
+  stripe_close stripe_abort_target stripe_c_differs stripe_open_bind stripe_gen_wrap
 TOP_TESTS += stripe_rebuild4_held
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap

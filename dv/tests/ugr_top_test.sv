@@ -5755,6 +5755,246 @@ module ugr_top_test;
     stripe_end_checks();
   endtask
 
+  // a copy of a line of the case under an unused tag, expected as that line, reads included
+  function automatic line_ref_t line_copy(line_ref_t line, int skip);
+    req_t        request;
+    line_ref_t   copy;
+    cpl_expect_t expected;
+    longint      keys     [$];
+
+    request = req_lines[line.chan][line.index].req;
+    request.tag = unused_tag(skip);
+    copy.chan = line.chan;
+    copy.index = tb.u_req.add_line(line.chan, request, 0);
+    foreach (tb.u_sb.expects[line.chan][line.index][i]) begin
+      expected = tb.u_sb.expects[line.chan][line.index][i];
+      expected.index = copy.index;
+      expected.tag = request.tag;
+      tb.u_sb.expects[copy.chan][copy.index].push_back(expected);
+    end
+    foreach (tb.u_sb.model_reads[line.chan][key]) begin
+      if (int'(key >> 20) == line.index) keys.push_back(key);
+    end
+    foreach (keys[i]) begin
+      tb.u_sb.model_reads[line.chan][tb.u_sb.read_key(copy.index, int'(keys[i]&'hfffff))] =
+          tb.u_sb.model_reads[line.chan][keys[i]];
+    end
+    return copy;
+  endfunction
+
+  line_ref_t wrap_held        [$];
+  bit        wrap_watch = 0;
+  longint    wrap_watched = 0;
+
+  // every held copy presented with its own fields, valid high and ready low
+  function automatic void held_at_ports(string what);
+    int c;
+    foreach (wrap_held[i]) begin
+      c = wrap_held[i].chan;
+      if (line_state[c][wrap_held[i].index] != LINE_WAITING || tb.req_valid[c] !== 1'b1 ||
+          tb.req_ready[c] !== 1'b0 || tb.req_data[c] !== req_lines[c][wrap_held[i].index].req)
+        tb_error($sformatf(
+                 "%s: channel %0d line %0d is not held at its port (valid %b ready %b data %h)",
+                 what,
+                 c,
+                 wrap_held[i].index + 1,
+                 tb.req_valid[c],
+                 tb.req_ready[c],
+                 tb.req_data[c]
+                 ));
+    end
+  endfunction
+
+  // A TARGET and a MEMBER of the case's opening g are copied under unused tags and held at the
+  // ports of their quiesced channels while the slot is closed and opened 15 times, which gives
+  // generations g + 1 to g + 15. The 16th open would give g again and must be refused. The
+  // copies, accepted after CHAN_ENABLE, are stale, so the target completes UNCORRECTABLE with
+  // stripe_error and no read, and the member keeps the model's result with stripe_error. The
+  // next open must then return g, and the stripe of the case, sent under it, must be rebuilt.
+  task automatic run_stripe_gen_wrap();
+    localparam int WRAP_SLOT = 0;
+    localparam int MEMBER_CHAN = 2;
+    localparam int OPENINGS = 15;
+    localparam int GENERATIONS = 1 << STRIPE_GEN_W;
+    line_ref_t                    targets       [$];
+    line_ref_t                    members       [$];
+    line_ref_t                    target;
+    line_ref_t                    member;
+    line_ref_t                    held_target;
+    line_ref_t                    held_member;
+    logic        [ NUM_CHANS-1:0] held_chans;
+    logic        [APB_DATA_W-1:0] data;
+    logic        [APB_DATA_W-1:0] status_before;
+    bit                           found = 0;
+    int                           generation;
+    int                           count;
+    longint                       start;
+    cpl_expect_t                  expected;
+    cpl_status_e                  status;
+
+    stripe_lines(ROLE_TARGET, WRAP_SLOT, -1, targets);
+    if (targets.size() != 1 || targets[0].chan == MEMBER_CHAN) begin
+      tb_error("the case needs one target on slot 0, off channel 2");
+      return;
+    end
+    target = targets[0];
+    members_of(target, members);
+    foreach (members[i]) begin
+      if (members[i].chan == MEMBER_CHAN && line_stripe(
+              members[i].chan, members[i].index
+          ).role == ROLE_MEMBER && !found) begin
+        member = members[i];
+        found  = 1;
+      end
+    end
+    if (!found) begin
+      tb_error("the case has no data member on channel 2");
+      return;
+    end
+    generation = int'(line_stripe(target.chan, target.index).generation);
+    count = members.size();
+
+    // the copies and their outcomes by the rules
+    held_target = line_copy(target, 0);
+    held_member = line_copy(member, 1);
+    expect_target_unserved(held_target, CPL_UNCORRECTABLE);
+    stats_add(int'(req_lines[target.chan][target.index].req.die), CPL_UNCORRECTABLE, 0, 0);
+    expected = tb.u_sb.expects[member.chan][member.index][0];
+    expect_member_flag(held_member, 1);
+    stats_add(int'(req_lines[member.chan][member.index].req.die), expected.status,
+              expected.corrected_bits, expected.iterations);
+    wrap_held  = '{held_target, held_member};
+    held_chans = '0;
+    foreach (wrap_held[i]) held_chans[wrap_held[i].chan] = 1'b1;
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      tb.u_req.pause[c] = held_chans[c];
+      tb.u_req.hold_from[c] = held_chans[c] ? -1 : 0;
+    end
+
+    boot();
+    start_script();
+    while (!script_done) @(posedge tb.clk);
+    stripe_status(WRAP_SLOT, data);
+    status_expect(data, 1, 0, "after the script");
+    stripe_counts_check(data, generation, count, 0, 0, "after the script");
+
+    // copies presented at quiesced ports, the lines behind them held
+    tb.u_apb.chan_quiesce(held_chans);
+    foreach (wrap_held[i])
+      chan_status_check(wrap_held[i].chan, UGR_CHAN_STATUS_ENABLED_LSB, 0, "after the quiesce");
+    foreach (wrap_held[i]) begin
+      tb.u_req.set_aside(wrap_held[i].chan, wrap_held[i].index);
+      tb.u_req.bring_back(wrap_held[i].chan, wrap_held[i].index);
+    end
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.pause[c] = 0;
+    foreach (wrap_held[i]) begin
+      start = cycle;
+      while (!tb.u_req.presenting[wrap_held[i].chan] ||
+             tb.u_req.presenting_line[wrap_held[i].chan] != wrap_held[i].index) begin
+        @(posedge tb.clk);
+        if (cycle - start > 1000) begin
+          tb_error($sformatf("the copy on channel %0d was never presented", wrap_held[i].chan));
+          return;
+        end
+      end
+      tb.u_req.hold_from[wrap_held[i].chan] = 0;
+    end
+    wait_cycles(2);
+    wrap_watch = 1;
+    fork
+      while (wrap_watch) begin
+        @(negedge tb.clk);
+        if (!wrap_watch) break;
+        held_at_ports("while the slot goes round its generations");
+        wrap_watched++;
+      end
+    join_none
+
+    // openings g + 1 to g + 15
+    stripe_close(WRAP_SLOT);
+    for (int k = 1; k <= OPENINGS; k++) begin
+      stripe_open(WRAP_SLOT, count, 0, (generation + k) % GENERATIONS, $sformatf("open %0d", k));
+      stripe_status(WRAP_SLOT, data);
+      status_expect(data, 1, 0, $sformatf("after open %0d", k));
+      stripe_counts_check(data, (generation + k) % GENERATIONS, count, 0, 0, $sformatf(
+                          "after open %0d", k));
+      stripe_close(WRAP_SLOT);
+    end
+
+    // the open that would give g again
+    stripe_status(WRAP_SLOT, status_before);
+    status_expect(status_before, 0, 0, "before open 16");
+    stripe_counts_check(status_before, (generation + OPENINGS) % GENERATIONS, count, 0, 0,
+                        "before open 16");
+    stripe_open(WRAP_SLOT, count, 1, 0, "open 16, with requests of its generation held");
+    stripe_status(WRAP_SLOT, data);
+    if (data != status_before)
+      tb_error($sformatf(
+               "open 16: STRIPE_STATUS reads %s after the refusal, %s before",
+               stripe_status_text(
+                   data
+               ),
+               stripe_status_text(
+                   status_before
+               )
+               ));
+    tb.u_apb.read_check(stripe_addr(UGR_REG_STRIPE_OPEN, WRAP_SLOT),
+                        APB_DATA_W'((generation + OPENINGS) % GENERATIONS),
+                        APB_DATA_W'(GENERATIONS - 1), "STRIPE_OPEN after open 16");
+    wrap_watch = 0;
+    @(posedge tb.clk);
+    $display("FIGURE stripe_gen_wrap copies held at the ports for %0d cycles", wrap_watched);
+
+    // the copies are taken as stale
+    tb.u_apb.chan_enable(held_chans);
+    wait_line_live(held_member.chan, held_member.index, "the copy of the member");
+    stripe_status(WRAP_SLOT, data);
+    if (data != status_before)
+      tb_error($sformatf(
+               "with the copy of the member in flight STRIPE_STATUS reads %s, %s before",
+               stripe_status_text(
+                   data
+               ),
+               stripe_status_text(
+                   status_before
+               )
+               ));
+    foreach (wrap_held[i]) wait_until_done(wrap_held[i].chan, wrap_held[i].index, "a held copy");
+    if (!line_result(held_target.chan, held_target.index, status) || status != CPL_UNCORRECTABLE)
+      tb_error("the copy of the target did not end UNCORRECTABLE");
+    if (job_reads[int'(req_lines[held_target.chan][held_target.index].tag)].size() != 0)
+      tb_error("the copy of the target issued a read");
+    if (!line_result(held_member.chan, held_member.index, status) || status != expected.status)
+      tb_error($sformatf("the copy of the member did not end %s", status_name(expected.status)));
+    stripe_status(WRAP_SLOT, data);
+    if (data != status_before)
+      tb_error($sformatf(
+               "after the copies STRIPE_STATUS reads %s, %s before",
+               stripe_status_text(
+                   data
+               ),
+               stripe_status_text(
+                   status_before
+               )
+               ));
+
+    // opening g again, with the stripe of the case
+    stripe_open(WRAP_SLOT, count, 0, generation, "open 17");
+    stripe_status(WRAP_SLOT, data);
+    status_expect(data, 1, 0, "after open 17");
+    stripe_counts_check(data, generation, count, 0, 0, "after open 17");
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+    $display("FIGURE stripe_gen_wrap target %0d cycles after its last member", rebuild_latency(
+             target));
+    if (!line_result(target.chan, target.index, status) || status != CPL_PARITY)
+      tb_error("the target of the opening after the wrap was not rebuilt");
+    stripe_status(WRAP_SLOT, data);
+    status_expect(data, 0, 0, "after the rebuild");
+    stripe_counts_check(data, generation, count, count, 1, "after the rebuild");
+    stripe_end_checks();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -5887,6 +6127,7 @@ module ugr_top_test;
       "stripe_rated": run_stripe_rated(1);
       "stripe_c_differs": run_stripe_c_differs();
       "stripe_open_bind": run_stripe_open_bind();
+      "stripe_gen_wrap": run_stripe_gen_wrap();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
