@@ -151,6 +151,11 @@ every rebuilt or assisted target is compared bit for bit with the model's image.
        slot's completes UNCORRECTABLE with stripe_error and no read, and members of two epochs with
        the same C rebuild the target exactly
      - top_stripe_c_differs
+   * - a drain that did not converge gives a verdict with ``success`` clear whatever its checks say,
+       so a member whose stage-S decode drains unconverged with both checks correct is counted
+       failed and completes UNCORRECTABLE (unit benches only, since the case generator cannot aim
+       at such a member)
+     - verify, tb_xor, seq
 
 Corner cases
 ------------

@@ -49,7 +49,7 @@ DRAIN           one drain stream            its last pair is taken by ugr_verify
 
 A request is accepted when the load engine is idle and a buffer is free, into the lowest free buffer.
 A result without a drain frees the buffer when it is taken. That is a result that is erased or
-aborted, or one that did not converge and whose request has ``drain_always`` clear.
+aborted, or one that did not converge.
 
 Load engine
 -----------
@@ -135,13 +135,13 @@ payload while ``verify_bf_dec_ready`` is low. A decoded codeword uses the stream
 clean codeword the first idle stream. The drain starts only after the result of that codeword has
 been taken, so ugr_seq always sees the result before the first pair.
 
-A request with ``drain_always`` set (the final decode of a stripe member) is drained whether or not
-it converged, unless it is erased or aborted. A decode that ends at the iteration limit then drains
-the hard decisions of its last pass, that is y XOR the difference memory as the engine left it. The
-``stripe`` field of the request (``pair_stripe_t``) is kept with the buffer and placed in every
-``dec_pair_t`` of its drain, and it is zero for a request without one. ugr_bf_drain registers it
-when its stream starts and overrides the zero that ``ugr_drain`` gives, so the shared drain stream
-and its FIFO are unchanged.
+Only a converged result is drained. The final decode of a stripe member that does not converge is
+always the min-sum decode of stage S, so ugr_bf never drains a decode that ended at the iteration
+limit. The ``stripe`` field of the request (``pair_stripe_t``) is kept with the buffer and placed in
+every ``dec_pair_t`` of its drain, and it is zero for a request without one. ugr_bf_drain registers
+it when its stream starts and overrides the zero that ``ugr_drain`` gives, so the shared drain
+stream and its FIFO are unchanged. ugr_bf_drain also sets ``converged`` in every pair, in place of
+the zero of ``ugr_drain``.
 
 Results leave one at a time from the buffers in the RESULT state, in rotating order. A decode engine
 hands its outcome to its buffer and is idle again at once, so a stalled result or drain never holds
@@ -181,8 +181,8 @@ Verification
 
 The checker ``ugr_bf_chk`` is bound into every instance. It checks the valid/ready rules of every
 port, that each accepted request gets one result before its tag is used again, that a drain comes
-only after a result that was converged or had ``drain_always`` set and was neither erased nor
-aborted, and exactly once, that every drained pair carries the ``stripe`` flags of its request, that
+only after a result that was converged and neither erased nor aborted, and exactly once, that
+every drained pair has ``converged`` set and carries the ``stripe`` flags of its request, that
 drained pairs are in order with ``last`` on the last pair, that pairs and counts from ugr_llr arrive
 only for the codeword being loaded and in order, that every engine and stream owns exactly the
 buffer it works on, and that no decode runs longer than 63 passes of the largest code. The checker
@@ -204,22 +204,21 @@ and is then issued again from the first cycle after the reset. ugr_sbuf and ugr_
 after random delays, with garbage in the column beyond C, and the result and drain sides apply random
 ready.
 
-Six directed jobs have ``drain_always`` set: two decodes at the limit, a converging page, a clean
-page, an erased page and an abort during the decode. About 40 % of the random pages have it too, with
-random stripe flags. Their pages come from a generator of their own, so the other jobs keep the pages
-they had. Every drained pair must carry the flags of its request, and a drain of a decode that did
-not converge must equal the model's final word. The test fails unless both engines were busy while a
-drain was stalled, a mid-pass stop was timed, a decode ran to the limit and an unconverged decode was
-drained.
+Six directed jobs carry stripe flags: two member decodes at the limit, a converging member page, a
+clean PARITY page, an erased member page and a member aborted during the decode. About 40 % of the
+random pages have random stripe flags too. Their pages come from a generator of their own, so the
+other jobs keep the pages they had. Every drained pair must carry the flags of its request and have
+``converged`` set, and a member at the limit must not drain. The test fails unless both engines
+were busy while a drain was stalled, a mid-pass stop was timed, a decode ran to the limit and a
+member decode ran to the limit.
 
 Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass in
 the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside ``make
 mutants``, each failed the test. They had a stop rule that looks back two slots, the stop check one
 stage early, stops only at pass boundaries, an abort seen only before the first pass, a wrong
 corrected-bit sum, a drain without the decisions, or a drain of a decode that did not converge.
-Those copies predate ``drain_always``. Two later copies, built with the assertions compiled out
-(``--no-assert``), also failed seed 1: one that drains only converged results (the testbench waits
-for the drain-always drains until its watchdog) and one that drains zero stripe flags.
+A later copy, built with the assertions compiled out (``--no-assert``), also failed seed 1 by
+draining zero stripe flags.
 
 On the RTL before the stripe flags, the shared drain stream and the FIFOs built on ``ugr_fifo`` were
 proved equivalent to commit 3e0a2b2 with eqy (``dv/formal/equiv.sh drain_bf bf``). Both proofs

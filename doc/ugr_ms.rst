@@ -179,8 +179,9 @@ and zero. The stream reads one pair ahead into a two-entry FIFO and holds its pa
 
 A request with ``drain_always`` set is drained whether or not it converged, unless it is aborted. A
 decode at the limit then drains the signs of its last posteriors. The ``stripe`` field of the
-request is placed in every ``dec_pair_t`` of the drain (zero for a request without one), from a
-register that ugr_ms_drain loads when the stream starts.
+request is placed in every ``dec_pair_t`` of the drain (zero for a request without one), and so is
+the converged bit of the result, both from registers that ugr_ms_drain loads when the stream
+starts. ugr_verify folds that bit into the verdict's ``success``.
 
 Throughput and latency
 ----------------------
@@ -281,20 +282,21 @@ a soft read, that a request never names a slot with an iteration limit of 0, tha
 both converged and aborted, that an aborted one reports nothing and any other at least one
 iteration, that a drain comes only after a converged or drain-always result that was not aborted and
 in pair order with ``last`` on the last pair, that every drained pair carries the ``stripe`` flags
-of its request, that the table request carries the slot, page type, bucket and assist of the job
-being loaded, and that the load engine, the decode engine and the drain stream each own the set they
-work on. The checker ``ugr_ms_issue_chk`` is bound into the issue stage. It checks that an issued
-column has no write in flight and that every write clears a pending column, that only entries of the
-front layer issue and a layer's first entry only from the head of the window, that the window never
-overflows, and that every list entry has at least one circulant, an even column in ``circ[0]``, an
-odd one in ``circ[1]`` and a row below R. The checker ``ugr_ms_phase1_chk`` is bound into phase 1.
-It checks that every old message lies within 7 less the offset (zero from an offset of 7) and that
-every layer summary has min1 at or below min2 in every lane. ``ugr_ms_phase2_chk`` checks that a
-layer summary always finds room, that phase 2 pops an entry only with its summary present and that
-the verdicts come once per iteration in order. ``ugr_ms_qfifo_chk`` checks that the Q memory never
-overflows and pops only an entry it shows. The assertions are named with the prefix of their checker
-(``ugr_ms_``, ``ugr_ms_issue_``, ``ugr_ms_phase1_``, ``ugr_ms_phase2_``, ``ugr_ms_qfifo_``), and
-each checker is armed by ``ugr_chk_arm``.
+of its request and the converged bit of its result, that the table request carries the slot, page
+type, bucket and assist of the job being loaded, and that the load engine, the decode engine and the
+drain stream each own the set they work on. The checker ``ugr_ms_issue_chk`` is bound into the issue
+stage. It checks that an issued column has no write in flight and that every write clears a pending
+column, that only entries of the front layer issue and a layer's first entry only from the head of
+the window, that the window never overflows, and that every list entry has at least one circulant,
+an even column in ``circ[0]``, an odd one in ``circ[1]`` and a row below R. The checker
+``ugr_ms_phase1_chk`` is bound into phase 1. It checks that every old message lies within 7 less the
+offset (zero from an offset of 7) and that every layer summary has min1 at or below min2 in every
+lane. ``ugr_ms_phase2_chk`` checks that a layer summary always finds room, that phase 2 pops an
+entry only with its summary present and that the verdicts come once per iteration in order.
+``ugr_ms_qfifo_chk`` checks that the Q memory never overflows and pops only an entry it shows. The
+assertions are named with the prefix of their checker (``ugr_ms_``, ``ugr_ms_issue_``,
+``ugr_ms_phase1_``, ``ugr_ms_phase2_``, ``ugr_ms_qfifo_``), and each checker is armed by
+``ugr_chk_arm``.
 
 The testbench ``tb_ms`` (in ``dv/ms``) drives ugr_ms with models of ugr_code (``tb_ms_code``, a layer
 list table with the fixed latency), of ugr_sbuf with ugr_llr (``tb_ms_soft``, which returns each
@@ -305,8 +307,9 @@ reference model (``ugr_model.ms``). The generator ``dv/ms/gen_ms.py`` writes the
 hard pages and the expected results. Its lists are built by the generator itself, not read from
 ugr_code. Two jobs in three have ``drain_always`` set, and every job has stripe flags and four in
 five an assist, all chosen by index so that the random draws of the phases below stay as they were.
-A drain of a decode that did not converge must equal the model's final word, and the test fails
-unless at least one was compared.
+A drain of a decode that did not converge must equal the model's final word, every drained pair
+must carry the model's converged bit, and the test fails unless at least one unconverged drain was
+compared.
 
 ==========  ====================================================================================
 Phase       Jobs

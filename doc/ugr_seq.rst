@@ -219,12 +219,15 @@ result converged                       VERDICT, whatever the abort bit
 result not converged                   next stage, UNCORRECTABLE after the last, or ABORTED
 stage-S result of a member, not        VERDICT, whatever the abort bit
 converged
-verdict pass                           CLEAN or HARD in stage H (from the result's clean flag),
+verdict with ``success`` set          CLEAN or HARD in stage H (from the result's clean flag),
                                        RETRY in stages R and T, SOFT in stage S, PARITY for a
                                        rebuild
-verdict fail, or any verdict of a      UNCORRECTABLE, output slot freed without a write
-drain that did not converge
+verdict with ``success`` clear         UNCORRECTABLE, output slot freed without a write
 =====================================  ==========================================================
+
+The verdict's ``success`` bit is set by ugr_verify only when the drain converged and syndrome and
+CRC are both correct, so a drain that did not converge ends UNCORRECTABLE whatever the checks say.
+ugr_seq reads no other field of the verdict to decide the status.
 
 The completion command reports, for an ABORTED job, the steps so far and the offsets of its last read
 issued with zero iterations and corrected bits. Every other job reports the offsets, iterations and
@@ -251,8 +254,6 @@ Signal                     Dir    Use
 ``xor_seq_bound``          in     bound jobs, for ``crc_zero_page``
 ``xor_seq_check_*``        in     result of the member check, sets the tag's stripe_error
 ``seq_xor_end_*``          out    end of a job with a role, with ``break_slot``
-``seq_xor_unconverged``    out    one bit per tag, set from a drain that did not converge until
-                                  the next admission of the tag
 ``seq_xor_rebuild_*``      out    rebuild request of a target whose slot is ready with no failed
                                   member, with ``xor_seq_rebuild_ready`` as its ready
 ``seq_regs_stripe_error``  out    completion command with stripe_error
@@ -263,14 +264,14 @@ Members
 
 Every decode request of a MEMBER or PARITY job carries ``stripe.member``, and ``crc_zero_page`` when
 the job is PARITY, bound (``xor_seq_bound``) and the expected count N of its slot is even. Only the
-stage-S request has ``drain_always`` set, because a stage-S decode is always the last one. An
-earlier decode is the final one only when it converges, and it then drains as any converged decode
-does. ugr_bf requests never carry ``drain_always``.
+stage-S request, which goes to ugr_ms, has ``drain_always`` set, because a stage-S decode is always
+the last one. An earlier decode is the final one only when it converges, and it then drains as any
+converged decode does. ugr_bf drains converged decodes only, and its request has no such flag.
 
 The result of a decode that drains is the member's point of no return. From the result stage on,
 the job is in VERDICT and no abort reaches it, as for a converged decode of any job. When the
-drain did not converge, the job completes UNCORRECTABLE whatever the verdict says, and the output
-slot named in the verdict is freed without a write. ``xor_seq_check`` may come at any time before
+drain did not converge, the verdict has ``success`` clear, so the job completes UNCORRECTABLE and
+the output slot named in the verdict is freed without a write. ``xor_seq_check`` may come at any time before
 the completion command, and a check with stripe_error sets the flag for the tag.
 
 A member that ends ERASED, or UNCORRECTABLE because its last read failed, has no drain. Its
@@ -302,8 +303,9 @@ A rebuild takes part in the decode arbitration with its own request register. Th
 the stripe slot, the epoch slot and the admission age. An abort that is visible while the rebuild
 waits in DEC_WANT completes it ABORTED as any waiting job. Once the dispatch has picked it, the
 request is loaded and presented on ``seq_xor_rebuild`` whatever the abort bit, because a presented
-request cannot be withdrawn and the rebuild stream always ends in a verdict. A passing verdict then
-completes the job PARITY with its data written, and a failing one UNCORRECTABLE. Both report zero
+request cannot be withdrawn and the rebuild stream always ends in a verdict. A rebuild counts as
+converged, so a verdict with both checks correct completes the job PARITY with its data written, and
+any other UNCORRECTABLE. Both report zero
 corrected bits, iterations, steps and offsets. A rebuild has no plane, so its completion sends no
 ``seq_sbuf_release``.
 
@@ -351,9 +353,9 @@ Bound checker
   rebuild targets) are left out of the first case.
 * A job whose decode drained, or whose rebuild was taken, never completes ABORTED. A drain that did
   not converge completes UNCORRECTABLE with its output slot freed and no data.
-* At every verdict ``seq_xor_unconverged`` shows whether the tag's drain converged, and a member
-  that had a verdict completes UNCORRECTABLE exactly when ugr_xor counts it as failed, that is
-  unless its drain converged and syndrome and CRC are both correct.
+* A verdict of a drain that did not converge never has ``success`` set, and a member that had a
+  verdict completes UNCORRECTABLE exactly when its verdict has ``success`` clear, which is when
+  ugr_xor counts it as failed.
 * Decode requests carry ``stripe.member`` for members only, ``drain_always`` only on the stage-S
   request of a member, ``crc_zero_page`` exactly for a bound PARITY job with an even N, and
   ``assist`` on every stage-S request of a target with the prior of its slot's failed count.
@@ -377,8 +379,10 @@ The unit is tested at the top level and, for its stripe paths, by the directed t
 Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds after
 fixed delays, the read ports, decoders and completion port apply random backpressure, and the bound
 checker runs with them. The bench checks the completion command, the end event, the release and the
-statistics event of every job, the stripe fields of every decode and rebuild request, and
-``seq_xor_unconverged`` at every verdict, against expectations written from the interface chapter.
+statistics event of every job and the stripe fields of every decode and rebuild request, against
+expectations written from the interface chapter. The verdict model gives ``success`` only to a drain
+that converged and passes, as ugr_verify does, so a ugr_seq that decided from the two check
+results alone would fail tag 16.
 
 =====  =============  ====================================================================
 Tag    Role           Case and expected completion
@@ -402,6 +406,8 @@ Tag    Role           Case and expected completion
 13     MEMBER         corrected at stage S, SOFT
 14     TARGET         rebuild aborted while its request waits: PARITY
 15     TARGET         rebuild verdict fails: UNCORRECTABLE, slot freed
+16     MEMBER         stage-S decode not converged, drained, both checks correct:
+                      UNCORRECTABLE, slot freed, no data
 =====  =============  ====================================================================
 
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its

@@ -5,7 +5,8 @@ ugr_verify checks every drained decode before its data may leave the block. It t
 at a time from the drain streams of the two ugr_bf decode engines, of ugr_ms and of the ugr_xor
 rebuild, two columns per cycle, recomputes the syndrome with its own column lists and rotators,
 computes the CRC-32C of bytes 0 to 4,123, and copies the information columns into an output slot of
-ugr_out. It then gives ugr_seq a verdict with the tag, the two check results and the output slot.
+ugr_out. It then gives ugr_seq a verdict with the tag, the two check results, one success bit and
+the output slot.
 The rules of the checks are those of the chapter Algorithms, section Verification. Every pair of a
 stripe member is passed on to ugr_xor as it is taken. The unit also keeps the per-die statistics of
 the chapter Interface, section Statistics.
@@ -44,7 +45,7 @@ and its wait counter keeps running, so it starts as soon as the hold ends.
 =========================  ========================================================================
 Port                       Use
 =========================  ========================================================================
-``xor_verify_dec_valid``   first or next pair of a rebuild, ``stripe`` zero
+``xor_verify_dec_valid``   first or next pair of a rebuild, ``stripe`` zero, ``converged`` set
 ``xor_verify_dec``         ``dec_pair_t`` in the format of the decoder drains
 ``verify_xor_dec_ready``   high while the rebuild is the active input
 ``verify_xor_pair_valid``  a pair of a drain with ``stripe.member`` set is taken in this cycle
@@ -58,7 +59,27 @@ The decoders carry ``pair_stripe_t`` in every pair of a drain. When ``stripe.mem
 pair goes out on ``verify_xor_pair_*`` in the cycle it is taken, with every field as it came in,
 whether the codeword later passes or fails. The output comes from the input multiplexer without a
 register, so ugr_xor sees each pair in the cycle it is taken. A member
-drain whose decode did not converge is verified like any other, and its verdict decides its status.
+drain whose decode did not converge is verified like any other, and its verdict has ``success``
+clear.
+
+Verdict
+-------
+
+Every pair of a drain carries the decoder's ``converged`` bit for its codeword. ugr_bf drains only
+converged decodes and sets it on every pair, ugr_ms copies the converged bit of the result, and a
+rebuild of ugr_xor counts as converged. The bit of the last pair is registered in stage 1 and held
+with the tag and output slot of the verdict, and the success bit is formed as the verdict is pushed.
+ugr_seq and ugr_xor read only ``success``, so the outcome of a codeword is decided here once.
+
+===============  ==================================================================================
+Field            Meaning
+===============  ==================================================================================
+``tag``          job tag of the codeword
+``syndrome_ok``  the recomputed syndrome is zero
+``crc_ok``       the CRC-32C of bytes 0 to 4,123 equals the stored CRC
+``success``      the drain converged, ``syndrome_ok`` and ``crc_ok``
+``out_slot``     output slot holding the information columns
+===============  ==================================================================================
 
 Pipeline
 --------
@@ -155,8 +176,9 @@ Checker
 in order from 0 on one input with ``last`` exactly at pair ceil(C / 2) - 1 of the slot, list
 requests that match the taken pair, the oldest waiting codeword first among the decoder inputs, a
 claim of a free slot in a cycle before the first pair and never during a codeword, writes only to
-the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, no
-more queued verdicts than owed ones, and a known status on every statistics event. For the rebuild
+the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, a success
+bit equal to the converged bit of the drain's last pair and both check results, no more queued
+verdicts than owed ones, and a known status on every statistics event. For the rebuild
 input it keeps its own wait count and slot record and asserts a zero ``stripe`` on the stream, a
 rebuild started only with no decoder input valid or after 256 cycles of waiting, an overdue rebuild
 started at the next claim unless a rebuild holds a slot, and no rebuild started while another holds
@@ -185,7 +207,11 @@ verdict is compared, and every information column of the output slot is compared
 
 Decoder codewords carry random stripe flags, and about a third have ``crc_zero_page`` set. Their
 stored CRC is the CRC of their bytes XOR the testbench's own CRC of 4,124 zero bytes, except one in
-four that keep the plain CRC and must fail. At every slot claim the testbench works out which input
+four that keep the plain CRC and must fail. Decoder codewords of index 3 modulo 7 drain with
+``converged`` clear, and so does the first decoder codeword that passes both checks, while rebuilds
+drain converged. Every verdict's ``success`` is compared with the converged bit and the two expected
+check results, and the test fails unless a drain that did not converge passed both checks. At every
+slot claim the testbench works out which input
 must start from its own wait count and slot record, and otherwise from the oldest waiting decoder
 input, and checks that the codeword taken next comes from it and that no claim is made with nothing
 allowed to start. It checks in every cycle that a pair is forwarded to ugr_xor exactly when a member
@@ -229,7 +255,9 @@ make target                            Result
                                        compared each, 19, 16 and 23 rebuilds (13 or 14 of them
                                        overdue), 2,778 to 3,633 cycles of a rebuild held, about
                                        2,370 to 2,660 member pairs forwarded, 17 to 21 zero-page
-                                       codewords, about 80,300 statistics events, 1,200 clears and
+                                       codewords, 10 to 13 verdicts of drains that did not converge
+                                       (1 to 3 of them passing both checks, with ``success``
+                                       clear), about 80,300 statistics events, 1,200 clears and
                                        5,300 reads compared each. In the queued group the four
                                        rebuilds were served, three started ahead of a waiting hard
                                        codeword, and the longest hard first-pair wait was 126,

@@ -30,10 +30,9 @@ Port                           Direction  Use
 ``xor_seq_check_*``            out        answer of the member check (``stripe_check_t``)
 ``verify_seq_verdict_*``       in         verdicts, counted at the handshake
 ``seq_verify_verdict_ready``   in         ready of the verdict handshake
-``seq_xor_unconverged``        in         one bit per tag, set when its drained decode did not converge
 ``seq_xor_rebuild_*``          in         rebuild request (``rebuild_req_t``)
 ``xor_seq_rebuild_ready``      out        ready of the rebuild request
-``xor_verify_dec_*``           out        rebuilt codeword, valid/ready (``dec_pair_t``)
+``xor_verify_dec_*``           out        rebuilt codeword, valid/ready (``dec_pair_t``, converged)
 ``verify_xor_dec_ready``       in         ready of the rebuilt codeword
 ``llr_xor_rd_valid``           in         assisted read of one column
 ``llr_xor_rd_req``             in         slot and column of the read (``xor_rd_req_t``)
@@ -71,9 +70,9 @@ completion of a bound tag              tag unbound, live count - 1. ``break_slot
 completion of an unbound tag           none
 member accepted (pair 0)               reserved + 1, die set in the mask, C recorded if first
 member with a different C (pair 0)     an open slot is broken
-verdict of an accepted member          accumulated + 1, failed + 1 unless the decode converged and
-                                       syndrome and CRC are both correct. The slot becomes ready when
-                                       accumulated reaches N.
+verdict of an accepted member          accumulated + 1, failed + 1 unless the verdict's ``success``
+                                       is set (drain converged, syndrome and CRC correct). The slot
+                                       becomes ready when accumulated reaches N.
 =====================================  ==============================================================
 
 When several state changes fall in one cycle, free (close or target completion) wins over broken, which
@@ -136,8 +135,9 @@ The stream reads pairs 0 to ceil(C / 2) - 1 of the slot, with C the slot's recor
 them through a two-entry output buffer that issues a read only when the buffer has room for it. The
 first pair is offered four cycles after the request is taken, and then one pair per cycle while
 ``verify_xor_dec_ready`` is high. Each pair carries the tag, epoch slot and age of the request,
-``stripe`` zero, ``cols_valid`` marking the columns below C and ``last`` on the last pair. An odd
-column at or beyond C is sent as zero. The next request starts after the last pair of the present one
+``stripe`` zero, ``converged`` set (a rebuild counts as converged in its verdict), ``cols_valid``
+marking the columns below C and ``last`` on the last pair. An odd column at or beyond C is sent as
+zero. The next request starts after the last pair of the present one
 has been taken.
 
 Assisted reads
@@ -177,7 +177,7 @@ Besides the port rules above, ``ugr_xor_chk`` asserts the following:
 - an open only of a free slot with a zero live count and a nonzero N, never with a close of the
   same slot and never in the cycle of a bind to it
 - a bind only of an unbound tag with a role, and of a TARGET only to a slot without a target
-- rebuild requests and rebuilt pairs held until taken
+- rebuild requests and rebuilt pairs held until taken, and every rebuilt pair marked converged
 - a live count that never wraps in either direction
 - a member counted at most once per bind, and only while it is bound to the slot's present
   generation
@@ -201,10 +201,12 @@ without a drain, random closes, some of them in the cycle of another event of th
 opens of N from 1 to 31. A target leaves its wait when the model
 shows its slot ready, broken or free, and then completes, requests a rebuild, or makes up to 12
 assisted reads of random columns. A reset is applied in the middle of the traffic, and a slot is
-opened in the first cycle after it. About one drain in five is marked as not converged on
-``seq_xor_unconverged``, whatever its verdict says. Before the random traffic a directed case opens a
-slot for two members and drains both, the second with syndrome and CRC correct but not converged,
-and the model expects one failed member.
+opened in the first cycle after it. About one drain in five is recorded as not converged, and its
+verdict then has ``success`` clear whatever its syndrome and CRC results, as ugr_verify gives it.
+The model counts a member failed from the converged record and the two check results, not from
+``success``. Before the random traffic a directed case opens a slot for two members and drains
+both, the second with syndrome and CRC correct but not converged, and the model expects one failed
+member.
 
 Every cycle the testbench compares every field of ``xor_slot_status`` and every bit of
 ``xor_seq_bound`` with the model, and every check answer, in the cycle after pair 0, with the
@@ -248,8 +250,8 @@ mutants M036 and M037 (``tb_xor``)       both killed on seed 1
                                          window from the reset in mid-run
 =======================================  ===========================================================
 
-The synthesis and gate-level rows are from commit baded31, which has the input
-``seq_xor_unconverged``.
+The synthesis and gate-level rows are from commit baded31, in which ugr_xor took the not-converged
+flags of ugr_seq on a port of one bit per tag rather than the verdict's success bit.
 
 The worst setup path runs from ``verify_xor_pair`` into the stage-1 registers of the accumulation
 (``acc_slot_s1``). No place and route has been made of this unit. The gate-level replay is described in

@@ -275,9 +275,8 @@ module ugr_bf
     end
   end
 
-  assign res_fire = bf_seq_result_valid && seq_bf_result_ready;
-  assign res_drain = (res_q.converged || buf_job_q[res_buf_q].drain_always) && !res_q.erased &&
-      !res_q.aborted;
+  assign res_fire  = bf_seq_result_valid && seq_bf_result_ready;
+  assign res_drain = res_q.converged && !res_q.erased && !res_q.aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

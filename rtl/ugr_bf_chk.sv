@@ -62,18 +62,16 @@ module ugr_bf_chk
   logic res_drains;
   tag_vec_t tag_busy_q;
   tag_vec_t drain_ok_q;
-  tag_vec_t tag_always_q;
   pair_stripe_t [NUM_TAGS-1:0] tag_stripe_q;
   logic [BF_ENGINES-1:0] dec_fire;
   pair_t [BF_ENGINES-1:0] drain_pair_q;
   logic [BF_ENGINES-1:0][BUSY_W-1:0] dec_busy_q;
   pair_t arrive_pair_q;
 
-  assign req_fire = seq_bf_req_valid && bf_seq_req_ready;
-  assign res_fire = bf_seq_result_valid && seq_bf_result_ready;
-  assign res_drains = (bf_seq_result.converged || tag_always_q[bf_seq_result.tag]) &&
-      !bf_seq_result.erased && !bf_seq_result.aborted;
-  assign dec_fire = bf_verify_dec_valid & verify_bf_dec_ready;
+  assign req_fire   = seq_bf_req_valid && bf_seq_req_ready;
+  assign res_fire   = bf_seq_result_valid && seq_bf_result_ready;
+  assign res_drains = bf_seq_result.converged && !bf_seq_result.erased && !bf_seq_result.aborted;
+  assign dec_fire   = bf_verify_dec_valid & verify_bf_dec_ready;
 
   // handshakes
   ugr_bf_req_stable :
@@ -115,7 +113,8 @@ module ugr_bf_chk
         (bf_verify_dec[s].pair == pair_t'((code_slot_cfg[bf_verify_dec[s].slot].cols - 1'b1) >> 1)));
 
     ugr_bf_drain_converged :
-    assert property (bf_verify_dec_valid[s] |-> drain_ok_q[bf_verify_dec[s].tag]);
+    assert property (bf_verify_dec_valid[s] |-> drain_ok_q[bf_verify_dec[s].tag] &&
+        bf_verify_dec[s].converged);
 
     ugr_bf_drain_owner :
     assert property (!drain_idle[s] |-> buf_state_q[drain_buf_q[s]] == BUF_DRAIN &&
@@ -146,10 +145,8 @@ module ugr_bf_chk
   // request flags per tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_always_q <= '0;
       tag_stripe_q <= '0;
     end else if (req_fire) begin
-      tag_always_q[seq_bf_req.tag] <= seq_bf_req.drain_always;
       tag_stripe_q[seq_bf_req.tag] <= seq_bf_req.stripe;
     end
   end
@@ -165,7 +162,7 @@ module ugr_bf_chk
       !(bf_seq_result.converged && bf_seq_result.erased) &&
       (!bf_seq_result.clean || (bf_seq_result.converged && bf_seq_result.iterations == '0)));
 
-  // a drain is owed exactly when a converged or drain-always result was taken
+  // a drain is owed exactly when a converged result was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_ok_q <= '0;

@@ -62,9 +62,11 @@ module ugr_bf_drain
     end
   end
 
+  // only a converged decode is drained
   always_comb begin
     bf_verify_dec = drain_dec;
     bf_verify_dec.stripe = stripe_q;
+    bf_verify_dec.converged = 1'b1;
   end
 
   assign drain_buf_y_rd_addr = Y_ADDR_W'(rd_pair);

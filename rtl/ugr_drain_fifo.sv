@@ -79,6 +79,7 @@ module ugr_drain_fifo
     fifo_verify_dec.slot = drain_fifo_slot;
     fifo_verify_dec.age = drain_fifo_age;
     fifo_verify_dec.stripe = '0;
+    fifo_verify_dec.converged = 1'b0;
     fifo_verify_dec.pair = head_entry.pair;
     fifo_verify_dec.cols_valid = head_entry.cols_valid;
     fifo_verify_dec.last = head_entry.last;

@@ -240,23 +240,24 @@ module ugr_ms
   end
 
   ugr_ms_drain u_drain (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .pool_drain_start_valid   (drain_start),
-      .pool_drain_start_tag     (set_job_q[queue_head].tag),
-      .pool_drain_start_slot    (set_job_q[queue_head].slot),
-      .pool_drain_start_age     (set_job_q[queue_head].age),
-      .pool_drain_start_stripe  (set_job_q[queue_head].stripe),
-      .pool_drain_start_cols    (code_slot_cfg[set_job_q[queue_head].slot].cols),
-      .drain_pool_idle          (drain_idle),
-      .drain_pool_done_valid    (drain_done),
-      .drain_post_rd_en         (drain_rd_en),
-      .drain_post_rd_addr       (drain_rd_addr),
-      .post_drain_rd_data       (post_rd_data[drain_set_q]),
-      .post_drain_frame_rd_value(frame_rd_value[drain_set_q]),
-      .ms_verify_dec_valid      (ms_verify_dec_valid),
-      .ms_verify_dec            (ms_verify_dec),
-      .verify_ms_dec_ready      (verify_ms_dec_ready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .pool_drain_start_valid    (drain_start),
+      .pool_drain_start_tag      (set_job_q[queue_head].tag),
+      .pool_drain_start_slot     (set_job_q[queue_head].slot),
+      .pool_drain_start_age      (set_job_q[queue_head].age),
+      .pool_drain_start_stripe   (set_job_q[queue_head].stripe),
+      .pool_drain_start_converged(set_result_q[queue_head].converged),
+      .pool_drain_start_cols     (code_slot_cfg[set_job_q[queue_head].slot].cols),
+      .drain_pool_idle           (drain_idle),
+      .drain_pool_done_valid     (drain_done),
+      .drain_post_rd_en          (drain_rd_en),
+      .drain_post_rd_addr        (drain_rd_addr),
+      .post_drain_rd_data        (post_rd_data[drain_set_q]),
+      .post_drain_frame_rd_value (frame_rd_value[drain_set_q]),
+      .ms_verify_dec_valid       (ms_verify_dec_valid),
+      .ms_verify_dec             (ms_verify_dec),
+      .verify_ms_dec_ready       (verify_ms_dec_ready)
   );
 
   // set ownership

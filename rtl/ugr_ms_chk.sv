@@ -56,6 +56,7 @@ module ugr_ms_chk
   logic [COL_W-1:0] col_next_q;
   logic [$clog2(MS_SETS+1)-1:0] open_q;
   tag_vec_t drain_ok_q;
+  tag_vec_t converged_q;
   tag_vec_t tag_always_q;
   pair_stripe_t [NUM_TAGS-1:0] tag_stripe_q;
   pair_t drain_pair_q;
@@ -162,14 +163,16 @@ module ugr_ms_chk
   // a drain is owed exactly when a converged or drain-always result was taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_ok_q <= '0;
+      drain_ok_q  <= '0;
+      converged_q <= '0;
     end else if (res_fire || dec_fire) begin
       if (dec_fire && ms_verify_dec.last) begin
         drain_ok_q[ms_verify_dec.tag] <= 1'b0;
       end
       if (res_fire && (ms_seq_result.converged || tag_always_q[ms_seq_result.tag]) &&
           !ms_seq_result.aborted) begin
-        drain_ok_q[ms_seq_result.tag] <= 1'b1;
+        drain_ok_q[ms_seq_result.tag]  <= 1'b1;
+        converged_q[ms_seq_result.tag] <= ms_seq_result.converged;
       end
     end
   end
@@ -184,6 +187,9 @@ module ugr_ms_chk
 
   ugr_ms_drain_converged :
   assert property (ms_verify_dec_valid |-> drain_ok_q[ms_verify_dec.tag]);
+
+  ugr_ms_drain_outcome :
+  assert property (ms_verify_dec_valid |-> ms_verify_dec.converged == converged_q[ms_verify_dec.tag]);
 
   ugr_ms_drain_stripe :
   assert property (ms_verify_dec_valid |-> ms_verify_dec.stripe == tag_stripe_q[ms_verify_dec.tag]);

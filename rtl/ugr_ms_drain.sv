@@ -12,6 +12,7 @@ module ugr_ms_drain
     input  slot_t                    pool_drain_start_slot,
     input  age_t                     pool_drain_start_age,
     input  pair_stripe_t             pool_drain_start_stripe,
+    input  logic                     pool_drain_start_converged,
     input  logic         [COL_W-1:0] pool_drain_start_cols,
     output logic                     drain_pool_idle,
     output logic                     drain_pool_done_valid,
@@ -31,6 +32,7 @@ module ugr_ms_drain
   pair_t rd_pair;
   dec_pair_t drain_dec;
   pair_stripe_t stripe_q;
+  logic converged_q;
   pair_valid_t land_cols_valid;
   pair_data_t land_data;
   logic [1:0][SHIFT_W-1:0] land_frame_q;
@@ -54,18 +56,21 @@ module ugr_ms_drain
       .verify_drain_dec_ready   (verify_ms_dec_ready)
   );
 
-  // stripe flags of the codeword being drained
+  // stripe flags and outcome of the codeword being drained
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stripe_q <= '0;
+      stripe_q    <= '0;
+      converged_q <= 1'b0;
     end else if (pool_drain_start_valid && drain_pool_idle) begin
-      stripe_q <= pool_drain_start_stripe;
+      stripe_q    <= pool_drain_start_stripe;
+      converged_q <= pool_drain_start_converged;
     end
   end
 
   always_comb begin
     ms_verify_dec = drain_dec;
     ms_verify_dec.stripe = stripe_q;
+    ms_verify_dec.converged = converged_q;
   end
 
   assign drain_post_rd_addr = bank_addr_t'(rd_pair);

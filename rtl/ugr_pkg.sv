@@ -555,7 +555,6 @@ package ugr_pkg;
     slot_t        slot;
     age_t         age;
     logic         erase_check;
-    logic         drain_always;
     pair_stripe_t stripe;
   } bf_req_t;
 
@@ -577,6 +576,7 @@ package ugr_pkg;
     slot_t        slot;
     age_t         age;
     pair_stripe_t stripe;
+    logic         converged;
     pair_t        pair;
     pair_valid_t  cols_valid;
     logic         last;
@@ -587,6 +587,7 @@ package ugr_pkg;
     tag_t      tag;
     logic      syndrome_ok;
     logic      crc_ok;
+    logic      success;
     out_slot_t out_slot;
   } verdict_t;
 

@@ -100,7 +100,6 @@ module ugr_seq
     input  stripe_check_t      xor_seq_check,
     output logic               seq_xor_end_valid,
     output stripe_end_t        seq_xor_end,
-    output tag_vec_t           seq_xor_unconverged,
     output logic               seq_xor_rebuild_valid,
     output rebuild_req_t       seq_xor_rebuild,
     input  logic               xor_seq_rebuild_ready,
@@ -222,7 +221,6 @@ module ugr_seq
   tag_vec_t                    crc_zero_page;
   stripe_slot_t [NUM_TAGS-1:0] stripe_slot_q;
   tag_vec_t                    rebuild_q;
-  tag_vec_t                    unconverged_q;
   tag_vec_t                    assisted_q;
   tag_vec_t                    break_slot;
   tag_vec_t                    stripe_error;
@@ -529,11 +527,12 @@ module ugr_seq
     end
   end
 
-  // verdicts
+  // verdicts, decided by their success bit alone
   logic        v1_valid_q;
-  verdict_t    v1_q;
+  tag_t        v1_tag_q;
+  logic        v1_success_q;
+  out_slot_t   v1_out_slot_q;
   tag_t        v1_tag;
-  logic        v1_pass;
   logic        v1_write;
   tag_vec_t    v1_hit;
   cpl_status_e v1_status;
@@ -542,23 +541,21 @@ module ugr_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v1_valid_q <= 1'b0;
-      v1_q       <= '0;
+      v1_valid_q    <= 1'b0;
+      v1_tag_q      <= '0;
+      v1_success_q  <= 1'b0;
+      v1_out_slot_q <= '0;
     end else if (v1_valid_q || verify_seq_verdict_valid) begin
-      v1_valid_q <= verify_seq_verdict_valid;
-      v1_q       <= verify_seq_verdict;
+      v1_valid_q    <= verify_seq_verdict_valid;
+      v1_tag_q      <= verify_seq_verdict.tag;
+      v1_success_q  <= verify_seq_verdict.success;
+      v1_out_slot_q <= verify_seq_verdict.out_slot;
     end
   end
 
-  assign v1_tag = v1_q.tag;
-  assign v1_pass = v1_q.syndrome_ok && v1_q.crc_ok;
-  assign v1_hit = tag_bit(v1_valid_q, v1_tag);
-
-  // a drain that did not converge writes nothing whatever the checks say
-  assign v1_write = v1_pass && !unconverged_q[v1_tag];
-
-  // ugr_xor counts a member failed on the same terms
-  assign seq_xor_unconverged = unconverged_q;
+  assign v1_tag   = v1_tag_q;
+  assign v1_hit   = tag_bit(v1_valid_q, v1_tag);
+  assign v1_write = v1_success_q;
 
   // a miscorrection ends the job at once
   always_comb begin
@@ -685,7 +682,7 @@ module ugr_seq
       .v1_hit           (v1_hit),
       .v1_status        (v1_status),
       .v1_write         (v1_write),
-      .v1_out_slot      (v1_q.out_slot),
+      .v1_out_slot      (v1_out_slot_q),
       .cpl_grant_hit    (cpl_grant_hit),
       .out_fire_hit     (out_fire_hit),
       .in_rd_want       (in_rd_want),
@@ -802,7 +799,6 @@ module ugr_seq
       .xor_seq_check      (xor_seq_check),
       .drain_valid        (drain_valid),
       .drain_tag          (r1_tag),
-      .drain_converged    (r1_q.converged),
       .assist_valid       (assist_fire),
       .assist_tag         (assist_fire_tag),
       .member             (member),
@@ -811,7 +807,6 @@ module ugr_seq
       .crc_zero_page      (crc_zero_page),
       .stripe_slot_q      (stripe_slot_q),
       .rebuild_q          (rebuild_q),
-      .unconverged_q      (unconverged_q),
       .assisted_q         (assisted_q),
       .break_slot         (break_slot),
       .stripe_error       (stripe_error)

@@ -72,7 +72,6 @@ module ugr_seq_chk
     input stripe_check_t      xor_seq_check,
     input logic               seq_xor_end_valid,
     input stripe_end_t        seq_xor_end,
-    input tag_vec_t           seq_xor_unconverged,
     input logic               seq_xor_rebuild_valid,
     input rebuild_req_t       seq_xor_rebuild,
     input logic               xor_seq_rebuild_ready,
@@ -618,8 +617,7 @@ module ugr_seq_chk
       end
       if (verdict_fire) begin
         verdict_seen_q[verify_seq_verdict.tag] <= 1'b1;
-        verdict_success_q[verify_seq_verdict.tag] <= verify_seq_verdict.syndrome_ok &&
-            verify_seq_verdict.crc_ok && !seq_xor_unconverged[verify_seq_verdict.tag];
+        verdict_success_q[verify_seq_verdict.tag] <= verify_seq_verdict.success;
       end
       if (ms_fire) begin
         ms_drain_always_q[seq_ms_req.tag] <= seq_ms_req.drain_always;
@@ -653,10 +651,11 @@ module ugr_seq_chk
       seq_out_cmd.cpl.status == CPL_UNCORRECTABLE && seq_out_cmd.slot_valid &&
       !seq_out_cmd.write_data);
 
-  // ugr_xor counts a member failed exactly when its completion is UNCORRECTABLE
   ugr_seq_chk_unconverged_verdict :
-  assert property (verdict_fire |->
-      seq_xor_unconverged[verify_seq_verdict.tag] == unconverged_q[verify_seq_verdict.tag]);
+  assert property (verdict_fire && unconverged_q[verify_seq_verdict.tag] |->
+      !verify_seq_verdict.success);
+
+  // ugr_xor counts a member failed exactly when its completion is UNCORRECTABLE
 
   ugr_seq_chk_member_failed_status :
   assert property (out_fire && is_member[out_tag] && verdict_seen_q[out_tag] |->
@@ -664,8 +663,7 @@ module ugr_seq_chk
 
   // decode requests carry the member rules
   ugr_seq_chk_bf_stripe :
-  assert property (bf_fire |-> !seq_bf_req.drain_always &&
-      seq_bf_req.stripe.member == is_member[seq_bf_req.tag] &&
+  assert property (bf_fire |-> seq_bf_req.stripe.member == is_member[seq_bf_req.tag] &&
       seq_bf_req.stripe.crc_zero_page == (role_q[seq_bf_req.tag] == ROLE_PARITY &&
       xor_seq_bound[seq_bf_req.tag] && !xor_slot_status[stripe_slot_q[seq_bf_req.tag]].expected[0]));
 
@@ -839,7 +837,6 @@ bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
     .xor_seq_check            (xor_seq_check),
     .seq_xor_end_valid        (seq_xor_end_valid),
     .seq_xor_end              (seq_xor_end),
-    .seq_xor_unconverged      (seq_xor_unconverged),
     .seq_xor_rebuild_valid    (seq_xor_rebuild_valid),
     .seq_xor_rebuild          (seq_xor_rebuild),
     .xor_seq_rebuild_ready    (xor_seq_rebuild_ready),

@@ -160,14 +160,13 @@ module ugr_seq_dispatch
       bf_valid_q <= 1'b0;
       bf_req_q   <= '0;
     end else if ((d2_valid_q && !d2_soft && !d2_rebuild) || bf_fire) begin
-      bf_valid_q            <= d2_valid_q && !d2_soft && !d2_rebuild;
-      bf_req_q.tag          <= d2_tag_q;
-      bf_req_q.chan         <= chan_q[d2_tag_q];
-      bf_req_q.slot         <= slot_q[d2_tag_q];
-      bf_req_q.age          <= d2_ram.age;
-      bf_req_q.erase_check  <= in_stage_h[d2_tag_q];
-      bf_req_q.drain_always <= 1'b0;
-      bf_req_q.stripe       <= d2_stripe;
+      bf_valid_q           <= d2_valid_q && !d2_soft && !d2_rebuild;
+      bf_req_q.tag         <= d2_tag_q;
+      bf_req_q.chan        <= chan_q[d2_tag_q];
+      bf_req_q.slot        <= slot_q[d2_tag_q];
+      bf_req_q.age         <= d2_ram.age;
+      bf_req_q.erase_check <= in_stage_h[d2_tag_q];
+      bf_req_q.stripe      <= d2_stripe;
     end
   end
 

@@ -27,7 +27,6 @@ module ugr_seq_stripe
     // drains taken and assisted decodes sent
     input logic drain_valid,
     input tag_t drain_tag,
-    input logic drain_converged,
     input logic assist_valid,
     input tag_t assist_tag,
 
@@ -38,7 +37,6 @@ module ugr_seq_stripe
     output tag_vec_t                    crc_zero_page,
     output stripe_slot_t [NUM_TAGS-1:0] stripe_slot_q,
     output tag_vec_t                    rebuild_q,
-    output tag_vec_t                    unconverged_q,
     output tag_vec_t                    assisted_q,
     output tag_vec_t                    break_slot,
     output tag_vec_t                    stripe_error
@@ -83,24 +81,21 @@ module ugr_seq_stripe
   // outcome of the member check, the drain and the assisted decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q       <= '0;
-      drained_q     <= '0;
-      unconverged_q <= '0;
-      assisted_q    <= '0;
+      error_q    <= '0;
+      drained_q  <= '0;
+      assisted_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NUM_TAGS; t++) begin
         if (admit_hit[t]) begin
-          error_q[t]       <= admit_refuse;
-          drained_q[t]     <= 1'b0;
-          unconverged_q[t] <= 1'b0;
-          assisted_q[t]    <= 1'b0;
+          error_q[t]    <= admit_refuse;
+          drained_q[t]  <= 1'b0;
+          assisted_q[t] <= 1'b0;
         end else begin
           if (check_hit[t]) begin
             error_q[t] <= 1'b1;
           end
           if (drain_hit[t]) begin
-            drained_q[t]     <= 1'b1;
-            unconverged_q[t] <= !drain_converged;
+            drained_q[t] <= 1'b1;
           end
           if (assist_hit[t]) begin
             assisted_q[t] <= 1'b1;

@@ -148,7 +148,6 @@ module ugr_top
   stat_event_t                                 seq_verify_stat;
   logic                                        seq_xor_end_valid;
   stripe_end_t                                 seq_xor_end;
-  tag_vec_t                                    seq_xor_unconverged;
   logic                                        seq_xor_rebuild_valid;
   rebuild_req_t                                seq_xor_rebuild;
   logic                                        seq_regs_stripe_error;
@@ -451,7 +450,6 @@ module ugr_top
       .xor_seq_check             (xor_seq_check),
       .seq_xor_end_valid         (seq_xor_end_valid),
       .seq_xor_end               (seq_xor_end),
-      .seq_xor_unconverged       (seq_xor_unconverged),
       .seq_xor_rebuild_valid     (seq_xor_rebuild_valid),
       .xor_seq_rebuild_ready     (xor_seq_rebuild_ready),
       .seq_xor_rebuild           (seq_xor_rebuild),
@@ -688,7 +686,6 @@ module ugr_top
       .verify_seq_verdict_valid(verify_seq_verdict_valid),
       .verify_seq_verdict      (verify_seq_verdict),
       .seq_verify_verdict_ready(seq_verify_verdict_ready),
-      .seq_xor_unconverged     (seq_xor_unconverged),
       .seq_xor_end_valid       (seq_xor_end_valid),
       .seq_xor_end             (seq_xor_end),
       .seq_xor_rebuild_valid   (seq_xor_rebuild_valid),

@@ -217,6 +217,7 @@ module ugr_verify
   tag_t        s1_tag_q;
   out_slot_t   s1_out_slot_q;
   logic        s1_zero_page_q;
+  logic        s1_converged_q;
 
   // The flags take part in the enable, so that a flag never outlives its valid bit.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,6 +240,7 @@ module ugr_verify
       s1_tag_q        <= in_pair[source_q].tag;
       s1_out_slot_q   <= out_slot_q;
       s1_zero_page_q  <= in_pair[source_q].stripe.crc_zero_page;
+      s1_converged_q  <= in_pair[source_q].converged;
     end
   end
 
@@ -314,17 +316,20 @@ module ugr_verify
   // verdict identity
   tag_t      verdict_tag_q;
   out_slot_t verdict_slot_q;
+  logic      verdict_converged_q;
   logic      verdict_id_en;
 
   assign verdict_id_en = s1_valid_q && s1_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verdict_tag_q  <= '0;
-      verdict_slot_q <= '0;
+      verdict_tag_q       <= '0;
+      verdict_slot_q      <= '0;
+      verdict_converged_q <= 1'b0;
     end else if (verdict_id_en) begin
-      verdict_tag_q  <= s1_tag_q;
-      verdict_slot_q <= s1_out_slot_q;
+      verdict_tag_q       <= s1_tag_q;
+      verdict_slot_q      <= s1_out_slot_q;
+      verdict_converged_q <= s1_converged_q;
     end
   end
 
@@ -338,6 +343,7 @@ module ugr_verify
           tag: verdict_tag_q,
           syndrome_ok: syndrome_ok,
           crc_ok: crc_ok,
+          success: verdict_converged_q && syndrome_ok && crc_ok,
           out_slot: verdict_slot_q
       };
 

@@ -229,31 +229,44 @@ module ugr_verify_chk
   assert property (verify_xor_pair_valid |-> verify_xor_pair == taken);
 
   // one verdict per codeword, in order
-  tag_t [       VERDICTS-1:0] pending_tag_q;
-  logic [VERDICT_COUNT_W-1:0] pending_count_q;
-  logic                       finish;
-  logic                       verdict_take;
+  typedef struct packed {
+    tag_t tag;
+    logic converged;
+  } pending_t;
+
+  pending_t [       VERDICTS-1:0] pending_q;
+  logic     [VERDICT_COUNT_W-1:0] pending_count_q;
+  logic                           finish;
+  logic                           verdict_take;
 
   assign finish       = |take && taken.last;
   assign verdict_take = verify_seq_verdict_valid && seq_verify_verdict_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_tag_q   <= '0;
+      pending_q       <= '0;
       pending_count_q <= '0;
     end else begin
       if (verdict_take) begin
-        pending_tag_q[0] <= pending_tag_q[1];
+        pending_q[0] <= pending_q[1];
       end
       if (finish) begin
-        pending_tag_q[pending_count_q-VERDICT_COUNT_W'(verdict_take)] <= taken.tag;
+        pending_q[pending_count_q-VERDICT_COUNT_W'(verdict_take)] <= '{
+            tag: taken.tag,
+            converged: taken.converged
+        };
       end
       pending_count_q <= pending_count_q + VERDICT_COUNT_W'(finish) - VERDICT_COUNT_W'(verdict_take);
     end
   end
 
   ugr_verify_verdict_per_codeword :
-  assert property (verdict_take |-> pending_count_q != '0 && verify_seq_verdict.tag == pending_tag_q[0]);
+  assert property (verdict_take |-> pending_count_q != '0 && verify_seq_verdict.tag == pending_q[0].tag);
+
+  // success needs the drain converged as well as both checks
+  ugr_verify_verdict_success :
+  assert property (verdict_take |-> verify_seq_verdict.success == (pending_q[0].converged &&
+      verify_seq_verdict.syndrome_ok && verify_seq_verdict.crc_ok));
 
   ugr_verify_pending_bound :
   assert property (32'(pending_count_q) <= VERDICTS);

@@ -31,7 +31,6 @@ module ugr_xor
     input  logic          verify_seq_verdict_valid,
     input  verdict_t      verify_seq_verdict,
     input  logic          seq_verify_verdict_ready,
-    input  tag_vec_t      seq_xor_unconverged,
 
     // exact rebuild
     input  logic         seq_xor_rebuild_valid,
@@ -224,8 +223,7 @@ module ugr_xor
   assign count_valid = verdict_take && job_q[verify_seq_verdict.tag].bound &&
       job_q[verify_seq_verdict.tag].accepted;
   assign count_slot = job_q[verify_seq_verdict.tag].slot;
-  assign count_failed = !(verify_seq_verdict.syndrome_ok && verify_seq_verdict.crc_ok) ||
-      seq_xor_unconverged[verify_seq_verdict.tag];
+  assign count_failed = !verify_seq_verdict.success;
 
   // completions
   logic         end_valid;

@@ -88,6 +88,10 @@ module ugr_xor_chk
       xor_verify_dec
   ));
 
+  // a rebuild counts as converged
+  ugr_xor_rebuild_converged :
+  assert property (xor_verify_dec_valid |-> xor_verify_dec.converged);
+
   // per-tag history
   logic [NUM_TAGS-1:0] counted_q;
   logic [NUM_TAGS-1:0] first_seen_q;

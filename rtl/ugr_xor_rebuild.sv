@@ -187,6 +187,7 @@ module ugr_xor_rebuild
     xor_verify_dec.slot = req_q.slot;
     xor_verify_dec.age = req_q.age;
     xor_verify_dec.stripe = '0;
+    xor_verify_dec.converged = 1'b1;
     xor_verify_dec.pair = out_head.pair;
     xor_verify_dec.cols_valid = out_head.cols_valid;
     xor_verify_dec.last = out_head.last;

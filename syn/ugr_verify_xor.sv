@@ -54,7 +54,6 @@ module ugr_verify_xor
     input stripe_bind_t intake_xor_bind,
     input logic         seq_xor_end_valid,
     input stripe_end_t  seq_xor_end,
-    input tag_vec_t     seq_xor_unconverged,
 
     // member checks
     output logic          xor_seq_check_valid,
@@ -131,7 +130,6 @@ module ugr_verify_xor
       .seq_verify_verdict_ready(seq_verify_verdict_ready),
       .seq_xor_end_valid       (seq_xor_end_valid),
       .seq_xor_end             (seq_xor_end),
-      .seq_xor_unconverged     (seq_xor_unconverged),
       .seq_xor_rebuild_valid   (seq_xor_rebuild_valid),
       .xor_seq_rebuild_ready   (xor_seq_rebuild_ready),
       .seq_xor_rebuild         (seq_xor_rebuild),

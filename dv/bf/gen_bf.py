@@ -142,11 +142,10 @@ def main():
     # jobs: directed ones first, then random rates, slots and options
     jobs = []
 
-    def add(slot, y, erase_check=0, abort=ABORT_NONE, gap=0, phase=0, drain_always=0,
-            member=0, crc_zero_page=0):
+    def add(slot, y, erase_check=0, abort=ABORT_NONE, gap=0, phase=0, member=0,
+            crc_zero_page=0):
         jobs.append(dict(slot=slot, y=y, erase_check=erase_check, abort=abort, gap=gap,
-                         phase=phase, drain_always=drain_always, member=member,
-                         crc_zero_page=crc_zero_page))
+                         phase=phase, member=member, crc_zero_page=crc_zero_page))
 
     def noisy(slot, rate):
         matrix = matrices[SLOTS[slot][0]]
@@ -192,21 +191,20 @@ def main():
         word = encoder.encode(matrix, encoder.random_info(stripe_rng))
         return word ^ (stripe_rng.random((matrix.cols, LIFT)) < rate).astype(np.uint8)
 
-    # drain-always decodes: at the limit, converged, clean, erased and aborted
-    add(0, stripe_noisy(0, 0.02), drain_always=1, member=1)
-    add(2, stripe_noisy(2, 0.02), drain_always=1, member=1, crc_zero_page=1)
-    add(0, stripe_noisy(0, 0.001), drain_always=1, member=1)
-    add(0, encoder.encode(m16, encoder.random_info(stripe_rng)), drain_always=1, crc_zero_page=1)
-    add(0, np.ones((m16.cols, LIFT), dtype=np.uint8), erase_check=1, drain_always=1, member=1)
-    add(0, stripe_noisy(0, 0.02), abort=ABORT_LATE, drain_always=1, member=1)
+    # member decodes: at the limit, converged, clean, erased and aborted
+    add(0, stripe_noisy(0, 0.02), member=1)
+    add(2, stripe_noisy(2, 0.02), member=1, crc_zero_page=1)
+    add(0, stripe_noisy(0, 0.001), member=1)
+    add(0, encoder.encode(m16, encoder.random_info(stripe_rng)), crc_zero_page=1)
+    add(0, np.ones((m16.cols, LIFT), dtype=np.uint8), erase_check=1, member=1)
+    add(0, stripe_noisy(0, 0.02), abort=ABORT_LATE, member=1)
     for job in jobs:
         if job["phase"] == 1 and stripe_rng.random() < 0.4:
-            job["drain_always"] = 1
             job["member"] = int(stripe_rng.integers(0, 2))
             job["crc_zero_page"] = int(stripe_rng.integers(0, 2))
 
     assert len(jobs) <= TAGS
-    unconverged_drains = 0
+    member_limits = 0
 
     with open(out / "jobs.txt", "w") as table, open(out / "planes.hex", "w") as planes, \
             open(out / "words.hex", "w") as words:
@@ -224,21 +222,21 @@ def main():
             if not (result.clean or result.erased or result.aborted):
                 expected_iterations = -(-t // ((matrix.cols + 1) // 2))
                 assert result.iterations == expected_iterations, (tag, t, result.iterations)
-            drains = int((result.converged or job["drain_always"]) and not result.erased and
-                         not result.aborted)
+            drains = int(result.converged and not result.erased and not result.aborted)
             table.write(" ".join(f"{v:x}" for v in (
                 tag, slot, job["erase_check"], job["abort"], job["gap"], job["phase"],
                 result.converged, result.clean, result.erased, result.aborted, result.iterations,
                 result.corrected_bits, result.syndrome_weight, result.ones, t, drains,
-                job["drain_always"], job["member"], job["crc_zero_page"])) + "\n")
-            unconverged_drains += drains and not result.converged
+                job["member"], job["crc_zero_page"])) + "\n")
+            member_limits += job["member"] and not (result.converged or result.erased or
+                                                    result.aborted)
             for c in range(COLS_MAX):
                 planes.write(hex_line(job["y"][c]) + "\n" if c < matrix.cols else "0" * 64 + "\n")
                 words.write(hex_line(result.word[c]) + "\n" if c < matrix.cols else "0" * 64 + "\n")
 
-    if unconverged_drains < 2:
-        sys.exit(f"gen_bf: {unconverged_drains} unconverged drains, at least 2 needed")
-    print(f"gen_bf: {len(jobs)} jobs, {unconverged_drains} unconverged drains, in {out}")
+    if member_limits < 2:
+        sys.exit(f"gen_bf: {member_limits} members at the iteration limit, at least 2 needed")
+    print(f"gen_bf: {len(jobs)} jobs, {member_limits} members at the iteration limit, in {out}")
 
 
 if __name__ == "__main__":

@@ -29,7 +29,6 @@ module tb_bf;
     int unsigned ones;
     int unsigned stop_slot;
     int unsigned drains;
-    bit          drain_always;
     bit          member;
     bit          crc_zero_page;
   } job_t;
@@ -80,7 +79,7 @@ module tb_bf;
   longint unsigned both_busy_stalled;
   int unsigned limit_jobs;
   int unsigned midpass_jobs;
-  int unsigned unconverged_drains;
+  int unsigned member_limits;
   int unsigned iteration_sum;
   int unsigned iteration_jobs;
   longint unsigned reset_cycle;
@@ -159,7 +158,7 @@ module tb_bf;
       job_t job;
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               job.tag,
               job.slot,
               job.erase_check,
@@ -176,10 +175,9 @@ module tb_bf;
               job.ones,
               job.stop_slot,
               job.drains,
-              job.drain_always,
               job.member,
               job.crc_zero_page
-          ) != 19) begin
+          ) != 18) begin
         $fatal(1, "tb_bf: bad jobs.txt line %0d", j + 1);
       end
       if (job.tag != j) $fatal(1, "tb_bf: job %0d has tag %0d", j, job.tag);
@@ -326,7 +324,7 @@ module tb_bf;
                 fail($sformatf("tag %0d column %0d decoded word differs from the model", j, c));
               end
             end
-            if (!jobs[j].converged) unconverged_drains++;
+            if (!beat.converged) fail($sformatf("tag %0d drained without its converged bit", j));
           end
           drains_seen[j]++;
         end
@@ -357,7 +355,6 @@ module tb_bf;
     seq_bf_req.slot = SLOT_W'(job.slot);
     seq_bf_req.age = AGE_W'(j);
     seq_bf_req.erase_check = job.erase_check;
-    seq_bf_req.drain_always = job.drain_always;
     seq_bf_req.stripe = stripe_of(j);
     do @(negedge clk); while (!req_taken);
     seq_bf_req_valid = 1'b0;
@@ -395,7 +392,7 @@ module tb_bf;
     both_busy_stalled = 0;
     limit_jobs = 0;
     midpass_jobs = 0;
-    unconverged_drains = 0;
+    member_limits = 0;
     iteration_sum = 0;
     iteration_jobs = 0;
     reset_results = 0;
@@ -457,19 +454,22 @@ module tb_bf;
         iteration_sum += jobs[j].iterations;
         iteration_jobs++;
       end
-      if (!jobs[j].converged && !jobs[j].aborted && !jobs[j].erased) limit_jobs++;
+      if (!jobs[j].converged && !jobs[j].aborted && !jobs[j].erased) begin
+        limit_jobs++;
+        if (jobs[j].member) member_limits++;
+      end
     end
     if (both_busy_stalled == 0) fail("both engines never busy under drain backpressure");
     if (midpass_jobs == 0) fail("no decode stopped in mid-pass");
     if (limit_jobs == 0) fail("no decode ran to the iteration limit");
-    if (unconverged_drains == 0) fail("no unconverged decode was drained");
+    if (member_limits == 0) fail("no member decode ran to the iteration limit");
     $display("tb_bf: %0d jobs, %0d checks, %0d decodes averaging %0d.%0d iterations", job_count,
              checks, iteration_jobs, iteration_sum / iteration_jobs,
              (10 * iteration_sum / iteration_jobs) % 10);
     $display("tb_bf: %0d mid-pass stops checked, %0d at the limit, %0d cycles both engines busy",
              midpass_jobs, limit_jobs, both_busy_cycles);
     $display("tb_bf: %0d results before the reset in mid-traffic", reset_results);
-    $display("tb_bf: %0d unconverged drains compared", unconverged_drains);
+    $display("tb_bf: %0d members at the limit, none drained", member_limits);
     if (errors != 0) begin
       $display("tb_bf: FAIL with %0d errors", errors);
       $fatal(1);

@@ -289,6 +289,9 @@ module tb_ms;
       if (beat.stripe != pair_stripe_t'(jobs[j].stripe)) begin
         fail($sformatf("job %0d drained with stripe flags %b", j, beat.stripe));
       end
+      if (beat.converged != jobs[j].converged) begin
+        fail($sformatf("job %0d drained with converged bit %0d", j, beat.converged));
+      end
       if (beat.last) begin
         checks++;
         if (!drain_owed[beat.tag]) begin

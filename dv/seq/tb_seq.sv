@@ -91,7 +91,6 @@ module tb_seq
   stripe_check_t                       xor_seq_check = '0;
   logic                                seq_xor_end_valid;
   stripe_end_t                         seq_xor_end;
-  tag_vec_t                            seq_xor_unconverged;
   logic                                seq_xor_rebuild_valid;
   rebuild_req_t                        seq_xor_rebuild;
   logic                                xor_seq_rebuild_ready;
@@ -376,6 +375,7 @@ module tb_seq
             tag: verdicts[0].tag,
             syndrome_ok: verdicts[0].pass,
             crc_ok: verdicts[0].pass,
+            success: verdicts[0].pass && !unconverged[verdicts[0].tag],
             out_slot: 2'd1
         };
         void'(verdicts.pop_front());
@@ -398,7 +398,6 @@ module tb_seq
         tag = seq_bf_req.tag;
         check(seq_bf_req.stripe.member == (plan[tag].stripe.role inside {ROLE_MEMBER, ROLE_PARITY}),
               $sformatf("tag %0d bf request member flag", tag));
-        check(!seq_bf_req.drain_always, $sformatf("tag %0d bf request with drain_always", tag));
         check(seq_bf_req.stripe.crc_zero_page == plan[tag].want_crc_zero, $sformatf(
               "tag %0d bf request crc_zero_page", tag));
       end
@@ -430,12 +429,6 @@ module tb_seq
         tag = seq_xor_rebuild.tag;
         check(plan[tag].rebuild && seq_xor_rebuild.stripe == plan[tag].stripe.slot, $sformatf(
               "tag %0d rebuild request", tag));
-      end
-      if (verify_seq_verdict_valid && seq_verify_verdict_ready) begin
-        tag_t tag;
-        tag = verify_seq_verdict.tag;
-        check(seq_xor_unconverged[tag] == unconverged[tag], $sformatf(
-              "tag %0d unconverged flag %0d at its verdict", tag, seq_xor_unconverged[tag]));
       end
       if (rd_valid != '0) begin
         for (int c = 0; c < NUM_CHANS; c++) begin
@@ -745,6 +738,12 @@ module tb_seq
     plan[15].want_status = CPL_UNCORRECTABLE;
     plan[15].want_write = 0;
     plan[15].want_release = 0;
+
+    // member whose stage-S decode drains without converging and passes both checks
+    plan[16] = base_plan(ROLE_MEMBER, 0);
+    plan[16].decodes = {DEC_FAIL, DEC_FAIL, DEC_FAIL};
+    plan[16].want_status = CPL_UNCORRECTABLE;
+    plan[16].want_write = 0;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -210,19 +210,22 @@ module tb_verify;
     tag_t  tag;
     kind_e kind;
     pair_stripe_t stripe;
+    bit    converged;
     bit    syndrome_ok;
     bit    crc_ok;
     word_t word;
   } codeword_t;
 
-  codeword_t   codewords          [CODEWORDS];
-  int          by_tag             [ NUM_TAGS];
+  codeword_t   codewords                [CODEWORDS];
+  int          by_tag                   [ NUM_TAGS];
   int unsigned errors = 0;
   int unsigned verdicts = 0;
-  int unsigned kind_seen          [    KINDS];
+  int unsigned kind_seen                [    KINDS];
   int unsigned pair_check = 0;
   int unsigned zero_page_good = 0;
   int unsigned zero_page_bad = 0;
+  int unsigned unconverged_verdicts = 0;
+  int unsigned unconverged_pass = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -260,6 +263,7 @@ module tb_verify;
     else if (queued_hard(index) % 8 == 7) cw.engine = BF_ENGINES;
     else cw.engine = queued_hard(index) % 2;
     cw.stripe = '0;
+    cw.converged = cw.engine == STREAM_XOR || index % 7 != 3;
     if (cw.engine != STREAM_XOR) begin
       cw.stripe.member = 1'($urandom_range(0, 1));
       cw.stripe.crc_zero_page = $urandom_range(0, 2) == 0;
@@ -336,6 +340,7 @@ module tb_verify;
           beat.slot = SLOT_W'(codewords[index].slot);
           beat.age = codewords[index].age;
           beat.stripe = codewords[index].stripe;
+          beat.converged = codewords[index].converged;
           beat.pair = PAIR_W'(pair);
           beat.cols_valid = {2 * pair + 1 < cols, 1'b1};
           beat.last = pair == pairs - 1;
@@ -564,17 +569,26 @@ module tb_verify;
       if (index < 0) fail($sformatf("verdict for tag %0d that is not in flight", verdict.tag));
       else begin
         automatic codeword_t cw = codewords[index];
+        automatic bit success = cw.converged && cw.syndrome_ok && cw.crc_ok;
         by_tag[int'(verdict.tag)] = -1;
-        if (verdict.syndrome_ok != cw.syndrome_ok || verdict.crc_ok != cw.crc_ok) begin
+        if (verdict.syndrome_ok != cw.syndrome_ok || verdict.crc_ok != cw.crc_ok ||
+            verdict.success != success) begin
           fail($sformatf(
-               "tag %0d kind %0d: verdict syndrome %0d crc %0d, expected %0d %0d",
+               "tag %0d kind %0d converged %0d: verdict syndrome %0d crc %0d success %0d, expected %0d %0d %0d",
                verdict.tag,
                cw.kind,
+               cw.converged,
                verdict.syndrome_ok,
                verdict.crc_ok,
+               verdict.success,
                cw.syndrome_ok,
-               cw.crc_ok
+               cw.crc_ok,
+               success
                ));
+        end
+        if (!cw.converged) begin
+          unconverged_verdicts++;
+          if (cw.syndrome_ok && cw.crc_ok) unconverged_pass++;
         end
         for (int col = 0; col < INFO_COLS; col++) begin
           pair_check++;
@@ -785,6 +799,15 @@ module tb_verify;
         arrival[index] = (hard / 2) * PAIR_SPACING + (hard % 2 == 1 ? $urandom_range(0, 40) : 0);
       end
     end
+
+    // the first decoded codeword that passes both checks drains without converging
+    for (int index = 0; index < CODEWORDS; index++) begin
+      if (codewords[index].engine != STREAM_XOR && codewords[index].syndrome_ok &&
+          codewords[index].crc_ok) begin
+        codewords[index].converged = 0;
+        break;
+      end
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     fork
@@ -807,6 +830,7 @@ module tb_verify;
     if (rebuild_held_cycles == 0) fail("no rebuild waited for the slot of another");
     if (member_pairs == 0) fail("no member pair forwarded");
     if (zero_page_good == 0 || zero_page_bad == 0) fail("zero-page CRC not run both ways");
+    if (unconverged_pass == 0) fail("no drain passed both checks without converging");
     if (queued_rebuild_verdicts != QUEUED_REBUILDS) begin
       fail($sformatf("%0d of %0d queued rebuilds served", queued_rebuild_verdicts, QUEUED_REBUILDS
            ));
@@ -831,6 +855,9 @@ module tb_verify;
              queued_hard_max_wait);
     $display("tb_verify: %0d member pairs forwarded, zero-page CRC %0d good and %0d bad",
              member_pairs, zero_page_good, zero_page_bad);
+    $display(
+        "tb_verify: %0d verdicts of drains that did not converge, %0d of them passed both checks",
+        unconverged_verdicts, unconverged_pass);
     if (errors != 0) $display("tb_verify FAIL, %0d errors", errors);
     else $display("tb_verify PASS");
     $finish;

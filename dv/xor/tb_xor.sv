@@ -99,7 +99,6 @@ module tb_xor;
       .verify_seq_verdict_valid(verdict_valid),
       .verify_seq_verdict      (verdict),
       .seq_verify_verdict_ready(verdict_ready),
-      .seq_xor_unconverged     (unconverged),
       .seq_xor_rebuild_valid   (rebuild_valid),
       .seq_xor_rebuild         (rebuild),
       .xor_seq_rebuild_ready   (rebuild_ready),
@@ -404,6 +403,7 @@ module tb_xor;
       verdict.tag = verdicts[0].tag;
       verdict.syndrome_ok = verdicts[0].ok || $urandom_range(0, 1) == 0;
       verdict.crc_ok = verdicts[0].ok || !verdict.syndrome_ok;
+      verdict.success = verdict.syndrome_ok && verdict.crc_ok && !unconverged[verdicts[0].tag];
       verdict.out_slot = '0;
       verdict_ready = $urandom_range(0, 99) < 70;
       if (verdict_ready) begin
@@ -803,6 +803,7 @@ module tb_xor;
       pair.age = '0;
       pair.stripe.member = 1'b1;
       pair.stripe.crc_zero_page = 1'b0;
+      pair.converged = converged;
       pair.pair = pair_t'(p);
       pair.cols_valid = {2 * p + 1 < cols, 1'b1};
       pair.last = (p == last_pair);
@@ -830,6 +831,7 @@ module tb_xor;
     verdict.tag = tag;
     verdict.syndrome_ok = 1'b1;
     verdict.crc_ok = 1'b1;
+    verdict.success = converged;
     verdict.out_slot = '0;
     m_accumulated[0]++;
     if (counts_failed(verdict, unconverged[tag])) m_failed[0]++;
