@@ -259,16 +259,17 @@ wait, is passed to ugr_seq with ``job_t.stripe_refused`` set and no reservation 
 job aborted before admission is. A target whose slot is ready with no failed member is admitted with
 ``job_t.rebuild`` set and no plane reservation.
 
-ugr_seq sets ``stripe.member`` in every decode request of a member, and ``stripe.crc_zero_page``
-for a PARITY job that is bound with an even N, which ugr_seq reads from ``xor_slot_status`` and
-``xor_seq_bound`` (one bit per tag, a level). The decoders carry ``stripe`` into every ``dec_pair_t``
-of the drain. The final decode of a member that does not converge is always the stage-S decode of
-ugr_ms, so only ``ms_req_t`` has ``drain_always``, which ugr_seq sets on the stage-S request of a
-member and with which ugr_ms drains the result whether or not it converged. ugr_verify forwards every pair of a drain with ``stripe.member`` set on
-``verify_xor_pair_*`` (valid-only, a ``dec_pair_t``) in the cycle it takes the pair, and ugr_xor checks
-the member at pair 0 and answers on ``xor_seq_check_*`` (valid-only, a ``stripe_check_t``) no later than
-the member's verdict. ugr_xor counts the member when ugr_seq takes its verdict on ``verify_seq_verdict``,
-as failed when the verdict's ``success`` is clear.
+ugr_seq sets ``stripe.member`` in every decode request of a member, and ``stripe.crc_zero_page`` for
+a PARITY job that is bound with an even N, which ugr_seq reads from ``xor_slot_status`` and
+``xor_seq_bound`` (one bit per tag, a level). The decoders carry ``stripe`` into every
+``dec_pair_t`` of the drain. The final decode of a member that does not converge is always the
+stage-S decode of ugr_ms, so only ``ms_req_t`` has ``drain_always``, which ugr_seq sets on the
+stage-S request of a member and with which ugr_ms drains the result whether or not it converged.
+ugr_verify forwards every pair of a drain with ``stripe.member`` set on ``verify_xor_pair_*``
+(valid-only, a ``dec_pair_t``) in the cycle it takes the pair, and ugr_xor checks the member at pair
+0 and answers on ``xor_seq_check_*`` (valid-only, a ``stripe_check_t``) no later than the member's
+verdict. ugr_xor counts the member when ugr_seq takes its verdict on ``verify_seq_verdict``, as
+failed when the verdict's ``success`` is clear.
 
 When ugr_seq sends the completion command of a job with a role, it pulses ``seq_xor_end_*``
 (valid-only, a ``stripe_end_t``), with ``break_slot`` set for a member that ends ERASED or without a final

@@ -205,12 +205,12 @@ after random delays, with garbage in the column beyond C, and the result and dra
 ready.
 
 Six directed jobs carry stripe flags: two member decodes at the limit, a converging member page, a
-clean PARITY page, an erased member page and a member aborted during the decode. About 40 % of the
-random pages have random stripe flags too. Their pages come from a generator of their own, so the
-other jobs keep the pages they had. Every drained pair must carry the flags of its request and have
-``converged`` set, and a member at the limit must not drain. The test fails unless both engines
-were busy while a drain was stalled, a mid-pass stop was timed, a decode ran to the limit and a
-member decode ran to the limit.
+clean page with ``crc_zero_page`` set, an erased member page and a member aborted during the decode.
+About 40 % of the random pages have random stripe flags too. Their pages come from a generator of
+their own, so the other jobs keep the pages they had. Every drained pair must carry the flags of its
+request and have ``converged`` set, and a member at the limit must not drain. The test fails unless
+both engines were busy while a drain was stalled, a mid-pass stop was timed, a decode ran to the
+limit and a member decode ran to the limit.
 
 Run it with ``make test-bench-tb_bf`` (seeds 1 to 3), or within ``make test``. Seeds 1 to 3 pass in
 the last run of ``.ci/run`` that the README gives. Copies of the RTL altered by hand, outside ``make

@@ -219,7 +219,7 @@ result converged                       VERDICT, whatever the abort bit
 result not converged                   next stage, UNCORRECTABLE after the last, or ABORTED
 stage-S result of a member, not        VERDICT, whatever the abort bit
 converged
-verdict with ``success`` set          CLEAN or HARD in stage H (from the result's clean flag),
+verdict with ``success`` set           CLEAN or HARD in stage H (from the result's clean flag),
                                        RETRY in stages R and T, SOFT in stage S, PARITY for a
                                        rebuild
 verdict with ``success`` clear         UNCORRECTABLE, output slot freed without a write
@@ -268,10 +268,10 @@ stage-S request, which goes to ugr_ms, has ``drain_always`` set, because a stage
 the last one. An earlier decode is the final one only when it converges, and it then drains as any
 converged decode does. ugr_bf drains converged decodes only, and its request has no such flag.
 
-The result of a decode that drains is the member's point of no return. From the result stage on,
-the job is in VERDICT and no abort reaches it, as for a converged decode of any job. When the
-drain did not converge, the verdict has ``success`` clear, so the job completes UNCORRECTABLE and
-the output slot named in the verdict is freed without a write. ``xor_seq_check`` may come at any time before
+The result of a decode that drains is the member's point of no return. From the result stage on, the
+job is in VERDICT and no abort reaches it, as for a converged decode of any job. When the drain did
+not converge, the verdict has ``success`` clear, so the job completes UNCORRECTABLE and the output
+slot named in the verdict is freed without a write. ``xor_seq_check`` may come at any time before
 the completion command, and a check with stripe_error sets the flag for the tag.
 
 A member that ends ERASED, or UNCORRECTABLE because its last read failed, has no drain. Its
@@ -305,9 +305,8 @@ waits in DEC_WANT completes it ABORTED as any waiting job. Once the dispatch has
 request is loaded and presented on ``seq_xor_rebuild`` whatever the abort bit, because a presented
 request cannot be withdrawn and the rebuild stream always ends in a verdict. A rebuild counts as
 converged, so a verdict with both checks correct completes the job PARITY with its data written, and
-any other UNCORRECTABLE. Both report zero
-corrected bits, iterations, steps and offsets. A rebuild has no plane, so its completion sends no
-``seq_sbuf_release``.
+any other UNCORRECTABLE. Both report zero corrected bits, iterations, steps and offsets. A rebuild
+has no plane, so its completion sends no ``seq_sbuf_release``.
 
 The stage-S request of any other admitted target carries ``assist`` with valid set, the stripe slot,
 and ``prior`` = min(m, 4) - 1, where m is the failed count of the slot read when the request is

@@ -176,14 +176,14 @@ Checker
 in order from 0 on one input with ``last`` exactly at pair ceil(C / 2) - 1 of the slot, list
 requests that match the taken pair, the oldest waiting codeword first among the decoder inputs, a
 claim of a free slot in a cycle before the first pair and never during a codeword, writes only to
-the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, a success
-bit equal to the converged bit of the drain's last pair and both check results, no more queued
-verdicts than owed ones, and a known status on every statistics event. For the rebuild
-input it keeps its own wait count and slot record and asserts a zero ``stripe`` on the stream, a
-rebuild started only with no decoder input valid or after 256 cycles of waiting, an overdue rebuild
-started at the next claim unless a rebuild holds a slot, and no rebuild started while another holds
-its slot. It also asserts that ``verify_xor_pair_valid`` is high exactly when a member pair is taken
-and that the forwarded pair equals the taken one. ``ugr_verify_stats_chk`` keeps its own count of
+the claimed slot and only for pairs 0 to 64, one verdict per codeword with the tags in order, a
+success bit equal to the converged bit of the drain's last pair and both check results, no more
+queued verdicts than owed ones, and a known status on every statistics event. For the rebuild input
+it keeps its own wait count and slot record and asserts a zero ``stripe`` on the stream, a rebuild
+started only with no decoder input valid or after 256 cycles of waiting, an overdue rebuild started
+at the next claim unless a rebuild holds a slot, and no rebuild started while another holds its
+slot. It also asserts that ``verify_xor_pair_valid`` is high exactly when a member pair is taken and
+that the forwarded pair equals the taken one. ``ugr_verify_stats_chk`` keeps its own count of
 completions per die, with clears in arrival order, and asserts that CODEWORDS equals it two cycles
 later, so no update is lost. While CODEWORDS is below saturation it also asserts that the status
 counters, PARITY included, add up to CODEWORDS and the histogram bins to the decoded statuses, and
@@ -211,13 +211,13 @@ four that keep the plain CRC and must fail. Decoder codewords of index 3 modulo 
 ``converged`` clear, and so does the first decoder codeword that passes both checks, while rebuilds
 drain converged. Every verdict's ``success`` is compared with the converged bit and the two expected
 check results, and the test fails unless a drain that did not converge passed both checks. At every
-slot claim the testbench works out which input
-must start from its own wait count and slot record, and otherwise from the oldest waiting decoder
-input, and checks that the codeword taken next comes from it and that no claim is made with nothing
-allowed to start. It checks in every cycle that a pair is forwarded to ugr_xor exactly when a member
-pair is taken, with every field equal. The test fails unless a rebuild started with the decoders
-idle, one started ahead of a waiting decoder, one waited for the slot of another, a member pair was
-forwarded, and zero-page codewords passed and failed.
+slot claim the testbench works out which input must start from its own wait count and slot record,
+and otherwise from the oldest waiting decoder input, and checks that the codeword taken next comes
+from it and that no claim is made with nothing allowed to start. It checks in every cycle that a
+pair is forwarded to ugr_xor exactly when a member pair is taken, with every field equal. The test
+fails unless a rebuild started with the decoders idle, one started ahead of a waiting decoder, one
+waited for the slot of another, a member pair was forwarded, and zero-page codewords passed and
+failed.
 
 A last group of 24 codewords is sent once the first 60 have their verdicts. Four rebuilds are queued
 on the rebuild input together, the way ugr_xor holds them, while hard codewords arrive on the
