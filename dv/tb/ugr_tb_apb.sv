@@ -19,6 +19,7 @@ module ugr_tb_apb
   localparam int POLL_LIMIT = 200_000;
 
   bit busy = 0;
+  int lock_waiting = 0;
   int accesses = 0;
 
   // register images the rest of the testbench needs
@@ -39,7 +40,7 @@ module ugr_tb_apb
   task automatic access (input bit write, input logic [APB_ADDR_W-1:0] addr,
                          input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                          output bit error);
-    while (busy) @(posedge clk);
+    while (busy || lock_waiting > 0) @(posedge clk);
     busy = 1;
     @(posedge clk);
     transfer(write, addr, wdata, rdata, error);
@@ -87,6 +88,48 @@ module ugr_tb_apb
       tb_error($sformatf("apb access for cycle %0d asked for in cycle %0d", at, cycle));
     transfer(write, addr, wdata, rdata, error);
     busy = 0;
+  endtask
+
+  // The caller of lock owns the bus until unlock, for accesses placed on exact cycles with
+  // transfer and read_train. A pending lock goes ahead of plain accesses (lock_waiting),
+  // because a process that loops on access takes the bus again in the cycle it frees it.
+  task automatic lock();
+    lock_waiting++;
+    while (busy) @(posedge clk);
+    busy = 1;
+    lock_waiting--;
+  endtask
+
+  function automatic void unlock();
+    busy = 0;
+  endfunction
+
+  // Back-to-back reads under a held lock, with select kept high between them, so the access
+  // phases fall in cycles at, at + 2 and so on. Each access end is returned with its data.
+  task automatic read_train(input longint at, input logic [APB_ADDR_W-1:0] addrs[$],
+                            output logic [APB_DATA_W-1:0] data[$], output longint ends[$]);
+    data = '{};
+    ends = '{};
+    do @(posedge clk); while (cycle < at - 2);
+    if (cycle != at - 2)
+      tb_error($sformatf("apb read train for cycle %0d asked for in cycle %0d", at, cycle));
+    foreach (addrs[i]) begin
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= 1'b0;
+      apb_paddr <= addrs[i];
+      apb_pwdata <= $urandom();
+      @(posedge clk);
+      apb_penable <= 1'b1;
+      do @(posedge clk); while (!apb_pready);
+      data.push_back(apb_prdata);
+      ends.push_back(cycle);
+      accesses++;
+      if (apb_pslverr) tb_error($sformatf("apb read %h: unexpected PSLVERR", addrs[i]));
+      else note_read(addrs[i], apb_prdata);
+    end
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
   endtask
 
   function automatic void note_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data);

@@ -42,6 +42,7 @@ module ugr_tb_dram
     bit         error;
     logic [1:0] resp;
     int         tag;
+    bit         meta;
     int         era;
   } response_t;
 
@@ -66,6 +67,11 @@ module ugr_tb_dram
   error_range_t error_ranges[$];
   int outstanding = 0;
   int max_outstanding = 0;
+
+  // A metadata response of a tag with a hold is presented no earlier than the cycle after
+  // meta_hold_until, and then without the random delay, so a test can place its handshake.
+  longint meta_hold_until[NUM_TAGS] = '{default: -1};
+  longint meta_response_cycle[NUM_TAGS] = '{default: -1};
   longint last_due = 0;
   bit in_reset = 0;
 
@@ -91,6 +97,7 @@ module ugr_tb_dram
     response.error = 0;
     response.resp  = AXI_RESP_OKAY;
     response.tag   = -1;
+    response.meta  = 0;
     response.era   = -1;
     responses.push_back(response);
   endfunction
@@ -195,11 +202,22 @@ module ugr_tb_dram
         response.error = bursts[0].error;
         response.resp = bursts[0].resp;
         response.tag = bursts[0].tag;
+        response.meta = bursts[0].meta;
         response.era = era;
         responses.push_back(response);
         void'(bursts.pop_front());
       end
     end
+  endfunction
+
+  function automatic bit held_head();
+    return responses.size() > 0 && responses[0].meta && responses[0].tag >= 0 &&
+        responses[0].era == era && meta_hold_until[responses[0].tag] >= 0;
+  endfunction
+
+  // the metadata response of the tag is due and waits for its hold alone
+  function automatic bit meta_blocked(int tag);
+    return held_head() && responses[0].tag == tag && responses[0].due <= cycle && !axi_bvalid;
   endfunction
 
   initial begin
@@ -247,6 +265,7 @@ module ugr_tb_dram
           if (responses[0].tag >= 0) begin
             bursts_open[responses[0].tag]--;
             job_last_event[responses[0].tag] = cycle;
+            if (responses[0].meta) meta_response_cycle[responses[0].tag] = cycle;
           end
         end
         if (responses[0].error && responses[0].era == era) begin
@@ -257,9 +276,11 @@ module ugr_tb_dram
         axi_bvalid <= 1'b0;
       end
       if ((!axi_bvalid || axi_bready) && responses.size() > 0 && responses[0].due <= cycle &&
-          !(b_valid_delay_pct > 0 && $urandom_range(
+          (held_head() ? cycle >= meta_hold_until[responses[0].tag] :
+           !(b_valid_delay_pct > 0 && $urandom_range(
               99
-          ) < b_valid_delay_pct)) begin
+          ) < b_valid_delay_pct))) begin
+        if (held_head()) meta_hold_until[responses[0].tag] = -1;
         axi_bvalid <= 1'b1;
         axi_bid <= '0;
         axi_bresp <= responses[0].error ? responses[0].resp : AXI_RESP_OKAY;

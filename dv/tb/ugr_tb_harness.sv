@@ -283,6 +283,15 @@ module ugr_tb_harness
     endcase
   endfunction
 
+  function automatic void set_pass(int chan, int tag, bit value);
+    case (chan)
+      0: g_seq[0].u_bfm.pass[tag] = value;
+      1: g_seq[1].u_bfm.pass[tag] = value;
+      2: g_seq[2].u_bfm.pass[tag] = value;
+      default: g_seq[3].u_bfm.pass[tag] = value;
+    endcase
+  endfunction
+
   function automatic void set_hold_soft(int chan, bit value);
     case (chan)
       0: g_seq[0].u_bfm.hold_soft = value;

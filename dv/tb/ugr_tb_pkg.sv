@@ -247,6 +247,7 @@ package ugr_tb_pkg;
   endclass
 
   // testbench-wide state shared by the models, the scoreboard and the tests
+  localparam longint HOLD_FOREVER = 64'h7fff_ffff_ffff_ffff;
   longint cycle = 0;
   int errors = 0;
   int error_limit = 20;
