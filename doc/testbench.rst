@@ -100,7 +100,10 @@ at random. It checks AWID 0, AWSIZE 5, INCR bursts, the cache and protection fie
 WLAST, 4 KiB boundaries, at most 16 addresses outstanding, and that every burst falls on a tag's data
 (16 beats) or metadata (one beat) address. An address range can be set to answer SLVERR once. Per tag
 it records the words written since the tag's job was accepted, words written twice, bursts not yet
-answered and error responses.
+answered, error responses and the cycle of the last metadata response. A tag's metadata response can
+be held at the head of the response order and released on a chosen cycle, then without the random
+delay. The APB model can also be locked by a test, which then places reads back to back on exact
+cycles, and a pending lock goes ahead of other accesses.
 
 The request model presents the lines of ``req<n>.txt`` in order, each one ``gap`` cycles after the
 previous acceptance, and holds a line until no job of its tag is in flight on any channel. It can add
@@ -562,6 +565,21 @@ cycles, and at least one poll must find it live, so the check of DRAIN runs. The
 epochs 2 and 4 hold the good row at rows 1 and 3, so a copy of the epoch-4 tables into the slot of
 the draining epoch 2 would change the reads of its held retry jobs.
 
+In top_retired_ahead (epoch 2 with the commit of epoch 4 waiting, and epoch 3 with none) and in
+top_epoch_wrap, the held jobs of the draining epoch are let go one at a time, jobs without data
+first, to check the cycle in which DRAIN, RETIRED and a waiting commit see a job leave (Interface
+chapter, section Commit and epochs). The completion of a job with data is queued in the cycle of the
+handshake of its metadata write response, so the DRAM model holds that response until a planned
+cycle q, and the test fails unless the handshake falls in q. DRAIN must first count exactly the held
+jobs. Reads placed back to back from q - 3 or q - 2 on then return the state of their access cycles.
+A read up to q + 1 must show the job live, with DRAIN counting it and RETIRED of the epoch at 0, and
+a read from q + 2 on must show it gone. When the last job leaves, a waiting commit swaps in q + 2, so
+EPOCH (slot included), DRAIN, COMMIT_STATUS and the COMMIT_DONE bit, cleared before, must show the
+old state up to q + 2 and the swap from q + 3. Because an APB read takes two cycles, successive jobs
+alternate between a read of DRAIN in q + 1 and one in q + 2. The last job reads RETIRED in q + 1 for
+epoch 2, RETIRED in q + 2 for epoch 3 and EPOCH in q + 2 at the wrap, and its completion must not be
+presented before q + 3.
+
 top_commit_ms_limit runs noise traffic in epoch 1 and writes CODE_MS with a limit of 0 while jobs
 are in flight. The commit must be refused with cause 6 (CODE_ERR_MS_LIMIT), COMMIT_ERROR raised, no
 COMMIT_DONE and EPOCH and DRAIN unchanged, as in top_commit_error. With the limit still at 0, a
@@ -590,14 +608,16 @@ enable and must complete normally. The test fails unless at least one abort find
 presented and at least one finds none.
 
 top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
-checking EPOCH after every commit and RETIRED round the window every 1,024 commits. From epoch
+checking the whole of EPOCH (number, slot and valid) after every commit, and STATUS and RETIRED round
+the window every 1,024 commits. STATUS is also read after every commit from 65,528 on. From epoch
 65,533 the retry tables rotate through the three sets of the case, one a commit, so that epochs 1
 to 3 after the wrap have the sets of the case's epochs 1 to 3. The test copies each job's lines of
 ``cpl.txt`` and ``reads.txt`` for the case epoch with the same set to epochs 65,533 to 0 before any
 job runs. Phases of three jobs per channel are let go in epochs 65,534, 65,535, 0, 1 and 2, each
 admitted before the next commit. The reads of channel 1 are held from its jobs of epoch 65,535 on,
 so epoch 0 must show 65,535 draining with live jobs and read RETIRED 0 for it, and the commit of
-epoch 1 must wait until the hold is released. Each phase must complete in its own epoch, and the
+epoch 1 must wait until the hold is released. The held jobs are then let go one at a time as in
+top_retired_ahead, so the swap to epoch 1 is read cycle by cycle. Each phase must complete in its own epoch, and the
 held jobs of epoch 65,535 must complete after the swap to epoch 0, which the polls of COMMIT_STATUS
 must have seen. The run-up leaves the CODE shadow unchanged, so its commits skip the compile
 (Interface chapter, section Commit and epochs) and take about 141 cycles each, of which the test's

@@ -3293,6 +3293,7 @@ module ugr_top_test;
   // epoch numbers modulo 65,536 and the window of RETIRED
   localparam int EPOCH_SPAN = 1 << EPOCH_W;
   localparam int RETIRED_WINDOW = EPOCH_SPAN / 2 - 1;
+  localparam int WRAP_NEAR = 8;
   localparam logic [APB_DATA_W-1:0] EPOCH_VALID = 32'(1) << UGR_EPOCH_VALID_LSB;
   localparam logic [APB_DATA_W-1:0] EPOCH_FIELDS = EPOCH_VALID | APB_DATA_W'(EPOCH_SPAN - 1);
 
@@ -3334,6 +3335,219 @@ module ugr_top_test;
     end
   endtask
 
+  // EPOCH as the rules give it after count swaps since reset, slot 0 then 2, 1, 0 and so on
+  function automatic logic [APB_DATA_W-1:0] epoch_word(int count);
+    int slot = (3 - count % 3) % 3;
+    return EPOCH_VALID | (APB_DATA_W'(slot) << UGR_EPOCH_SLOT_LSB) | APB_DATA_W'(count % EPOCH_SPAN);
+  endfunction
+
+  localparam logic [APB_DATA_W-1:0] STATUS_VALID = (32'(1) << UGR_STATUS_INIT_DONE_LSB) |
+      (32'(1) << UGR_STATUS_EPOCH_VALID_LSB);
+
+  // first cycle in which each tag's completion was presented since the tag was last accepted
+  longint cpl_shown[NUM_TAGS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    if (tb.rst_n) begin
+      for (int c = 0; c < NUM_CHANS; c++) begin
+        if (tb.cpl_valid[c] && cpl_shown[tb.cpl_data[c].tag] < job_accept_cycle[tb.cpl_data[c].tag])
+          cpl_shown[tb.cpl_data[c].tag] = cycle;
+      end
+    end
+  end
+
+  // a line that the model gives data to write in the epoch
+  function automatic bit line_writes(int c, int index, int epoch);
+    int seen = 0;
+    foreach (tb.u_sb.expects[c][index][i]) begin
+      if (tb.u_sb.expects[c][index][i].epoch != epoch) continue;
+      seen++;
+      if (tb.u_sb.expects[c][index][i].status inside {CPL_UNCORRECTABLE, CPL_ERASED, CPL_ABORTED})
+        return 0;
+    end
+    return seen > 0;
+  endfunction
+
+  // A read returns the state of its access cycle. With the completion queued in cycle q,
+  // DRAIN and RETIRED count the job gone from q + 2, where a waiting commit also swaps, so the
+  // swap shows from q + 3 and reads up to q + 1 see the job live.
+  function automatic void queueing_check(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                                         longint after, int epoch, int live, int count, bit swap,
+                                         string what);
+    localparam logic [APB_DATA_W-1:0] DRAIN_LIVE_MASK =
+        APB_DATA_W'((1 << UGR_DRAIN_LIVE_W) - 1) << UGR_DRAIN_LIVE_LSB;
+    int                    left = after >= 2 ? live - 1 : live;
+    bit                    swapped = swap && left == 0 && after >= 3;
+    logic [APB_DATA_W-1:0] want;
+    logic [APB_DATA_W-1:0] mask = '1;
+    case (addr)
+      UGR_REG_DRAIN: begin
+        if (swapped) begin
+          want = APB_DATA_W'(count % EPOCH_SPAN) |
+              (APB_DATA_W'((data & DRAIN_LIVE_MASK) != 0) << UGR_DRAIN_VALID_LSB);
+          mask = ~DRAIN_LIVE_MASK;
+        end else begin
+          want = APB_DATA_W'(epoch) | (APB_DATA_W'(left != 0) << UGR_DRAIN_VALID_LSB) |
+              (APB_DATA_W'(left) << UGR_DRAIN_LIVE_LSB);
+        end
+      end
+      UGR_REG_RETIRED: want = APB_DATA_W'(epoch) | (APB_DATA_W'(left == 0) << UGR_RETIRED_FLAG_LSB);
+      UGR_REG_EPOCH: want = epoch_word(swapped ? count + 1 : count);
+      UGR_REG_STATUS: want = STATUS_VALID;
+      UGR_REG_COMMIT_STATUS:
+      want = swap && !swapped ? (32'(1) << UGR_COMMIT_STATUS_BUSY_LSB) |
+          (32'(1) << UGR_COMMIT_STATUS_WAITING_LSB) : '0;
+      UGR_REG_IRQ_STATUS: begin
+        want = APB_DATA_W'(swapped) << UGR_IRQ_COMMIT_DONE_LSB;
+        mask = 32'(1) << UGR_IRQ_COMMIT_DONE_LSB;
+      end
+      default: begin
+        tb_error($sformatf("%s: no rule for register %h", what, addr));
+        return;
+      end
+    endcase
+    if ((data & mask) != want)
+      tb_error($sformatf(
+               "%s: register %h reads %h %0d cycles after the queueing, expected %h under mask %h",
+               what,
+               addr,
+               data,
+               after,
+               want,
+               mask
+               ));
+  endfunction
+
+  // Held jobs of the draining epoch on one channel let go one at a time, jobs without data
+  // first. Each metadata response is placed on a planned cycle q, and back-to-back reads around
+  // it check DRAIN, RETIRED and, for the last job, the swap of a waiting commit. The reads fall
+  // on alternate cycles, so the jobs alternate between reads in q + 1 and q + 2 (even), and the
+  // last job reads bound in that cycle. count is the number of swaps since reset.
+  task automatic queueing_probe(int c, int indices[$], int epoch, int count, bit swap, bit even,
+                                logic [APB_ADDR_W-1:0] bound, string what);
+    localparam longint LEAD = 8;
+    localparam longint LIMIT = 300_000;
+    logic   [APB_ADDR_W-1:0] addrs    [$];
+    logic   [APB_DATA_W-1:0] data     [$];
+    longint                  ends     [$];
+    logic   [APB_DATA_W-1:0] drain;
+    logic   [APB_DATA_W-1:0] unused;
+    int                      order    [$];
+    int                      index;
+    int                      live;
+    bit                      last;
+    bit                      error;
+    bit                      job_even;
+    tag_t                    t;
+    longint                  start;
+    longint                  planned;
+    longint                  queued;
+
+    foreach (indices[i]) if (!line_writes(c, indices[i], epoch)) order.push_back(indices[i]);
+    foreach (indices[i]) if (line_writes(c, indices[i], epoch)) order.push_back(indices[i]);
+    if (!line_writes(c, order[$], epoch))
+      tb_error($sformatf("%s: no held job of epoch %0d writes data", what, epoch));
+
+    foreach (order[j]) begin
+      index = order[j];
+      t = line_tag(c, index);
+      live = order.size() - j;
+      last = j == order.size() - 1;
+
+      // the held jobs are the live jobs of the epoch
+      start = cycle;
+      do begin
+        tb.u_apb.lock();
+        @(posedge tb.clk);
+        tb.u_apb.transfer(0, UGR_REG_DRAIN, '0, drain, error);
+        tb.u_apb.unlock();
+        if (error) tb_error($sformatf("%s: a read of DRAIN was refused", what));
+        @(posedge tb.clk);
+      end while (int'(drain[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W]) > live && cycle - start < LIMIT);
+      if (drain != (APB_DATA_W'(epoch) | (32'(1) << UGR_DRAIN_VALID_LSB) |
+                    (APB_DATA_W'(live) << UGR_DRAIN_LIVE_LSB)))
+        tb_error($sformatf(
+                 "%s: DRAIN reads %h with %0d held jobs of epoch %0d live", what, drain, live, epoch
+                 ));
+      if (!line_writes(c, index, epoch)) begin
+        tb.set_pass(c, int'(t), 1);
+        wait_until_done(c, index, what);
+        continue;
+      end
+
+      // metadata response held once due
+      tb.u_dram.meta_hold_until[t] = HOLD_FOREVER;
+      tb.set_pass(c, int'(t), 1);
+      start = cycle;
+      do @(posedge tb.clk); while (!tb.u_dram.meta_blocked(int'(t)) && cycle - start < LIMIT);
+      if (!tb.u_dram.meta_blocked(int'(t))) begin
+        tb_error($sformatf("%s: the metadata response of tag %0d never came due", what, t));
+        tb.u_dram.meta_hold_until[t] = -1;
+        continue;
+      end
+
+      tb.u_apb.lock();
+      @(posedge tb.clk);
+      tb.u_apb.transfer(1, UGR_REG_RETIRED, APB_DATA_W'(epoch), unused, error);
+      if (error) tb_error($sformatf("%s: the write of RETIRED was refused", what));
+      if (last) begin
+        @(posedge tb.clk);
+        tb.u_apb.transfer(1, UGR_REG_IRQ_STATUS, 32'(1) << UGR_IRQ_COMMIT_DONE_LSB, unused, error);
+        if (error) tb_error($sformatf("%s: the write of IRQ_STATUS was refused", what));
+      end
+      planned = cycle + LEAD;
+      tb.u_dram.meta_hold_until[t] = planned - 1;
+      job_even = even ^ ((order.size() - 1 - j) % 2 == 1);
+      if (last)
+        addrs = '{
+            job_even ? UGR_REG_DRAIN : UGR_REG_RETIRED,
+            job_even ? UGR_REG_RETIRED : UGR_REG_DRAIN,
+            bound,
+            UGR_REG_EPOCH,
+            UGR_REG_DRAIN,
+            UGR_REG_COMMIT_STATUS,
+            UGR_REG_IRQ_STATUS,
+            UGR_REG_RETIRED,
+            UGR_REG_STATUS
+        };
+      else
+        addrs = '{
+            UGR_REG_DRAIN,
+            UGR_REG_RETIRED,
+            UGR_REG_DRAIN,
+            UGR_REG_EPOCH,
+            UGR_REG_DRAIN,
+            UGR_REG_COMMIT_STATUS,
+            UGR_REG_STATUS
+        };
+      tb.u_apb.read_train(planned - (job_even ? 2 : 3), addrs, data, ends);
+      tb.u_apb.unlock();
+
+      queued = tb.u_dram.meta_response_cycle[t];
+      $display("FIGURE %s tag %0d live %0d metadata_response %0d planned %0d reads %0d to %0d",
+               what, t, live, queued, planned, ends[0], ends[$]);
+      if (queued != planned)
+        tb_error($sformatf(
+                 "%s: the metadata response of tag %0d was taken in cycle %0d, not the planned %0d",
+                 what,
+                 t,
+                 queued,
+                 planned
+                 ));
+      if (queued >= start)
+        foreach (addrs[i])
+        queueing_check(addrs[i], data[i], ends[i] - queued, epoch, live, count, swap, what);
+
+      // the completion comes no earlier than the third cycle after its queueing
+      wait_until_done(c, index, what);
+      if (queued >= start && cpl_shown[t] < queued + 3)
+        tb_error(
+            $sformatf(
+            "%s: tag %0d was presented in cycle %0d, queued in %0d", what, t, cpl_shown[t], queued
+            ));
+    end
+  endtask
+
   // the model's lines of one epoch copied to another epoch that committed the same tables
   function automatic void expect_tables_of(int model_epoch, int epoch);
     cpl_expect_t line;
@@ -3363,8 +3577,11 @@ module ugr_top_test;
     tb.u_apb.access(1, UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, unused, refused);
     if (refused) tb_error($sformatf("commit %0d was refused", count));
     wait_commit_done($sformatf("commit %0d", count));
-    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | APB_DATA_W'(count % EPOCH_SPAN), EPOCH_FIELDS,
-                        $sformatf("epoch after commit %0d", count));
+    tb.u_apb.read_check(UGR_REG_EPOCH, epoch_word(count), '1, $sformatf(
+                        "epoch after commit %0d", count));
+    if (count >= EPOCH_SPAN - WRAP_NEAR)
+      tb.u_apb.read_check(UGR_REG_STATUS, STATUS_VALID, '1, $sformatf(
+                          "STATUS after commit %0d", count));
   endtask
 
   // a commit that must wait for the draining epoch, polled until the wait shows
@@ -3468,6 +3685,7 @@ module ugr_top_test;
     int                      phase_epochs_list[$];
     int                      held_done;
     longint                  wrap_swap;
+    int                      held_lines       [$];
 
     if (!$test$plusargs("max_cycles=")) tb.max_cycles = MAX_CYCLES;
     for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
@@ -3486,6 +3704,8 @@ module ugr_top_test;
     for (count = 2; count < TABLES_FROM; count++) begin
       commit_count(count, "");
       if (count % CHECK_EVERY == 0) begin
+        tb.u_apb.read_check(UGR_REG_STATUS, STATUS_VALID, '1, $sformatf(
+                            "STATUS in the run-up at epoch %0d", count));
         retired_around(count, -1, $sformatf("run-up at epoch %0d", count));
         tb_note($sformatf("epoch %0d", count));
         $fflush();
@@ -3525,11 +3745,18 @@ module ugr_top_test;
     tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
                         32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
                         "commit of epoch 1 with 65535 held");
-    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID, EPOCH_FIELDS, "epoch while 1 waits");
+    tb.u_apb.read_check(UGR_REG_EPOCH, epoch_word(EPOCH_SPAN), '1, "epoch while 1 waits");
+    tb.u_apb.read_check(UGR_REG_STATUS, STATUS_VALID, '1, "STATUS while epoch 1 waits");
     retired_around(0, EPOCH_SPAN - 1, "epoch 0 while epoch 1 waits");
+
+    // the held jobs of 65,535 let go one at a time, the swap to epoch 1 read cycle by cycle
+    for (int i = LINES; i < 2 * LINES; i++) held_lines.push_back(i);
+    queueing_probe(HELD, held_lines, EPOCH_SPAN - 1, EPOCH_SPAN, 1, 1, UGR_REG_EPOCH,
+                   "epoch_wrap epoch 65535");
     tb.set_hold(HELD, 0);
     wait_commit_done("commit of epoch 1");
-    tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd1, EPOCH_FIELDS, "epoch after the wrap");
+    tb.u_apb.read_check(UGR_REG_EPOCH, epoch_word(EPOCH_SPAN + 1), '1, "epoch after the wrap");
+    tb.u_apb.read_check(UGR_REG_STATUS, STATUS_VALID, '1, "STATUS after the wrap");
     retired_check(EPOCH_SPAN - 1, 1, "epoch 1");
     retired_check(EPOCH_SPAN - 2, 1, "epoch 1");
     retired_check(2, 0, "epoch 1");
@@ -3579,6 +3806,7 @@ module ugr_top_test;
     longint                  live_at;
     int                      polls;
     int                      phase_epochs_list[$];
+    int                      held_lines       [$];
 
     for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = 0;
     boot();
@@ -3631,7 +3859,8 @@ module ugr_top_test;
                         32'(1) << UGR_COMMIT_STATUS_WAITING_LSB,
                         "commit of epoch 4 after the checks");
     // only the jobs of epoch 2 pass the hold, so epoch 3 keeps live jobs after the swap
-    for (int i = LINES; i < 2 * LINES; i++) tb.g_seq[HELD].u_bfm.pass[line_tag(HELD, i)] = 1;
+    for (int i = LINES; i < 2 * LINES; i++) held_lines.push_back(i);
+    queueing_probe(HELD, held_lines, 2, 3, 1, 0, UGR_REG_RETIRED, "retired_ahead epoch 2");
     wait_commit_done("commit of epoch 4");
     tb.u_apb.read_check(UGR_REG_EPOCH, EPOCH_VALID | 32'd4, EPOCH_FIELDS, "epoch after the wait");
     retired_check(2, 1, "epoch 4");
@@ -3640,9 +3869,12 @@ module ugr_top_test;
     if (data[UGR_DRAIN_NUMBER_LSB+:UGR_DRAIN_NUMBER_W] != 16'd3 || !data[UGR_DRAIN_VALID_LSB] ||
         data[UGR_DRAIN_LIVE_LSB+:UGR_DRAIN_LIVE_W] == '0)
       tb_error($sformatf("DRAIN reads %h in epoch 4 with jobs of epoch 3 held", data));
+    held_lines = '{};
+    for (int i = 2 * LINES; i < 3 * LINES; i++) held_lines.push_back(i);
     fork
       begin
         wait_cycles(DRAIN_HOLD);
+        queueing_probe(HELD, held_lines, 3, 4, 0, 1, UGR_REG_RETIRED, "retired_ahead epoch 3");
         tb.set_hold(HELD, 0);
       end
       wait_retired(3, retired_at, live_at, polls);
