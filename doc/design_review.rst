@@ -334,8 +334,19 @@ a bound job belongs to the present opening. tb_regs refuses an open in the cycle
 top_stripe_open_bind places an open at the top level in the cycle after the acceptance of a request
 bound to a slot that became free in that cycle. The same
 read found two checker assertions that restated the design and could not fail, and they were
-removed. A request held at a disabled port through 16 openings of its slot still binds to the
-seventeenth, whose 4-bit generation matches again.
+removed.
+
+A request of a stripe held at a disabled port through 15 further openings of its slot carries the
+generation that the sixteenth opening returns, because the generation has 4 bits. Once its channel
+was enabled it bound to that opening, and a held target was rebuilt from another stripe and written
+to DRAM with status PARITY. ugr_intake now flags, per slot, a request presented in the previous cycle
+with the generation that the next open would give, and ugr_regs refuses that open (chapter
+Interface, section Stripes). ``ugr_regs_chk`` asserts that no accepted open meets such a request and
+``ugr_intake_chk`` that the flags follow the ports. The intake and register benches check the rule
+and its boundary cycles, and top_stripe_gen_wrap holds a target and a member of one opening at
+disabled ports through 15 openings, sees the sixteenth refused, and checks that both complete stale
+and that the next opening rebuilds its own target. It failed before the change at the sixteenth open
+and passes after it. Requests still held in a channel controller are firmware's responsibility.
 
 A later read of ugr_xor found that it counted a member as failed only when its syndrome or CRC check
 failed. A stage-S decode can stop at the iteration limit without converging while its final word is
@@ -344,12 +355,16 @@ ugr_xor counted it as a success. With every other member successful the slot bec
 failed member, and the target was rebuilt and completed PARITY where the chapter Interface, section
 Stripes, and the reference model give one failed member and a parity-assisted decode. With other
 failed members the prior was one step too low. ugr_seq now passes its per-tag flag of a drain that
-did not converge to ugr_xor (``seq_xor_unconverged``), and ugr_xor counts a member as failed unless
-its decode converged and both checks passed. ``ugr_seq_chk`` asserts that the flag matches its own
-record at every verdict and that a member completes UNCORRECTABLE exactly when it is counted as
-failed. The directed case of tb_xor for such a member failed with the old count rule and
-passes after it. The fault was found by reading the RTL and has not been reproduced in a top-level
-test.
+did not converge to ugr_xor, and ugr_xor counted a member as failed unless its decode converged and
+both checks passed. The success of a member was then decided in two places. The decoders now carry
+their converged bit with every drained pair, and ugr_verify gives its verdict one success bit
+(converged, syndrome good and CRC good) that ugr_seq and ugr_xor both read, so the per-tag flags
+and their port are gone. ``ugr_verify_chk`` asserts how the bit is formed and ``ugr_seq_chk`` that
+a drain that did not converge never succeeds. The directed cases of tb_xor and tb_seq for such a
+member fail without the rule, and tb_verify drains words that did not converge but pass both checks.
+The fault was found by reading the RTL and has not been reproduced in a top-level test. The same
+review removed the drain of a non-converged ugr_bf decode, which ugr_top never requested because the
+final decode of such a member is always the min-sum decode of stage S.
 
 Findings of the code read
 -------------------------
