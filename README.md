@@ -67,6 +67,8 @@ shadow copy and an epoch commit.
   from the accumulator without a read and completes PARITY; one with failed members escalates as any
   job, and its stage S adds the parity prior of its page type to every channel LLR. Waiting targets
   hold no epoch, plane or live count, and stale, duplicate-die and refused jobs carry stripe_error.
+  An open is refused while a request waiting at a port carries the generation it would return, so a
+  request held through 15 openings never binds to a later one.
 - An AXI4 write manager (256 bits, 16 writes outstanding) and four completion queues that a stalled
   port cannot block for the others.
 - APB4 registers with RETRY, LLR (with the parity priors) and CODE shadow tables (the RETRY and LLR slots in RAM), a compile
@@ -157,6 +159,7 @@ give the details.
 | four rebuilds landing together under rated hard traffic: sense-port stalls, hard latency, worst rebuild after its last member | 0, at most 1,500, at most 1,500 | 0 on every port, at most 988 cycles (average 712), 181 cycles | `test-bench-top_stripe_rebuild4` |
 | four targets held until every slot is ready, then sent in one cycle under rated hard traffic (four rebuilds held in ugr_xor at once): sense-port stalls, hard latency, the k-th rebuild after the release | 0, at most 1,500, at most k x 1,500 (the test's bound, one rebuild in an output slot at a time) | 0 on every port, at most 1,216 cycles (average 728), 538, 874, 1,420 and 1,953 cycles | `test-bench-top_stripe_rebuild4_held` |
 | STRIPE_OPEN in the cycle after a binding acceptance, swept over seven cycles | refused exactly in the cycles the chapter Interface gives | refused by the bind alone in one cycle, refused on a ready slot in two, accepted with the request stale in four | `test-bench-top_stripe_open_bind` |
+| a target and a member of one opening held at disabled ports while their slot is opened 15 times, then enabled | the sixteenth open refused, both complete stale, the next opening rebuilds its own target | refused, both stale with stripe_error, target rebuilt with the model's data | `test-bench-top_stripe_gen_wrap` |
 | rated hard traffic with a quarter of the jobs stripe members and two rebuilds mixed in, the same three figures | 0, at most 1,500, at most 1,500 | 0 on every port, at most 864 cycles (average 747), 179 cycles | `test-bench-top_stripe_rated` |
 | parity-assisted soft decode with one and with two failed members of targets whose plain decode fails in the model | SOFT with parity_assist, data equal to the model's | SOFT with parity_assist in both | `test-bench-top_stripe_assist_1`, `test-bench-top_stripe_assist_2` |
 | soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
@@ -217,14 +220,9 @@ netlist. The items below give each of these.
   point with random lane shifts, and the prior magnitude is set from the measured error rate of the
   accumulator rather than from a table firmware would use.
 - A member whose final decode did not converge but whose word passes the syndrome and CRC checks
-  is counted as failed by ugr_xor, as the chapter Interface requires, since the fix described in
-  the chapter Design review. tb_xor and tb_seq check that rule, and no top-level test has such a
-  member, because the case generator cannot aim at one.
-- ugr_bf can drain a non-converged final decode of a member, and tb_bf checks it, but in ugr_top
-  the final decode of a member that does not converge is always the min-sum decode of stage S, so
-  ugr_seq never asks ugr_bf for it and that path is unused at the top level.
-- A request of a stripe held at a disabled port through 16 openings of its slot binds to the
-  seventeenth, because the generation has 4 bits.
+  is counted as failed, because the verdict's one success bit requires a converged decode. tb_xor,
+  tb_seq and tb_verify check that rule, and no top-level test has such a member, because the case
+  generator cannot aim at one.
 - The eqy equivalence proofs of the refactors (chapter Formal verification) compare commit 3e0a2b2
   with the RTL before the stripe parity recovery. Their units have new ports now, so the proofs no
   longer apply to the present RTL and were not run again.
@@ -261,14 +259,16 @@ netlist. The items below give each of these.
 - The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
   made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
   hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
-- Layout miss of ugr_xor, after two attempts of `make pnr UNIT=ugr_xor NUM_CORES=2`. The first, at
-  the default 40 % utilization, failed in macro placement, because the 32 register-file macros
-  with their halos took 78 % of the core. The second, at 20 % (253 um die, 36,398 cells after
-  placement), was stopped in the first pass of detailed routing at 30 % with 17.9 GiB held, so that
-  the continuous-integration run beside it kept its memory. Its best figures are those of global
-  routing: setup -0.89 ps at the slow corner (a minimum period of 2,222.9 ps against 2,222) and no
-  hold violation. The routed netlist of ugr_xor does not exist, so `make gate` has replayed only its
-  synthesized netlist.
+- Layout miss of ugr_xor, after three attempts of `make pnr UNIT=ugr_xor`. The first, at the
+  default 40 % utilization, failed in macro placement, because the 32 register-file macros with
+  their halos took 78 % of the core. The second, at 20 %, was stopped in detailed routing at 17.9 GiB
+  to leave memory to a continuous-integration run. The third, on commit 73e831e at 30 % (207 um die,
+  `NUM_CORES=4`), placed the macros and passed global routing with a worst setup slack of +9.73 ps
+  at the slow corner and no hold violation, which is the best figure. Its detailed router had no
+  violation at 20 % of the first pass when the kernel ended it for want of memory at 15.4 GiB,
+  because testbench builds ran beside it. The routed netlist of ugr_xor does not exist, so `make gate`
+  has replayed only its synthesized netlist. No further attempt is planned on a 24 GiB machine that
+  also runs the tests.
 - Layout misses. The detailed router of ugr_code
   (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
   these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
