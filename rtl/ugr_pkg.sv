@@ -112,6 +112,29 @@ package ugr_pkg;
   localparam int unsigned MS_OFFSET_DEFAULT = 1;
   localparam int unsigned SOFT_PAIRS_W = 2;
 
+  // online llr calibration
+  localparam int unsigned CAL_ROWS = NUM_PTYPES * NUM_BUCKETS;
+  localparam int unsigned CAL_ROW_W = PTYPE_W + BUCKET_W;
+  localparam int unsigned CAL_BINS = 2 * NUM_REGIONS;
+  localparam int unsigned CAL_BIN_INDEX_W = 4;
+  localparam int unsigned CAL_BIN_W = 32;
+  localparam int unsigned CAL_COUNT_W = 16;
+  localparam int unsigned CAL_K_W = 8;
+  localparam int unsigned CAL_AGE_W = 5;
+  localparam int unsigned CAL_AGE_MIN = 16;
+  localparam int unsigned CAL_AGE_DEFAULT = 24;
+  localparam int unsigned CAL_SCALE_W = 8;
+  localparam int unsigned CAL_SCALE_DEFAULT = 55;
+  localparam int unsigned CAL_MIN_W = 24;
+  localparam int unsigned CAL_ROW_COUNT_W = 6;
+  localparam int unsigned CAL_LOG_FRAC = 8;
+  localparam int unsigned CAL_LOG_W = 13;
+  localparam int unsigned CAL_LOG_INDEX_W = 6;
+  localparam int unsigned CAL_REGION_W = 3;
+  localparam int unsigned CAL_REGION_WORDS_EVEN = (COLS_MAX + 1) / 2;
+  localparam int unsigned CAL_REGION_WORDS_ODD = COLS_MAX / 2;
+  localparam int unsigned CAL_LLR_MAX = 15;
+
   // read-level history
   localparam int unsigned HIST_SETS = 1024;
   localparam int unsigned HIST_WAYS = 4;
@@ -177,6 +200,15 @@ package ugr_pkg;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_STRIPE_STATUS = 16'h00B0;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_STRIPE_CLOSE = 16'h00C0;
   localparam int unsigned UGR_REG_STRIPE_STRIDE = 'h4;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_CTRL = 16'h00D0;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_SCALE = 16'h00D4;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_MIN = 16'h00D8;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_APPLY = 16'h00DC;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_CLEAR = 16'h00E0;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_STATUS = 16'h00E4;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_SAMPLES = 16'h00E8;
+  localparam logic [APB_ADDR_W-1:0] UGR_REG_CAL_RECORD = 16'h00F0;
+  localparam int unsigned UGR_REG_CAL_RECORD_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_DIM = 16'h1600;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_BF = 16'h1604;
   localparam logic [APB_ADDR_W-1:0] UGR_REG_CODE_BF_THRESH = 16'h1608;
@@ -200,6 +232,9 @@ package ugr_pkg;
   localparam int unsigned UGR_WIN_STATS_COUNTER_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_STATS_PARITY = 16'h2200;
   localparam int unsigned UGR_WIN_STATS_PARITY_DIE_STRIDE = 'h4;
+  localparam logic [APB_ADDR_W-1:0] UGR_WIN_CAL_BIN = 16'h3000;
+  localparam int unsigned UGR_WIN_CAL_BIN_ROW_STRIDE = 'h40;
+  localparam int unsigned UGR_WIN_CAL_BIN_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_CODE = 16'h8000;
   localparam int unsigned UGR_WIN_CODE_ROW_STRIDE = 'h400;
   localparam int unsigned UGR_WIN_CODE_COL_STRIDE = 'h4;
@@ -328,6 +363,37 @@ package ugr_pkg;
   localparam int unsigned UGR_STRIPE_STATUS_FAILED_W = 5;
   localparam int unsigned UGR_STRIPE_STATUS_LIVE_LSB = 23;
   localparam int unsigned UGR_STRIPE_STATUS_LIVE_W = 7;
+  localparam int unsigned UGR_CAL_CTRL_ENABLE_LSB = 0;
+  localparam int unsigned UGR_CAL_CTRL_K_LSB = 8;
+  localparam int unsigned UGR_CAL_CTRL_K_W = 8;
+  localparam int unsigned UGR_CAL_CTRL_AGE_LSB = 16;
+  localparam int unsigned UGR_CAL_CTRL_AGE_W = 5;
+  localparam int unsigned UGR_CAL_CTRL_RESET = 32'h0018_0000;
+  localparam int unsigned UGR_CAL_SCALE_S_LSB = 0;
+  localparam int unsigned UGR_CAL_SCALE_S_W = 8;
+  localparam int unsigned UGR_CAL_MIN_COUNT_LSB = 0;
+  localparam int unsigned UGR_CAL_MIN_COUNT_W = 24;
+  localparam int unsigned UGR_CAL_APPLY_PTYPES_LSB = 0;
+  localparam int unsigned UGR_CAL_APPLY_PTYPES_W = 4;
+  localparam int unsigned UGR_CAL_CLEAR_PTYPES_LSB = 0;
+  localparam int unsigned UGR_CAL_CLEAR_PTYPES_W = 4;
+  localparam int unsigned UGR_CAL_STATUS_BUSY_LSB = 0;
+  localparam int unsigned UGR_CAL_STATUS_CLEAR_BUSY_LSB = 1;
+  localparam int unsigned UGR_CAL_STATUS_WRITTEN_LSB = 8;
+  localparam int unsigned UGR_CAL_STATUS_WRITTEN_W = 6;
+  localparam int unsigned UGR_CAL_STATUS_SKIPPED_LSB = 16;
+  localparam int unsigned UGR_CAL_STATUS_SKIPPED_W = 6;
+  localparam int unsigned UGR_CAL_STATUS_PTYPES_SKIPPED_LSB = 24;
+  localparam int unsigned UGR_CAL_STATUS_PTYPES_SKIPPED_W = 4;
+  localparam int unsigned UGR_CAL_SAMPLES_ADDED_LSB = 0;
+  localparam int unsigned UGR_CAL_SAMPLES_ADDED_W = 16;
+  localparam int unsigned UGR_CAL_SAMPLES_DROPPED_LSB = 16;
+  localparam int unsigned UGR_CAL_SAMPLES_DROPPED_W = 16;
+  localparam int unsigned UGR_CAL_RECORD_PAIRS_LSB = 0;
+  localparam int unsigned UGR_CAL_RECORD_PAIRS_W = 2;
+  localparam int unsigned UGR_CAL_RECORD_STEP_LSB = 8;
+  localparam int unsigned UGR_CAL_RECORD_STEP_W = 8;
+  localparam int unsigned UGR_CAL_RECORD_VALID_LSB = 16;
 
   // statistics counters of a die, in window order, PARITY in its own window
   localparam int unsigned UGR_STAT_COUNTERS = 17;
@@ -906,5 +972,52 @@ package ugr_pkg;
     logic [DIE_W-1:0]          die;
     logic [STAT_COUNTER_W-1:0] counter;
   } stat_req_t;
+
+  // online llr calibration (ugr_cal)
+  typedef struct packed {
+    logic                   enable;
+    logic [CAL_K_W-1:0]     k;
+    logic [CAL_AGE_W-1:0]   age;
+    logic [CAL_SCALE_W-1:0] scale;
+    logic [CAL_MIN_W-1:0]   min;
+  } cal_cfg_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [SOFT_PAIRS_W-1:0]  pairs;
+    logic [STROBE_STEP_W-1:0] step;
+  } cal_record_t;
+
+  typedef cal_record_t [NUM_PTYPES-1:0] cal_record_vec_t;
+
+  typedef struct packed {
+    logic                       busy;
+    logic                       clear_busy;
+    logic [CAL_ROW_COUNT_W-1:0] rows_written;
+    logic [CAL_ROW_COUNT_W-1:0] rows_skipped;
+    logic [NUM_PTYPES-1:0]      ptypes_skipped;
+    logic [CAL_COUNT_W-1:0]     added;
+    logic [CAL_COUNT_W-1:0]     dropped;
+  } cal_status_t;
+
+  typedef struct packed {
+    logic [PTYPE_W-1:0]  ptype;
+    logic [BUCKET_W-1:0] bucket;
+    llr_row_t            row;
+  } cal_llr_wr_t;
+
+  typedef struct packed {
+    logic [PTYPE_W-1:0]         ptype;
+    logic [BUCKET_W-1:0]        bucket;
+    logic [CAL_BIN_INDEX_W-1:0] bin;
+  } cal_bin_rd_t;
+
+  typedef struct packed {
+    tag_t                tag;
+    logic [COL_W-1:0]    col;
+    logic                last;
+    line_t               hard;
+    logic [2*LINE_W-1:0] diff;
+  } cal_col_t;
 
 endpackage
