@@ -234,7 +234,7 @@ package ugr_pkg;
   localparam int unsigned UGR_WIN_STATS_PARITY_DIE_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_CAL_BIN = 16'h3000;
   localparam int unsigned UGR_WIN_CAL_BIN_ROW_STRIDE = 'h40;
-  localparam int unsigned UGR_WIN_CAL_BIN_STRIDE = 'h4;
+  localparam int unsigned UGR_WIN_CAL_BIN_BIN_STRIDE = 'h4;
   localparam logic [APB_ADDR_W-1:0] UGR_WIN_CODE = 16'h8000;
   localparam int unsigned UGR_WIN_CODE_ROW_STRIDE = 'h400;
   localparam int unsigned UGR_WIN_CODE_COL_STRIDE = 'h4;
