@@ -4,5 +4,6 @@ rtl/ugr_regs_epoch.sv
 rtl/ugr_regs_tables.sv
 rtl/ugr_regs_events.sv
 rtl/ugr_regs_stripe.sv
+rtl/ugr_regs_cal.sv
 rtl/ugr_regs_apb.sv
 rtl/ugr_regs.sv

@@ -86,7 +86,25 @@ module ugr_regs
 
     // output addresses
     output logic [AXI_ADDR_W-1:0] regs_out_data_base,
-    output logic [AXI_ADDR_W-1:0] regs_out_meta_base
+    output logic [AXI_ADDR_W-1:0] regs_out_meta_base,
+
+    // online llr calibration
+    output cal_cfg_t                         regs_cal_cfg,
+    output logic                             regs_cal_apply_valid,
+    output logic            [NUM_PTYPES-1:0] regs_cal_apply_mask,
+    output logic                             regs_cal_clear_valid,
+    output logic            [NUM_PTYPES-1:0] regs_cal_clear_mask,
+    output logic                             regs_cal_samples_clear,
+    output soft_cfg_t       [NUM_PTYPES-1:0] regs_cal_shadow_soft_cfg,
+    input  cal_status_t                      cal_regs_status,
+    input  cal_record_vec_t                  cal_regs_record,
+    output logic                             regs_cal_bin_rd_valid,
+    output cal_bin_rd_t                      regs_cal_bin_rd,
+    input  logic                             cal_regs_bin_rd_ready,
+    input  logic                             cal_regs_bin_rvalid,
+    input  logic            [ CAL_BIN_W-1:0] cal_regs_bin_rdata,
+    input  logic                             cal_regs_llr_wr_valid,
+    input  cal_llr_wr_t                      cal_regs_llr_wr
 );
 
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - APB_DATA_W;
@@ -172,6 +190,14 @@ module ugr_regs
   logic                                                   stripe_apb_open_refused;
   logic       [      APB_DATA_W-1:0]                      stripe_apb_open_rdata;
   logic       [      APB_DATA_W-1:0]                      stripe_apb_status_rdata;
+
+  // calibration registers
+  logic                                                   apb_cal_select;
+  logic       [      APB_ADDR_W-1:0]                      apb_cal_addr;
+  logic                                                   apb_cal_write;
+  logic                                                   cal_apb_refused;
+  logic       [      APB_DATA_W-1:0]                      cal_apb_rdata;
+  logic                                                   cal_apply_running;
   logic       [         PTYPE_W-1:0]                      apb_tables_ptype;
   logic       [     RETRY_ROW_W-1:0]                      apb_tables_row;
   logic       [        BUCKET_W-1:0]                      apb_tables_bucket;
@@ -301,6 +327,7 @@ module ugr_regs
     meta_base_hi_q, meta_base_lo_q[APB_DATA_W-1:META_BASE_ZERO_W], META_BASE_ZERO_W'(0)
   };
   assign regs_init_done = tables_init_done;
+  assign regs_cal_shadow_soft_cfg = tables_apb_soft_cfg;
 
   ugr_regs_apb #(
       .BASE_HI_W(BASE_HI_W)
@@ -386,7 +413,18 @@ module ugr_regs
       .code_regs_shadow_rdata       (code_regs_shadow_rdata),
       .regs_verify_stat_valid       (regs_verify_stat_valid),
       .regs_verify_stat_req         (regs_verify_stat_req),
-      .verify_regs_stat_rdata       (verify_regs_stat_rdata)
+      .verify_regs_stat_rdata       (verify_regs_stat_rdata),
+      .apb_cal_select               (apb_cal_select),
+      .apb_cal_addr                 (apb_cal_addr),
+      .apb_cal_write                (apb_cal_write),
+      .cal_apb_refused              (cal_apb_refused),
+      .cal_apb_rdata                (cal_apb_rdata),
+      .cal_apply_running            (cal_apply_running),
+      .regs_cal_bin_rd_valid        (regs_cal_bin_rd_valid),
+      .regs_cal_bin_rd              (regs_cal_bin_rd),
+      .cal_regs_bin_rd_ready        (cal_regs_bin_rd_ready),
+      .cal_regs_bin_rvalid          (cal_regs_bin_rvalid),
+      .cal_regs_bin_rdata           (cal_regs_bin_rdata)
   );
 
 
@@ -442,6 +480,8 @@ module ugr_regs
       .apb_tables_wdata          (apb_pwdata),
       .tables_apb_read_grant     (tables_apb_read_grant),
       .tables_apb_rdata          (tables_apb_rdata),
+      .cal_regs_llr_wr_valid     (cal_regs_llr_wr_valid),
+      .cal_regs_llr_wr           (cal_regs_llr_wr),
       .tables_apb_retry_rows     (tables_apb_retry_rows),
       .tables_apb_est_cfg        (tables_apb_est_cfg),
       .tables_apb_soft_cfg       (tables_apb_soft_cfg),
@@ -459,6 +499,27 @@ module ugr_regs
       .regs_seq_retry_rows       (regs_seq_retry_rows),
       .regs_seq_soft_cfg         (regs_seq_soft_cfg),
       .regs_track_est_cfg        (regs_track_est_cfg)
+  );
+
+  ugr_regs_cal u_cal (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .apb_cal_select        (apb_cal_select),
+      .apb_cal_addr          (apb_cal_addr),
+      .apb_cal_wdata         (apb_pwdata),
+      .apb_cal_write         (apb_cal_write),
+      .epoch_copying         (epoch_copying),
+      .cal_apb_refused       (cal_apb_refused),
+      .cal_apb_rdata         (cal_apb_rdata),
+      .cal_apply_running     (cal_apply_running),
+      .regs_cal_cfg          (regs_cal_cfg),
+      .regs_cal_apply_valid  (regs_cal_apply_valid),
+      .regs_cal_apply_mask   (regs_cal_apply_mask),
+      .regs_cal_clear_valid  (regs_cal_clear_valid),
+      .regs_cal_clear_mask   (regs_cal_clear_mask),
+      .regs_cal_samples_clear(regs_cal_samples_clear),
+      .cal_regs_status       (cal_regs_status),
+      .cal_regs_record       (cal_regs_record)
   );
 
   ugr_regs_stripe u_stripe (

@@ -100,7 +100,20 @@ module ugr_regs_apb
     // statistics
     output logic                   regs_verify_stat_valid,
     output stat_req_t              regs_verify_stat_req,
-    input  logic      [STAT_W-1:0] verify_regs_stat_rdata
+    input  logic      [STAT_W-1:0] verify_regs_stat_rdata,
+
+    // calibration registers and histogram bins
+    output logic                         apb_cal_select,
+    output logic        [APB_ADDR_W-1:0] apb_cal_addr,
+    output logic                         apb_cal_write,
+    input  logic                         cal_apb_refused,
+    input  logic        [APB_DATA_W-1:0] cal_apb_rdata,
+    input  logic                         cal_apply_running,
+    output logic                         regs_cal_bin_rd_valid,
+    output cal_bin_rd_t                  regs_cal_bin_rd,
+    input  logic                         cal_regs_bin_rd_ready,
+    input  logic                         cal_regs_bin_rvalid,
+    input  logic        [ CAL_BIN_W-1:0] cal_regs_bin_rdata
 );
 
   localparam int unsigned WORD_LSB = 2;
@@ -131,6 +144,10 @@ module ugr_regs_apb
   localparam int unsigned STRIPE_SLOT_LSB = $clog2(UGR_REG_STRIPE_STRIDE);
   localparam int unsigned STRIPE_SPAN = STRIPES * UGR_REG_STRIPE_STRIDE;
   localparam int unsigned STAT_WAIT_W = $clog2(STAT_RD_LATENCY + 1);
+  localparam int unsigned CAL_RECORD_SPAN = NUM_PTYPES * UGR_REG_CAL_RECORD_STRIDE;
+  localparam int unsigned CAL_BIN_LSB = $clog2(UGR_WIN_CAL_BIN_BIN_STRIDE);
+  localparam int unsigned CAL_ROW_LSB = $clog2(UGR_WIN_CAL_BIN_ROW_STRIDE);
+  localparam int unsigned CAL_BIN_SPAN = CAL_ROWS * UGR_WIN_CAL_BIN_ROW_STRIDE;
 
   typedef enum logic [2:0] {
     TARGET_NONE,
@@ -138,7 +155,8 @@ module ugr_regs_apb
     TARGET_RETRY,
     TARGET_LLR,
     TARGET_CODE,
-    TARGET_STATS
+    TARGET_STATS,
+    TARGET_CAL_BIN
   } apb_target_e;
 
   typedef struct packed {
@@ -153,11 +171,12 @@ module ugr_regs_apb
     logic             stripe_close;
     logic             stat_parity;
     logic             commit;
+    logic             cal;
     code_shadow_sel_e code_sel;
     logic             code_thresh;
   } apb_decode_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     APB_IDLE,
     APB_DECODED,
     APB_TABLE_READ,
@@ -165,6 +184,8 @@ module ugr_regs_apb
     APB_CODE_REQ,
     APB_CODE_WAIT,
     APB_STAT_WAIT,
+    APB_BIN_REQ,
+    APB_BIN_WAIT,
     APB_DONE
   } apb_state_e;
 
@@ -181,6 +202,7 @@ module ugr_regs_apb
   logic                                  access;
   logic                                  range_bad;
   logic                                  refused;
+  logic                                  llr_shadow;
   logic                                  immediate;
   logic                                  write_en;
   code_shadow_req_t                      code_req_q;
@@ -218,6 +240,7 @@ module ugr_regs_apb
         stripe_close: 1'b0,
         stat_parity: 1'b0,
         commit: 1'b0,
+        cal: 1'b0,
         code_sel: CODE_SHADOW_MATRIX,
         code_thresh: 1'b0
     };
@@ -258,6 +281,32 @@ module ugr_regs_apb
     end else if (is_reg(apb_paddr, UGR_REG_STRIPE_CLOSE)) begin
       decode.target       = TARGET_REG;
       decode.stripe_close = 1'b1;
+    end else if (in_window(apb_paddr, UGR_WIN_CAL_BIN, CAL_BIN_SPAN)) begin
+      decode.target    = TARGET_CAL_BIN;
+      decode.read_only = 1'b1;
+    end else if (is_reg(
+            apb_paddr, UGR_REG_CAL_STATUS
+        ) || in_window(
+            apb_paddr, UGR_REG_CAL_RECORD, CAL_RECORD_SPAN
+        )) begin
+      decode.target    = TARGET_REG;
+      decode.read_only = 1'b1;
+      decode.cal       = 1'b1;
+    end else if (is_reg(
+            apb_paddr, UGR_REG_CAL_CTRL
+        ) || is_reg(
+            apb_paddr, UGR_REG_CAL_SCALE
+        ) || is_reg(
+            apb_paddr, UGR_REG_CAL_MIN
+        ) || is_reg(
+            apb_paddr, UGR_REG_CAL_APPLY
+        ) || is_reg(
+            apb_paddr, UGR_REG_CAL_CLEAR
+        ) || is_reg(
+            apb_paddr, UGR_REG_CAL_SAMPLES
+        )) begin
+      decode.target = TARGET_REG;
+      decode.cal    = 1'b1;
     end else if (in_window(apb_paddr, UGR_WIN_CODE, CODE_SPAN)) begin
       if (32'(code_row) < ROWS_MAX && 32'(code_col) < COLS_MAX) begin
         decode.target = TARGET_CODE;
@@ -375,6 +424,8 @@ module ugr_regs_apb
         read_data[prior*UGR_LLR_PRIOR_A_STRIDE+UGR_LLR_PRIOR_A_LSB+:UGR_LLR_PRIOR_A_W] =
             tables_apb_prior[llr_prior_ptype][prior];
       end
+    end else if (decode_q.cal) begin
+      read_data = cal_apb_rdata;
     end else if (decode_q.stripe_open) begin
       read_data = stripe_apb_open_rdata;
     end else if (decode_q.stripe_status) begin
@@ -470,9 +521,14 @@ module ugr_regs_apb
     end
   end
 
+  // The LLR shadow also takes the rows of a calibration apply, so an apply and APB writes to the
+  // LLR shadow or a commit copy of it exclude each other.
+  assign llr_shadow = (decode_q.target == TARGET_LLR) || decode_q.llr_cfg || decode_q.llr_prior;
+
   assign refused = (decode_q.target == TARGET_NONE) || (apb_pwrite && (decode_q.read_only ||
-      (decode_q.shadow && epoch_copying) || range_bad ||
-      (decode_q.commit && apb_pwdata[UGR_COMMIT_REQUEST_LSB] && epoch_busy)));
+      (decode_q.shadow && epoch_copying) || range_bad || (decode_q.cal && cal_apb_refused) ||
+      (llr_shadow && cal_apply_running) ||
+      (decode_q.commit && apb_pwdata[UGR_COMMIT_REQUEST_LSB] && (epoch_busy || cal_apply_running))));
 
   assign immediate = refused || (decode_q.target == TARGET_REG) ||
       (apb_pwrite && ((decode_q.target == TARGET_RETRY) || (decode_q.target == TARGET_LLR) ||
@@ -492,6 +548,8 @@ module ugr_regs_apb
             apb_state_d = APB_CODE_REQ;
           end else if (decode_q.target == TARGET_STATS) begin
             apb_state_d = APB_STAT_WAIT;
+          end else if (decode_q.target == TARGET_CAL_BIN) begin
+            apb_state_d = APB_BIN_REQ;
           end else begin
             apb_state_d = APB_TABLE_READ;
           end
@@ -506,6 +564,8 @@ module ugr_regs_apb
       end
       APB_CODE_WAIT: if (code_regs_shadow_rvalid) apb_state_d = APB_DONE;
       APB_STAT_WAIT: if (stat_wait_q == '0) apb_state_d = APB_DONE;
+      APB_BIN_REQ: if (cal_regs_bin_rd_ready) apb_state_d = APB_BIN_WAIT;
+      APB_BIN_WAIT: if (cal_regs_bin_rvalid) apb_state_d = APB_DONE;
       APB_DONE: if (access || !apb_psel) apb_state_d = APB_IDLE;
       default: apb_state_d = APB_IDLE;
     endcase
@@ -533,7 +593,8 @@ module ugr_regs_apb
 
   assign rdata_en = (apb_state_q == APB_TABLE_DATA) ||
       ((apb_state_q == APB_CODE_WAIT) && code_regs_shadow_rvalid) ||
-      ((apb_state_q == APB_STAT_WAIT) && (stat_wait_q == '0));
+      ((apb_state_q == APB_STAT_WAIT) && (stat_wait_q == '0)) ||
+      ((apb_state_q == APB_BIN_WAIT) && cal_regs_bin_rvalid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,6 +604,8 @@ module ugr_regs_apb
         rdata_q <= tables_apb_rdata;
       end else if (apb_state_q == APB_STAT_WAIT) begin
         rdata_q <= verify_regs_stat_rdata;
+      end else if (apb_state_q == APB_BIN_WAIT) begin
+        rdata_q <= cal_regs_bin_rdata;
       end else begin
         rdata_q <= code_regs_shadow_rdata;
       end
@@ -620,6 +683,17 @@ module ugr_regs_apb
       stat_wait_q <= stat_req_en ? STAT_WAIT_W'(STAT_RD_LATENCY) : stat_wait_q - STAT_WAIT_W'(1);
     end
   end
+
+  // calibration registers and histogram bin reads
+  assign apb_cal_select = decode_q.cal;
+  assign apb_cal_addr = addr_q;
+  assign apb_cal_write = write_en && decode_q.cal;
+  assign regs_cal_bin_rd_valid = apb_state_q == APB_BIN_REQ;
+  assign regs_cal_bin_rd = '{
+          ptype: addr_q[CAL_ROW_LSB+BUCKET_W+:PTYPE_W],
+          bucket: addr_q[CAL_ROW_LSB+:BUCKET_W],
+          bin: addr_q[CAL_BIN_LSB+:CAL_BIN_INDEX_W]
+      };
 
   // retry and llr shadows
   assign apb_tables_retry_write = write_en && (decode_q.target == TARGET_RETRY);

@@ -56,7 +56,18 @@ module ugr_regs_chk
     input stripe_open_t                                    regs_xor_open,
     input logic               [   STRIPES-1:0]             regs_xor_close,
     input llr_row_t                                        regs_llr_table_row,
-    input logic               [   PRIOR_W-1:0]             regs_llr_prior
+    input logic               [   PRIOR_W-1:0]             regs_llr_prior,
+    input logic                                            apb_tables_llr_prior_write,
+    input logic                                            tables_init_done,
+    input logic                                            cal_apply_running,
+    input logic                                            cal_busy,
+    input logic                                            cal_regs_llr_wr_valid,
+    input logic                                            regs_cal_apply_valid,
+    input logic                                            regs_cal_clear_valid,
+    input logic                                            regs_cal_samples_clear,
+    input logic                                            regs_cal_bin_rd_valid,
+    input cal_bin_rd_t                                     regs_cal_bin_rd,
+    input logic                                            cal_regs_bin_rd_ready
 );
 
   logic armed;
@@ -323,6 +334,40 @@ module ugr_regs_chk
       regs_llr_prior
   ));
 
+  // calibration apply against the commit copy and apb writes to the llr shadow
+  ugr_regs_cal_apply_without_copy :
+  assert property (cal_apply_running |-> !epoch_copying);
+
+  ugr_regs_cal_apply_without_llr_write :
+  assert property (cal_apply_running |-> !apb_tables_llr_write && !apb_tables_llr_cfg_write &&
+                   !apb_tables_llr_prior_write);
+
+  ugr_regs_cal_row_without_copy :
+  assert property (cal_regs_llr_wr_valid |-> !epoch_copying && tables_init_done);
+
+  ugr_regs_cal_row_in_apply :
+  assert property (cal_regs_llr_wr_valid |-> cal_busy);
+
+  ugr_regs_cal_commit_refused :
+  assert property (commit_write && cal_apply_running |-> apb_pslverr && !wr_commit);
+
+  ugr_regs_cal_apply_start :
+  assert property (regs_cal_apply_valid |-> cal_apply_running && !$past(
+      cal_apply_running
+  ) && !$past(
+      epoch_copying
+  ));
+
+  ugr_regs_cal_pulses :
+  assert property ((regs_cal_apply_valid || regs_cal_clear_valid || regs_cal_samples_clear) |=>
+                   !regs_cal_apply_valid && !regs_cal_clear_valid && !regs_cal_samples_clear);
+
+  ugr_regs_cal_bin_hold :
+  assert property (regs_cal_bin_rd_valid && !cal_regs_bin_rd_ready |=> regs_cal_bin_rd_valid &&
+      $stable(
+      regs_cal_bin_rd
+  ));
+
   ugr_regs_error_keeps_epoch :
   assert property (epoch_error_pulse |-> epoch_copying && !epoch_swap &&
                    (model_error_q != CODE_ERR_NONE));
@@ -385,5 +430,16 @@ bind ugr_regs ugr_regs_chk u_ugr_regs_chk (
     .regs_xor_open             (regs_xor_open),
     .regs_xor_close            (regs_xor_close),
     .regs_llr_table_row        (regs_llr_table_row),
-    .regs_llr_prior            (regs_llr_prior)
+    .regs_llr_prior            (regs_llr_prior),
+    .apb_tables_llr_prior_write(apb_tables_llr_prior_write),
+    .tables_init_done          (tables_init_done),
+    .cal_apply_running         (cal_apply_running),
+    .cal_busy                  (cal_regs_status.busy),
+    .cal_regs_llr_wr_valid     (cal_regs_llr_wr_valid),
+    .regs_cal_apply_valid      (regs_cal_apply_valid),
+    .regs_cal_clear_valid      (regs_cal_clear_valid),
+    .regs_cal_samples_clear    (regs_cal_samples_clear),
+    .regs_cal_bin_rd_valid     (regs_cal_bin_rd_valid),
+    .regs_cal_bin_rd           (regs_cal_bin_rd),
+    .cal_regs_bin_rd_ready     (cal_regs_bin_rd_ready)
 );

@@ -21,6 +21,10 @@ module ugr_regs_tables
     output logic                   tables_apb_read_grant,
     output logic [ APB_DATA_W-1:0] tables_apb_rdata,
 
+    // fitted rows of a calibration apply, always taken
+    input logic        cal_regs_llr_wr_valid,
+    input cal_llr_wr_t cal_regs_llr_wr,
+
     // shadow settings per page type
     output logic       [NUM_PTYPES-1:0][RETRY_COUNT_W-1:0] tables_apb_retry_rows,
     output est_cfg_t   [NUM_PTYPES-1:0]                    tables_apb_est_cfg,
@@ -105,7 +109,9 @@ module ugr_regs_tables
   logic        [      LLR_HALVES-1:0]                    llr_en;
   logic        [      LLR_HALVES-1:0]                    llr_we;
   logic        [     LLR_INDEX_W-1:0]                    llr_addr;
-  logic        [      LLR_HALF_W-1:0]                    llr_wdata;
+  llr_halves_t                                           llr_wdata;
+  llr_halves_t                                           apb_llr_wdata;
+  llr_halves_t                                           cal_llr_wdata;
   llr_halves_t                                           llr_rdata;
   logic                                                  llr_slot_wr_en;
   logic        [  LLR_RAM_ADDR_W-1:0]                    llr_slot_wr_addr;
@@ -196,7 +202,7 @@ module ugr_regs_tables
   assign apb_retry_index = {apb_tables_ptype, apb_tables_row};
   assign apb_llr_index = {apb_tables_ptype, apb_tables_bucket};
   assign apb_retry_grant = apb_tables_retry_read && !walk_q && !copy_q && !seq_regs_retry_valid;
-  assign apb_llr_grant = apb_tables_llr_read && !walk_q && !copy_llr;
+  assign apb_llr_grant = apb_tables_llr_read && !walk_q && !copy_llr && !cal_regs_llr_wr_valid;
   assign tables_apb_read_grant = apb_retry_grant || apb_llr_grant;
 
   always_comb begin
@@ -247,21 +253,33 @@ module ugr_regs_tables
 
   // llr shadow halves
   for (genvar region = 0; region < LLR_HALF_REGIONS; region++) begin : g_llr_wdata
-    assign llr_wdata[region*LLR_W+:LLR_W] =
+    assign apb_llr_wdata[0][region*LLR_W+:LLR_W] =
         apb_tables_wdata[region*UGR_LLR_ENTRY_STRIDE+UGR_LLR_ENTRY_LSB+:UGR_LLR_ENTRY_W];
   end
 
+  assign apb_llr_wdata[1] = apb_llr_wdata[0];
+  assign cal_llr_wdata = cal_regs_llr_wr.row;
+
+  // A calibration row write never meets the walk or a copy, and it comes ahead of APB, whose
+  // reads wait for the grant and whose writes are refused while an apply runs.
   always_comb begin
-    llr_en   = '0;
-    llr_we   = '0;
-    llr_addr = apb_llr_index;
+    llr_en    = '0;
+    llr_we    = '0;
+    llr_addr  = apb_llr_index;
+    llr_wdata = apb_llr_wdata;
     if (walk_q) begin
-      llr_en   = {LLR_HALVES{walk_llr_shadow}};
-      llr_we   = {LLR_HALVES{walk_llr_shadow}};
-      llr_addr = walk_index_q[LLR_INDEX_W-1:0];
+      llr_en    = {LLR_HALVES{walk_llr_shadow}};
+      llr_we    = {LLR_HALVES{walk_llr_shadow}};
+      llr_addr  = walk_index_q[LLR_INDEX_W-1:0];
+      llr_wdata = '0;
     end else if (copy_llr) begin
       llr_en   = '1;
       llr_addr = copy_index_q[LLR_INDEX_W-1:0];
+    end else if (cal_regs_llr_wr_valid) begin
+      llr_en    = '1;
+      llr_we    = '1;
+      llr_addr  = {cal_regs_llr_wr.ptype, cal_regs_llr_wr.bucket};
+      llr_wdata = cal_llr_wdata;
     end else begin
       llr_en[apb_tables_half] = apb_tables_llr_write || apb_llr_grant;
       llr_we[apb_tables_half] = apb_tables_llr_write;
@@ -277,7 +295,7 @@ module ugr_regs_tables
         .en   (llr_en[half]),
         .we   (llr_we[half]),
         .addr (llr_addr),
-        .wdata(walk_q ? '0 : llr_wdata),
+        .wdata(llr_wdata[half]),
         .rdata(llr_rdata[half])
     );
   end

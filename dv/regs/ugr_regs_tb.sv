@@ -86,6 +86,22 @@ module ugr_regs_tb
   stripe_open_t regs_xor_open;
   logic [STRIPES-1:0] regs_xor_close;
   logic seq_regs_stripe_error = 1'b0;
+  cal_cfg_t regs_cal_cfg;
+  logic regs_cal_apply_valid;
+  logic [NUM_PTYPES-1:0] regs_cal_apply_mask;
+  logic regs_cal_clear_valid;
+  logic [NUM_PTYPES-1:0] regs_cal_clear_mask;
+  logic regs_cal_samples_clear;
+  soft_cfg_t [NUM_PTYPES-1:0] regs_cal_shadow_soft_cfg;
+  cal_status_t cal_regs_status = '0;
+  cal_record_vec_t cal_regs_record = '0;
+  logic regs_cal_bin_rd_valid;
+  cal_bin_rd_t regs_cal_bin_rd;
+  logic cal_regs_bin_rd_ready = 1'b0;
+  logic cal_regs_bin_rvalid = 1'b0;
+  logic [CAL_BIN_W-1:0] cal_regs_bin_rdata = '0;
+  logic cal_regs_llr_wr_valid = 1'b0;
+  cal_llr_wr_t cal_regs_llr_wr = '0;
 
   logic [NUM_CHANS-1:0] chan_enabled = '0;
   logic [NUM_CHANS-1:0] chan_quiescing = '0;
@@ -310,6 +326,423 @@ module ugr_regs_tb
       end
     end
   end
+
+  // Behavioural ugr_cal. An apply or clear raises its busy bit cal_busy_delay cycles after the
+  // request pulse, an apply writes a random row for about three of four buckets of each page type
+  // of its mask into the LLR shadow, and a clear also clears the records of its page types. A bin
+  // read is taken when ready is high and returns its histogram word 1 to 6 cycles later, with
+  // random data in every other cycle.
+  int unsigned cal_busy_delay = 1;
+  int unsigned cal_applies = 0;
+  int unsigned cal_clears = 0;
+  int unsigned cal_samples_clears = 0;
+  int unsigned cal_rows = 0;
+  logic [NUM_PTYPES-1:0] cal_last_apply_mask;
+  logic [NUM_PTYPES-1:0] cal_last_clear_mask;
+  logic [CAL_BIN_W-1:0] hist_model[CAL_ROWS][CAL_BINS];
+  int unsigned bin_due = 0;
+  logic [CAL_BIN_W-1:0] bin_value;
+  cal_bin_rd_t bin_last_req;
+  int unsigned bin_reqs = 0;
+
+  task automatic cal_apply_run(input logic [NUM_PTYPES-1:0] mask);
+    int unsigned written = 0;
+    int unsigned skipped = 0;
+    repeat (cal_busy_delay) @(negedge clk);
+    cal_regs_status.busy = 1'b1;
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      if (!mask[ptype]) continue;
+      for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+        repeat (NUM_REGIONS + $urandom_range(0, 3)) @(negedge clk);
+        if ($urandom_range(0, 3) == 0) begin
+          skipped++;
+          continue;
+        end
+        cal_regs_llr_wr_valid  = 1'b1;
+        cal_regs_llr_wr.ptype  = 2'(ptype);
+        cal_regs_llr_wr.bucket = 3'(bucket);
+        for (int region = 0; region < NUM_REGIONS; region++) begin
+          cal_regs_llr_wr.row[region] = LLR_W'($urandom());
+          llr_model[ptype][bucket][region] = cal_regs_llr_wr.row[region];
+        end
+        written++;
+        cal_rows++;
+        @(negedge clk);
+        cal_regs_llr_wr_valid = 1'b0;
+        cal_regs_llr_wr = cal_llr_wr_t'($bits(cal_llr_wr_t)'({$urandom(), $urandom()}));
+      end
+    end
+    repeat (2) @(negedge clk);
+    cal_regs_status.rows_written = 6'(written);
+    cal_regs_status.rows_skipped = 6'(skipped);
+    cal_regs_status.ptypes_skipped = '0;
+    cal_regs_status.busy = 1'b0;
+  endtask
+
+  task automatic cal_clear_run(input logic [NUM_PTYPES-1:0] mask);
+    repeat (cal_busy_delay) @(negedge clk);
+    cal_regs_status.clear_busy = 1'b1;
+    repeat (CAL_ROWS + 4) @(negedge clk);
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      if (mask[ptype]) cal_regs_record[ptype] = '0;
+    end
+    cal_regs_status.clear_busy = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && regs_cal_apply_valid) begin
+      check(!cal_regs_status.busy && !cal_regs_status.clear_busy,
+            "apply requested while an apply or clear runs");
+      cal_applies++;
+      cal_last_apply_mask = regs_cal_apply_mask;
+      fork
+        cal_apply_run(regs_cal_apply_mask);
+      join_none
+    end
+    if (rst_n && regs_cal_clear_valid) begin
+      check(!cal_regs_status.busy && !cal_regs_status.clear_busy,
+            "clear requested while an apply or clear runs");
+      cal_clears++;
+      cal_last_clear_mask = regs_cal_clear_mask;
+      fork
+        cal_clear_run(regs_cal_clear_mask);
+      join_none
+    end
+    if (rst_n && regs_cal_samples_clear) begin
+      cal_samples_clears++;
+      cal_regs_status.added   = '0;
+      cal_regs_status.dropped = '0;
+    end
+    if (rst_n && regs_cal_bin_rd_valid && cal_regs_bin_rd_ready) begin
+      bin_value = hist_model[{regs_cal_bin_rd.ptype, regs_cal_bin_rd.bucket}][regs_cal_bin_rd.bin];
+      bin_last_req = regs_cal_bin_rd;
+      bin_due = $urandom_range(1, 6);
+      bin_reqs++;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      bin_due = 0;
+      cal_regs_status = '0;
+      cal_regs_record = '0;
+    end
+    cal_regs_bin_rvalid = 1'b0;
+    cal_regs_bin_rdata  = $urandom();
+    if (bin_due != 0) begin
+      bin_due--;
+      if (bin_due == 0) begin
+        cal_regs_bin_rvalid = 1'b1;
+        cal_regs_bin_rdata  = bin_value;
+      end
+    end
+    cal_regs_bin_rd_ready = (bin_due == 0) && ($urandom_range(0, 2) != 0);
+  end
+
+  function automatic logic [15:0] cal_bin_addr(input int row, input int bin);
+    return UGR_WIN_CAL_BIN + 16'(row * UGR_WIN_CAL_BIN_ROW_STRIDE + bin * UGR_WIN_CAL_BIN_BIN_STRIDE);
+  endfunction
+
+  function automatic logic [31:0] cal_status_word(input bit busy, input bit clear_busy);
+    return {
+      4'h0,
+      cal_regs_status.ptypes_skipped,
+      2'h0,
+      cal_regs_status.rows_skipped,
+      2'h0,
+      cal_regs_status.rows_written,
+      6'h0,
+      clear_busy,
+      busy
+    };
+  endfunction
+
+  function automatic logic [31:0] cal_record_word(input int ptype);
+    return {
+      15'h0,
+      cal_regs_record[ptype].valid,
+      cal_regs_record[ptype].step,
+      6'h0,
+      cal_regs_record[ptype].pairs
+    };
+  endfunction
+
+  // CAL_CTRL [0] enable, [15:8] K, [20:16] W; CAL_SCALE [7:0]; CAL_MIN [23:0]
+  task automatic cal_reset_values();
+    read_expect(16'h00D0, 32'h0018_0000);
+    read_expect(16'h00D4, 32'd55);
+    read_expect(16'h00D8, 32'd1);
+    read_expect(16'h00DC, 32'h0);
+    read_expect(16'h00E0, 32'h0);
+    read_expect(16'h00E4, 32'h0);
+    read_expect(16'h00E8, 32'h0);
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) read_expect(16'h00F0 + 16'(4 * ptype), 32'h0);
+    check(regs_cal_cfg == '{enable: 1'b0, k: 8'd0, age: 5'd24, scale: 8'd55, min: 24'd1},
+          "calibration settings after reset");
+    check(!regs_cal_apply_valid && !regs_cal_clear_valid && !regs_cal_samples_clear,
+          "calibration request after reset");
+  endtask
+
+  task automatic cal_wait_idle();
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      read(16'h00E4, status);
+      polls++;
+      if (polls > WAIT_LIMIT) $fatal(1, "ugr_regs_tb FAIL: calibration apply or clear never ends");
+    end while (status[1:0] != 2'b00);
+  endtask
+
+  task automatic check_cal_bin(input int row, input int bin);
+    read_expect(cal_bin_addr(row, bin), hist_model[row][bin]);
+    check(last_waits >= 3 && last_waits <= 40, $sformatf("CAL_BIN read in %0d waits", last_waits));
+    check(32'({bin_last_req.ptype, bin_last_req.bucket}) == row && 32'(bin_last_req.bin) == bin,
+          $sformatf(
+          "CAL_BIN read of row %0d bin %0d requested row %0d bin %0d",
+          row,
+          bin,
+          {
+            bin_last_req.ptype, bin_last_req.bucket
+          },
+          bin_last_req.bin
+          ));
+  endtask
+
+  task automatic test_cal();
+    logic [31:0] rdata;
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned applies_before;
+    int unsigned clears_before;
+    int slot;
+
+    cal_reset_values();
+
+    // CAL_CTRL fields, W from 16 to 31 and the others refused
+    for (int round = 0; round < 8; round++) begin
+      int unsigned age = (round == 0) ? 16 : (round == 1) ? 31 : $urandom_range(16, 31);
+      value = $urandom();
+      value[20:16] = 5'(age);
+      write_ok(16'h00D0, value);
+      check(last_waits == 0, "CAL_CTRL write with wait states");
+      read_expect(16'h00D0, value & 32'h001F_FF01);
+      check(
+          regs_cal_cfg.enable == value[0] && regs_cal_cfg.k == value[15:8] &&
+            32'(regs_cal_cfg.age) == age,
+          "CAL_CTRL settings output");
+    end
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] refused = $urandom();
+      refused[20:16] = (round == 0) ? 5'd15 : (round == 1) ? 5'd0 : 5'($urandom_range(0, 15));
+      write_refused(16'h00D0, refused);
+      read_expect(16'h00D0, value & 32'h001F_FF01);
+    end
+    write_ok(16'h00D0, 32'h0018_0000);
+
+    // CAL_SCALE, any value; CAL_MIN, a zero count refused
+    for (int round = 0; round < 4; round++) begin
+      value = (round == 0) ? 32'h0 : $urandom();
+      write_ok(16'h00D4, value);
+      read_expect(16'h00D4, value & 32'hFF);
+      check(regs_cal_cfg.scale == value[7:0], "CAL_SCALE setting output");
+    end
+    for (int round = 0; round < 4; round++) begin
+      value = (round == 0) ? 32'hFF00_0001 : $urandom() | 32'h0000_0100;
+      write_ok(16'h00D8, value);
+      read_expect(16'h00D8, value & 32'h00FF_FFFF);
+      check(regs_cal_cfg.min == value[23:0], "CAL_MIN setting output");
+    end
+    write_refused(16'h00D8, 32'h0);
+    write_refused(16'h00D8, 32'hFF00_0000);
+    read_expect(16'h00D8, value & 32'h00FF_FFFF);
+    write_ok(16'h00D4, 32'd55);
+    write_ok(16'h00D8, 32'd1);
+
+    // read-only registers, the CAL_BIN window included
+    write_refused(16'h00E4, '1);
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) write_refused(16'h00F0 + 16'(4 * ptype), '1);
+    write_refused(cal_bin_addr(0, 0), '1);
+    write_refused(cal_bin_addr(CAL_ROWS - 1, CAL_BINS - 1), 32'h0);
+    read_refused(16'h00EC);
+    read_refused(cal_bin_addr(CAL_ROWS, 0));
+
+    // CAL_STATUS, CAL_SAMPLES and CAL_RECORD fields from ugr_cal
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      cal_regs_status = cal_status_t'($bits(cal_status_t)'({$urandom(), $urandom()}));
+      cal_regs_status.busy = 1'b0;
+      cal_regs_status.clear_busy = 1'b0;
+      foreach (cal_regs_record[ptype])
+      cal_regs_record[ptype] = cal_record_t'($bits(cal_record_t)'($urandom()));
+      read_expect(16'h00E4, cal_status_word(1'b0, 1'b0));
+      read_expect(16'h00E8, {cal_regs_status.dropped, cal_regs_status.added});
+      for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+        read_expect(16'h00F0 + 16'(4 * ptype), cal_record_word(ptype));
+      end
+    end
+    @(negedge clk);
+    cal_regs_status.busy = 1'b1;
+    read_expect(16'h00E4, cal_status_word(1'b1, 1'b0));
+    @(negedge clk);
+    cal_regs_status.busy = 1'b0;
+    cal_regs_status.clear_busy = 1'b1;
+    read_expect(16'h00E4, cal_status_word(1'b0, 1'b1));
+    @(negedge clk);
+    cal_regs_status.clear_busy = 1'b0;
+
+    // a write of any value to CAL_SAMPLES clears both counts, once
+    @(negedge clk);
+    cal_regs_status.added   = 16'hFFFF;
+    cal_regs_status.dropped = 16'h1234;
+    read_expect(16'h00E8, 32'h1234_FFFF);
+    write_ok(16'h00E8, 32'h0);
+    check(last_waits == 0, "CAL_SAMPLES write with wait states");
+    read_expect(16'h00E8, 32'h0);
+    check(cal_samples_clears == 1, "CAL_SAMPLES write did not clear once");
+    @(negedge clk);
+    cal_regs_status.added = 16'd7;
+    write_ok(16'h00E8, $urandom());
+    read_expect(16'h00E8, 32'h0);
+    check(cal_samples_clears == 2, "second CAL_SAMPLES write did not clear once");
+
+    // the SHADOW LLR_CFG of every page type
+    for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+      check(
+          regs_cal_shadow_soft_cfg[ptype] == {llr_cfg_model[ptype][1:0], llr_cfg_model[ptype][15:8]
+            },
+          $sformatf("shadow soft settings of page type %0d", ptype));
+    end
+    value = {16'h0, 8'($urandom()), 6'h0, 2'd3};
+    write_ok(UGR_WIN_LLR_CFG + 16'd8, value);
+    llr_cfg_model[2] = value;
+    check(regs_cal_shadow_soft_cfg[2] == {2'd3, value[15:8]}, "shadow soft settings after a write");
+
+    // histogram bins, wait states until the data returns
+    foreach (hist_model[row, bin]) hist_model[row][bin] = $urandom();
+    check_cal_bin(0, 0);
+    check_cal_bin(0, CAL_BINS - 1);
+    check_cal_bin(CAL_ROWS - 1, 0);
+    check_cal_bin(CAL_ROWS - 1, CAL_BINS - 1);
+    for (int round = 0; round < 40; round++) begin
+      check_cal_bin($urandom_range(0, CAL_ROWS - 1), $urandom_range(0, CAL_BINS - 1));
+    end
+
+    // a zero mask starts nothing
+    applies_before = cal_applies;
+    clears_before  = cal_clears;
+    write_ok(16'h00DC, 32'hFFFF_FFF0);
+    write_ok(16'h00E0, 32'hFFFF_FFF0);
+    read_expect(16'h00E4, cal_status_word(1'b0, 1'b0));
+    check(cal_applies == applies_before && cal_clears == clears_before,
+          "CAL_APPLY or CAL_CLEAR with a zero mask sent a request");
+
+    // Apply: busy from the next access, whatever the delay of ugr_cal, and the exclusion while
+    // it runs. Rows of the page types outside the mask are read meanwhile.
+    for (int round = 0; round < 4; round++) begin
+      logic [NUM_PTYPES-1:0] mask = (round == 0) ? 4'b0101 : (round == 1) ? 4'b1111 :
+          4'($urandom_range(
+          1, 15
+      ));
+      int unsigned compiles_before = compiles;
+      int other = -1;
+      for (int ptype = 0; ptype < NUM_PTYPES; ptype++) if (!mask[ptype]) other = ptype;
+      cal_busy_delay = (round % 2 == 0) ? 4 : 1;
+      applies_before = cal_applies;
+      write_ok(16'h00DC, {28'($urandom()), mask});
+      check(last_waits == 0, "CAL_APPLY write with wait states");
+      read(16'h00E4, rdata);
+      check(rdata[0] == 1'b1, $sformatf("CAL_STATUS.busy not set after CAL_APPLY: %h", rdata));
+      check(cal_applies == applies_before + 1 && cal_last_apply_mask == mask,
+            "CAL_APPLY did not send its mask once");
+      write_refused(16'h00DC, 32'h1);
+      write_refused(16'h00E0, 32'h1);
+      write_refused(UGR_REG_COMMIT, 32'h1);
+      write_refused(llr_addr(other < 0 ? 0 : other, 2, 0), 32'h0101_0101);
+      write_refused(UGR_WIN_LLR_CFG + 16'd4, 32'h0000_2202);
+      write_refused(16'h1510 + 16'd4, 32'h4321);
+      write_ok(UGR_REG_COMMIT, 32'h0);
+      read(UGR_REG_COMMIT_STATUS, status);
+      check(status[0] == 1'b0 && compiles == compiles_before, "commit started during an apply");
+      write_retry(1, 3, $urandom());
+      write_ok(16'h00D4, 32'd55);
+      if (other >= 0) begin
+        for (int bucket = 0; bucket < NUM_BUCKETS; bucket++) begin
+          read_expect(llr_addr(other, bucket, bucket % 2), llr_word(other, bucket, bucket % 2));
+        end
+      end
+      read_expect(UGR_WIN_LLR_CFG + 16'd4, llr_cfg_model[1]);
+      read_expect(16'h1510 + 16'd4, prior_model[1]);
+      check_cal_bin(5, 9);
+      cal_wait_idle();
+      read_expect(16'h00E4, cal_status_word(1'b0, 1'b0));
+      check_shadow();
+    end
+    check(cal_rows != 0, "no calibration row was written");
+    write_llr(3, 7, 1, $urandom());
+    write_ok(UGR_WIN_LLR_CFG + 16'd12, {16'h0, 8'h21, 6'h0, 2'd2});
+    llr_cfg_model[3] = {16'h0, 8'h21, 6'h0, 2'd2};
+    write_prior(3, $urandom());
+
+    // Clear: clear_busy from the next access, a second clear and an apply refused, LLR shadow
+    // writes accepted. The records of the cleared page types read zero after it.
+    for (int round = 0; round < 2; round++) begin
+      logic [NUM_PTYPES-1:0] mask = (round == 0) ? 4'b0110 : 4'b1001;
+      cal_busy_delay = (round == 0) ? 4 : 1;
+      foreach (cal_regs_record[ptype]) cal_regs_record[ptype] = '{1'b1, 2'(ptype), 8'($urandom())};
+      clears_before = cal_clears;
+      write_ok(16'h00E0, {28'h0, mask});
+      read(16'h00E4, rdata);
+      check(rdata[1:0] == 2'b10, $sformatf("CAL_STATUS after CAL_CLEAR: %h", rdata));
+      check(cal_clears == clears_before + 1 && cal_last_clear_mask == mask,
+            "CAL_CLEAR did not send its mask once");
+      write_refused(16'h00E0, 32'hF);
+      write_refused(16'h00DC, 32'h1);
+      write_llr(0, 1, 0, $urandom());
+      cal_wait_idle();
+      for (int ptype = 0; ptype < NUM_PTYPES; ptype++) begin
+        read_expect(16'h00F0 + 16'(4 * ptype), mask[ptype] ? 32'h0 : cal_record_word(ptype));
+      end
+    end
+    check_shadow();
+
+    // an apply is refused while a commit copies, a clear is not
+    pending_snapshot = take_snapshot();
+    compile_cycles   = 400;
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    write_refused(16'h00DC, 32'h2);
+    cal_busy_delay = 1;
+    write_ok(16'h00E0, 32'h2);
+    wait_commit(status);
+    read(UGR_REG_EPOCH, rdata);
+    slot_model[int'(rdata[17:16])] = pending_snapshot;
+    compile_cycles = 150;
+    cal_wait_idle();
+    write_ok(16'h00DC, 32'h2);
+    cal_wait_idle();
+
+    // a commit waiting for its draining epoch does not block an apply
+    @(negedge clk);
+    admit_at = cycle_count + 2;
+    cycles(4);
+    commit_ok(slot);
+    pending_snapshot = take_snapshot();
+    write_ok(UGR_REG_COMMIT, 32'h1);
+    do read(UGR_REG_COMMIT_STATUS, status); while (!status[UGR_COMMIT_STATUS_WAITING_LSB]);
+    applies_before = cal_applies;
+    write_ok(16'h00DC, 32'h8);
+    read(16'h00E4, rdata);
+    check(rdata[0] && cal_applies == applies_before + 1,
+          "CAL_APPLY not taken while a commit waits");
+    cal_wait_idle();
+    @(negedge clk);
+    release_at = cycle_count + 1;
+    wait_commit(status);
+    read(UGR_REG_EPOCH, rdata);
+    slot = int'(rdata[17:16]);
+    slot_model[slot] = pending_snapshot;
+    check_shadow();
+    check_slot(slot);
+  endtask
 
   function automatic logic [15:0] stat_addr(input int die, input int counter);
     if (counter == 16) return 16'h2200 + 16'(die * 4);
@@ -928,12 +1361,15 @@ module ugr_regs_tb
     begin
       automatic
       logic [15:0]
-      unmapped[13] = '{
+      unmapped[16] = '{
           16'h0008,
           16'h0024,
           16'h009C,
           16'h00C4,
-          16'h00D0,
+          16'h00EC,
+          16'h0100,
+          16'h2FFC,
+          16'h3800,
           16'h1210,
           16'h1520,
           16'h1610,
@@ -1246,6 +1682,9 @@ module ugr_regs_tb
     // stripe slots
     test_stripes();
 
+    // online llr calibration
+    test_cal();
+
     // history clear: one pulse per write of bit 8, bit 9 follows the walk
     begin
       automatic int unsigned clears_before = track_clears;
@@ -1374,6 +1813,7 @@ module ugr_regs_tb
     read_expect(UGR_REG_COMMIT_STATUS, 32'h0);
     read_expect(UGR_REG_ERR_MALFORMED, 32'd0);
     check_shadow();
+    cal_reset_values();
     commit_ok(slot);
 
     // CHAN_IDLE is raised by every quiesce or abort that finds its channel idle, whether or not
