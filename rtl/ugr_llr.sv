@@ -27,6 +27,10 @@ module ugr_llr
     output logic         llr_ms_col_valid,
     output soft_col_t    llr_ms_col,
 
+    // the same columns with their regions, to ugr_cal
+    output logic     llr_cal_col_valid,
+    output cal_col_t llr_cal_col,
+
     // stripe accumulator columns of a parity-assisted load
     output logic        llr_xor_rd_valid,
     output xor_rd_req_t llr_xor_rd,
@@ -56,13 +60,14 @@ module ugr_llr
   } count_meta_t;
 
   typedef struct packed {
-    logic               assist;
-    logic [PRIOR_W-1:0] prior;
-    tag_t               tag;
-    logic [COL_W-1:0]   col;
-    logic               last;
-    llr_col_t           llr;
-    line_t              hard;
+    logic                assist;
+    logic [PRIOR_W-1:0]  prior;
+    tag_t                tag;
+    logic [COL_W-1:0]    col;
+    logic                last;
+    llr_col_t            llr;
+    line_t               hard;
+    logic [2*LINE_W-1:0] diff;
   } soft_stage_t;
 
   logic                                                meta_valid_q    [        STAGES];
@@ -262,7 +267,8 @@ module ugr_llr
           col: sbuf_llr_soft_rsp.col,
           last: sbuf_llr_soft_rsp.last,
           llr: col_llr,
-          hard: sbuf_llr_soft_rsp.hard
+          hard: sbuf_llr_soft_rsp.hard,
+          diff: sbuf_llr_soft_rsp.diff
       };
     end
   end
@@ -302,7 +308,16 @@ module ugr_llr
           llr: col_assisted,
           hard: soft_q[SOFT_STAGES-1].hard
       };
+      llr_cal_col <= '{
+          tag: soft_q[SOFT_STAGES-1].tag,
+          col: soft_q[SOFT_STAGES-1].col,
+          last: soft_q[SOFT_STAGES-1].last,
+          hard: soft_q[SOFT_STAGES-1].hard,
+          diff: soft_q[SOFT_STAGES-1].diff
+      };
     end
   end
+
+  assign llr_cal_col_valid = llr_ms_col_valid;
 
 endmodule

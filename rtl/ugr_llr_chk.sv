@@ -9,10 +9,13 @@ module ugr_llr_chk
     input hard_pair_t   llr_bf_pair,
     input logic         llr_bf_count_valid,
 
-    input logic                        sbuf_llr_soft_rsp_valid,
-    input logic [COL_W+TAG_W+LINE_W:0] sbuf_llr_soft_rsp_fields,
-    input logic                        llr_ms_col_valid,
-    input logic [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields
+    input logic                            sbuf_llr_soft_rsp_valid,
+    input logic     [COL_W+TAG_W+LINE_W:0] sbuf_llr_soft_rsp_fields,
+    input logic                            llr_ms_col_valid,
+    input logic     [COL_W+TAG_W+LINE_W:0] llr_ms_col_fields,
+    input logic     [        2*LINE_W-1:0] sbuf_llr_soft_rsp_diff,
+    input logic                            llr_cal_col_valid,
+    input cal_col_t                        llr_cal_col
 );
 
   logic armed;
@@ -57,6 +60,18 @@ module ugr_llr_chk
   ugr_llr_col_only_passed :
   assert property (llr_ms_col_valid |-> $past(sbuf_llr_soft_rsp_valid, SOFT_LATENCY));
 
+  // the calibration column leaves with the llr column and carries the whole response
+  ugr_llr_cal_col_with_ms_col :
+  assert property (llr_cal_col_valid == llr_ms_col_valid);
+
+  ugr_llr_cal_col_passed :
+  assert property (sbuf_llr_soft_rsp_valid |-> ##SOFT_LATENCY llr_cal_col_valid &&
+      {llr_cal_col.tag, llr_cal_col.col, llr_cal_col.last, llr_cal_col.hard} == $past(
+      sbuf_llr_soft_rsp_fields, SOFT_LATENCY
+  ) && llr_cal_col.diff == $past(
+      sbuf_llr_soft_rsp_diff, SOFT_LATENCY
+  ));
+
 endmodule
 
 bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
@@ -72,5 +87,8 @@ bind ugr_llr ugr_llr_chk u_ugr_llr_chk (
       sbuf_llr_soft_rsp.tag, sbuf_llr_soft_rsp.col, sbuf_llr_soft_rsp.last, sbuf_llr_soft_rsp.hard
     }),
     .llr_ms_col_valid(llr_ms_col_valid),
-    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard})
+    .llr_ms_col_fields({llr_ms_col.tag, llr_ms_col.col, llr_ms_col.last, llr_ms_col.hard}),
+    .sbuf_llr_soft_rsp_diff(sbuf_llr_soft_rsp.diff),
+    .llr_cal_col_valid(llr_cal_col_valid),
+    .llr_cal_col(llr_cal_col)
 );

@@ -100,6 +100,8 @@ module tb_sbuf;
   logic [PRIOR_W-1:0] regs_prior = '0;
   logic col_valid;
   soft_col_t col_out;
+  logic cal_col_valid;
+  cal_col_t cal_col_out;
   logic xor_rd_valid;
   xor_rd_req_t xor_rd;
   line_t xor_rd_data = '0;
@@ -146,6 +148,7 @@ module tb_sbuf;
   longint xor_due_cycle[$];
   int xor_reads = 0;
   int assisted_cols = 0;
+  int cal_cols = 0;
   int saturated_lanes = 0;
   soft_expect_t soft_expect[$];
   soft_expect_t col_expect[$];
@@ -221,6 +224,8 @@ module tb_sbuf;
       .sbuf_llr_soft_rsp      (soft_rsp),
       .llr_ms_col_valid       (col_valid),
       .llr_ms_col             (col_out),
+      .llr_cal_col_valid      (cal_col_valid),
+      .llr_cal_col            (cal_col_out),
       .llr_xor_rd_valid       (xor_rd_valid),
       .llr_xor_rd             (xor_rd),
       .xor_llr_rd_data        (xor_rd_data)
@@ -490,10 +495,25 @@ module tb_sbuf;
                wrong_lanes
                ));
         end
+        if (cal_col_out.tag != TAG_W'(expect_entry.tag) ||
+            cal_col_out.col != COL_W'(expect_entry.col) ||
+            cal_col_out.last != (expect_entry.col == COLS - 1) ||
+            cal_col_out.hard != model_plane[expect_entry.tag][expect_entry.col] ||
+            cal_col_out.diff != model_diff[expect_entry.slot][expect_entry.col]) begin
+          fail($sformatf(
+               "calibration column %0d of tag %0d differs from the h line and d word merged",
+               expect_entry.col,
+               expect_entry.tag
+               ));
+        end
+        cal_cols++;
         if (col_out.last) begin
           last_col_cycle = cycle;
         end
       end
+    end
+    if (in_reset_seen && cal_col_valid != col_valid) begin
+      fail("calibration column valid differs from the llr column valid");
     end
     if (regs_table_valid != table_valid || (table_valid && regs_table_req != table_req)) begin
       fail("llr table request not passed to ugr_regs");
@@ -1521,6 +1541,8 @@ module tb_sbuf;
              assisted_cols, xor_reads, saturated_lanes);
     check(assisted_cols > 0 && saturated_lanes > 0, "no parity-assisted column was checked");
     check(xor_reads == assisted_cols, "accumulator reads differ from the assisted columns");
+    $display("calibration columns compared with their h line and d word: %0d", cal_cols);
+    check(cal_cols > 0, "no calibration column was compared");
     check(merge_stalls == 0, "tready went low while four channels merged strobes");
     check(merge_beats > 0, "no strobe beats were counted");
     check(rated_stalls == 0, "tready went low at rated load");
