@@ -17,12 +17,13 @@ leaves reset at the second rising edge of ``clk`` at which ``rst_n`` is high.
 
 A reset clears every job, tag, epoch, table slot, counter and register, and abandons every transfer in
 progress on every port. After reset the block runs a post-reset initialization that ends at most 4,096
-cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code into
-the CODE shadow, clears the RETRY and LLR shadows, fills the segment free list and clears the read-level
-history. While ``rst_n`` is low and until initialization ends, no port accepts a transfer:
-``req_ready``, ``sense_tready``, ``rd_cancel_valid``, ``rd_valid``, ``cpl_valid``, ``axi_awvalid``,
-``axi_wvalid`` and ``axi_bready`` are low, and an APB access is held with ``apb_pready`` low until
-initialization ends. No register is exempt, so a read of STATUS always returns init_done = 1.
+cycles after the first rising edge of ``clk`` at which ``rst_n`` is high. It loads the default code
+into the CODE shadow, clears the RETRY and LLR shadows, fills the segment free list, clears the
+read-level history and clears the calibration histogram and records. While ``rst_n`` is low and until
+initialization ends, no port accepts a transfer: ``req_ready``, ``sense_tready``, ``rd_cancel_valid``,
+``rd_valid``, ``cpl_valid``, ``axi_awvalid``, ``axi_wvalid`` and ``axi_bready`` are low, and an APB
+access is held with ``apb_pready`` low until initialization ends. No register is exempt, so a read of
+STATUS always returns init_done = 1.
 
 When initialization ends, the block sends one FLUSH request on each ``rd`` port and issues no read on a
 channel until that channel's flush marker has returned, so that no page from before the reset can be
@@ -124,7 +125,7 @@ Completions
 
 ``cpl_t`` holds, from the most significant field: tag (6 bits), status (3), corrected_bits (16),
 iterations (8), steps (6), final_offsets (four signed bytes, level 3 in the most significant byte),
-epoch (16) and flags {parity_assist, stripe_error, xfer_error, sense_error}.
+epoch (16) and flags {calibrated, parity_assist, stripe_error, xfer_error, sense_error}.
 
 ==============  =====  ===================================================================
 Status          Value  Meaning
@@ -145,7 +146,8 @@ iterations and corrected bits, the steps of the reads issued so far and the offs
 issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
 is set by a sense timeout of the job and by any other failed read whose end is taken before the job's
 abort, and it stays set when the job is then aborted. A read that ends failed after the abort does not
-set it. A job with status
+set it. calibrated is set exactly when the job was sampled by the online calibration and its counts
+were added to the histogram (section Online LLR calibration). A job with status
 CLEAN, HARD, RETRY, SOFT or PARITY has written its data before its completion is presented. Jobs with other
 statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
 free with respect to submission order and tags, and a stalled completion port holds back only its own
@@ -297,16 +299,20 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. An access to an unmapped address, a write to a read-only
-register, a shadow write (RETRY_CFG, LLR_CFG, LLR_PRIOR and the CODE registers included) while a commit is copying,
-a commit request while one is pending and a write of an out-of-range value listed below end with
-``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no error. Reads of
-write-only registers return zero. Bits that no field names read as zero and ignore writes. RETIRED [16]
-and HIST_CFG [9] also ignore writes, and a write that sets them is accepted without error. The ERR
-registers (type WC) are counters that a read leaves unchanged and a write of any value clears, and they
-saturate at 0xFFFF. ERR_STALE and ERR_MALFORMED add the events of all four channels that fall in one
-cycle, and the other counters see at most one event per cycle. An interrupt cause raised in the same
-cycle as a write that clears it stays set, and a counter cleared in the cycle of an event keeps that
-event.
+register, a shadow write (RETRY_CFG, LLR_CFG, LLR_PRIOR and the CODE registers included) while a
+commit is copying, a commit request while one is pending and a write of an out-of-range value listed
+below end with ``apb_pslverr`` and have no effect. A write of 0 to COMMIT has no effect and no error.
+The online calibration adds these refusals, decided on the registers as read in the access cycle: a
+nonzero CAL_APPLY while CAL_STATUS.busy, CAL_STATUS.clear_busy or COMMIT_STATUS.copying reads 1, a
+nonzero CAL_CLEAR while CAL_STATUS.busy or CAL_STATUS.clear_busy reads 1, and a commit request or a
+write to the LLR window, LLR_CFG or LLR_PRIOR while CAL_STATUS.busy reads 1. A write of 0 to CAL_APPLY
+or CAL_CLEAR has no effect and no error. Reads of write-only registers return zero. Bits that no field
+names read as zero and ignore writes. RETIRED [16] and HIST_CFG [9] also ignore writes, and a write
+that sets them is accepted without error. The ERR registers (type WC) are counters that a read leaves
+unchanged and a write of any value clears, and they saturate at 0xFFFF. ERR_STALE and ERR_MALFORMED
+add the events of all four channels that fall in one cycle, and the other counters see at most one
+event per cycle. An interrupt cause raised in the same cycle as a write that clears it stays set, and
+a counter cleared in the cycle of an event keeps that event.
 
 Every access is decided in the first cycle of its access phase, which for an access without wait states
 is the cycle in which ``apb_pready`` is high. A plain register read returns the state of that cycle,
@@ -318,17 +324,19 @@ are EPOCH, DRAIN, COMMIT_STATUS and the COMMIT_DONE bit of IRQ_STATUS. The stati
 later, as its section states.
 
 The plain registers (those of the table below other than the CODE registers), RETRY_CFG, LLR_CFG,
-LLR_PRIOR, writes
-to the RETRY, LLR and statistics windows and refused accesses complete without wait states. The other
-accesses insert wait states (access cycles with ``apb_pready`` low) as follows. A read of the RETRY or
-LLR window takes 3, and a RETRY read one more for every cycle in which the block reads the RETRY table
-of a slot meanwhile, for which no bound is given. A write to a CODE register (0x1600 to 0x160C) or to
-the CODE window takes 2, a read of a CODE register 3 and a read of the CODE window 4. A read of the
-statistics window takes 4. During a commit copy, a read of the RETRY or CODE window or of a CODE
-register is also held until the copy of its table has ended, which is no later than the cycle in which
-COMMIT_STATUS.copying clears. A read of the LLR window is held only in the cycles in which the copy
-reads the LLR shadow, so it can complete before the LLR copy has ended, and it returns the shadow either
-way. Reads of RETRY_CFG, LLR_CFG and LLR_PRIOR are not held.
+LLR_PRIOR, writes to the RETRY, LLR and statistics windows and refused accesses complete without wait
+states. A read of the CAL_BIN window takes wait states until the histogram returns the bin, at most 40
+cycles, and the exact count is not given. The other accesses insert wait states (access cycles with
+``apb_pready`` low) as follows. A read of the RETRY or LLR window takes 3, and a RETRY read one more
+for every cycle in which the block reads the RETRY table of a slot meanwhile, for which no bound is
+given. A write to a CODE register (0x1600 to 0x160C) or to the CODE window takes 2, a read of a CODE
+register 3 and a read of the CODE window 4. A read of the statistics window takes 4. During a commit
+copy, a read of the RETRY or CODE window or of a CODE register is also held until the copy of its
+table has ended, which is no later than the cycle in which COMMIT_STATUS.copying clears. A read of the
+LLR window is held only in the cycles in which the copy reads the LLR shadow, so it can complete
+before the LLR copy has ended, and it returns the shadow either way. In the same way, it is held one
+cycle for each fitted row that an apply writes meanwhile. Reads of RETRY_CFG, LLR_CFG and LLR_PRIOR
+are not held.
 
 ==========  ===================  ====  ==========  ================================================
 Offset      Name                 Type  Reset       Fields
@@ -381,6 +389,24 @@ Offset      Name                 Type  Reset       Fields
                                                    generation of its present opening
 0x00B0      STRIPE_STATUS        RO    0           one per slot s at 0x00B0 + s x 4, below
 0x00C0      STRIPE_CLOSE         WO    0           [3:0] write 1 to close a slot
+0x00D0      CAL_CTRL             RW    0x00180000  [0] enable, [15:8] K, loads skipped between
+                                                   samples, [20:16] W, aging limit 2^W (16 to
+                                                   31, smaller values refused)
+0x00D4      CAL_SCALE            RW    0x37        [7:0] S, table steps per unit of log2 with
+                                                   6 fraction bits
+0x00D8      CAL_MIN              RW    1           [23:0] least n0 + n1 of a region that can
+                                                   occur (0 refused)
+0x00DC      CAL_APPLY            WO    0           [3:0] page-type mask, write to start an apply
+0x00E0      CAL_CLEAR            WO    0           [3:0] page-type mask, write to clear the rows
+                                                   and the record of each
+0x00E4      CAL_STATUS           RO    0           [0] busy, apply running, [1] clear_busy,
+                                                   [13:8] rows written, [21:16] rows skipped
+                                                   and [27:24] page types skipped by the last
+                                                   apply
+0x00E8      CAL_SAMPLES          WC    0           [15:0] samples added, [31:16] samples dropped,
+                                                   a write of any value clears both
+0x00F0      CAL_RECORD           RO    0           one per page type p at 0x00F0 + p x 4,
+                                                   [1:0] P, [15:8] step, [16] valid
 0x1600      CODE_DIM             RW    0x10        [4:0] R, block rows (C = R + 129)
 0x1604      CODE_BF              RW    0x10A       [5:0] iteration limit, [9:8] weight W
 0x1608      CODE_BF_THRESH       RW    0x6DB6E5    T[k] in bits [3k+2:3k], k = 0 to 7
@@ -417,7 +443,8 @@ Table windows
 -------------
 
 Firmware writes the shadow copy of each table. Shadow writes take effect only at the next commit.
-Reads return the shadow.
+Reads return the shadow. The CAL_BIN window is no shadow. It reads the calibration histogram, which
+only the calibration writes.
 
 ==========================================  ============================================================
 Address                                     Contents
@@ -440,6 +467,9 @@ Address                                     Contents
                                             clears all 17 counters of the die
 0x2200 + die x 4                            counter 16 (PARITY) of die 0 to 7, read and cleared
                                             in the same way
+0x3000 + row x 0x40 + bin x 4               CAL_BIN, histogram bin 0 to 15 of row ptype x 8 +
+                                            bucket (section Online LLR calibration), 32 bits,
+                                            read only
 0x8000 + row x 0x400 + col x 4              CODE entry for block row 0 to 19 and block column 0 to
                                             148, [7:0] shift and [8] valid (other rows and columns
                                             are unmapped)
@@ -834,6 +864,131 @@ An exact rebuild is verified after the decoded codewords that are ready, unless 
 cycles, and at most one rebuild holds an output slot at a time. A single rebuild completes within 1,500
 cycles of the last member's verdict, and adds 129 beats to the AXI write channel.
 
+Online LLR calibration
+----------------------
+
+The block can measure the channel from its own successful soft decodes and fit LLR rows to it. It
+counts the bits of sampled codewords in a histogram, by page type, bucket, sense region and decoded
+value. On a CAL_APPLY command it fits an LLR row to the counts of each histogram row and writes it
+into the LLR shadow, from where the next commit takes it as it takes any shadow write. A fitted table
+therefore reaches jobs only through the epoch rules, and no job sees a table change in its lifetime.
+
+The histogram has 32 rows, row ptype x 8 + bucket for each page type and bucket, of 16 bins of 32
+bits. Bin b x 8 + r counts the bits of region r that decoded to b. The region r = 4h + d of a bit is
+the index of its LLR table entry (section Soft regions of the Algorithms chapter), and b is the bit of
+the job's final decode, the codeword that the verifier checks. Lanes of the odd column past C are not
+counted.
+
+Sampling and counting
+~~~~~~~~~~~~~~~~~~~~~
+
+A load is the start of the load of a soft job into the min-sum decoder. A load is sampled when
+CAL_CTRL.enable is 1 in its cycle, no earlier sample still holds the region memory and the skip
+counter is at least K (CAL_CTRL). The skip counter (8 bits, saturating) counts the loads that are not
+sampled while enable is 1, and it is cleared by reset and by every sample. With K = 0 every load that
+finds the region memory free is sampled. Loads while enable is 0 are not counted, so enabling or
+disabling calibration takes effect at the next load, and a sample in flight finishes either way. Under
+continuous soft traffic about every other decode is sampled.
+
+A sample records the tag, page type, bucket and epoch of its job, and the strobe pair count P and
+step of LLR_CFG of that epoch. During the load the region of every bit of the codeword is stored, and
+during the drain of the final decode every bit is counted in the bin of its region and decoded value.
+The region memory is free again in the cycle after the last pair of the drain, and the counts of the
+sample wait for its verdict, which comes long before the drain of the next sample.
+
+=====================================================  =============================================
+Sampled job                                            Outcome
+=====================================================  =============================================
+verdict a success (converged, syndrome zero, CRC       counts added to the row of its page type and
+correct)                                               bucket after the rule of the next section,
+                                                       CAL_SAMPLES.added + 1, completion carries
+                                                       calibrated
+any other verdict                                      counts dropped, CAL_SAMPLES.dropped + 1
+no drain (aborted before its drain, its read failed    sample ends when the job's completion
+before the decode, or completed without a verdict)     command is sent, nothing added, neither
+                                                       count moves
+abort of its channel after its drain has begun         no effect, the job completes SOFT and
+                                                       calibrated when its verdict is a success
+=====================================================  =============================================
+
+An addition is one read-modify-write of the row. When the sum of the 16 bins of the row is then at
+least 2^W (W from CAL_CTRL, 16 to 31), every bin of the row is halved, rounding down, and the halved
+row is stored. A row therefore weighs recent codewords more than old ones, and no bin overflows. The
+counts of CAL_SAMPLES saturate at 0xFFFF.
+
+P and step record
+~~~~~~~~~~~~~~~~~
+
+Each page type has a record {valid, P, step} of the strobe settings under which its rows were
+counted, read in CAL_RECORD. Reset and a CAL_CLEAR of the page type clear it. At a successful verdict
+the sample's values are compared with the record of its page type.
+
+=====================================================  =============================================
+Record of the sample's page type                       Action
+=====================================================  =============================================
+not valid                                              sample's P and step recorded, counts added
+equal to the sample's P and step                       counts added
+different, and the sample's epoch is active in the     the 8 rows of the page type cleared, sample's
+verdict cycle                                          P and step recorded, counts added
+different, and the sample's epoch is not active        sample dropped, CAL_SAMPLES.dropped + 1, no
+                                                       calibrated flag
+=====================================================  =============================================
+
+Fit
+~~~
+
+A write of a nonzero page-type mask to CAL_APPLY starts an apply. CAL_SCALE (S) and CAL_MIN are
+latched when it starts, so one apply uses one setting. The page types of the mask are taken in
+ascending order. A page type with no record, or whose recorded P or step differs from its LLR_CFG
+shadow, is skipped whole and its bit is set in CAL_STATUS.ptypes_skipped. The 8 rows of every other
+page type are fitted in bucket order.
+
+For a row, N0 is the sum of the 8 bins with b = 0 and N1 the sum of those with b = 1. Region r, with
+d = r mod 4, has n0 = bin r and n1 = bin 8 + r. Its entry is given by the first row of the table that
+applies.
+
+=====================================================  =============================================
+Region r                                               Entry
+=====================================================  =============================================
+d > P                                                  0
+n0 + n1 < CAL_MIN                                      none, the whole row is skipped and left as it
+                                                       is in the shadow, rows_skipped + 1
+n1 = 0                                                 +15
+n0 = 0                                                 -15
+otherwise                                              clamp((S x D + 2^13) >>> 14, -15, 15)
+=====================================================  =============================================
+
+Here D = (L(n0) - L(N0)) - (L(n1) - L(N1)) is signed and the shift is arithmetic, so the product is
+rounded half up. L(n), for n from 1 to 2^32 - 1, has 8 fraction bits: with k the position of the
+leading one of n (0 to 31) and f the six bits below it (f = ((n << 6) >> k) mod 64, with zeros below
+bit 0), L(n) = 256 k + T[f], where T[f] = round(256 x log2(1 + f / 64)). S is unsigned with 6 fraction
+bits, so S x D has 14 fraction bits, and the default S = 55 is 1.25 table steps per nat. A row that is
+not skipped is written whole into the LLR shadow row of its page type and bucket, and rows_written
+counts it. One region is fitted per cycle, and an apply of all four page types ends within 400
+cycles.
+
+CAL_STATUS.busy reads 1 from the access after the CAL_APPLY write until the last row has been
+written, and the shadow rows read after busy reads 0 are the fitted ones. rows_written, rows_skipped
+and ptypes_skipped are those of the last apply. An apply, an APB write to the LLR shadow and a commit
+copy exclude each other by the refusals of section Registers, and a commit that waits for its draining
+epoch does not block an apply.
+
+Clear and port order
+~~~~~~~~~~~~~~~~~~~~
+
+A write of a nonzero mask to CAL_CLEAR clears the 8 rows and the record of each page type of the mask,
+one row per cycle. CAL_STATUS.clear_busy reads 1 from the access after the write until the last row
+is cleared, 32 cycles and a few more at most. The post-reset initialization clears every row and
+record in the same way.
+
+The histogram serves one operation per cycle: the read-modify-write of an addition, a row read of an
+apply, a row clear or an APB read of a bin. An addition and a CAL_CLEAR or CAL_APPLY of the same row
+are served in the order in which they reach the histogram. The counts of a sample whose completion
+was presented before the access cycle of a CAL_CLEAR or CAL_APPLY write are therefore in the rows that
+the clear clears or the apply reads. For a sample whose verdict falls while the clear or apply runs,
+either order is allowed. A read of the CAL_BIN window waits for its turn at the histogram, so it takes
+wait states (section Registers).
+
 Requests that meet
 ------------------
 
@@ -929,4 +1084,9 @@ drain                                                  taken drains, is checked 
 two targets of one opening accepted in consecutive     the first is recorded, the second completes
 cycles                                                 UNCORRECTABLE with stripe_error
 commit while a target waits                            the commit does not wait for the target
+COMMIT and CAL_APPLY writes close together             the first accepted runs, and the other is
+                                                       refused while the commit copies or the apply
+                                                       runs
+CAL_APPLY while a commit waits for its draining epoch  accepted, and the waiting commit keeps the
+                                                       table that it copied
 =====================================================  =============================================

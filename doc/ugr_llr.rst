@@ -3,7 +3,8 @@ ugr_llr
 
 ugr_llr passes the hard pairs from ugr_sbuf to the ugr_bf load engine through one register stage and
 counts the ones of each page on the way. For a soft load it maps the region of every lane to its LLR,
-adds the parity prior of a parity-assisted load, and passes the column to ugr_ms.
+adds the parity prior of a parity-assisted load, and passes the column to ugr_ms. Beside it, the
+same column goes to ugr_cal with its regions instead of its LLRs.
 
 Hard pairs
 ----------
@@ -52,16 +53,27 @@ Cycle    Soft column
 0        ``sbuf_llr_soft_rsp`` arrives, table lookup, accumulator read
 1        staged
 2        staged, ``xor_llr_rd_data`` added with saturation
-3        ``llr_ms_col``
+3        ``llr_ms_col`` and ``llr_cal_col``
 =======  =================================================================
 
 ``llr_xor_rd_valid`` and ``llr_xor_rd`` follow ``sbuf_llr_soft_rsp`` in the same cycle without a flop.
+
+Calibration columns
+-------------------
+
+``llr_cal_col`` (``cal_col_t``) carries the tag, column, ``last``, the h line and the d word of the
+same response, registered in the same cycle as ``llr_ms_col``, and ``llr_cal_col_valid`` is
+``llr_ms_col_valid``. ugr_cal therefore sees every column of every soft load in the cycle in which
+ugr_ms sees its LLRs, and it keeps those of the tag it samples. The d word is staged beside the LLRs,
+which adds 512 bits to each of the three stages.
 
 Assertions and verification
 ---------------------------
 
 The checker ``ugr_llr_chk`` asserts the one-cycle pass-through of the hard pairs, the three-cycle
-pass-through of the soft columns (every field except the LLRs) and the five-cycle count. It is
+pass-through of the soft columns (every field except the LLRs), the same pass-through of every field
+of the calibration columns with their valid equal to that of the LLR columns, and the five-cycle
+count. It is
 armed by ``ugr_chk_arm``. The forwarding of the table request and the accumulator read of an arriving
 soft column are plain assignments, so the checker has no assertion of them, and the ugr_sbuf
 testbench checks both.
@@ -74,20 +86,23 @@ of the loads are parity-assisted, with a random stripe slot and prior index. A m
 returns columns of its own random accumulator exactly ``XOR_RD_LATENCY`` cycles after each read and
 random data in every other cycle. The testbench checks each accumulator read against the column that
 arrived, the LLRs against its own sum and saturation, and that the number of reads equals the number
-of assisted columns.
+of assisted columns. Every calibration column is compared with the h line of the plane and the d
+word of the slot that the testbench wrote, and its valid with that of the LLR column.
 
 ========================  =====  ===============================================================
 make target               Seeds  Result
 ========================  =====  ===============================================================
-``test-bench-sbuf``       1 2 3  pass, 1,043, 1,043 and 745 assisted columns. A soft load of 149
-                                 columns takes 157 cycles alone and 165 beside hard plane reads,
-                                 two more than without the accumulator stages
+``test-bench-sbuf``       1 2 3  pass, 1,043, 1,043 and 745 assisted columns and 1,937
+                                 calibration columns each. A soft load of 149 columns takes 157
+                                 cycles alone and 165 beside hard plane reads, two more than
+                                 without the accumulator stages
 ``synth UNIT=ugr_llr``    none   51,214 cells (27,018 before the assist stages), setup slack
                                  +877 ps and hold slack +77 ps at the slow corner, worst path
                                  ``sbuf_llr_soft_rsp_valid`` to ``llr_xor_rd_valid`` between the
-                                 port delays
+                                 port delays, run before the calibration columns were added
 ``gate UNIT=ugr_llr``     1      pass on the netlist of that synthesis, 10 of 10 outputs equal
-                                 to the RTL run over all 81,910 cycles
+                                 to the RTL run over all 81,910 cycles, run before the
+                                 calibration columns were added
 ========================  =====  ===============================================================
 
 The gate-level replay starts the netlist from unknown values (chapter Layout, section Reset from

@@ -5,8 +5,9 @@ ugr_regs
 tables (a shadow and three slots each), the parity priors of LLR_PRIOR, the commit sequence with the
 epoch counter and the live-job counts per slot, the interrupt status and the error counters. The
 CODE window and the CODE settings registers are passed on to ``ugr_code``, the statistics windows to
-``ugr_verify``, the history clear to ``ugr_track`` and the stripe slot opens and closes to
-``ugr_xor``. The unit is split into six modules.
+``ugr_verify``, the history clear to ``ugr_track``, the stripe slot opens and closes to
+``ugr_xor`` and the calibration settings, commands and bin reads to ``ugr_cal``. The unit is split
+into seven modules.
 
 ================  ===============================================================================
 Module            Contents
@@ -23,6 +24,9 @@ ugr_regs_tables   table RAMs, per-page-type settings and parity priors, post-res
                   engine, slot read ports for ``ugr_seq`` and ``ugr_llr``
 ugr_regs_epoch    commit state machine, slot roles, epoch number, live counts per slot, DRAIN
                   count and RETIRED flag
+ugr_regs_cal      CAL_CTRL, CAL_SCALE and CAL_MIN, apply, clear and sample-count clear pulses to
+                  ``ugr_cal``, pending apply and clear, their refusals, read data of the
+                  calibration registers
 ================  ===============================================================================
 
 ``ugr_regs_apb`` holds the registered address of a transfer. It reads the plain registers and the
@@ -51,11 +55,15 @@ RETRY and LLR windows, write                 0
 RETRY window, read                           3, plus one for every cycle of a ``ugr_seq`` table
                                              read meanwhile, and up to the end of the copy
                                              while a commit copies
-LLR window, read                             3, and up to 32 more while a commit copies
+LLR window, read                             3, up to 32 more while a commit copies, and one
+                                             more for every calibration row write meanwhile
 CODE window and CODE settings registers      1 for the request, then until ``ugr_code`` takes
                                              it (write) or returns the data (read)
 statistics window, read                      ``STAT_RD_LATENCY`` + 2
 statistics window, write                     0
+calibration registers, read or write         0
+CAL_BIN window, read                         1 for the request, then until ``ugr_cal`` takes it
+                                             and returns the data, 3 at least
 any refused access                           0
 access before ``top_init_done``              held with ``apb_pready`` low
 ===========================================  ====================================================
@@ -64,8 +72,9 @@ A transfer is refused with ``apb_pslverr`` when its address is unmapped, when it
 register (STRIPE_STATUS included), when it writes a shadow (RETRY, RETRY_CFG, LLR, LLR_CFG,
 LLR_PRIOR, CODE window or CODE settings) while COMMIT_STATUS.copying is set, when it writes 1 to
 COMMIT while COMMIT_STATUS.busy is set, when it writes RETRY_CFG with more than 32 rows or LLR_CFG
-with zero strobe pairs, or when a STRIPE_OPEN write is refused (section Stripe slots). A refused
-read returns zero. A write of 0 to COMMIT completes without error and has no effect.
+with zero strobe pairs, when a STRIPE_OPEN write is refused (section Stripe slots), or when a
+calibration rule of section Online calibration refuses it. A refused read returns zero. A write of 0
+to COMMIT completes without error and has no effect.
 
 These outputs depend on inputs of the same cycle, with no flop between them.
 
@@ -73,11 +82,13 @@ These outputs depend on inputs of the same cycle, with no flop between them.
 Output                             Inputs of the same cycle
 =================================  ==================================================================
 ``apb_pready``, ``apb_pslverr``    ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
-                                   ``xor_slot_status``
+                                   ``xor_slot_status``, ``cal_regs_status`` (busy and clear_busy)
 ``apb_prdata``                     ``top_init_done``, ``intake_regs_chan_state``,
                                    ``seq_regs_chan_synced``, ``track_regs_clear_busy``,
-                                   ``xor_slot_status`` (STATUS, CHAN_STATUS, HIST_CFG, STRIPE_OPEN
-                                   and STRIPE_STATUS are read in the access cycle)
+                                   ``xor_slot_status``, ``cal_regs_status``, ``cal_regs_record``
+                                   (STATUS, CHAN_STATUS, HIST_CFG, STRIPE_OPEN, STRIPE_STATUS,
+                                   CAL_STATUS, CAL_SAMPLES and CAL_RECORD are read in the access
+                                   cycle)
 ``regs_xor_*``                     ``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_pwdata``,
                                    ``xor_slot_status``
 =================================  ==================================================================
@@ -121,7 +132,10 @@ settings          flops                4 page types      rows, estimator gains a
 
 The read port of the RETRY RAM serves, in this order, ``ugr_seq``, the commit copy and APB. The
 write port takes the post-reset walk, the copy or an APB shadow write, which never meet because
-shadow writes are refused while a commit copies. The LLR RAM is read only by ``ugr_llr``.
+shadow writes are refused while a commit copies. The LLR RAM is read only by ``ugr_llr``. The LLR
+shadow serves, in this order, the walk, the copy, a calibration row write and APB. A row write and a
+copy never meet because of the refusals of section Online calibration, and an APB read of the LLR
+window waits for its grant while row writes take the port.
 
 After reset a walk of 512 cycles writes zero into every entry of both RAMs and of the LLR shadow,
 and ``regs_init_done`` rises when it ends. The shadow settings reset to zero rows, zero estimator
@@ -193,6 +207,71 @@ STRIPE_CLOSE is never refused and reads return zero.
 ``seq_regs_stripe_error`` pulses once per completion command with stripe_error. Each pulse adds
 one to ERR_STRIPE and raises STRIPE_ERROR (IRQ_STATUS bit 9).
 
+Online calibration
+------------------
+
+``ugr_regs_cal`` holds the live calibration settings and passes the commands of firmware to
+``ugr_cal``, which holds the histogram, the P and step records and the status.
+
+==============================  ====  =====================  ===========================================
+Port                            Dir   Type                   Meaning
+==============================  ====  =====================  ===========================================
+``regs_cal_cfg``                out   ``cal_cfg_t``          enable, K, W (``age``), S and CAL_MIN, live
+                                                             flops
+``regs_cal_apply_valid``        out   logic                  one-cycle pulse in the cycle after an
+                                                             accepted nonzero CAL_APPLY write
+``regs_cal_apply_mask``         out   [3:0]                  page-type mask of that write, held
+``regs_cal_clear_valid``        out   logic                  the same for CAL_CLEAR
+``regs_cal_clear_mask``         out   [3:0]                  page-type mask of that write, held
+``regs_cal_samples_clear``      out   logic                  one-cycle pulse in the cycle after a
+                                                             CAL_SAMPLES write
+``regs_cal_shadow_soft_cfg``    out   ``soft_cfg_t`` [4]     P and step of the LLR_CFG shadow per page
+                                                             type
+``cal_regs_status``             in    ``cal_status_t``       busy, clear_busy, the counts of the last
+                                                             apply and the sample counts
+``cal_regs_record``             in    ``cal_record_t`` [4]   P and step record per page type
+``regs_cal_bin_rd_valid``       out   logic                  bin read request, held until ready
+``regs_cal_bin_rd``             out   ``cal_bin_rd_t``       page type, bucket and bin of the address
+``cal_regs_bin_rd_ready``       in    logic                  request taken
+``cal_regs_bin_rvalid``         in    logic                  bin data valid, at least one cycle after
+                                                             ready
+``cal_regs_bin_rdata``          in    [31:0]                 bin data
+``cal_regs_llr_wr_valid``       in    logic                  fitted row write, always taken
+``cal_regs_llr_wr``             in    ``cal_llr_wr_t``       page type, bucket and the 8 entries of the
+                                                             row
+==============================  ====  =====================  ===========================================
+
+``ugr_cal`` acts on the pulses at the edge that ends their cycle, so the access after the write already
+sees their effect, and it raises busy or clear_busy for at least one cycle after each request pulse.
+Between the accepted write and the rise of the busy bit of ``ugr_cal``, a pending flop stands in for it,
+so CAL_STATUS.busy and clear_busy read 1 from the access after the write, whatever the delay of
+``ugr_cal``. The pending flop clears in the cycle after the busy bit of ``ugr_cal`` is first seen high.
+``ugr_cal`` writes fitted rows only while its busy bit is high.
+
+The apply, the APB writes to the LLR shadow and the commit copy exclude each other by refusals decided
+in the access cycle on the running apply (pending or busy), the running clear and COMMIT_STATUS.copying.
+
+======================================  ==========================================================
+Write                                   Refused while
+======================================  ==========================================================
+CAL_APPLY, nonzero mask                 an apply runs, a clear runs or a commit copies
+CAL_CLEAR, nonzero mask                 an apply runs or a clear runs
+COMMIT, request bit set                 a commit is busy or an apply runs
+LLR window, LLR_CFG, LLR_PRIOR          a commit copies or an apply runs
+CAL_CTRL                                W below 16 (CAL_AGE_MIN)
+CAL_MIN                                 a count of zero
+CAL_STATUS, CAL_RECORD, CAL_BIN window  always (read only)
+======================================  ==========================================================
+
+A CAL_APPLY accepted while a commit waits for its draining epoch runs at once, because the copy of that
+commit has ended. A write of 0 to CAL_APPLY or CAL_CLEAR sends no pulse and is never refused. CAL_APPLY
+and CAL_CLEAR read zero.
+
+A read of the CAL_BIN window (0x3000 to 0x37FC) raises ``regs_cal_bin_rd_valid`` in the cycle after the
+first access cycle and holds it, with the row (address bits [10:6]) and bin (bits [5:2]) of the address,
+until ``cal_regs_bin_rd_ready``. It then waits for ``cal_regs_bin_rvalid``, registers
+``cal_regs_bin_rdata`` and completes in the next cycle.
+
 Interrupts, counters and channels
 ---------------------------------
 
@@ -219,13 +298,18 @@ Checker
 setup, stable address and data while waiting), ``apb_pready`` only in an access and never before
 ``top_init_done``, a held ``ugr_code`` request, no shadow write during a copy, distinct slot roles, no
 live job in the staging slot, live counts within 0 to 64 without underflow, admissions only into the
-active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps
-by exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the
-ports, single-cycle clear and statistics requests, stripe opens and closes only in the access cycle
-of an accepted write, opens only of a free slot with no live job and a nonzero N, and an LLR row and
-prior that change only ``LLR_RD_LATENCY`` cycles after a read. It is armed by ``ugr_chk_arm``, so the checks
-are off while ``rst_n`` is low and until the first clock edge, because a synchronized reset that
-starts low never falls and leaves the unit with its random initial state until that edge.
+active slot, swaps only while waiting, at most one swap per commit request, an epoch that steps by
+exactly one at a swap and is stable otherwise, DRAIN and RETIRED against the live jobs at the ports,
+single-cycle clear and statistics requests, stripe opens and closes only in the access cycle of an
+accepted write, opens only of a free slot with no live job and a nonzero N, and an LLR row and prior
+that change only ``LLR_RD_LATENCY`` cycles after a read. For the calibration it checks that no commit
+copies and no APB write reaches the LLR shadow while an apply runs, that a fitted row write never
+meets a copy or the post-reset walk and comes only while ``ugr_cal`` is busy, that a COMMIT request
+during an apply is refused, that an apply request follows a write made with no apply running and no
+copy, that the request pulses last one cycle and that a bin read request holds until taken. It is
+armed by ``ugr_chk_arm``, so the checks are off while ``rst_n`` is low and until the first clock edge,
+because a synchronized reset that starts low never falls and leaves the unit with its random initial
+state until that edge.
 
 Verification
 ------------
@@ -257,6 +341,24 @@ quiescing channel becomes idle. One directed sequence admits a job in the swap c
 in the swap cycle and in each of the three cycles after it, and DRAIN in each of those three cycles, in
 seven rounds of two commits each.
 
+A behavioural ``ugr_cal`` raises busy and clear_busy one to four cycles after the request pulses,
+writes random fitted rows into the LLR shadow during an apply, keeps the sample counts and records
+set by the testbench and returns histogram bins one to six cycles after a random ready, with random
+data in every other cycle. Against it the testbench checks the reset values of every calibration
+register and of ``regs_cal_cfg``, the fields and reserved bits of CAL_CTRL, CAL_SCALE and CAL_MIN and
+their outputs, W below 16 and a zero CAL_MIN refused, writes to CAL_STATUS, CAL_RECORD and the CAL_BIN
+window refused, CAL_STATUS, CAL_SAMPLES and CAL_RECORD in the field positions of the interface chapter,
+the clear of both sample counts by a CAL_SAMPLES write, ``regs_cal_shadow_soft_cfg`` against LLR_CFG,
+44 bin reads with their wait states (3 to 40) and request fields, and zero masks that send nothing. In
+four applies it checks busy in the first access after the write, with a busy delay of one and of four
+cycles, the refusal of CAL_APPLY, CAL_CLEAR, COMMIT and writes to the LLR window, LLR_CFG and LLR_PRIOR,
+RETRY and CAL_SCALE writes accepted, LLR window reads of the other page types meanwhile, and the
+fitted rows read back over the LLR window. Two clears check clear_busy in the first access, a second
+clear and an apply refused, an LLR write accepted and the cleared records. An apply is refused and a
+clear accepted during a commit copy, and an apply is accepted while a commit waits for its draining
+epoch, after which the slot of that commit is checked. The calibration registers are checked again
+after the reset in mid-commit.
+
 The testbench ``ugr_regs_code_tb`` (``dv/regs/regs_code.f``) joins ``ugr_regs`` and ``ugr_code`` as
 ``ugr_top`` does, with no job in flight, and times commits from the edge that takes the COMMIT write
 to the first edge with COMMIT_STATUS.busy low. Whether a commit compiles is predicted from the skip
@@ -267,15 +369,17 @@ CODE shadow.
 ========================  =====  =============================================================
 make target               Seeds  Result
 ========================  =====  =============================================================
-``test-bench-regs``       1 2 3  pass, 15,385 checks on seed 1
+``test-bench-regs``       1 2 3  pass, 17,729, 18,761 and 18,942 checks
 ``test-bench-regs_code``  1 2 3  pass, 2,677 cycles for a commit that compiles the default
                                  code and 132 for one that skips the compile
 ``synth UNIT=ugr_regs``   none   15,474 cells, setup slack +499 ps and hold slack +70 ps at
                                  the slow corner, worst path ``apb_pwdata`` to
-                                 ``regs_xor_open_valid`` between the port delays
+                                 ``regs_xor_open_valid`` between the port delays, run before
+                                 the calibration registers were added
 ``gate UNIT=ugr_regs``    1      pass on the netlist of that synthesis, 30 of 30 outputs equal
                                  to the RTL run over all 51,372 cycles and the window from the
-                                 reset in mid-commit
+                                 reset in mid-commit, run before the calibration registers
+                                 were added
 ========================  =====  =============================================================
 
 The unit runs in every top-level test, and the Formal verification chapter gives the SymbiYosys
