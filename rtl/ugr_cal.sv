@@ -120,9 +120,9 @@ module ugr_cal
   logic held_done;
   logic held_ended;
 
-  assign col_write = llr_cal_col_valid && held_q && !drain_q &&
-      (llr_cal_col.tag == held_sample_q.tag);
   assign pair_read = verify_cal_pair_valid && held_q && (verify_cal_pair.tag == held_sample_q.tag);
+  assign col_write = llr_cal_col_valid && held_q && !drain_q && !pair_read &&
+      (llr_cal_col.tag == held_sample_q.tag);
   assign pair_first = pair_read && !drain_q;
   assign held_done = pair_read && verify_cal_pair.last;
   assign held_ended = seq_out_cmd_valid && out_seq_cmd_ready && held_q && !drain_q &&
@@ -248,8 +248,8 @@ module ugr_cal
   logic            add_sent_q;
   logic            add_pending;
 
-  // Success is the good syndrome and the good CRC. ugr_verify does not yet pass convergence,
-  // so a forced drain that happens to check clean also counts here.
+  // The verdict carries no convergence bit, so a forced drain that checks clean counts as a
+  // success.
   assign verdict_success = verify_seq_verdict.syndrome_ok && verify_seq_verdict.crc_ok;
 
   assign verdict_hit = verify_seq_verdict_valid && (counts_state_q == COUNTS_WAIT) &&
