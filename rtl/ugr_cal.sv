@@ -296,7 +296,7 @@ module ugr_cal
 
   // the addition waits for the last pair to leave the count pipeline
   assign add_pending = counts_state_q == COUNTS_ADD;
-  assign add_valid = add_pending && !add_sent_q && !count_busy;
+  assign add_valid = add_pending && !add_sent_q && !pair_valid_s1 && !count_busy;
   assign add_fire = add_valid && add_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

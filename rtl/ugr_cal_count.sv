@@ -29,9 +29,10 @@ module ugr_cal_count
     $error("ugr_cal_count sums eight blocks of eight groups, got %0d groups", GROUPS);
   end
 
-  // bin of every lane
+  // bin of every lane, one-hot
   logic [LANES-1:0][CAL_BIN_INDEX_W-1:0] lane_bin;
   logic [LANES-1:0] lane_valid;
+  logic [LANES-1:0][CAL_BINS-1:0] lane_onehot;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -43,6 +44,7 @@ module ugr_cal_count
         pair_data[column][offset], pair_regions[column][offset*CAL_REGION_W+:CAL_REGION_W]
       };
       lane_valid[lane] = pair_cols_valid[column];
+      lane_onehot[lane] = lane_valid[lane] ? (CAL_BINS'(1) << lane_bin[lane]) : '0;
     end
   end
 
@@ -57,8 +59,7 @@ module ugr_cal_count
       logic [GROUP-1:0] hit;
 
       for (genvar lane = 0; lane < GROUP; lane++) begin : g_lane
-        assign hit[lane] = lane_valid[group*GROUP+lane] &&
-            (lane_bin[group*GROUP+lane] == CAL_BIN_INDEX_W'(bin));
+        assign hit[lane] = lane_onehot[group*GROUP+lane][bin];
       end
 
       assign group_count[bin][group] = sum8_bits(hit);
