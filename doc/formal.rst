@@ -4,7 +4,8 @@ Formal verification
 SymbiYosys proves the properties below of the tag table of ``ugr_intake``, of the epoch handover
 of ``ugr_regs`` (``ugr_regs_epoch``) and of the stripe slots of ``ugr_xor``. The intake and epoch runs
 are at full size with 64 tags, four channels, three slots and a 16-bit epoch, except the stripe runs
-of ``ugr_intake``, which use 8 tags. The ``ugr_xor`` runs use 4 tags and 4 columns. Where an induction closes, the
+of ``ugr_intake``, which use 8 tags. The ``ugr_xor`` runs use 4 tags and 4 columns, and the ``ugr_cal`` runs 4 columns with the
+histogram macros as black boxes. Where an induction closes, the
 proof is unbounded. The properties that need the acceptance-order list or several admissions in a
 row are checked from reset to a stated depth. ``make formal`` runs every task of every ``.sby`` file
 in ``dv/formal``, two at a time unless ``FORMAL_JOBS`` sets another number, and prints one line per
@@ -38,6 +39,8 @@ intake_stripe_mixed      ``ugr_intake_stripe_fv``  bounded, depth 9 from reset  
 intake_stripe_cover      ``ugr_intake_stripe_fv``  cover, depth 12 from reset        ugr_intake
 xor_prove                ``ugr_xor_fv``            unbounded, 4-induction            ugr_xor
 xor_cover                ``ugr_xor_fv``            cover, depth 12 from reset        ugr_xor
+cal_prove                ``ugr_cal_fv``            unbounded, 4-induction            ugr_cal
+cal_cover                ``ugr_cal_fv``            cover, depth 24 from reset        ugr_cal
 =======================  ========================  ================================  ==============
 
 The harness ``ugr_intake_epoch_fv`` is built with a different group of properties for each bounded
