@@ -248,9 +248,7 @@ module ugr_cal
   logic            add_sent_q;
   logic            add_pending;
 
-  // The verdict carries no convergence bit, so a forced drain that checks clean counts as a
-  // success.
-  assign verdict_success = verify_seq_verdict.syndrome_ok && verify_seq_verdict.crc_ok;
+  assign verdict_success = verify_seq_verdict.success;
 
   assign verdict_hit = verify_seq_verdict_valid && (counts_state_q == COUNTS_WAIT) &&
       (verify_seq_verdict.tag == counts_sample_q.tag);
