@@ -492,6 +492,7 @@ package ugr_pkg;
   } cpl_status_e;
 
   typedef struct packed {
+    logic calibrated;
     logic parity_assist;
     logic stripe_error;
     logic xfer_error;

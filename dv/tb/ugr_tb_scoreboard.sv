@@ -78,7 +78,7 @@ module ugr_tb_scoreboard
       code = read_hex_row(fd, f);
       if (code == -1) break;
       line++;
-      if (code != 15 || f[3] > 64'h7 || f[12] > 64'hf) begin
+      if (code != 15 || f[3] > 64'h7 || f[12] > 64'h1f) begin
         tb_error($sformatf(
                  "%s line %0d: %0d fields, status %h, flags %h", path, line, code, f[3], f[12]));
         break;
@@ -92,7 +92,7 @@ module ugr_tb_scoreboard
       item.steps = int'(f[6]);
       item.offsets = {f[10][7:0], f[9][7:0], f[8][7:0], f[7][7:0]};
       item.epoch = int'(f[11]);
-      item.flags = cpl_flags_t'(f[12][3:0]);
+      item.flags = cpl_flags_t'(f[12][4:0]);
       item.image = 32'(f[13]);
       item.care = f[14][7:0];
       expects[item.chan][item.index].push_back(item);

@@ -565,7 +565,7 @@ module ugr_tb_selftest;
 
     // one fault at a time, each reported once
     errors_expected = 1;
-    for (int fault = 0; fault < 14; fault++) begin
+    for (int fault = 0; fault < 15; fault++) begin
       cpl_t wrong = cpl;
       errors_provoked = 0;
       provoked = u_sb.mismatches;
@@ -589,6 +589,7 @@ module ugr_tb_selftest;
         end
         11: wrong.flags.stripe_error = 1'b1;
         12: wrong.flags.parity_assist = 1'b1;
+        14: wrong.flags.calibrated = 1'b1;
         13: begin
           wrong.status = CPL_PARITY;
           wrong.corrected_bits = '0;

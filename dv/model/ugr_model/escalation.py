@@ -99,13 +99,14 @@ class Completion:
     history_write: tuple = None
     stripe_error: int = 0
     parity_assist: int = 0
+    calibrated: int = 0
     final_word: np.ndarray = None
     final_converged: bool = False
 
     @property
     def flags(self):
-        return ((self.parity_assist << 3) | (self.stripe_error << 2) | (self.xfer_error << 1)
-                | self.sense_error)
+        return ((self.calibrated << 4) | (self.parity_assist << 3) | (self.stripe_error << 2)
+                | (self.xfer_error << 1) | self.sense_error)
 
     @property
     def success(self):
