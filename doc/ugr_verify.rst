@@ -8,8 +8,8 @@ computes the CRC-32C of bytes 0 to 4,123, and copies the information columns int
 ugr_out. It then gives ugr_seq a verdict with the tag, the two check results, one success bit and
 the output slot.
 The rules of the checks are those of the chapter Algorithms, section Verification. Every pair of a
-stripe member is passed on to ugr_xor as it is taken. The unit also keeps the per-die statistics of
-the chapter Interface, section Statistics.
+stripe member is passed on to ugr_xor as it is taken, and every pair of a decoder drain to ugr_cal.
+The unit also keeps the per-die statistics of the chapter Interface, section Statistics.
 
 Sources: ``ugr_verify`` (arbitration, slot claim, pipeline control, verdict queue),
 ``ugr_verify_syndrome``, ``ugr_verify_crc`` and ``ugr_verify_stats``. The verdict queue is an
@@ -50,6 +50,8 @@ Port                       Use
 ``verify_xor_dec_ready``   high while the rebuild is the active input
 ``verify_xor_pair_valid``  a pair of a drain with ``stripe.member`` set is taken in this cycle
 ``verify_xor_pair``        that pair (``dec_pair_t``), valid only with ``verify_xor_pair_valid``
+``verify_cal_pair_valid``  a pair of a decoder input (0 to 2) is taken in this cycle
+``verify_cal_pair``        that pair (``dec_pair_t``), valid only with ``verify_cal_pair_valid``
 =========================  ========================================================================
 
 Stripe members
@@ -61,6 +63,14 @@ whether the codeword later passes or fails. The output comes from the input mult
 register, so ugr_xor sees each pair in the cycle it is taken. A member
 drain whose decode did not converge is verified like any other, and its verdict has ``success``
 clear.
+
+Calibration pairs
+-----------------
+
+Every pair taken from a decoder input goes out on ``verify_cal_pair_*`` in the same cycle and from
+the same multiplexer as the member pairs, whatever its stripe flags and whether the codeword later
+passes or fails. Pairs of the rebuild input are not passed, since a rebuild is never a soft load.
+ugr_cal keeps only the pairs of the tag it has sampled and reads the verdict of that tag itself.
 
 Verdict
 -------
@@ -182,8 +192,9 @@ queued verdicts than owed ones, and a known status on every statistics event. Fo
 it keeps its own wait count and slot record and asserts a zero ``stripe`` on the stream, a rebuild
 started only with no decoder input valid or after 256 cycles of waiting, an overdue rebuild started
 at the next claim unless a rebuild holds a slot, and no rebuild started while another holds its
-slot. It also asserts that ``verify_xor_pair_valid`` is high exactly when a member pair is taken and
-that the forwarded pair equals the taken one. ``ugr_verify_stats_chk`` keeps its own count of
+slot. It also asserts that ``verify_xor_pair_valid`` is high exactly when a member pair is taken,
+that ``verify_cal_pair_valid`` is high exactly when a pair of a decoder input is taken, and that
+both forwarded pairs equal the taken one. ``ugr_verify_stats_chk`` keeps its own count of
 completions per die, with clears in arrival order, and asserts that CODEWORDS equals it two cycles
 later, so no update is lost. While CODEWORDS is below saturation it also asserts that the status
 counters, PARITY included, add up to CODEWORDS and the histogram bins to the decoded statuses, and
@@ -214,10 +225,10 @@ check results, and the test fails unless a drain that did not converge passed bo
 slot claim the testbench works out which input must start from its own wait count and slot record,
 and otherwise from the oldest waiting decoder input, and checks that the codeword taken next comes
 from it and that no claim is made with nothing allowed to start. It checks in every cycle that a
-pair is forwarded to ugr_xor exactly when a member pair is taken, with every field equal. The test
-fails unless a rebuild started with the decoders idle, one started ahead of a waiting decoder, one
-waited for the slot of another, a member pair was forwarded, and zero-page codewords passed and
-failed.
+pair is forwarded to ugr_xor exactly when a member pair is taken, and to ugr_cal exactly when a
+pair of a decoder input is taken, with every field equal. The test fails unless a rebuild started
+with the decoders idle, one started ahead of a waiting decoder, one waited for the slot of another, a
+member pair and a decoder pair were forwarded, and zero-page codewords passed and failed.
 
 A last group of 24 codewords is sent once the first 60 have their verdicts. Four rebuilds are queued
 on the rebuild input together, the way ugr_xor holds them, while hard codewords arrive on the

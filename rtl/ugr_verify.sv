@@ -19,6 +19,10 @@ module ugr_verify
     output logic      verify_xor_pair_valid,
     output dec_pair_t verify_xor_pair,
 
+    // decoded pairs to the calibration
+    output logic      verify_cal_pair_valid,
+    output dec_pair_t verify_cal_pair,
+
     // code
     input  code_cfg_vec_t code_slot_cfg,
     output logic          verify_code_valid,
@@ -202,6 +206,10 @@ module ugr_verify
   // member pairs to ugr_xor as they are taken
   assign verify_xor_pair_valid = take && in_pair[source_q].stripe.member;
   assign verify_xor_pair = in_pair[source_q];
+
+  // decoder pairs to ugr_cal as they are taken, rebuilds left out
+  assign verify_cal_pair_valid = take && source_q != INPUT_W'(INPUT_XOR);
+  assign verify_cal_pair = in_pair[source_q];
 
   // column lists arrive with s2
   assign verify_code_valid = take;

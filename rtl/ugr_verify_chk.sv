@@ -18,6 +18,8 @@ module ugr_verify_chk
     input logic                       verify_xor_dec_ready,
     input logic                       verify_xor_pair_valid,
     input dec_pair_t                  verify_xor_pair,
+    input logic                       verify_cal_pair_valid,
+    input dec_pair_t                  verify_cal_pair,
 
     input code_cfg_vec_t code_slot_cfg,
     input logic          verify_code_valid,
@@ -228,6 +230,13 @@ module ugr_verify_chk
   ugr_verify_member_pair :
   assert property (verify_xor_pair_valid |-> verify_xor_pair == taken);
 
+  // decoder pairs forwarded to the calibration as they are taken
+  ugr_verify_cal_forward :
+  assert property (verify_cal_pair_valid == (|take[DECODERS-1:0]));
+
+  ugr_verify_cal_pair :
+  assert property (verify_cal_pair_valid |-> verify_cal_pair == taken);
+
   // one verdict per codeword, in order
   typedef struct packed {
     tag_t tag;
@@ -318,6 +327,8 @@ bind ugr_verify ugr_verify_chk #(
     .verify_xor_dec_ready    (verify_xor_dec_ready),
     .verify_xor_pair_valid   (verify_xor_pair_valid),
     .verify_xor_pair         (verify_xor_pair),
+    .verify_cal_pair_valid   (verify_cal_pair_valid),
+    .verify_cal_pair         (verify_cal_pair),
     .code_slot_cfg           (code_slot_cfg),
     .verify_code_valid       (verify_code_valid),
     .verify_code_req         (verify_code_req),

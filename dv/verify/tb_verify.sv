@@ -60,6 +60,8 @@ module tb_verify;
   logic          [   STAT_W-1:0] stat_rdata;
   logic                          xor_pair_valid;
   dec_pair_t                     xor_pair;
+  logic                          cal_pair_valid;
+  dec_pair_t                     cal_pair;
 
   ugr_verify u_dut (
       .clk                     (clk),
@@ -75,6 +77,8 @@ module tb_verify;
       .verify_xor_dec_ready    (dec_ready[STREAM_XOR]),
       .verify_xor_pair_valid   (xor_pair_valid),
       .verify_xor_pair         (xor_pair),
+      .verify_cal_pair_valid   (cal_pair_valid),
+      .verify_cal_pair         (cal_pair),
       .code_slot_cfg           (slot_cfg),
       .verify_code_valid       (code_valid),
       .verify_code_req         (code_req),
@@ -372,6 +376,7 @@ module tb_verify;
   int unsigned rebuild_overdue_starts = 0;
   int unsigned rebuild_held_cycles = 0;
   int unsigned member_pairs = 0;
+  int unsigned cal_pairs = 0;
   bit slot_rebuild[OUT_SLOTS];
   out_slot_t claimed_slot;
   int unsigned first_wait[STREAM_XOR];
@@ -399,6 +404,7 @@ module tb_verify;
       bit rebuild_claimed;
       bit rebuild_waiting;
       bit taken;
+      bit decoder_taken;
       dec_pair_t beat;
 
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -485,14 +491,25 @@ module tb_verify;
         rebuild_slot = alloc_slot;
       end
 
-      // member pairs go to ugr_xor in the cycle they are taken
+      // member pairs go to ugr_xor in the cycle they are taken, decoder pairs to ugr_cal
       taken = 1'b0;
-      beat  = '0;
+      beat = '0;
+      decoder_taken = 1'b0;
       for (int stream = 0; stream < STREAMS; stream++) begin
         if (dec_valid[stream] && dec_ready[stream]) begin
           taken = 1'b1;
-          beat  = dec_pair[stream];
+          beat = dec_pair[stream];
+          decoder_taken = stream != STREAM_XOR;
         end
+      end
+      if (cal_pair_valid != decoder_taken) begin
+        fail($sformatf(
+             "calibration forward %0d for tag %0d pair %0d", cal_pair_valid, beat.tag, beat.pair));
+      end else if (cal_pair_valid) begin
+        cal_pairs++;
+        if (cal_pair != beat)
+          fail($sformatf(
+               "tag %0d pair %0d to the calibration with other fields", beat.tag, beat.pair));
       end
       if (xor_pair_valid != (taken && beat.stripe.member)) begin
         fail($sformatf(
@@ -829,6 +846,7 @@ module tb_verify;
     if (rebuild_overdue_starts == 0) fail("no rebuild started ahead of a waiting decoder");
     if (rebuild_held_cycles == 0) fail("no rebuild waited for the slot of another");
     if (member_pairs == 0) fail("no member pair forwarded");
+    if (cal_pairs == 0) fail("no decoder pair forwarded to the calibration");
     if (zero_page_good == 0 || zero_page_bad == 0) fail("zero-page CRC not run both ways");
     if (unconverged_pass == 0) fail("no drain passed both checks without converging");
     if (queued_rebuild_verdicts != QUEUED_REBUILDS) begin
@@ -855,6 +873,7 @@ module tb_verify;
              queued_hard_max_wait);
     $display("tb_verify: %0d member pairs forwarded, zero-page CRC %0d good and %0d bad",
              member_pairs, zero_page_good, zero_page_bad);
+    $display("tb_verify: %0d decoder pairs forwarded to the calibration", cal_pairs);
     $display(
         "tb_verify: %0d verdicts of drains that did not converge, %0d of them passed both checks",
         unconverged_verdicts, unconverged_pass);
