@@ -26,8 +26,8 @@ ugr_seq_dispatch    decode dispatch to ugr_bf and ugr_ms, rebuild requests to ug
 ugr_seq_stripe      stripe role and outcome of every tag, C check of targets at admission
 ugr_seq_port        one channel: ``rd`` and ``rd_cancel`` registers, flush bookkeeping
 ugr_seq_timer       sense and cancel timeouts
-ugr_seq_cpl         completion arbitration, the ``seq_out_cmd`` record, history updates and
-                    statistics events
+ugr_seq_cpl         completion arbitration, the ``seq_out_cmd`` record, calibrated flags,
+                    history updates and statistics events
 ugr_seq_age         age matrix (upper triangle, 2,016 flops)
 ugr_seq_pick        oldest-first pick among up to 64 requesters
 ugr_seq_pkg         phases, stages and helper functions of the unit
@@ -64,7 +64,8 @@ CPL_PREP    completion record held for ugr_out                              ``se
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
 the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
-soft slot and whether one is held, whether the job has given an observation, and four flags that
+soft slot and whether one is held, whether the job has given an observation, the calibrated flag,
+and four flags that
 hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
 for, estimate answer owed). The stripe fields are the role and stripe slot from the request and five
 flags: rebuild, stripe_error owed, drained, drained without converging, and stage S assisted. They
@@ -238,6 +239,24 @@ corrected bits and iterations. A job aborted before admission gets no release an
 active at its completion command. After a RETRY or SOFT verdict the completion pipeline also sends
 ``seq_track_update`` with the reported offsets, and takes no new job until ugr_track has taken it.
 
+Calibrated flag
+~~~~~~~~~~~~~~~
+
+When ugr_cal adds the counts of a sampled job to its histogram, it names the job in the cycle after
+the verdict handshake, while ugr_seq holds that verdict in its verdict stage.
+
+==============================  =====  ========================================================
+Signal                          Dir    Use
+==============================  =====  ========================================================
+``cal_seq_calibrated_valid``    in     valid-only, the sample of the tag was added
+``cal_seq_calibrated_tag``      in     tag of the calibrated job
+==============================  =====  ========================================================
+
+ugr_seq_cpl holds one calibrated bit per tag. Admission clears it and the pulse sets it. The
+completion pipeline reads the bit with the other flags of the job, which it cannot pick before the
+cycle after the verdict stage, so the command always carries a flag set by its own verdict. A job
+past its verdict ignores aborts, so a calibrated job completes SOFT.
+
 Stripes
 -------
 
@@ -367,6 +386,9 @@ Bound checker
   and set only by a check, a refusal, a C mismatch or a member that ended without a drain.
   ``seq_regs_stripe_error`` pulses exactly with those handshakes, and parity_assist follows the
   assisted stage-S request.
+* ``cal_seq_calibrated_valid`` comes only in the cycle after a verdict handshake with ``success``
+  set and the same tag, and the calibrated flag of every completion command equals the checker's own
+  record of those pulses since the job's admission.
 * ``seq_xor_end`` pulses exactly with the command of every job with a role, so once per such job,
   and ``break_slot`` is set exactly for a member that ends, not aborted, without a drain.
 
@@ -381,7 +403,9 @@ checker runs with them. The bench checks the completion command, the end event, 
 statistics event of every job and the stripe fields of every decode and rebuild request, against
 expectations written from the interface chapter. The verdict model gives ``success`` only to a drain
 that converged and passes, as ugr_verify does, so a ugr_seq that decided from the two check
-results alone would fail tag 16.
+results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
+cycle after every successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the
+bench compares the calibrated flag of every command and fails unless some job was calibrated.
 
 =====  =============  ====================================================================
 Tag    Role           Case and expected completion

@@ -89,6 +89,10 @@ module ugr_seq
     input  verdict_t verify_seq_verdict,
     output logic     seq_verify_verdict_ready,
 
+    // calibration samples added
+    input logic cal_seq_calibrated_valid,
+    input tag_t cal_seq_calibrated_tag,
+
     // statistics
     output logic        seq_verify_stat_valid,
     output stat_event_t seq_verify_stat,
@@ -621,6 +625,8 @@ module ugr_seq
       .stats_valid           (r1_decoded),
       .stats_tag             (r1_tag),
       .stats                 (r1_stats),
+      .calibrated_valid      (cal_seq_calibrated_valid),
+      .calibrated_tag        (cal_seq_calibrated_tag),
       .grant_hit             (cpl_grant_hit),
       .out_fire_hit          (out_fire_hit),
       .seq_out_cmd_valid     (seq_out_cmd_valid),

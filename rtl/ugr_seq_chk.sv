@@ -58,6 +58,9 @@ module ugr_seq_chk
     input verdict_t verify_seq_verdict,
     input logic     seq_verify_verdict_ready,
 
+    input logic cal_seq_calibrated_valid,
+    input tag_t cal_seq_calibrated_tag,
+
     input logic        seq_verify_stat_valid,
     input stat_event_t seq_verify_stat,
 
@@ -126,6 +129,7 @@ module ugr_seq_chk
   tag_vec_t                                assisted_q;
   tag_vec_t                                verdict_seen_q;
   tag_vec_t                                verdict_success_q;
+  tag_vec_t                                calibrated_q;
   tag_vec_t                                is_member;
   tag_vec_t                                is_target;
   stripe_role_e                            admit_role;
@@ -596,6 +600,7 @@ module ugr_seq_chk
       assisted_q        <= '0;
       verdict_seen_q    <= '0;
       verdict_success_q <= '0;
+      calibrated_q      <= '0;
     end else begin
       if (intake_seq_admit_valid) begin
         role_q[admit_tag] <= admit_role;
@@ -614,6 +619,10 @@ module ugr_seq_chk
         assisted_q[admit_tag] <= 1'b0;
         verdict_seen_q[admit_tag] <= 1'b0;
         verdict_success_q[admit_tag] <= 1'b0;
+        calibrated_q[admit_tag] <= 1'b0;
+      end
+      if (cal_seq_calibrated_valid) begin
+        calibrated_q[cal_seq_calibrated_tag] <= 1'b1;
       end
       if (verdict_fire) begin
         verdict_seen_q[verify_seq_verdict.tag] <= 1'b1;
@@ -730,6 +739,30 @@ module ugr_seq_chk
   ugr_seq_chk_parity_assist :
   assert property (out_fire |-> seq_out_cmd.cpl.flags.parity_assist == assisted_q[out_tag]);
 
+  // calibrated comes with the success verdict of the previous cycle, which ugr_seq holds in v1
+  logic verdict_v1_q;
+  tag_t verdict_v1_tag_q;
+  logic verdict_v1_success_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_v1_q         <= 1'b0;
+      verdict_v1_tag_q     <= '0;
+      verdict_v1_success_q <= 1'b0;
+    end else begin
+      verdict_v1_q         <= verdict_fire;
+      verdict_v1_tag_q     <= verify_seq_verdict.tag;
+      verdict_v1_success_q <= verify_seq_verdict.success;
+    end
+  end
+
+  ugr_seq_chk_calibrated_verdict :
+  assert property (cal_seq_calibrated_valid |-> verdict_v1_q && verdict_v1_success_q &&
+      verdict_v1_tag_q == cal_seq_calibrated_tag);
+
+  ugr_seq_chk_calibrated_flag :
+  assert property (out_fire |-> seq_out_cmd.cpl.flags.calibrated == calibrated_q[out_tag]);
+
   // stripe_error and the end event of every job with a role
   ugr_seq_chk_stripe_error_aborted :
   assert property (out_fire && seq_out_cmd.cpl.status == CPL_ABORTED |->
@@ -825,6 +858,8 @@ bind ugr_seq ugr_seq_chk u_ugr_seq_chk (
     .verify_seq_verdict_valid (verify_seq_verdict_valid),
     .verify_seq_verdict       (verify_seq_verdict),
     .seq_verify_verdict_ready (seq_verify_verdict_ready),
+    .cal_seq_calibrated_valid (cal_seq_calibrated_valid),
+    .cal_seq_calibrated_tag   (cal_seq_calibrated_tag),
     .seq_verify_stat_valid    (seq_verify_stat_valid),
     .seq_verify_stat          (seq_verify_stat),
     .seq_out_cmd_valid        (seq_out_cmd_valid),

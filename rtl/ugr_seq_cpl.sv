@@ -48,6 +48,8 @@ module ugr_seq_cpl
     input logic                         stats_valid,
     input tag_t                         stats_tag,
     input seq_dec_stats_t               stats,
+    input logic                         calibrated_valid,
+    input tag_t                         calibrated_tag,
 
     // events for the job state
     output tag_vec_t grant_hit,
@@ -100,6 +102,7 @@ module ugr_seq_cpl
     logic               break_slot;
     logic               stripe_error;
     logic               parity_assist;
+    logic               calibrated;
   } ctx_t;
 
   tag_vec_t                       req_vec;
@@ -136,6 +139,7 @@ module ugr_seq_cpl
   logic                           update_fire;
   logic                           stat_valid_q;
   stat_event_t                    stat_q;
+  tag_vec_t                       calibrated_q;
 
   // a waiting job of an aborted channel completes at once
   assign req_vec = in_cpl_want | (in_waiting & intake_abort_vec);
@@ -187,6 +191,7 @@ module ugr_seq_cpl
     c1_ctx.break_slot    = !c1_aborted && break_slot[c1_tag_q];
     c1_ctx.stripe_error  = !c1_aborted && stripe_error[c1_tag_q];
     c1_ctx.parity_assist = assisted_q[c1_tag_q];
+    c1_ctx.calibrated    = calibrated_q[c1_tag_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,6 +262,21 @@ module ugr_seq_cpl
       .wr_data(admit_key)
   );
 
+  // calibrated flag, raised by ugr_cal while the verdict is in stage v1
+  tag_vec_t admit_hit;
+  tag_vec_t calibrated_hit;
+
+  assign admit_hit      = tag_bit(admit_valid, admit_tag);
+  assign calibrated_hit = tag_bit(calibrated_valid, calibrated_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calibrated_q <= '0;
+    end else if (admit_valid || calibrated_valid) begin
+      calibrated_q <= (calibrated_q & ~admit_hit) | calibrated_hit;
+    end
+  end
+
   // a job that was never admitted reports the epoch active now
   always_comb begin
     c2_cmd                         = '0;
@@ -270,6 +290,7 @@ module ugr_seq_cpl
     c2_cmd.cpl.flags.sense_error   = c2_ctx_q.sense_error;
     c2_cmd.cpl.flags.stripe_error  = c2_ctx_q.stripe_error;
     c2_cmd.cpl.flags.parity_assist = c2_ctx_q.parity_assist;
+    c2_cmd.cpl.flags.calibrated    = c2_ctx_q.calibrated;
     c2_cmd.chan                    = c2_ctx_q.chan;
     c2_cmd.epoch_slot              = c2_ctx_q.slot;
     c2_cmd.admitted                = c2_ctx_q.admitted;

@@ -83,6 +83,8 @@ module tb_seq
   logic                                verify_seq_verdict_valid = 1'b0;
   verdict_t                            verify_seq_verdict = '0;
   logic                                seq_verify_verdict_ready;
+  logic                                cal_seq_calibrated_valid = 1'b0;
+  tag_t                                cal_seq_calibrated_tag = '0;
   logic                                seq_verify_stat_valid;
   stat_event_t                         seq_verify_stat;
   stripe_status_vec_t                  xor_slot_status = '0;
@@ -173,6 +175,9 @@ module tb_seq
   bit done[NUM_TAGS];
   bit released[NUM_TAGS];
   int unsigned admit_cycle[NUM_TAGS];
+  bit soft_loaded[NUM_TAGS];
+  bit calibrated_sent[NUM_TAGS];
+  int calibrated_count = 0;
 
   // timed answers of the models around the unit
   typedef struct {
@@ -261,6 +266,7 @@ module tb_seq
       bf_seq_result_valid <= 1'b0;
       ms_seq_result_valid <= ms_seq_result_valid && !seq_ms_result_ready;
       verify_seq_verdict_valid <= 1'b0;
+      cal_seq_calibrated_valid <= 1'b0;
       xor_seq_check_valid <= 1'b0;
       track_seq_lookup_rsp_valid <= 1'b0;
       track_seq_est_rsp_valid <= 1'b0;
@@ -333,6 +339,7 @@ module tb_seq
       end
 
       if (seq_ms_req_valid && ms_seq_req_ready) begin
+        soft_loaded[seq_ms_req.tag] = 1'b1;
         ms_drain_always[seq_ms_req.tag] = seq_ms_req.drain_always;
         ms_member[seq_ms_req.tag] = seq_ms_req.stripe.member;
         ms_results.push_back('{due: cycle + DECODE_DELAY, result: next_result(seq_ms_req.tag)});
@@ -368,6 +375,14 @@ module tb_seq
         xor_seq_check_valid <= 1'b1;
         xor_seq_check <= '{tag: stripe_checks[0].tag, stripe_error: stripe_checks[0].error};
         void'(stripe_checks.pop_front());
+      end
+      // the calibration adds every successful soft decode, in the cycle after its verdict
+      if (verify_seq_verdict_valid && verify_seq_verdict.success &&
+          soft_loaded[verify_seq_verdict.tag]) begin
+        cal_seq_calibrated_valid <= 1'b1;
+        cal_seq_calibrated_tag   <= verify_seq_verdict.tag;
+        calibrated_sent[verify_seq_verdict.tag] = 1'b1;
+        calibrated_count++;
       end
       if (verdicts.size() != 0 && cycle >= verdicts[0].due) begin
         verify_seq_verdict_valid <= 1'b1;
@@ -488,6 +503,8 @@ module tb_seq
               "tag %0d stripe_error %0d", tag, cmd.cpl.flags.stripe_error));
         check(cmd.cpl.flags.parity_assist == p.want_parity_assist, $sformatf(
               "tag %0d parity_assist %0d", tag, cmd.cpl.flags.parity_assist));
+        check(cmd.cpl.flags.calibrated == calibrated_sent[tag], $sformatf(
+              "tag %0d calibrated %0d", tag, cmd.cpl.flags.calibrated));
         check(seq_xor_end_valid == (p.stripe.role != ROLE_NONE), $sformatf(
               "tag %0d end event %0d", tag, seq_xor_end_valid));
         if (seq_xor_end_valid) begin
@@ -773,6 +790,7 @@ module tb_seq
       end
     end
     check(ms_results_seen[2] == 1, "tag 2 stage-S result");
+    check(calibrated_count > 0, "no job was calibrated");
     check(rebuild_held == HELD_REBUILD_CYCLES, "rebuild port of tag 14 held");
 
     if (errors == 0) $display("tb_seq: PASS, %0d checks", checks);
