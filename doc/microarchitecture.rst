@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-Ugra-LDPC is built from the twelve units below, which pass packed structs from ``ugr_pkg`` over
+Ugra-LDPC is built from the thirteen units below, which pass packed structs from ``ugr_pkg`` over
 valid/ready or valid-only interfaces. ``ugr_top`` also holds the reset synchronizer
 ``ugr_reset_sync``. Every unit-to-unit interface follows the rules below. The port lists are in
 the unit sources, ``ugr_top`` connects them by name, and the internals of each unit are described in
@@ -28,6 +28,7 @@ ugr_ms          layered offset min-sum decoder
 ugr_verify      syndrome recheck, CRC-32C, output slot fill
 ugr_out         AXI4 write manager and per-channel completion queues
 ugr_xor         stripe slots, accumulators, member checks, exact-rebuild stream
+ugr_cal         online LLR calibration: sampling, region memory, histogram, row fit
 ==============  ==========================================================================
 
 Conventions
@@ -41,8 +42,8 @@ valid-only.
 Ages are 7-bit admission numbers that increase by one per admission. Job a is older than job b when
 ``(b - a) mod 128`` is between 1 and 63. At most 64 jobs are live, so the comparison is exact.
 
-After reset, ``top_init_done`` rises when ugr_regs, ugr_code, ugr_sbuf and ugr_track have finished
-their post-reset walks. Units that face a top-level port accept no transfer on it before then.
+After reset, ``top_init_done`` rises when ugr_regs, ugr_code, ugr_sbuf, ugr_track and ugr_cal have
+finished their post-reset walks. Units that face a top-level port accept no transfer on it before then.
 
 Admission
 ---------
@@ -289,3 +290,37 @@ column of every soft column with ``llr_xor_rd_*`` (valid-only, a ``xor_rd_req_t`
 
 ``seq_regs_stripe_error`` (valid-only) pulses with every completion command whose completion carries
 stripe_error.
+
+Online calibration
+------------------
+
+ugr_cal observes the soft decodes without holding any of them back. It watches the handshakes and
+valid-only outputs of other units and has no ready of its own on them.
+
+=========================  ==========  ==========================================================
+Signal                     Peer        Use
+=========================  ==========  ==========================================================
+``seq_ms_req_*``           ugr_seq     the load handshake with ``ms_seq_req_ready``, which
+                                       samples the job, with P and step from
+                                       ``regs_seq_soft_cfg``
+``llr_cal_col_*``          ugr_llr     tag, column, h line and d word of every soft column, in
+                                       the cycle of the matching ``llr_ms_col``
+``verify_cal_pair_*``      ugr_verify  every pair taken from a decoder input, in the cycle it is
+                                       taken
+``verify_seq_verdict_*``   ugr_verify  the verdict of the sampled tag, read at its valid
+``seq_out_cmd_*``          ugr_seq     a completion command that ends a sample with no drain
+``cal_seq_calibrated_*``   ugr_seq     tag of an added sample, in the cycle after its verdict
+``regs_cal_*``             ugr_regs    live settings, CAL_APPLY, CAL_CLEAR and CAL_SAMPLES
+                                       writes, bin reads, the shadow P and step
+``cal_regs_*``             ugr_regs    status, records, bin read data and fitted rows for the
+                                       LLR shadow
+=========================  ==========  ==========================================================
+
+A sample holds the regions of its tag's columns in the region memory (two ``ugr_ram_sp`` of 75 and
+74 words of 768 bits, split by column parity) from its load until the last pair of its drain. The
+counts of the drain wait for the verdict in flops and are then added to the histogram, one
+``ugr_ram_1r1w`` of 32 rows of 512 bits, by a read-modify-write of the row. ugr_regs accepts every
+fitted row on ``cal_regs_llr_wr_*`` and keeps APB writes to the LLR shadow and the commit copy away
+from an apply by its refusals. A bin read of the CAL_BIN window is valid/ready, and its data comes
+with ``cal_regs_bin_rvalid`` two cycles after the read is taken. The post-reset clear of the 32 rows
+ends with ``cal_init_done``.

@@ -71,4 +71,9 @@ rtl/ugr_verify.sv
 rtl/ugr_out.sv
 rtl/ugr_xor_rebuild.sv
 rtl/ugr_xor.sv
+rtl/ugr_cal_log_rom.sv
+rtl/ugr_cal_count.sv
+rtl/ugr_cal_hist.sv
+rtl/ugr_cal_fit.sv
+rtl/ugr_cal.sv
 rtl/ugr_top.sv

@@ -70,6 +70,7 @@ module ugr_top
   logic                                        code_init_done;
   logic                                        sbuf_init_done;
   logic                                        track_init_done;
+  logic                                        cal_init_done;
   logic                                        top_init_done;
 
   // ugr_regs
@@ -98,6 +99,15 @@ module ugr_top
   stripe_open_t                                regs_xor_open;
   logic               [           STRIPES-1:0] regs_xor_close;
   logic               [           PRIOR_W-1:0] regs_llr_prior;
+  cal_cfg_t                                    regs_cal_cfg;
+  logic                                        regs_cal_apply_valid;
+  logic               [        NUM_PTYPES-1:0] regs_cal_apply_mask;
+  logic                                        regs_cal_clear_valid;
+  logic               [        NUM_PTYPES-1:0] regs_cal_clear_mask;
+  logic                                        regs_cal_samples_clear;
+  soft_cfg_t          [        NUM_PTYPES-1:0] regs_cal_shadow_soft_cfg;
+  logic                                        regs_cal_bin_rd_valid;
+  cal_bin_rd_t                                 regs_cal_bin_rd;
 
   // ugr_intake
   logic                                        intake_regs_admit_valid;
@@ -189,6 +199,8 @@ module ugr_top
   soft_col_t                                   llr_ms_col;
   logic                                        llr_xor_rd_valid;
   xor_rd_req_t                                 llr_xor_rd;
+  logic                                        llr_cal_col_valid;
+  cal_col_t                                    llr_cal_col;
 
   // ugr_code
   logic                                        code_regs_shadow_ready;
@@ -230,6 +242,8 @@ module ugr_top
   logic                                        verify_xor_pair_valid;
   dec_pair_t                                   verify_xor_pair;
   logic                                        verify_xor_dec_ready;
+  logic                                        verify_cal_pair_valid;
+  dec_pair_t                                   verify_cal_pair;
 
   // ugr_xor
   stripe_status_vec_t                          xor_slot_status;
@@ -264,6 +278,17 @@ module ugr_top
   logic                                        out_regs_xfer_error;
   tag_vec_t                                    out_intake_tag_free;
 
+  // ugr_cal
+  cal_status_t                                 cal_regs_status;
+  cal_record_vec_t                             cal_regs_record;
+  logic                                        cal_regs_bin_rd_ready;
+  logic                                        cal_regs_bin_rvalid;
+  logic               [         CAL_BIN_W-1:0] cal_regs_bin_rdata;
+  logic                                        cal_regs_llr_wr_valid;
+  cal_llr_wr_t                                 cal_regs_llr_wr;
+  logic                                        cal_seq_calibrated_valid;
+  tag_t                                        cal_seq_calibrated_tag;
+
   ugr_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
@@ -271,75 +296,92 @@ module ugr_top
   );
 
   // ports open only once every unit has finished its post-reset walk
-  assign top_init_done = regs_init_done & code_init_done & sbuf_init_done & track_init_done;
+  assign top_init_done = regs_init_done & code_init_done & sbuf_init_done & track_init_done &
+      cal_init_done;
 
   ugr_regs u_regs (
-      .clk                    (clk),
-      .rst_n                  (sync_rst_n),
-      .top_init_done          (top_init_done),
-      .regs_init_done         (regs_init_done),
-      .apb_paddr              (apb_paddr),
-      .apb_psel               (apb_psel),
-      .apb_penable            (apb_penable),
-      .apb_pwrite             (apb_pwrite),
-      .apb_pwdata             (apb_pwdata),
-      .apb_pstrb              (apb_pstrb),
-      .apb_pprot              (apb_pprot),
-      .apb_pready             (apb_pready),
-      .apb_prdata             (apb_prdata),
-      .apb_pslverr            (apb_pslverr),
-      .irq                    (irq),
-      .regs_intake_chan_cmd   (regs_intake_chan_cmd),
-      .regs_epoch_active      (regs_epoch_active),
-      .regs_epoch_valid       (regs_epoch_valid),
-      .intake_regs_admit_valid(intake_regs_admit_valid),
-      .intake_regs_admit_slot (intake_regs_admit_slot),
-      .intake_regs_chan_state (intake_regs_chan_state),
-      .intake_regs_dup_tag    (intake_regs_dup_tag),
-      .out_regs_live_dec_valid(out_regs_live_dec_valid),
-      .out_regs_live_dec_slot (out_regs_live_dec_slot),
-      .out_regs_xfer_error    (out_regs_xfer_error),
-      .seq_regs_retry_valid   (seq_regs_retry_valid),
-      .seq_regs_retry_req     (seq_regs_retry_req),
-      .regs_seq_retry_offsets (regs_seq_retry_offsets),
-      .regs_seq_retry_rows    (regs_seq_retry_rows),
-      .regs_seq_soft_cfg      (regs_seq_soft_cfg),
-      .regs_seq_sense_timeout (regs_seq_sense_timeout),
-      .regs_seq_cancel_timeout(regs_seq_cancel_timeout),
-      .seq_regs_sense_timeout (seq_regs_sense_timeout),
-      .seq_regs_cancel_timeout(seq_regs_cancel_timeout),
-      .seq_regs_chan_synced   (seq_regs_chan_synced),
-      .seq_regs_flush_done    (seq_regs_flush_done),
-      .sbuf_regs_stale        (sbuf_regs_stale),
-      .sbuf_regs_malformed    (sbuf_regs_malformed),
-      .regs_code_shadow_valid (regs_code_shadow_valid),
-      .regs_code_shadow_req   (regs_code_shadow_req),
-      .code_regs_shadow_ready (code_regs_shadow_ready),
-      .code_regs_shadow_rvalid(code_regs_shadow_rvalid),
-      .code_regs_shadow_rdata (code_regs_shadow_rdata),
-      .regs_code_compile_valid(regs_code_compile_valid),
-      .regs_code_compile_slot (regs_code_compile_slot),
-      .code_regs_compile_done (code_regs_compile_done),
-      .code_regs_compile_error(code_regs_compile_error),
-      .llr_regs_table_valid   (llr_regs_table_valid),
-      .llr_regs_table_req     (llr_regs_table_req),
-      .regs_llr_table_row     (regs_llr_table_row),
-      .regs_llr_erased_thresh (regs_llr_erased_thresh),
-      .regs_track_group_shift (regs_track_group_shift),
-      .regs_track_est_cfg     (regs_track_est_cfg),
-      .regs_track_clear       (regs_track_clear),
-      .track_regs_clear_busy  (track_regs_clear_busy),
-      .regs_verify_stat_valid (regs_verify_stat_valid),
-      .regs_verify_stat_req   (regs_verify_stat_req),
-      .verify_regs_stat_rdata (verify_regs_stat_rdata),
-      .regs_out_data_base     (regs_out_data_base),
-      .regs_out_meta_base     (regs_out_meta_base),
-      .xor_slot_status        (xor_slot_status),
-      .regs_xor_open_valid    (regs_xor_open_valid),
-      .regs_xor_open          (regs_xor_open),
-      .regs_xor_close         (regs_xor_close),
-      .regs_llr_prior         (regs_llr_prior),
-      .seq_regs_stripe_error  (seq_regs_stripe_error)
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .top_init_done           (top_init_done),
+      .regs_init_done          (regs_init_done),
+      .apb_paddr               (apb_paddr),
+      .apb_psel                (apb_psel),
+      .apb_penable             (apb_penable),
+      .apb_pwrite              (apb_pwrite),
+      .apb_pwdata              (apb_pwdata),
+      .apb_pstrb               (apb_pstrb),
+      .apb_pprot               (apb_pprot),
+      .apb_pready              (apb_pready),
+      .apb_prdata              (apb_prdata),
+      .apb_pslverr             (apb_pslverr),
+      .irq                     (irq),
+      .regs_intake_chan_cmd    (regs_intake_chan_cmd),
+      .regs_epoch_active       (regs_epoch_active),
+      .regs_epoch_valid        (regs_epoch_valid),
+      .intake_regs_admit_valid (intake_regs_admit_valid),
+      .intake_regs_admit_slot  (intake_regs_admit_slot),
+      .intake_regs_chan_state  (intake_regs_chan_state),
+      .intake_regs_dup_tag     (intake_regs_dup_tag),
+      .out_regs_live_dec_valid (out_regs_live_dec_valid),
+      .out_regs_live_dec_slot  (out_regs_live_dec_slot),
+      .out_regs_xfer_error     (out_regs_xfer_error),
+      .seq_regs_retry_valid    (seq_regs_retry_valid),
+      .seq_regs_retry_req      (seq_regs_retry_req),
+      .regs_seq_retry_offsets  (regs_seq_retry_offsets),
+      .regs_seq_retry_rows     (regs_seq_retry_rows),
+      .regs_seq_soft_cfg       (regs_seq_soft_cfg),
+      .regs_seq_sense_timeout  (regs_seq_sense_timeout),
+      .regs_seq_cancel_timeout (regs_seq_cancel_timeout),
+      .seq_regs_sense_timeout  (seq_regs_sense_timeout),
+      .seq_regs_cancel_timeout (seq_regs_cancel_timeout),
+      .seq_regs_chan_synced    (seq_regs_chan_synced),
+      .seq_regs_flush_done     (seq_regs_flush_done),
+      .sbuf_regs_stale         (sbuf_regs_stale),
+      .sbuf_regs_malformed     (sbuf_regs_malformed),
+      .regs_code_shadow_valid  (regs_code_shadow_valid),
+      .regs_code_shadow_req    (regs_code_shadow_req),
+      .code_regs_shadow_ready  (code_regs_shadow_ready),
+      .code_regs_shadow_rvalid (code_regs_shadow_rvalid),
+      .code_regs_shadow_rdata  (code_regs_shadow_rdata),
+      .regs_code_compile_valid (regs_code_compile_valid),
+      .regs_code_compile_slot  (regs_code_compile_slot),
+      .code_regs_compile_done  (code_regs_compile_done),
+      .code_regs_compile_error (code_regs_compile_error),
+      .llr_regs_table_valid    (llr_regs_table_valid),
+      .llr_regs_table_req      (llr_regs_table_req),
+      .regs_llr_table_row      (regs_llr_table_row),
+      .regs_llr_erased_thresh  (regs_llr_erased_thresh),
+      .regs_track_group_shift  (regs_track_group_shift),
+      .regs_track_est_cfg      (regs_track_est_cfg),
+      .regs_track_clear        (regs_track_clear),
+      .track_regs_clear_busy   (track_regs_clear_busy),
+      .regs_verify_stat_valid  (regs_verify_stat_valid),
+      .regs_verify_stat_req    (regs_verify_stat_req),
+      .verify_regs_stat_rdata  (verify_regs_stat_rdata),
+      .regs_out_data_base      (regs_out_data_base),
+      .regs_out_meta_base      (regs_out_meta_base),
+      .xor_slot_status         (xor_slot_status),
+      .regs_xor_open_valid     (regs_xor_open_valid),
+      .regs_xor_open           (regs_xor_open),
+      .regs_xor_close          (regs_xor_close),
+      .regs_llr_prior          (regs_llr_prior),
+      .seq_regs_stripe_error   (seq_regs_stripe_error),
+      .regs_cal_cfg            (regs_cal_cfg),
+      .regs_cal_apply_valid    (regs_cal_apply_valid),
+      .regs_cal_apply_mask     (regs_cal_apply_mask),
+      .regs_cal_clear_valid    (regs_cal_clear_valid),
+      .regs_cal_clear_mask     (regs_cal_clear_mask),
+      .regs_cal_samples_clear  (regs_cal_samples_clear),
+      .regs_cal_shadow_soft_cfg(regs_cal_shadow_soft_cfg),
+      .cal_regs_status         (cal_regs_status),
+      .cal_regs_record         (cal_regs_record),
+      .regs_cal_bin_rd_valid   (regs_cal_bin_rd_valid),
+      .regs_cal_bin_rd         (regs_cal_bin_rd),
+      .cal_regs_bin_rd_ready   (cal_regs_bin_rd_ready),
+      .cal_regs_bin_rvalid     (cal_regs_bin_rvalid),
+      .cal_regs_bin_rdata      (cal_regs_bin_rdata),
+      .cal_regs_llr_wr_valid   (cal_regs_llr_wr_valid),
+      .cal_regs_llr_wr         (cal_regs_llr_wr)
   );
 
   ugr_intake u_intake (
@@ -439,6 +481,8 @@ module ugr_top
       .verify_seq_verdict_valid  (verify_seq_verdict_valid),
       .verify_seq_verdict        (verify_seq_verdict),
       .seq_verify_verdict_ready  (seq_verify_verdict_ready),
+      .cal_seq_calibrated_valid  (cal_seq_calibrated_valid),
+      .cal_seq_calibrated_tag    (cal_seq_calibrated_tag),
       .seq_verify_stat_valid     (seq_verify_stat_valid),
       .seq_verify_stat           (seq_verify_stat),
       .seq_out_cmd_valid         (seq_out_cmd_valid),
@@ -572,6 +616,8 @@ module ugr_top
       .sbuf_llr_soft_rsp      (sbuf_llr_soft_rsp),
       .llr_ms_col_valid       (llr_ms_col_valid),
       .llr_ms_col             (llr_ms_col),
+      .llr_cal_col_valid      (llr_cal_col_valid),
+      .llr_cal_col            (llr_cal_col),
       .regs_llr_prior         (regs_llr_prior),
       .llr_xor_rd_valid       (llr_xor_rd_valid),
       .llr_xor_rd             (llr_xor_rd),
@@ -665,7 +711,9 @@ module ugr_top
       .xor_verify_dec          (xor_verify_dec),
       .verify_xor_dec_ready    (verify_xor_dec_ready),
       .verify_xor_pair_valid   (verify_xor_pair_valid),
-      .verify_xor_pair         (verify_xor_pair)
+      .verify_xor_pair         (verify_xor_pair),
+      .verify_cal_pair_valid   (verify_cal_pair_valid),
+      .verify_cal_pair         (verify_cal_pair)
   );
 
   ugr_xor u_xor (
@@ -697,6 +745,44 @@ module ugr_top
       .llr_xor_rd_valid        (llr_xor_rd_valid),
       .llr_xor_rd_req          (llr_xor_rd),
       .xor_llr_rd_data         (xor_llr_rd_data)
+  );
+
+  ugr_cal u_cal (
+      .clk                     (clk),
+      .rst_n                   (sync_rst_n),
+      .cal_init_done           (cal_init_done),
+      .regs_cal_cfg            (regs_cal_cfg),
+      .regs_cal_apply_valid    (regs_cal_apply_valid),
+      .regs_cal_apply_mask     (regs_cal_apply_mask),
+      .regs_cal_clear_valid    (regs_cal_clear_valid),
+      .regs_cal_clear_mask     (regs_cal_clear_mask),
+      .regs_cal_samples_clear  (regs_cal_samples_clear),
+      .regs_cal_shadow_soft_cfg(regs_cal_shadow_soft_cfg),
+      .regs_epoch_active       (regs_epoch_active),
+      .regs_seq_soft_cfg       (regs_seq_soft_cfg),
+      .cal_regs_status         (cal_regs_status),
+      .cal_regs_record         (cal_regs_record),
+      .regs_cal_bin_rd_valid   (regs_cal_bin_rd_valid),
+      .regs_cal_bin_rd         (regs_cal_bin_rd),
+      .cal_regs_bin_rd_ready   (cal_regs_bin_rd_ready),
+      .cal_regs_bin_rvalid     (cal_regs_bin_rvalid),
+      .cal_regs_bin_rdata      (cal_regs_bin_rdata),
+      .cal_regs_llr_wr_valid   (cal_regs_llr_wr_valid),
+      .cal_regs_llr_wr         (cal_regs_llr_wr),
+      .seq_ms_req_valid        (seq_ms_req_valid),
+      .ms_seq_req_ready        (ms_seq_req_ready),
+      .seq_ms_req              (seq_ms_req),
+      .llr_cal_col_valid       (llr_cal_col_valid),
+      .llr_cal_col             (llr_cal_col),
+      .verify_cal_pair_valid   (verify_cal_pair_valid),
+      .verify_cal_pair         (verify_cal_pair),
+      .verify_seq_verdict_valid(verify_seq_verdict_valid),
+      .verify_seq_verdict      (verify_seq_verdict),
+      .seq_out_cmd_valid       (seq_out_cmd_valid),
+      .out_seq_cmd_ready       (out_seq_cmd_ready),
+      .seq_out_cmd             (seq_out_cmd),
+      .cal_seq_calibrated_valid(cal_seq_calibrated_valid),
+      .cal_seq_calibrated_tag  (cal_seq_calibrated_tag)
   );
 
   ugr_out u_out (

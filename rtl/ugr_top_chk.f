@@ -26,5 +26,6 @@ rtl/ugr_verify_stats_chk.sv
 rtl/ugr_verify_chk.sv
 rtl/ugr_out_chk.sv
 rtl/ugr_xor_chk.sv
+rtl/ugr_cal_chk.sv
 rtl/ugr_reset_sync_chk.sv
 rtl/ugr_top_cover_chk.sv
