@@ -354,7 +354,8 @@ Escalation
 
 ``escalation.run_job`` follows the section Escalation of the chapter Algorithms through stages H, R,
 T and S. The completion holds tag, status, corrected_bits, iterations, steps, final_offsets, epoch and
-the four flags. A read that fails sets sense_error and counts as a failed decode, and the offsets,
+the five flags. The model does not sample jobs for the online calibration, so calibrated is always 0,
+and the cases leave CAL_CTRL.enable at its reset value of 0. A read that fails sets sense_error and counts as a failed decode, and the offsets,
 iterations and corrected bits stay those of the last decode that ran. A converged decode that fails
 the verifier ends the job UNCORRECTABLE at once. The information bytes of a verified decode are the
 expected DRAM contents.
@@ -748,8 +749,8 @@ iterations      8      iterations of the deciding decode
 steps           6      reads issued after stage H
 offset0..3      8      final offsets, signed, four fields
 epoch           16     epoch number
-flags           4      bit 0 sense_error, bit 1 xfer_error, bit 2 stripe_error,
-                       bit 3 parity_assist
+flags           5      bit 0 sense_error, bit 1 xfer_error, bit 2 stripe_error,
+                       bit 3 parity_assist, bit 4 calibrated
 image           32     image number in ``dram.hex``, or ffffffff for no data
 care            8      fields checked: bit 0 status, bit 1 corrected_bits,
                        bit 2 iterations, bit 3 steps, bit 4 offsets, bit 5 epoch,

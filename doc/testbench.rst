@@ -130,7 +130,8 @@ the expected xfer_error flag. Completions of a tag that is not in flight, or on 
 are errors. At the end every line must have been accepted and completed once, or taken as a
 duplicate.
 
-The flags are compared as the four bits {parity_assist, stripe_error, xfer_error, sense_error}.
+The flags are compared as the five bits {calibrated, parity_assist, stripe_error, xfer_error,
+sense_error}.
 The testbench derives the following from the stripe rules of the Interface chapter (section
 Stripes) for every completion, whatever ``cpl.txt`` says.
 
