@@ -55,3 +55,24 @@ def test_member_pool_keeps_only_failed_decisions(matrix, monkeypatch):
     noisy = accuracy.member_chunk((40.0, 0, accuracy.fixed_table(40.0, 1.25), settings, ms.MAG_MAX))
     assert clean == [] and len(noisy) == 3
     assert all(np.unpackbits(item).sum() > 0 for item in noisy)
+
+
+def test_late_pages_keep_fresh_pages_unchanged(matrix):
+    assert accuracy.cell_model(17.0).retention == (0,) * 8
+    first = accuracy.soft_pages(matrix, 17.0, np.random.default_rng(4), 2)
+    again = accuracy.soft_pages(matrix, 17.0, np.random.default_rng(4), 2, bucket=0)
+    late = accuracy.soft_pages(matrix, 17.0, np.random.default_rng(4), 2, bucket=4)
+    assert all(np.array_equal(a, b) for a, b in zip(first, again))
+    assert np.array_equal(first[0], late[0]) and (first[1] != late[1]).any()
+
+
+def test_sample_chunk_counts_good_decodes(matrix):
+    fresh = accuracy.fixed_table(9.0, 1.25)
+    found = accuracy.sample_chunk((9.0, 0, fresh, ms.MsSettings(), ms.MAG_MAX, 4, 3))
+    assert len(found) == 3
+    assert all(sum(counts) == matrix.cols * 256 for counts in found)
+
+    # at bucket 4 bit 0 reaches region 3 (h = 0, three strobes differ) more often than bit 1
+    total = np.sum(found, axis=0)
+    assert total[3] > total[8 + 3] > 0
+    assert accuracy.sample_chunk((30.0, 0, fresh, ms.MsSettings(), ms.MAG_MAX, 4, 2)) == []

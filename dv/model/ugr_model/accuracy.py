@@ -5,7 +5,7 @@ import time
 
 import numpy as np
 
-from . import cells, encoder, ms, spa, stripe, voltage
+from . import cal, cells, encoder, ms, spa, stripe, voltage
 from .case import DEFAULT_CODE, load_matrix
 from .cells import GRAY, NUM_STATES
 from .code import LIFT
@@ -21,12 +21,20 @@ TARGET = 0.01
 POOL = 256
 POOL_CHUNKS_MAX = 16
 ASSIST_FAILED = (1, 2)
+CAL_BUCKET = 4
+CAL_SAMPLES = 256
+CAL_TABLES = ("fresh", "own", "fitted")
+CAL_RATIO = 0.95
+CAL_LOW = 8.0
+CAL_HIGH = 14.0
 
 _matrix = None
 
 
-def cell_model(sigma):
-    return voltage.CellModel(sigma=sigma, sigma_erased=sigma, retention=(0,) * 8, disturb=0.0)
+def cell_model(sigma, bucket=0):
+    """Equal spread for every state, with the retention shifts of the default model past bucket 0."""
+    retention = voltage.CellModel().retention if bucket else (0,) * 8
+    return voltage.CellModel(sigma=sigma, sigma_erased=sigma, retention=retention, disturb=0.0)
 
 
 def channel(sigma):
@@ -41,8 +49,15 @@ def fixed_table(sigma, scale, top=None):
     return quantize(llrs, scale)
 
 
-def soft_pages(matrix, sigma, rng, count):
-    """Random codewords written to the cells of one page type, read at the valley with strobes."""
+def late_channel(sigma, bucket):
+    """Region likelihoods of a page of the given retention bucket, read at zero offsets."""
+    likelihood = spa.region_likelihoods(cell_model(sigma, bucket), PTYPE, OFFSETS, PAIRS, STEP,
+                                        bucket)
+    return spa.channel_llrs(likelihood), spa.hard_error_rate(likelihood)
+
+
+def soft_pages(matrix, sigma, rng, count, bucket=0):
+    """Random codewords written to the cells of one page type, read at zero offsets with strobes."""
     words = np.stack([encoder.encode(matrix, encoder.random_info(rng)) for _ in range(count)])
 
     # each bit goes to a random state that holds it on the page type
@@ -50,7 +65,7 @@ def soft_pages(matrix, sigma, rng, count):
               for bit in (0, 1)]
     pick = rng.integers(0, NUM_STATES // 2, words.shape)
     states = np.where(words == 1, by_bit[1][pick], by_bit[0][pick])
-    volts = voltage.program(states, cell_model(sigma), 0, rng)
+    volts = voltage.program(states, cell_model(sigma, bucket), bucket, rng)
 
     hard = cells.sense(volts, PTYPE, OFFSETS)
     strobes = cells.sense_read(volts, PTYPE, OFFSETS, 2 * PAIRS, STEP)
@@ -89,10 +104,22 @@ def accumulator_errors(pool, failed, rng, count):
     return errors
 
 
+def sample_chunk(task):
+    """Counts of the sampled codewords that decode to the written codeword with the given table."""
+    sigma, chunk, table, settings, magnitude_max, bucket, count = task
+    rng = np.random.default_rng([int(round(sigma * 1000)), chunk, 3])
+    words, hard, regions = soft_pages(_matrix, sigma, rng, count, bucket)
+    results = ms.decode_batch(_matrix, map_regions(regions, table), settings, hard,
+                              magnitude_max=magnitude_max)
+    return [cal.sample_counts(regions[b], item.word, _matrix.cols) for b, item in enumerate(results)
+            if item.converged and (item.word == words[b]).all()]
+
+
 def run_chunk(task):
     kind, sigma, chunk, table, settings, magnitude_max = task[:6]
     rng = np.random.default_rng([int(round(sigma * 1000)), chunk])
-    words, hard, regions = soft_pages(_matrix, sigma, rng, CHUNK)
+    bucket = task[6] if kind == "late" else 0
+    words, hard, regions = soft_pages(_matrix, sigma, rng, CHUNK, bucket)
     if kind == "assist":
         pool, failed, magnitude = task[6:]
         picker = np.random.default_rng([int(round(sigma * 1000)), chunk, 2, failed])
@@ -213,6 +240,107 @@ class Sweep:
         return low + (TARGET - below) / (above - below) * (high - low)
 
 
+class CalSweep(Sweep):
+    """Pages of a late bucket decoded with one of three tables.
+
+    fresh is the table of a bucket-0 page at the same sigma, own the table from the generator's
+    distributions of the bucket, and fitted the row that the model of ugr_cal fits from the counts
+    of the sampled codewords that the fresh table decodes.
+    """
+
+    def __init__(self, pool, table_kind, bucket, samples, cal_scale, cal_min, *args, **kwargs):
+        super().__init__(pool, "late", *args, **kwargs)
+        self.table_kind = table_kind
+        self.bucket = bucket
+        self.samples = samples
+        self.cal_scale = cal_scale
+        self.cal_min = cal_min
+        self.tables = {}
+
+    def fitted_table(self, sigma):
+        fresh = fixed_table(sigma, self.scale, self.top)
+        chunk_size = 64
+        tasks = [(sigma, chunk, fresh, self.settings, self.magnitude_max, self.bucket,
+                  min(chunk_size, self.samples - chunk * chunk_size))
+                 for chunk in range(-(-self.samples // chunk_size))]
+        histogram = cal.Histogram()
+        for found in self.pool.map(sample_chunk, tasks):
+            for counts in found:
+                histogram.add_sample(PTYPE, self.bucket, counts, True, PAIRS, STEP)
+        shadow = [(PAIRS, STEP)] * cells.NUM_PTYPES
+        result = cal.fit(histogram, [PTYPE], shadow, self.cal_scale, self.cal_min)
+        row = result.rows.get((PTYPE, self.bucket))
+        self.log(f"fit sigma {sigma:7.3f} added {histogram.added} of {self.samples}, bins "
+                 f"{' '.join(str(v) for v in histogram.row(PTYPE, self.bucket))}, "
+                 + (f"row {row}" if row is not None else "row skipped, fresh table kept"))
+        return row if row is not None else fresh
+
+    def table_of(self, sigma):
+        if sigma not in self.tables:
+            if self.table_kind == "fresh":
+                table = fixed_table(sigma, self.scale, self.top)
+            elif self.table_kind == "own":
+                table = quantize(late_channel(sigma, self.bucket)[0], self.scale)
+            else:
+                table = self.fitted_table(sigma)
+            self.tables[sigma] = tuple(int(v) for v in table)
+        return self.tables[sigma]
+
+    def failure_rate(self, sigma):
+        sigma = round(sigma, 3)
+        if sigma not in self.points:
+            table = self.table_of(sigma)
+            tasks = [("late", sigma, chunk, table, self.settings, self.magnitude_max, self.bucket)
+                     for chunk in range(self.count // CHUNK)]
+            outcome = self.pool.map(run_chunk, tasks)
+            failures = sum(item[0] for item in outcome)
+            raw = sum(item[1] for item in outcome) / (self.count * _matrix.bits)
+            self.points[sigma] = failures / self.count
+            self.log(f"{self.table_kind} bucket {self.bucket} sigma {sigma:7.3f} raw {raw:.5f} "
+                     f"failures {failures}/{self.count} table {table}")
+        return self.points[sigma]
+
+
+def calibration(args, log):
+    """Limits on pages of a late bucket with the fresh, the generator's and the fitted tables."""
+    settings = ms.MsSettings(offset=args.offset)
+    log(f"calibration: bucket {args.cal_bucket}, {args.cal_samples} sampled codewords per fit, "
+        f"CAL_SCALE {args.cal_scale}, CAL_MIN {args.cal_min}")
+    limits = {}
+    failures = []
+    with multiprocessing.Pool(args.jobs, initializer=_start_worker, initargs=(args.code,)) as pool:
+        for kind in CAL_TABLES:
+            sweep = CalSweep(pool, kind, args.cal_bucket, args.cal_samples, args.cal_scale,
+                             args.cal_min, settings, args.magnitude_max, args.scale, args.top,
+                             log, count=args.count)
+            try:
+                sigma = sweep.limit(args.cal_low, args.cal_high, args.width)
+            except RuntimeError as error:
+                print(f"{kind}: {error}")
+                failures.append(kind)
+                continue
+            limits[kind] = (sigma, late_channel(sigma, args.cal_bucket)[1])
+            log(f"{kind} limit sigma {sigma:.3f} raw bit error rate {limits[kind][1]:.5f}")
+
+    print()
+    print(f"bucket {args.cal_bucket}, offset {settings.offset}, iteration limit "
+          f"{settings.iter_limit}, scale {args.scale} per nat, CAL_SCALE {args.cal_scale}")
+    for kind, (sigma, ber) in limits.items():
+        print(f"{kind:7s} limit: sigma {sigma:.3f}, raw bit error rate {ber:.5f}")
+    missed = bool(failures)
+    if "fitted" in limits and "own" in limits:
+        ratio = limits["fitted"][1] / limits["own"][1]
+        print(f"fitted over own-table limit {ratio:.3f} (target at least {CAL_RATIO}): "
+              f"{'met' if ratio >= CAL_RATIO else 'missed'}")
+        missed |= ratio < CAL_RATIO
+    if "fitted" in limits and "fresh" in limits:
+        gain = limits["fitted"][1] / limits["fresh"][1]
+        print(f"fitted over fresh-table limit {gain:.3f} (target above 1): "
+              f"{'met' if gain > 1 else 'missed'}")
+        missed |= gain <= 1
+    return missed
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(
         description="Correction limits of the min-sum and sum-product decoders.")
@@ -234,6 +362,17 @@ def main(argv=None):
                         help="fixed priors instead of those from the accumulator error rate")
     parser.add_argument("--count", type=int, default=COUNT,
                         help=f"codewords per point, a multiple of {CHUNK}")
+    parser.add_argument("--calibration", action="store_true",
+                        help="limits on pages of a late bucket with a fresh, the generator's and "
+                             "a fitted table, instead of the other sweeps")
+    parser.add_argument("--cal-bucket", type=int, default=CAL_BUCKET)
+    parser.add_argument("--cal-samples", type=int, default=CAL_SAMPLES,
+                        help="sampled codewords decoded for each fit")
+    parser.add_argument("--cal-scale", type=int, default=cal.SCALE_DEFAULT,
+                        help="CAL_SCALE, table steps per unit of log2 with six fraction bits")
+    parser.add_argument("--cal-min", type=int, default=1)
+    parser.add_argument("--cal-low", type=float, default=CAL_LOW)
+    parser.add_argument("--cal-high", type=float, default=CAL_HIGH)
     args = parser.parse_args(argv)
     if args.count % CHUNK:
         parser.error(f"--count is a multiple of {CHUNK}")
@@ -247,6 +386,10 @@ def main(argv=None):
 
     log(f"code {args.code}, page type {PTYPE}, valley offsets {OFFSETS}, P = {PAIRS}, "
         f"step {STEP}, {count} codewords per point, {args.jobs} processes")
+    if args.calibration:
+        missed = calibration(args, log)
+        print(f"run time {time.time() - started:.0f} s")
+        return 1 if missed else 0
     ms_settings = ms.MsSettings(offset=args.offset)
     limits = {}
     kinds = {None: ("ms", "assist", "spa"), "assist": ("ms", "assist")}.get(args.only,
