@@ -6,7 +6,7 @@ import tomllib
 
 import numpy as np
 
-from . import cells, encoder, files, regs, stripe, voltage
+from . import cal_case, cells, encoder, files, regs, stripe, voltage
 from .bf import BfSettings, decode
 from .cells import WL_CELLS
 from .code import EMPTY, BaseMatrix, LIFT, commit_cause
@@ -25,13 +25,14 @@ META_BASE = 0x20_0000_0000
 HOPELESS_SIGMA = 48.0
 ERASED_THRESH_RESET = 256
 DECODE_BATCH = 128
-KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless", "placed")
+KINDS = ("noise", "clean", "errors", "retry", "erased", "bad_crc", "hopeless", "placed",
+         "skewed")
 CASE_KEYS = {"seed", "code", "program_code", "erased_threshold", "bf", "cells", "retry", "jobs",
              "epochs", "epoch_count", "tag_share", "estimator", "soft", "llr", "ms", "history",
-             "stripes"}
+             "stripes", "cal"}
 JOB_KEYS = {"channel", "kind", "count", "ptype", "bucket", "gap", "errors", "row", "fail_reads",
             "abort", "die", "block", "offsets", "sigma", "want", "defer_update", "after_previous",
-            "code", "clear_history"}
+            "code", "clear_history", "epoch"}
 EPOCH_KEYS = {"retry", "estimator", "soft", "llr", "code", "bf", "ms"}
 STRIPE_KEYS = {"slot", "members", "target", "ptype", "target_first", "gap", "prior"}
 MEMBER_KEYS = {"channel", "die", "parity", "kind", "sigma", "epoch"}
@@ -266,6 +267,9 @@ class Case:
         unknown |= {key for table in description.get("epochs", []) for key in table} - EPOCH_KEYS
         if unknown:
             raise ValueError(f"unknown case keys: {sorted(unknown)}")
+        # a calibration case commits the fitted rows as epoch 2
+        if "cal" in description and "epochs" not in description:
+            description = dict(description, epochs=[{}])
         self.description = description
         self.seed = int(description.get("seed", 1))
         self.code_name = description.get("code", DEFAULT_CODE)
@@ -335,6 +339,10 @@ class Case:
         self.jobs = []
         self.wordlines = [dict() for _ in range(const("NUM_CHANS"))]
         self._build_jobs()
+        self.calibration = None
+        if "cal" in description:
+            settings = cal_case.CalSettings.parse(description["cal"])
+            self.calibration = cal_case.Calibration(self, settings)
 
     def table_index(self, number):
         """Epochs after the first cycle through the epochs list."""
@@ -531,6 +539,10 @@ class Case:
                   after_previous=bool(group.get("after_previous", False)),
                   clear_history=bool(group.get("clear_history", False)),
                   code=group.get("code", self.code_name))
+        if "epoch" in group:
+            job.epoch = int(group["epoch"])
+            if not 1 <= job.epoch <= self.epoch_count:
+                raise ValueError(f"a job in epoch {job.epoch}, outside 1 to {self.epoch_count}")
         if job.code not in self.matrices:
             self.matrices[job.code] = load_matrix(job.code)
         job.voltages = self._wordline(job, group, rng)
@@ -555,11 +567,14 @@ class Case:
 
         # the requested page holds a codeword, the other pages random data
         pages = [rng.integers(0, 2, WL_CELLS, dtype=np.uint8) for _ in range(cells.NUM_PTYPES)]
-        info = encoder.random_info(rng, good_crc=job.kind != "bad_crc")
+        if job.kind == "skewed":
+            info = cal_case.skewed_info(rng)
+        else:
+            info = encoder.random_info(rng, good_crc=job.kind != "bad_crc")
         pages[request.ptype][:bits] = encoder.encode(matrix, info).reshape(-1)
         states = voltage.states_of(pages)
 
-        if job.kind == "noise":
+        if job.kind in ("noise", "skewed"):
             model = self.cell_model
             if "sigma" in group:
                 model = dataclasses.replace(model, sigma=float(group["sigma"]))
@@ -641,6 +656,8 @@ class Case:
         if "ms" in self.description:
             lines += regs.ms_lines(self.ms)
         lines += regs.commit_lines(self.epoch.number)
+        if self.calibration is not None:
+            lines += self.calibration.settings.lines()
         for item in self.stripes:
             lines += regs.stripe_open_lines(item.slot, item.count, item.generation)
         used = sorted({job.chan for job in self.jobs}) or [0]
@@ -810,13 +827,15 @@ class Case:
         images = []
         failing = []
         results = self.outcomes()
+        calibrated = {} if self.calibration is None else self.calibration.flags(results)
         for job, by_table in results:
             image_of = {}
             numbers = [job.epoch] if job.epoch is not None else range(1, self.epoch_count + 1)
             for number in numbers:
                 # epochs with equal tables give equal outcomes
                 key = self.table_index(number)
-                completion = dataclasses.replace(by_table[key], epoch=number)
+                completion = dataclasses.replace(by_table[key], epoch=number,
+                                                 calibrated=calibrated.get(id(job), 0))
                 if completion.info is not None and key not in image_of:
                     image_of[key] = len(images) // files.IMAGE_WORDS
                     images += files.image_lines(completion.info)
@@ -836,6 +855,8 @@ class Case:
         files.write_lines(out / "dram.hex", images)
         stats = self.die_stats(results)
         files.write_lines(out / "stats.txt", [] if stats is None else files.stats_lines(stats))
+        if self.calibration is not None:
+            self.calibration.write(out)
 
     def code_shadow_lines(self, number):
         """CODE shadow writes between the commit of epoch number - 1 and that of epoch number."""

@@ -101,11 +101,13 @@ class Completion:
     parity_assist: int = 0
     final_word: np.ndarray = None
     final_converged: bool = False
+    soft_regions: np.ndarray = None
+    calibrated: int = 0
 
     @property
     def flags(self):
-        return ((self.parity_assist << 3) | (self.stripe_error << 2) | (self.xfer_error << 1)
-                | self.sense_error)
+        return ((self.calibrated << 4) | (self.parity_assist << 3) | (self.stripe_error << 2)
+                | (self.xfer_error << 1) | self.sense_error)
 
     @property
     def success(self):
@@ -194,6 +196,7 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
     from . import llr as llr_map
     from . import ms
     regions = cells.soft_region(hard, strobes)
+    done.soft_regions = regions
     channel = llr_map.map_regions(regions, epoch.llr[request.ptype][request.bucket])
     if assist is not None:
         accumulator, failed = assist
