@@ -206,7 +206,8 @@ package ugr_tb_pkg;
 
   function automatic string flags_text(cpl_flags_t flags);
     return $sformatf(
-        "{parity_assist %0d, stripe_error %0d, xfer_error %0d, sense_error %0d}",
+        "{calibrated %0d, parity_assist %0d, stripe_error %0d, xfer_error %0d, sense_error %0d}",
+        flags.calibrated,
         flags.parity_assist,
         flags.stripe_error,
         flags.xfer_error,

@@ -40,6 +40,9 @@ module ugr_tb_scoreboard
   int epoch_completions[int];
   int stripe_errors = 0;
   int parity_assists = 0;
+  int calibrated_count = 0;
+  // set by a test that enables calibration, so that a calibrated flag is not an error of itself
+  bit cal_enabled = 0;
   longint presented_at[NUM_CHANS][int];
   typedef struct {
     int          epoch;
@@ -48,6 +51,7 @@ module ugr_tb_scoreboard
     tag_t        tag;
     int          chan;
     int          index;
+    cpl_flags_t  flags;
   } cpl_record_t;
   cpl_record_t cpl_log[$];
 
@@ -78,7 +82,7 @@ module ugr_tb_scoreboard
       code = read_hex_row(fd, f);
       if (code == -1) break;
       line++;
-      if (code != 15 || f[3] > 64'h7 || f[12] > 64'hf) begin
+      if (code != 15 || f[3] > 64'h7 || f[12] > 64'h1f) begin
         tb_error($sformatf(
                  "%s line %0d: %0d fields, status %h, flags %h", path, line, code, f[3], f[12]));
         break;
@@ -92,7 +96,7 @@ module ugr_tb_scoreboard
       item.steps = int'(f[6]);
       item.offsets = {f[10][7:0], f[9][7:0], f[8][7:0], f[7][7:0]};
       item.epoch = int'(f[11]);
-      item.flags = cpl_flags_t'(f[12][3:0]);
+      item.flags = cpl_flags_t'(f[12][4:0]);
       item.image = 32'(f[13]);
       item.care = f[14][7:0];
       expects[item.chan][item.index].push_back(item);
@@ -379,6 +383,15 @@ module ugr_tb_scoreboard
     if (xfer_error_sent[t]) flags_expected.xfer_error = 1'b1;
     if ((exp.care[CARE_FLAGS] || xfer_error_sent[t]) && cpl.flags != flags_expected)
       field_mismatch(job, "flags", flags_text(cpl.flags), flags_text(flags_expected));
+    // a sample is added only after a good verdict, and only while calibration runs
+    if (cpl.flags.calibrated && (!cal_enabled || cpl.status != CPL_SOFT))
+      field_mismatch(job, "calibrated flag", $sformatf(
+                     "set on %s, calibration %s",
+                     status_name(
+                         cpl.status
+                     ),
+                     cal_enabled ? "enabled" : "never enabled"
+                     ), "set on SOFT completions only");
     stripe = req_lines[c][index].req.stripe;
     check_stripe(job, t, cpl, stripe, exp);
 
@@ -470,11 +483,12 @@ module ugr_tb_scoreboard
     if (!epoch_completions.exists(int'(cpl.epoch))) epoch_completions[int'(cpl.epoch)] = 0;
     epoch_completions[int'(cpl.epoch)]++;
     cpl_log.push_back('{epoch: int'(cpl.epoch), status: cpl_status_e'(cpl.status), cycle: cycle,
-                      tag: cpl.tag, chan: c, index: job_index[t]});
+                      tag: cpl.tag, chan: c, index: job_index[t], flags: cpl.flags});
     cpl_count++;
     status_count[cpl.status]++;
     if (cpl.flags.stripe_error) stripe_errors++;
     if (cpl.flags.parity_assist) parity_assists++;
+    if (cpl.flags.calibrated) calibrated_count++;
     if (!tag_live[t] || job_chan[t] != c) return;
     line_state[c][job_index[t]] = LINE_DONE;
     tag_done_cycle[t] = cycle;

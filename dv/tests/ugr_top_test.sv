@@ -5755,6 +5755,238 @@ module ugr_top_test;
     stripe_end_checks();
   endtask
 
+  // online calibration, expected values from the case files of the model
+  localparam longint CAL_APPLY_CYCLES_LIMIT = 400;
+  localparam longint CAL_BIN_WAIT_LIMIT = 40;
+  // cycles of an APB read with no wait state, as the driver counts them
+  localparam longint APB_READ_CYCLES = 3;
+
+  int cal_chan;
+  int cal_hold;
+  int cal_plan[4];
+  int cal_bins_compared = 0;
+
+  function automatic logic [APB_ADDR_W-1:0] cal_bin_addr(int row, int bin);
+    return UGR_WIN_CAL_BIN + APB_ADDR_W'(row * UGR_WIN_CAL_BIN_ROW_STRIDE +
+                                         bin * UGR_WIN_CAL_BIN_BIN_STRIDE);
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] cal_llr_addr(int row, int word);
+    return UGR_WIN_LLR + APB_ADDR_W'((row / NUM_BUCKETS) * UGR_WIN_LLR_PTYPE_STRIDE +
+                                     (row % NUM_BUCKETS) * UGR_WIN_LLR_BUCKET_STRIDE + 4 * word);
+  endfunction
+
+  function automatic int cal_open(string name);
+    int fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) tb_error($sformatf("cannot open %s/%s", case_dir, name));
+    return fd;
+  endfunction
+
+  // cal_plan.txt: channel, first epoch-2 line, apply mask, rows written and skipped, page
+  // types skipped
+  task automatic cal_load_plan();
+    hex_field_t f[$];
+    int fd = cal_open("cal_plan.txt");
+    if (fd == 0) return;
+    if (read_hex_row(fd, f) != 6) tb_error("cal_plan.txt: expected one line of six fields");
+    else begin
+      cal_chan = int'(f[0]);
+      cal_hold = int'(f[1]);
+      foreach (cal_plan[i]) cal_plan[i] = int'(f[2+i]);
+    end
+    $fclose(fd);
+  endtask
+
+  // every bin of every row against the model, and the wait states of each read
+  task automatic cal_bins_check(string name, bit counts_expected);
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    int fd = cal_open(name);
+    int rows = 0;
+    int nonzero = 0;
+    int differing = 0;
+    longint start;
+    longint longest = 0;
+    if (fd == 0) return;
+    forever begin
+      if (read_hex_row(fd, f) == -1) break;
+      if (f.size() != 1 + CAL_BINS || f[0] >= 64'(CAL_ROWS)) begin
+        tb_error($sformatf("%s line %0d: %0d fields", name, rows + 1, f.size()));
+        break;
+      end
+      rows++;
+      for (int i = 0; i < CAL_BINS; i++) begin
+        start = cycle;
+        tb.u_apb.read(cal_bin_addr(int'(f[0]), i), data);
+        if (tb.u_apb.access_end - start > longest) longest = tb.u_apb.access_end - start;
+        cal_bins_compared++;
+        if (f[1+i] != 0) nonzero++;
+        if (data != f[1+i][APB_DATA_W-1:0]) begin
+          if (differing < 8)
+            tb_error($sformatf(
+                     "%s: row %0d bin %0d reads %0d, the model %0d", name, f[0], i, data, f[1+i]));
+          differing++;
+        end
+      end
+    end
+    $fclose(fd);
+    $display("FIGURE cal_bins %s rows %0d nonzero %0d differing %0d longest_read_wait %0d", name,
+             rows, nonzero, differing, longest - APB_READ_CYCLES);
+    if (rows != CAL_ROWS) tb_error($sformatf("%s holds %0d rows", name, rows));
+    if (counts_expected && nonzero == 0) tb_error($sformatf("%s expects no counts", name));
+    if (longest - APB_READ_CYCLES > CAL_BIN_WAIT_LIMIT)
+      tb_error($sformatf("a bin read waited %0d cycles", longest - APB_READ_CYCLES));
+  endtask
+
+  // CAL_SAMPLES and the P and step record of every page type
+  task automatic cal_state_check(string name);
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    int fd = cal_open(name);
+    if (fd == 0) return;
+    if (read_hex_row(fd, f) != 2) tb_error($sformatf("%s line 1: expected two fields", name));
+    else begin
+      expected = (APB_DATA_W'(f[0]) << UGR_CAL_SAMPLES_ADDED_LSB) |
+          (APB_DATA_W'(f[1]) << UGR_CAL_SAMPLES_DROPPED_LSB);
+      tb.u_apb.read(UGR_REG_CAL_SAMPLES, data);
+      $display("FIGURE cal_samples %s added %0d dropped %0d", name,
+               data[UGR_CAL_SAMPLES_ADDED_LSB+:UGR_CAL_SAMPLES_ADDED_W],
+               data[UGR_CAL_SAMPLES_DROPPED_LSB+:UGR_CAL_SAMPLES_DROPPED_W]);
+      if (data != expected)
+        tb_error($sformatf("%s: CAL_SAMPLES reads %h, the model %h", name, data, expected));
+    end
+    for (int p = 0; p < NUM_PTYPES; p++) begin
+      if (read_hex_row(fd, f) != 3) begin
+        tb_error($sformatf("%s line %0d: expected three fields", name, p + 2));
+        break;
+      end
+      expected = (APB_DATA_W'(f[0]) << UGR_CAL_RECORD_VALID_LSB) |
+          (APB_DATA_W'(f[1]) << UGR_CAL_RECORD_PAIRS_LSB) |
+          (APB_DATA_W'(f[2]) << UGR_CAL_RECORD_STEP_LSB);
+      tb.u_apb.read(UGR_REG_CAL_RECORD + APB_ADDR_W'(p * UGR_REG_CAL_RECORD_STRIDE), data);
+      if (data != expected)
+        tb_error($sformatf(
+                 "%s: CAL_RECORD of page type %0d reads %h, the model %h", name, p, data, expected
+                 ));
+    end
+    $fclose(fd);
+  endtask
+
+  // The apply must read busy from the access after its write, end within its limit and
+  // report the rows and page types of the model's fit.
+  task automatic cal_apply(int mask);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    bit error;
+    longint start;
+    int polls = 0;
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, APB_DATA_W'(mask) << UGR_CAL_APPLY_PTYPES_LSB, data,
+                    error);
+    start = tb.u_apb.access_end;
+    if (error) tb_error("CAL_APPLY was refused");
+    do begin
+      tb.u_apb.read(UGR_REG_CAL_STATUS, data);
+      if (polls == 0 && !data[UGR_CAL_STATUS_BUSY_LSB])
+        tb_error("CAL_STATUS.busy reads 0 in the first access after CAL_APPLY");
+      polls++;
+    end while (data[UGR_CAL_STATUS_BUSY_LSB] && cycle < tb.max_cycles);
+    expected = (APB_DATA_W'(cal_plan[1]) << UGR_CAL_STATUS_WRITTEN_LSB) |
+        (APB_DATA_W'(cal_plan[2]) << UGR_CAL_STATUS_SKIPPED_LSB) |
+        (APB_DATA_W'(cal_plan[3]) << UGR_CAL_STATUS_PTYPES_SKIPPED_LSB);
+    $display("FIGURE cal_apply mask %h cycles %0d limit %0d status %h", mask,
+             tb.u_apb.access_end - start, CAL_APPLY_CYCLES_LIMIT, data);
+    if (data != expected)
+      tb_error($sformatf("CAL_STATUS after the apply reads %h, the model %h", data, expected));
+    if (tb.u_apb.access_end - start > CAL_APPLY_CYCLES_LIMIT + APB_READ_CYCLES)
+      tb_error($sformatf("the apply took %0d cycles", tb.u_apb.access_end - start));
+  endtask
+
+  // every LLR shadow row against the model's fit of the bins read before the apply
+  task automatic cal_llr_check(string name);
+    localparam logic [APB_DATA_W-1:0] ENTRIES = 32'h1F1F_1F1F;
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    int fd = cal_open(name);
+    int rows = 0;
+    int differing = 0;
+    if (fd == 0) return;
+    forever begin
+      if (read_hex_row(fd, f) == -1) break;
+      if (f.size() != 1 + NUM_REGIONS || f[0] >= 64'(CAL_ROWS)) begin
+        tb_error($sformatf("%s line %0d: %0d fields", name, rows + 1, f.size()));
+        break;
+      end
+      rows++;
+      for (int w = 0; w < 2; w++) begin
+        expected = '0;
+        for (int k = 0; k < 4; k++)
+        expected |= APB_DATA_W'(f[1+4*w+k][LLR_W-1:0]) << (k * UGR_LLR_ENTRY_STRIDE);
+        tb.u_apb.read(cal_llr_addr(int'(f[0]), w), data);
+        if ((data & ENTRIES) != expected) begin
+          tb_error($sformatf(
+                   "%s: LLR row %0d word %0d reads %h, the model %h",
+                   name,
+                   f[0],
+                   w,
+                   data & ENTRIES,
+                   expected
+                   ));
+          differing++;
+        end
+      end
+    end
+    $fclose(fd);
+    $display("FIGURE cal_llr rows %0d differing %0d", rows, differing);
+    if (rows != CAL_ROWS) tb_error($sformatf("%s holds %0d rows", name, rows));
+  endtask
+
+  function automatic void cal_flag_figures();
+    int soft_count = 0;
+    int flagged = 0;
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) soft_count++;
+      if (tb.u_sb.cpl_log[i].flags.calibrated) flagged++;
+    end
+    $display("FIGURE cal_flags calibrated %0d soft_completions %0d", flagged, soft_count);
+  endfunction
+
+  // Soft jobs one at a time at K = 0, so that every one that succeeds is added. The bins and
+  // records are read against the model, the rows fitted and committed as epoch 2, and the
+  // jobs held until then decode with the fitted rows.
+  task automatic run_cal();
+    longint start;
+    tb.u_sb.cal_enabled = 1;
+    cal_load_plan();
+    tb.u_req.hold_from[cal_chan] = cal_hold;
+    boot();
+    start_script();
+    for (int i = 0; i < cal_hold; i++) begin
+      while (line_state[cal_chan][i] != LINE_DONE && cycle < tb.max_cycles) @(posedge tb.clk);
+    end
+    if (tb.u_sb.completions != cal_hold)
+      tb_error($sformatf(
+               "%0d completions before the apply, expected %0d", tb.u_sb.completions, cal_hold));
+    cal_flag_figures();
+
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+    cal_apply(cal_plan[0]);
+    cal_llr_check("cal_llr.txt");
+    start = cycle;
+    tb.u_apb.replay({case_dir, "/cal_commit.txt"}, 0);
+    $display("FIGURE cal_commit cycles %0d", cycle - start);
+
+    tb.u_req.hold_from[cal_chan] = -1;
+    finish_traffic();
+    cal_bins_check("cal_bins_end.txt", 1);
+    cal_state_check("cal_state_end.txt");
+    cal_flag_figures();
+    if (!tb.u_sb.epoch_completions.exists(2)) tb_error("no job completed in epoch 2");
+    else $display("FIGURE cal epoch_2 completions %0d", tb.u_sb.epoch_completions[2]);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "case";
@@ -5887,6 +6119,10 @@ module ugr_top_test;
       "stripe_rated": run_stripe_rated(1);
       "stripe_c_differs": run_stripe_c_differs();
       "stripe_open_bind": run_stripe_open_bind();
+      "cal": begin
+        want_status = int'(CPL_SOFT);
+        run_cal();
+      end
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();
