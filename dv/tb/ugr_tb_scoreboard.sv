@@ -43,6 +43,8 @@ module ugr_tb_scoreboard
   int calibrated_count = 0;
   // set by a test that enables calibration, so that a calibrated flag is not an error of itself
   bit cal_enabled = 0;
+  // set where the sampled decodes depend on timing, so the flag is checked by its rules only
+  bit cal_flags_unknown = 0;
   longint presented_at[NUM_CHANS][int];
   typedef struct {
     int          epoch;
@@ -381,6 +383,7 @@ module ugr_tb_scoreboard
       field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), $sformatf("%0d", exp.epoch));
     flags_expected = exp.flags;
     if (xfer_error_sent[t]) flags_expected.xfer_error = 1'b1;
+    if (cal_flags_unknown) flags_expected.calibrated = cpl.flags.calibrated;
     if ((exp.care[CARE_FLAGS] || xfer_error_sent[t]) && cpl.flags != flags_expected)
       field_mismatch(job, "flags", flags_text(cpl.flags), flags_text(flags_expected));
     // a sample is added only after a good verdict, and only while calibration runs

@@ -17,7 +17,7 @@ TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assis
   stripe_commit stripe_rebuild4 stripe_rated stripe_reopen stripe_abort_phases stripe_dup_die \
   stripe_close stripe_abort_target stripe_c_differs stripe_open_bind
 TOP_TESTS += stripe_rebuild4_held
-TOP_TESTS += cal_basic cal_p1 cal_p2 cal_skewed
+TOP_TESTS += cal_basic cal_p1 cal_p2 cal_skewed cal_throughput
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 
@@ -46,6 +46,8 @@ top_cal_basic_SCENARIO := cal
 top_cal_p1_SCENARIO := cal
 top_cal_p2_SCENARIO := cal
 top_cal_skewed_SCENARIO := cal
+top_cal_throughput_CASE := soft_throughput
+top_cal_throughput_TIMEOUT := 600
 
 TOP_BUILD := $(BUILD)/top
 TOP_MODEL := env PYTHONPATH=dv/model python3 -m ugr_model.case
@@ -58,6 +60,7 @@ $(foreach test,$(TOP_TESTS),$(eval top_$(test)_SEEDS := $(TOP_SEEDS)))
 
 # tests with the longest seeds start first, the rest follow in list order
 TOP_SLOW := soft_fail_refill soft_abort latency_soft soft_commit commit_rate soft_throughput \
+  cal_throughput \
   commit_code history_order latency_soft_cluster throughput throughput_short_tr soft_page_types \
   soft_mixed history_evict history_lru stripe_commit stripe_rebuild4 stripe_rated \
   stripe_rebuild4_held

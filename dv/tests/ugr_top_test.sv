@@ -1544,8 +1544,9 @@ module ugr_top_test;
     if (stalled) tb_error("sense ports stalled while four channels merged strobes");
   endtask
 
-  // soft decode rate at a fixed 10 iterations, from the spacing of SOFT completions
-  task automatic run_soft_throughput();
+  // soft decode rate at a fixed 10 iterations, from the spacing of SOFT completions, with
+  // calibration enabled at K = 0 when calibrate is set
+  task automatic run_soft_throughput(bit calibrate = 0);
     longint times[$];
     longint per_codeword;
     real    rate;
@@ -1555,8 +1556,14 @@ module ugr_top_test;
     tb.u_dram.w_ready_pct  = 75;
     $display("FIGURE soft_throughput_setup tR 2000 to 3000 cycles, fixed 10 iterations");
     boot();
+    if (calibrate) begin
+      tb.u_sb.cal_enabled = 1;
+      tb.u_sb.cal_flags_unknown = 1;
+      tb.u_apb.write(UGR_REG_CAL_CTRL, UGR_CAL_CTRL_RESET | (32'(1) << UGR_CAL_CTRL_ENABLE_LSB));
+    end
     start_script();
     finish_traffic();
+    if (calibrate) cal_share_check();
     foreach (tb.u_sb.cpl_log[i])
       if (tb.u_sb.cpl_log[i].status == CPL_SOFT) times.push_back(tb.u_sb.cpl_log[i].cycle);
     if (times.size() < 8) begin
@@ -5952,6 +5959,27 @@ module ugr_top_test;
     $display("FIGURE cal_flags calibrated %0d soft_completions %0d", flagged, soft_count);
   endfunction
 
+  // Every calibrated completion is a sample added, and with every decode a success none is
+  // dropped. The first load finds the region memory free, so at least one is sampled.
+  task automatic cal_share_check();
+    logic [APB_DATA_W-1:0] data;
+    int soft_count = 0;
+    int flagged = 0;
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) soft_count++;
+      if (tb.u_sb.cpl_log[i].flags.calibrated) flagged++;
+    end
+    tb.u_apb.read(UGR_REG_CAL_SAMPLES, data);
+    $display("FIGURE cal_throughput sampled %0d of %0d soft decodes, share %0.2f, CAL_SAMPLES %h",
+             flagged, soft_count, soft_count > 0 ? real'(flagged) / real'(soft_count) : 0.0, data);
+    if (flagged == 0) tb_error("no decode was sampled at K = 0");
+    if (int'(data[UGR_CAL_SAMPLES_ADDED_LSB+:UGR_CAL_SAMPLES_ADDED_W]) != flagged)
+      tb_error($sformatf("CAL_SAMPLES reads %h with %0d calibrated completions", data, flagged));
+    if (tb.u_sb.status_count[CPL_UNCORRECTABLE] == 0 &&
+        data[UGR_CAL_SAMPLES_DROPPED_LSB+:UGR_CAL_SAMPLES_DROPPED_W] != '0)
+      tb_error($sformatf("CAL_SAMPLES reads %h, dropped with every decode a success", data));
+  endtask
+
   // Soft jobs one at a time at K = 0, so that every one that succeeds is added. The bins and
   // records are read against the model, the rows fitted and committed as epoch 2, and the
   // jobs held until then decode with the fitted rows.
@@ -6050,6 +6078,7 @@ module ugr_top_test;
         run_soft_merge();
       end
       "soft_throughput": run_soft_throughput();
+      "cal_throughput": run_soft_throughput(1);
       "latency_soft": run_latency_soft(1);
       "latency_soft_cluster": run_latency_soft(0);
       "history": begin
