@@ -5770,7 +5770,7 @@ module ugr_top_test;
 
   int cal_chan;
   int cal_hold;
-  int cal_plan[4];
+  int cal_plan[5];
   int cal_bins_compared = 0;
 
   function automatic logic [APB_ADDR_W-1:0] cal_bin_addr(int row, int bin);
@@ -5790,12 +5790,12 @@ module ugr_top_test;
   endfunction
 
   // cal_plan.txt: channel, first epoch-2 line, apply mask, rows written and skipped, page
-  // types skipped
+  // types skipped, clear mask
   task automatic cal_load_plan();
     hex_field_t f[$];
     int fd = cal_open("cal_plan.txt");
     if (fd == 0) return;
-    if (read_hex_row(fd, f) != 6) tb_error("cal_plan.txt: expected one line of six fields");
+    if (read_hex_row(fd, f) != 7) tb_error("cal_plan.txt: expected one line of seven fields");
     else begin
       cal_chan = int'(f[0]);
       cal_hold = int'(f[1]);
@@ -5880,6 +5880,12 @@ module ugr_top_test;
     $fclose(fd);
   endtask
 
+  function automatic logic [APB_DATA_W-1:0] cal_status_expected();
+    return (APB_DATA_W'(cal_plan[1]) << UGR_CAL_STATUS_WRITTEN_LSB) |
+        (APB_DATA_W'(cal_plan[2]) << UGR_CAL_STATUS_SKIPPED_LSB) |
+        (APB_DATA_W'(cal_plan[3]) << UGR_CAL_STATUS_PTYPES_SKIPPED_LSB);
+  endfunction
+
   // The apply must read busy from the access after its write, end within its limit and
   // report the rows and page types of the model's fit.
   task automatic cal_apply(int mask);
@@ -5898,15 +5904,49 @@ module ugr_top_test;
         tb_error("CAL_STATUS.busy reads 0 in the first access after CAL_APPLY");
       polls++;
     end while (data[UGR_CAL_STATUS_BUSY_LSB] && cycle < tb.max_cycles);
-    expected = (APB_DATA_W'(cal_plan[1]) << UGR_CAL_STATUS_WRITTEN_LSB) |
-        (APB_DATA_W'(cal_plan[2]) << UGR_CAL_STATUS_SKIPPED_LSB) |
-        (APB_DATA_W'(cal_plan[3]) << UGR_CAL_STATUS_PTYPES_SKIPPED_LSB);
+    expected = cal_status_expected();
     $display("FIGURE cal_apply mask %h cycles %0d limit %0d status %h", mask,
              tb.u_apb.access_end - start, CAL_APPLY_CYCLES_LIMIT, data);
     if (data != expected)
       tb_error($sformatf("CAL_STATUS after the apply reads %h, the model %h", data, expected));
     if (tb.u_apb.access_end - start > CAL_APPLY_CYCLES_LIMIT + APB_READ_CYCLES)
       tb_error($sformatf("the apply took %0d cycles", tb.u_apb.access_end - start));
+  endtask
+
+  task automatic cal_wait_idle(string what);
+    tb.u_apb.poll(UGR_REG_CAL_STATUS, 0,
+                  (32'(1) << UGR_CAL_STATUS_BUSY_LSB) | (32'(1) << UGR_CAL_STATUS_CLEAR_BUSY_LSB),
+                  what);
+  endtask
+
+  // A write that must be refused while an apply runs, made in the access after the CAL_APPLY.
+  // CAL_STATUS is read after it, and busy must still be set, which shows that the apply was
+  // running at the write.
+  task automatic cal_refused_in_apply(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                                      string what);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] unused;
+    bit apply_error;
+    bit error;
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, APB_DATA_W'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB,
+                    unused, apply_error);
+    tb.u_apb.access(1, addr, data, unused, error);
+    tb.u_apb.read(UGR_REG_CAL_STATUS, status);
+    $display("FIGURE cal_refused %s during an apply: pslverr %0d, busy after %0d", what, error,
+             status[UGR_CAL_STATUS_BUSY_LSB]);
+    if (apply_error) tb_error($sformatf("CAL_APPLY before the %s write was refused", what));
+    else if (!status[UGR_CAL_STATUS_BUSY_LSB])
+      tb_error($sformatf("the apply had ended when the write of %s was checked", what));
+    else if (!error) tb_error($sformatf("a write of %s during an apply was accepted", what));
+    cal_wait_idle($sformatf("apply around the write of %s", what));
+    tb.u_apb.read(UGR_REG_CAL_STATUS, status);
+    if (status != cal_status_expected())
+      tb_error($sformatf(
+               "CAL_STATUS after the apply around %s reads %h, the model %h",
+               what,
+               status,
+               cal_status_expected()
+               ));
   endtask
 
   // every LLR shadow row against the model's fit of the bins read before the apply
@@ -5958,6 +5998,102 @@ module ugr_top_test;
     end
     $display("FIGURE cal_flags calibrated %0d soft_completions %0d", flagged, soft_count);
   endfunction
+
+  // Refusals and clears around the calibration of run_cal. The case has a sampled decode that
+  // fails and a row below CAL_MIN. Refused writes leave CAL_CTRL, CAL_MIN, EPOCH, the shadow and
+  // the bins as they were, which the later reads show.
+  task automatic run_cal_errors();
+    logic [APB_DATA_W-1:0] kept;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] unused;
+    logic [APB_DATA_W-1:0] llr_cfg;
+    bit error;
+    longint start;
+    int epoch;
+    tb.u_sb.cal_enabled = 1;
+    cal_load_plan();
+    tb.u_req.hold_from[cal_chan] = cal_hold;
+    boot();
+    start_script();
+    for (int i = 0; i < cal_hold; i++) begin
+      while (line_state[cal_chan][i] != LINE_DONE && cycle < tb.max_cycles) @(posedge tb.clk);
+    end
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+
+    // fields out of range
+    tb.u_apb.read(UGR_REG_CAL_CTRL, kept);
+    tb.u_apb.write_check(
+        UGR_REG_CAL_CTRL,
+        (kept & ~(32'h1F << UGR_CAL_CTRL_AGE_LSB)) | (32'(CAL_AGE_MIN - 1) << UGR_CAL_CTRL_AGE_LSB),
+        1);
+    tb.u_apb.read_check(UGR_REG_CAL_CTRL, kept, '1, "CAL_CTRL after a W of 15");
+    tb.u_apb.read(UGR_REG_CAL_MIN, kept);
+    tb.u_apb.write_check(UGR_REG_CAL_MIN, 0, 1);
+    tb.u_apb.read_check(UGR_REG_CAL_MIN, kept, '1, "CAL_MIN after a write of 0");
+
+    // writes refused while an apply runs
+    cal_apply(cal_plan[0]);
+    tb.u_apb.read(UGR_REG_EPOCH, kept);
+    cal_refused_in_apply(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, "COMMIT");
+    tb.u_apb.read_check(UGR_REG_EPOCH, kept, '1, "EPOCH after a COMMIT refused in an apply");
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 0, 32'(1) << UGR_COMMIT_STATUS_BUSY_LSB,
+                        "COMMIT_STATUS after a COMMIT refused in an apply");
+    cal_refused_in_apply(cal_llr_addr(1, 0), 32'h0505_0505, "the LLR window");
+    tb.u_apb.read(UGR_WIN_LLR_CFG, llr_cfg);
+    cal_refused_in_apply(UGR_WIN_LLR_CFG, llr_cfg ^ (32'(1) << UGR_LLR_CFG_STEP_LSB), "LLR_CFG");
+    tb.u_apb.read_check(UGR_WIN_LLR_CFG, llr_cfg, '1, "LLR_CFG after a write refused in an apply");
+    cal_refused_in_apply(UGR_REG_CAL_APPLY, 32'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB,
+                         "CAL_APPLY");
+    cal_refused_in_apply(UGR_REG_CAL_CLEAR, 32'(cal_plan[0]) << UGR_CAL_CLEAR_PTYPES_LSB,
+                         "CAL_CLEAR");
+    cal_llr_check("cal_llr.txt");
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+
+    // the fitted rows committed, then the jobs of epoch 2
+    tb.u_apb.replay({case_dir, "/cal_commit.txt"}, 0);
+    tb.u_req.hold_from[cal_chan] = -1;
+    finish_traffic();
+    cal_bins_check("cal_bins_end.txt", 1);
+    cal_state_check("cal_state_end.txt");
+
+    // CAL_APPLY refused while a commit copies, which COMMIT_STATUS read after it must show
+    tb.u_apb.read(UGR_REG_EPOCH, kept);
+    epoch = int'(kept[EPOCH_W-1:0]);
+    tb.u_apb.write(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB);
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, 32'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB, unused,
+                    error);
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+    $display("FIGURE cal_refused CAL_APPLY during a commit copy: pslverr %0d, copying after %0d",
+             error, data[UGR_COMMIT_STATUS_COPYING_LSB]);
+    if (!data[UGR_COMMIT_STATUS_COPYING_LSB])
+      tb_error("the commit copy had ended when the CAL_APPLY write was checked");
+    else if (!error) tb_error("CAL_APPLY during a commit copy was accepted");
+    wait_commit_done("commit after the epoch 2 jobs");
+    tb.u_apb.read_check(UGR_REG_EPOCH, 32'(epoch + 1), 32'(16'hFFFF), "EPOCH after the commit");
+    tb.u_apb.read_check(UGR_REG_CAL_STATUS, cal_status_expected(), '1,
+                        "CAL_STATUS after a CAL_APPLY refused in a commit copy");
+    cal_llr_check("cal_llr.txt");
+
+    // CAL_CLEAR of the calibrated page types, then a write to CAL_SAMPLES
+    tb.u_apb.access(1, UGR_REG_CAL_CLEAR, 32'(cal_plan[4]) << UGR_CAL_CLEAR_PTYPES_LSB, unused,
+                    error);
+    start = tb.u_apb.access_end;
+    if (error) tb_error("CAL_CLEAR was refused");
+    tb.u_apb.read(UGR_REG_CAL_STATUS, data);
+    if (!data[UGR_CAL_STATUS_CLEAR_BUSY_LSB])
+      tb_error("CAL_STATUS.clear_busy reads 0 in the first access after CAL_CLEAR");
+    cal_wait_idle("CAL_CLEAR");
+    $display("FIGURE cal_clear mask %h cycles %0d", cal_plan[4], tb.u_apb.access_end - start);
+    if (tb.u_apb.access_end - start > longint'(CAL_ROWS) + CAL_BIN_WAIT_LIMIT)
+      tb_error($sformatf("CAL_CLEAR took %0d cycles", tb.u_apb.access_end - start));
+    cal_bins_check("cal_bins_cleared.txt", 0);
+    cal_state_check("cal_state_cleared.txt");
+    tb.u_apb.write(UGR_REG_CAL_SAMPLES, '1);
+    tb.u_apb.read_check(UGR_REG_CAL_SAMPLES, 0, '1, "CAL_SAMPLES after a write");
+    cal_flag_figures();
+  endtask
 
   // Every calibrated completion is a sample added, and with every decode a success none is
   // dropped. The first load finds the region memory free, so at least one is sampled.
@@ -6079,6 +6215,7 @@ module ugr_top_test;
       end
       "soft_throughput": run_soft_throughput();
       "cal_throughput": run_soft_throughput(1);
+      "cal_errors": run_cal_errors();
       "latency_soft": run_latency_soft(1);
       "latency_soft_cluster": run_latency_soft(0);
       "history": begin

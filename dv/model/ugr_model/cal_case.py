@@ -7,7 +7,7 @@ from . import cal, encoder, files, regs
 from .escalation import Status
 from .pkg import const
 
-CAL_KEYS = {"enable", "k", "age", "scale", "min", "apply"}
+CAL_KEYS = {"enable", "k", "age", "scale", "min", "apply", "clear"}
 SKEW_ONE_RATE = 1 / 64
 
 
@@ -25,6 +25,7 @@ class CalSettings:
     scale: int = cal.SCALE_DEFAULT
     minimum: int = 1
     apply: int = (1 << const("NUM_PTYPES")) - 1
+    clear: int = 0
 
     @classmethod
     def parse(cls, table):
@@ -35,7 +36,8 @@ class CalSettings:
                    age=int(table.get("age", cal.AGE_DEFAULT)),
                    scale=int(table.get("scale", cal.SCALE_DEFAULT)),
                    minimum=int(table.get("min", 1)),
-                   apply=int(table.get("apply", (1 << const("NUM_PTYPES")) - 1)))
+                   apply=int(table.get("apply", (1 << const("NUM_PTYPES")) - 1)),
+                   clear=int(table.get("clear", 0)))
         if not cal.AGE_MIN <= item.age <= cal.AGE_MAX:
             raise ValueError("W outside 16 to 31")
         if not 0 <= item.scale < 1 << const("CAL_SCALE_W"):
@@ -44,6 +46,8 @@ class CalSettings:
             raise ValueError("CAL_MIN outside 1 to 2^24 - 1")
         if not 0 < item.apply < 1 << const("NUM_PTYPES"):
             raise ValueError("an apply mask outside 1 to 15")
+        if not 0 <= item.clear < 1 << const("NUM_PTYPES"):
+            raise ValueError("a clear mask outside 0 to 15")
         return item
 
     def lines(self):
@@ -140,8 +144,11 @@ class Calibration:
         settings = self.settings
         files.write_lines(out / "cal_plan.txt", [
             f"{self.chan:x} {self.hold:x} {settings.apply:x} {self.fit.rows_written:x} "
-            f"{self.fit.rows_skipped:x} {self.fit.ptypes_skipped_mask:x}"])
-        for name, histogram in (("before", self.before), ("end", self.after)):
+            f"{self.fit.rows_skipped:x} {self.fit.ptypes_skipped_mask:x} {settings.clear:x}"])
+        cleared = copy.deepcopy(self.after)
+        cleared.clear([p for p in range(const("NUM_PTYPES")) if settings.clear >> p & 1])
+        for name, histogram in (("before", self.before), ("end", self.after),
+                                ("cleared", cleared)):
             files.write_lines(out / f"cal_bins_{name}.txt", bin_lines(histogram))
             files.write_lines(out / f"cal_state_{name}.txt", state_lines(histogram))
         mask = (1 << const("LLR_W")) - 1
