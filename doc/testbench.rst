@@ -130,7 +130,11 @@ the expected xfer_error flag. Completions of a tag that is not in flight, or on 
 are errors. At the end every line must have been accepted and completed once, or taken as a
 duplicate.
 
-The flags are compared as the four bits {parity_assist, stripe_error, xfer_error, sense_error}.
+The flags are compared as the five bits {calibrated, parity_assist, stripe_error, xfer_error,
+sense_error}. A calibrated flag is an error on a completion other than SOFT, and in a test that never
+enables calibration, whatever ``cpl.txt`` says. The model sets calibrated only in the calibration
+cases, where the jobs run one at a time, so every other test expects it clear. top_cal_throughput
+samples by timing, so there the flag is checked by this rule and by CAL_SAMPLES only.
 The testbench derives the following from the stripe rules of the Interface chapter (section
 Stripes) for every completion, whatever ``cpl.txt`` says.
 
@@ -492,6 +496,16 @@ top_stripe_c_differs               three stripes open across commits from 16 to 
 top_stripe_open_bind               STRIPE_OPEN in the cycles around the acceptance of a request of the
                                    old opening that meets the release of its slot, one of them in the
                                    cycle after a binding acceptance (see below)
+top_cal_basic                      soft jobs of page type 0 at P = 3 sampled one at a time, fitted and
+                                   committed, then soft jobs on the fitted rows (see below)
+top_cal_p1, top_cal_p2             top_cal_basic at P = 1 and P = 2, whose fitted rows hold 0 in the
+                                   regions with d above P
+top_cal_skewed                     top_cal_basic on pages whose data is mostly zeros, then soft jobs of
+                                   random data on the fitted rows
+top_cal_errors                     a sampled decode that fails, a row below CAL_MIN, writes refused
+                                   during an apply and a commit copy, and CAL_CLEAR (see below)
+top_cal_throughput                 top_soft_throughput with calibration enabled at K = 0, with the share
+                                   of decodes sampled
 tb_selftest                        the models without the design (seeds 1 to 3, ``make test`` only)
 top_throughput_long                (long list) top_throughput with 200 jobs per channel
 top_commit_rate_long               (long list) top_commit_rate with 200 jobs per channel
@@ -821,6 +835,53 @@ evicts K, and that fourth job completes while channels 2 and 3 hold the sense bu
 job then escalates to its retry row and writes K into the least recently used way, so the third job
 of channel 0 hits it and the last job of channel 1, whose key was in that way, misses.
 
+The calibration tests give the channel of the case a single tag, so each job completes before the
+next is taken and every soft decode that succeeds is sampled at K = 0. The case writes CAL_SCALE,
+CAL_MIN and CAL_CTRL before the channel is enabled, and the jobs of epoch 2 are held at the request
+port. The model writes the files below, and the test reads every register named there against them.
+
+=======================  ================================================================================
+File                     Contents
+=======================  ================================================================================
+``cal_plan.txt``         channel, first held line, apply mask, rows written and skipped, page types
+                         skipped, clear mask
+``cal_bins_before.txt``  the 16 bins of each of the 32 rows once the jobs of epoch 1 have completed
+``cal_state_before.txt`` CAL_SAMPLES (added, dropped) and the record of each page type at that point
+``cal_llr.txt``          every LLR shadow row after the apply: the model's fit of the bins above, or the
+                         row of epoch 1 where the fit skips it
+``cal_bins_end.txt``,    the same after the jobs of epoch 2, and after CAL_CLEAR of the clear mask
+``cal_bins_cleared.txt``
+``cal_commit.txt``       the commit of epoch 2, as an APB script
+=======================  ================================================================================
+
+Once the jobs of epoch 1 have completed, top_cal_basic reads every bin over the CAL_BIN window,
+CAL_SAMPLES and CAL_RECORD. Each bin read may wait at most 40 cycles. It writes CAL_APPLY and polls
+CAL_STATUS, which must read busy in the first access after the write and must read the model's
+rows written, rows skipped and page types skipped once busy has cleared. The apply must end within
+400 cycles, counted from the end of the write to the end of the read that shows busy clear, less the
+three cycles of that read. Every LLR shadow row is then compared, the fitted rows are committed as
+epoch 2, and the held jobs decode with them. Their completions, DRAM images and epoch are checked
+against the model's decode with the fitted table, as for any job. At the end the bins and
+CAL_SAMPLES are read again, with the samples of epoch 2 added. top_cal_p1, top_cal_p2 and
+top_cal_skewed run the same scenario on their cases.
+
+top_cal_errors runs that scenario with a page that fails stage S among the jobs of epoch 1, which
+must be counted in CAL_SAMPLES.dropped and carry no flag, and with a CAL_MIN that skips the row of
+bucket 1 (one codeword) but fits that of bucket 0. Writes of CAL_CTRL with W = 15 and of CAL_MIN = 0
+must be refused. COMMIT, a write to the LLR window (to the skipped row), a write to LLR_CFG,
+CAL_APPLY and CAL_CLEAR are each written in the access after a CAL_APPLY and must be refused. The
+CAL_STATUS read that follows must still show busy, otherwise the test fails because it could not
+place the write inside the apply. EPOCH, LLR_CFG, the shadow rows and the bins must be unchanged
+afterwards. After the jobs of epoch 2, a COMMIT is followed at once by a CAL_APPLY, which must be
+refused while COMMIT_STATUS.copying, read after it, still shows the copy. Last, CAL_CLEAR of page
+type 0 must read clear_busy in the first access after it and end within 72 cycles, its rows and
+record must read zero, and a write to CAL_SAMPLES must clear both counts.
+
+top_cal_throughput writes CAL_CTRL with enable set after the post-reset initialization and runs
+top_soft_throughput. Every calibrated completion must be a sample added, so CAL_SAMPLES.added must
+equal their number, none may be dropped when every job completes SOFT, and at least one decode
+must be sampled.
+
 Measured targets
 ----------------
 
@@ -891,6 +952,10 @@ waiting.
      - at most 4,915 cycles per codeword (3.0 Gb/s)
      - 4,378 cycles per codeword (3.37 Gb/s)
      - test-bench-top_soft_throughput
+   * - soft decode as above with calibration enabled at K = 0
+     - at most 4,915 cycles per codeword (3.0 Gb/s)
+     - not yet run, the share of decodes sampled is printed
+     - test-bench-top_cal_throughput
    * - soft decode, 32 soft jobs at six strobes and a fixed 10 iterations, tR 10,300
      - at most 4,915 cycles per codeword (3.0 Gb/s)
      - 4,376 to 4,377 cycles per codeword (3.37 Gb/s) on seed 1, and on seeds 2 and 3 by separate

@@ -86,9 +86,15 @@ Features
      - cov_cpl_parity, cov_cpl_parity_assist, cov_cpl_stripe_error, cov_stripe_broken,
        cov_rebuild_slot_held, cov_rebuild_behind_decode, cov_rebuild_four_ready,
        cov_open_refused_bind
+   * - online LLR calibration: sampling at K = 0, histogram bins, P and step record, CAL_SAMPLES,
+       the fit at P = 1, 2 and 3 written into the LLR shadow and committed, the calibrated flag,
+       CAL_MIN, CAL_CLEAR and the refusals around an apply
+     - top_cal_basic, top_cal_p1, top_cal_p2, top_cal_skewed, top_cal_errors, top_cal_throughput
+     -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
+top_cal_throughput,
 top_soft_long_tr, top_throughput_long and top_commit_rate_long (``make test-long``) and
 top_commit_rate (chapter Top-level testbench, section
 Measured targets). top_throughput_rated also checks that the model's decodes of its case average at
@@ -180,6 +186,17 @@ Corner cases
    * - RETIRED of epochs up to 32,768 ahead of the active one, and of the epoch a waiting commit
        will make active
      - top_retired_ahead
+     -
+   * - a page type at P = 1 or 2, whose regions with d above P never occur, is fitted with those
+       entries 0 and the others checked against the model
+     - top_cal_p1, top_cal_p2
+     -
+   * - rows fitted from pages of mostly zeros, after which pages of random data decode with them
+     - top_cal_skewed
+     -
+   * - COMMIT, LLR shadow writes, CAL_APPLY and CAL_CLEAR during an apply, and CAL_APPLY during a
+       commit copy, all refused without effect
+     - top_cal_errors
      -
    * - the epoch number wraps from 65,535 to 0 while jobs of 65,535 are live
      - top_epoch_wrap (make test-wrap and make regress), which has not yet run to the end
