@@ -502,6 +502,8 @@ top_cal_p1, top_cal_p2             top_cal_basic at P = 1 and P = 2, whose fitte
                                    regions with d above P
 top_cal_skewed                     top_cal_basic on pages whose data is mostly zeros, then soft jobs of
                                    random data on the fitted rows
+top_cal_aging                      top_cal_basic with W = 16, so that a row halves at every addition after
+                                   its first, and CAL_SCALE at 70
 top_cal_errors                     a sampled decode that fails, a row below CAL_MIN, writes refused
                                    during an apply and a commit copy, and CAL_CLEAR (see below)
 top_cal_throughput                 top_soft_throughput with calibration enabled at K = 0, with the share
@@ -862,8 +864,9 @@ rows written, rows skipped and page types skipped once busy has cleared. The app
 three cycles of that read. Every LLR shadow row is then compared, the fitted rows are committed as
 epoch 2, and the held jobs decode with them. Their completions, DRAM images and epoch are checked
 against the model's decode with the fitted table, as for any job. At the end the bins and
-CAL_SAMPLES are read again, with the samples of epoch 2 added. top_cal_p1, top_cal_p2 and
-top_cal_skewed run the same scenario on their cases.
+CAL_SAMPLES are read again, with the samples of epoch 2 added. top_cal_p1, top_cal_p2,
+top_cal_skewed and top_cal_aging run the same scenario on their cases. Because the jobs run one at
+a time, the rows of top_cal_aging halve in the order in which the model adds the samples.
 
 top_cal_errors runs that scenario with a page that fails stage S among the jobs of epoch 1, which
 must be counted in CAL_SAMPLES.dropped and carry no flag, and with a CAL_MIN that skips the row of

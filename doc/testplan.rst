@@ -87,9 +87,10 @@ Features
        cov_rebuild_slot_held, cov_rebuild_behind_decode, cov_rebuild_four_ready,
        cov_open_refused_bind
    * - online LLR calibration: sampling at K = 0, histogram bins, P and step record, CAL_SAMPLES,
-       the fit at P = 1, 2 and 3 written into the LLR shadow and committed, the calibrated flag,
-       CAL_MIN, CAL_CLEAR and the refusals around an apply
-     - top_cal_basic, top_cal_p1, top_cal_p2, top_cal_skewed, top_cal_errors, top_cal_throughput
+       the fit at P = 1, 2 and 3 written into the LLR shadow and committed, aging, the calibrated
+       flag, CAL_MIN, CAL_CLEAR and the refusals around an apply
+     - top_cal_basic, top_cal_p1, top_cal_p2, top_cal_skewed, top_cal_aging, top_cal_errors,
+       top_cal_throughput
      -
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,

@@ -33,7 +33,7 @@ def completions(path):
 
 @pytest.mark.parametrize("name, pairs", [("top_cal_basic", 3), ("top_cal_p1", 1),
                                          ("top_cal_p2", 2), ("top_cal_skewed", 3),
-                                         ("top_cal_errors", 3)])
+                                         ("top_cal_errors", 3), ("top_cal_aging", 3)])
 def test_cal_case_fits_the_bins_it_expects(name, pairs, tmp_path):
     case = generated(name, tmp_path)
     assert case.tables[2][PTYPE][0] == pairs
@@ -109,3 +109,13 @@ def test_errors_case_drops_a_sample_and_skips_a_used_row(tmp_path):
     state = (tmp_path / "cal_state_cleared.txt").read_text().splitlines()
     assert state[0] == (tmp_path / "cal_state_end.txt").read_text().splitlines()[0]
     assert state[1 + PTYPE] == "0 0 0"
+
+
+def test_aging_case_halves_its_rows(tmp_path):
+    case = generated("top_cal_aging", tmp_path)
+    assert case.calibration.settings.age == 16
+    bins = rows_of(tmp_path / "cal_bins_before.txt")
+    calibrated = sum(1 for job in case.jobs[:case.calibration.hold]
+                     if job.request.bucket == 0 and job.first_run.status == Status.SOFT)
+    codeword = case.matrix.cols * 256
+    assert calibrated >= 3 and sum(bins[0]) < 1 << 16 < calibrated * codeword

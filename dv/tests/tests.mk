@@ -17,7 +17,7 @@ TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assis
   stripe_commit stripe_rebuild4 stripe_rated stripe_reopen stripe_abort_phases stripe_dup_die \
   stripe_close stripe_abort_target stripe_c_differs stripe_open_bind
 TOP_TESTS += stripe_rebuild4_held
-TOP_TESTS += cal_basic cal_p1 cal_p2 cal_skewed cal_throughput cal_errors
+TOP_TESTS += cal_basic cal_p1 cal_p2 cal_skewed cal_aging cal_errors cal_throughput
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 
@@ -46,6 +46,7 @@ top_cal_basic_SCENARIO := cal
 top_cal_p1_SCENARIO := cal
 top_cal_p2_SCENARIO := cal
 top_cal_skewed_SCENARIO := cal
+top_cal_aging_SCENARIO := cal
 top_cal_throughput_CASE := soft_throughput
 top_cal_throughput_TIMEOUT := 600
 
