@@ -40,6 +40,11 @@ module ugr_tb_scoreboard
   int epoch_completions[int];
   int stripe_errors = 0;
   int parity_assists = 0;
+  int calibrated_count = 0;
+  // set by a test that enables calibration, so that a calibrated flag is not an error of itself
+  bit cal_enabled = 0;
+  // set where the sampled decodes depend on timing, so the flag is checked by its rules only
+  bit cal_flags_unknown = 0;
   longint presented_at[NUM_CHANS][int];
   typedef struct {
     int          epoch;
@@ -48,6 +53,7 @@ module ugr_tb_scoreboard
     tag_t        tag;
     int          chan;
     int          index;
+    cpl_flags_t  flags;
   } cpl_record_t;
   cpl_record_t cpl_log[$];
 
@@ -377,8 +383,18 @@ module ugr_tb_scoreboard
       field_mismatch(job, "epoch", $sformatf("%0d", cpl.epoch), $sformatf("%0d", exp.epoch));
     flags_expected = exp.flags;
     if (xfer_error_sent[t]) flags_expected.xfer_error = 1'b1;
+    if (cal_flags_unknown) flags_expected.calibrated = cpl.flags.calibrated;
     if ((exp.care[CARE_FLAGS] || xfer_error_sent[t]) && cpl.flags != flags_expected)
       field_mismatch(job, "flags", flags_text(cpl.flags), flags_text(flags_expected));
+    // a sample is added only after a good verdict, and only while calibration runs
+    if (cpl.flags.calibrated && (!cal_enabled || cpl.status != CPL_SOFT))
+      field_mismatch(job, "calibrated flag", $sformatf(
+                     "set on %s, calibration %s",
+                     status_name(
+                         cpl.status
+                     ),
+                     cal_enabled ? "enabled" : "never enabled"
+                     ), "set on SOFT completions only");
     stripe = req_lines[c][index].req.stripe;
     check_stripe(job, t, cpl, stripe, exp);
 
@@ -470,11 +486,12 @@ module ugr_tb_scoreboard
     if (!epoch_completions.exists(int'(cpl.epoch))) epoch_completions[int'(cpl.epoch)] = 0;
     epoch_completions[int'(cpl.epoch)]++;
     cpl_log.push_back('{epoch: int'(cpl.epoch), status: cpl_status_e'(cpl.status), cycle: cycle,
-                      tag: cpl.tag, chan: c, index: job_index[t]});
+                      tag: cpl.tag, chan: c, index: job_index[t], flags: cpl.flags});
     cpl_count++;
     status_count[cpl.status]++;
     if (cpl.flags.stripe_error) stripe_errors++;
     if (cpl.flags.parity_assist) parity_assists++;
+    if (cpl.flags.calibrated) calibrated_count++;
     if (!tag_live[t] || job_chan[t] != c) return;
     line_state[c][job_index[t]] = LINE_DONE;
     tag_done_cycle[t] = cycle;

@@ -1544,8 +1544,9 @@ module ugr_top_test;
     if (stalled) tb_error("sense ports stalled while four channels merged strobes");
   endtask
 
-  // soft decode rate at a fixed 10 iterations, from the spacing of SOFT completions
-  task automatic run_soft_throughput();
+  // soft decode rate at a fixed 10 iterations, from the spacing of SOFT completions, with
+  // calibration enabled at K = 0 when calibrate is set
+  task automatic run_soft_throughput(bit calibrate = 0);
     longint times[$];
     longint per_codeword;
     real    rate;
@@ -1555,8 +1556,14 @@ module ugr_top_test;
     tb.u_dram.w_ready_pct  = 75;
     $display("FIGURE soft_throughput_setup tR 2000 to 3000 cycles, fixed 10 iterations");
     boot();
+    if (calibrate) begin
+      tb.u_sb.cal_enabled = 1;
+      tb.u_sb.cal_flags_unknown = 1;
+      tb.u_apb.write(UGR_REG_CAL_CTRL, UGR_CAL_CTRL_RESET | (32'(1) << UGR_CAL_CTRL_ENABLE_LSB));
+    end
     start_script();
     finish_traffic();
+    if (calibrate) cal_share_check();
     foreach (tb.u_sb.cpl_log[i])
       if (tb.u_sb.cpl_log[i].status == CPL_SOFT) times.push_back(tb.u_sb.cpl_log[i].cycle);
     if (times.size() < 8) begin
@@ -6225,6 +6232,393 @@ module ugr_top_test;
     status_expect(data, 0, 0, "after the rebuild");
     stripe_counts_check(data, generation, count, count, 1, "after the rebuild");
     stripe_end_checks();
+  // online calibration, expected values from the case files of the model
+  localparam longint CAL_APPLY_CYCLES_LIMIT = 400;
+  localparam longint CAL_BIN_WAIT_LIMIT = 40;
+  // cycles of an APB read with no wait state, as the driver counts them
+  localparam longint APB_READ_CYCLES = 3;
+
+  int cal_chan;
+  int cal_hold;
+  int cal_plan[5];
+  int cal_bins_compared = 0;
+
+  function automatic logic [APB_ADDR_W-1:0] cal_bin_addr(int row, int bin);
+    return UGR_WIN_CAL_BIN + APB_ADDR_W'(row * UGR_WIN_CAL_BIN_ROW_STRIDE +
+                                         bin * UGR_WIN_CAL_BIN_BIN_STRIDE);
+  endfunction
+
+  function automatic logic [APB_ADDR_W-1:0] cal_llr_addr(int row, int word);
+    return UGR_WIN_LLR + APB_ADDR_W'((row / NUM_BUCKETS) * UGR_WIN_LLR_PTYPE_STRIDE +
+                                     (row % NUM_BUCKETS) * UGR_WIN_LLR_BUCKET_STRIDE + 4 * word);
+  endfunction
+
+  function automatic int cal_open(string name);
+    int fd = $fopen({case_dir, "/", name}, "r");
+    if (fd == 0) tb_error($sformatf("cannot open %s/%s", case_dir, name));
+    return fd;
+  endfunction
+
+  // cal_plan.txt: channel, first epoch-2 line, apply mask, rows written and skipped, page
+  // types skipped, clear mask
+  task automatic cal_load_plan();
+    hex_field_t f[$];
+    int fd = cal_open("cal_plan.txt");
+    if (fd == 0) return;
+    if (read_hex_row(fd, f) != 7) tb_error("cal_plan.txt: expected one line of seven fields");
+    else begin
+      cal_chan = int'(f[0]);
+      cal_hold = int'(f[1]);
+      foreach (cal_plan[i]) cal_plan[i] = int'(f[2+i]);
+    end
+    $fclose(fd);
+  endtask
+
+  // every bin of every row against the model, and the wait states of each read
+  task automatic cal_bins_check(string name, bit counts_expected);
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    int fd = cal_open(name);
+    int rows = 0;
+    int nonzero = 0;
+    int differing = 0;
+    longint start;
+    longint longest = 0;
+    if (fd == 0) return;
+    forever begin
+      if (read_hex_row(fd, f) == -1) break;
+      if (f.size() != 1 + CAL_BINS || f[0] >= 64'(CAL_ROWS)) begin
+        tb_error($sformatf("%s line %0d: %0d fields", name, rows + 1, f.size()));
+        break;
+      end
+      rows++;
+      for (int i = 0; i < CAL_BINS; i++) begin
+        start = cycle;
+        tb.u_apb.read(cal_bin_addr(int'(f[0]), i), data);
+        if (tb.u_apb.access_end - start > longest) longest = tb.u_apb.access_end - start;
+        cal_bins_compared++;
+        if (f[1+i] != 0) nonzero++;
+        if (data != f[1+i][APB_DATA_W-1:0]) begin
+          if (differing < 8)
+            tb_error($sformatf(
+                     "%s: row %0d bin %0d reads %0d, the model %0d", name, f[0], i, data, f[1+i]));
+          differing++;
+        end
+      end
+    end
+    $fclose(fd);
+    $display("FIGURE cal_bins %s rows %0d nonzero %0d differing %0d longest_read_wait %0d", name,
+             rows, nonzero, differing, longest - APB_READ_CYCLES);
+    if (rows != CAL_ROWS) tb_error($sformatf("%s holds %0d rows", name, rows));
+    if (counts_expected && nonzero == 0) tb_error($sformatf("%s expects no counts", name));
+    if (longest - APB_READ_CYCLES > CAL_BIN_WAIT_LIMIT)
+      tb_error($sformatf("a bin read waited %0d cycles", longest - APB_READ_CYCLES));
+  endtask
+
+  // CAL_SAMPLES and the P and step record of every page type
+  task automatic cal_state_check(string name);
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    int fd = cal_open(name);
+    if (fd == 0) return;
+    if (read_hex_row(fd, f) != 2) tb_error($sformatf("%s line 1: expected two fields", name));
+    else begin
+      expected = (APB_DATA_W'(f[0]) << UGR_CAL_SAMPLES_ADDED_LSB) |
+          (APB_DATA_W'(f[1]) << UGR_CAL_SAMPLES_DROPPED_LSB);
+      tb.u_apb.read(UGR_REG_CAL_SAMPLES, data);
+      $display("FIGURE cal_samples %s added %0d dropped %0d", name,
+               data[UGR_CAL_SAMPLES_ADDED_LSB+:UGR_CAL_SAMPLES_ADDED_W],
+               data[UGR_CAL_SAMPLES_DROPPED_LSB+:UGR_CAL_SAMPLES_DROPPED_W]);
+      if (data != expected)
+        tb_error($sformatf("%s: CAL_SAMPLES reads %h, the model %h", name, data, expected));
+    end
+    for (int p = 0; p < NUM_PTYPES; p++) begin
+      if (read_hex_row(fd, f) != 3) begin
+        tb_error($sformatf("%s line %0d: expected three fields", name, p + 2));
+        break;
+      end
+      expected = (APB_DATA_W'(f[0]) << UGR_CAL_RECORD_VALID_LSB) |
+          (APB_DATA_W'(f[1]) << UGR_CAL_RECORD_PAIRS_LSB) |
+          (APB_DATA_W'(f[2]) << UGR_CAL_RECORD_STEP_LSB);
+      tb.u_apb.read(UGR_REG_CAL_RECORD + APB_ADDR_W'(p * UGR_REG_CAL_RECORD_STRIDE), data);
+      if (data != expected)
+        tb_error($sformatf(
+                 "%s: CAL_RECORD of page type %0d reads %h, the model %h", name, p, data, expected
+                 ));
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [APB_DATA_W-1:0] cal_status_expected();
+    return (APB_DATA_W'(cal_plan[1]) << UGR_CAL_STATUS_WRITTEN_LSB) |
+        (APB_DATA_W'(cal_plan[2]) << UGR_CAL_STATUS_SKIPPED_LSB) |
+        (APB_DATA_W'(cal_plan[3]) << UGR_CAL_STATUS_PTYPES_SKIPPED_LSB);
+  endfunction
+
+  // The apply must read busy from the access after its write, end within its limit and
+  // report the rows and page types of the model's fit.
+  task automatic cal_apply(int mask);
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    bit error;
+    longint start;
+    int polls = 0;
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, APB_DATA_W'(mask) << UGR_CAL_APPLY_PTYPES_LSB, data,
+                    error);
+    start = tb.u_apb.access_end;
+    if (error) tb_error("CAL_APPLY was refused");
+    do begin
+      tb.u_apb.read(UGR_REG_CAL_STATUS, data);
+      if (polls == 0 && !data[UGR_CAL_STATUS_BUSY_LSB])
+        tb_error("CAL_STATUS.busy reads 0 in the first access after CAL_APPLY");
+      polls++;
+    end while (data[UGR_CAL_STATUS_BUSY_LSB] && cycle < tb.max_cycles);
+    expected = cal_status_expected();
+    $display("FIGURE cal_apply mask %h cycles %0d limit %0d status %h", mask,
+             tb.u_apb.access_end - start, CAL_APPLY_CYCLES_LIMIT, data);
+    if (data != expected)
+      tb_error($sformatf("CAL_STATUS after the apply reads %h, the model %h", data, expected));
+    if (tb.u_apb.access_end - start > CAL_APPLY_CYCLES_LIMIT + APB_READ_CYCLES)
+      tb_error($sformatf("the apply took %0d cycles", tb.u_apb.access_end - start));
+  endtask
+
+  task automatic cal_wait_idle(string what);
+    tb.u_apb.poll(UGR_REG_CAL_STATUS, 0,
+                  (32'(1) << UGR_CAL_STATUS_BUSY_LSB) | (32'(1) << UGR_CAL_STATUS_CLEAR_BUSY_LSB),
+                  what);
+  endtask
+
+  // A write that must be refused while an apply runs, made in the access after the CAL_APPLY.
+  // CAL_STATUS is read after it, and busy must still be set, which shows that the apply was
+  // running at the write.
+  task automatic cal_refused_in_apply(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                                      string what);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] unused;
+    bit apply_error;
+    bit error;
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, APB_DATA_W'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB,
+                    unused, apply_error);
+    tb.u_apb.access(1, addr, data, unused, error);
+    tb.u_apb.read(UGR_REG_CAL_STATUS, status);
+    $display("FIGURE cal_refused %s during an apply: pslverr %0d, busy after %0d", what, error,
+             status[UGR_CAL_STATUS_BUSY_LSB]);
+    if (apply_error) tb_error($sformatf("CAL_APPLY before the %s write was refused", what));
+    else if (!status[UGR_CAL_STATUS_BUSY_LSB])
+      tb_error($sformatf("the apply had ended when the write of %s was checked", what));
+    else if (!error) tb_error($sformatf("a write of %s during an apply was accepted", what));
+    cal_wait_idle($sformatf("apply around the write of %s", what));
+    tb.u_apb.read(UGR_REG_CAL_STATUS, status);
+    if (status != cal_status_expected())
+      tb_error($sformatf(
+               "CAL_STATUS after the apply around %s reads %h, the model %h",
+               what,
+               status,
+               cal_status_expected()
+               ));
+  endtask
+
+  // every LLR shadow row against the model's fit of the bins read before the apply
+  task automatic cal_llr_check(string name);
+    localparam logic [APB_DATA_W-1:0] ENTRIES = 32'h1F1F_1F1F;
+    hex_field_t f[$];
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] expected;
+    int fd = cal_open(name);
+    int rows = 0;
+    int differing = 0;
+    if (fd == 0) return;
+    forever begin
+      if (read_hex_row(fd, f) == -1) break;
+      if (f.size() != 1 + NUM_REGIONS || f[0] >= 64'(CAL_ROWS)) begin
+        tb_error($sformatf("%s line %0d: %0d fields", name, rows + 1, f.size()));
+        break;
+      end
+      rows++;
+      for (int w = 0; w < 2; w++) begin
+        expected = '0;
+        for (int k = 0; k < 4; k++)
+        expected |= APB_DATA_W'(f[1+4*w+k][LLR_W-1:0]) << (k * UGR_LLR_ENTRY_STRIDE);
+        tb.u_apb.read(cal_llr_addr(int'(f[0]), w), data);
+        if ((data & ENTRIES) != expected) begin
+          tb_error($sformatf(
+                   "%s: LLR row %0d word %0d reads %h, the model %h",
+                   name,
+                   f[0],
+                   w,
+                   data & ENTRIES,
+                   expected
+                   ));
+          differing++;
+        end
+      end
+    end
+    $fclose(fd);
+    $display("FIGURE cal_llr rows %0d differing %0d", rows, differing);
+    if (rows != CAL_ROWS) tb_error($sformatf("%s holds %0d rows", name, rows));
+  endtask
+
+  function automatic void cal_flag_figures();
+    int soft_count = 0;
+    int flagged = 0;
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) soft_count++;
+      if (tb.u_sb.cpl_log[i].flags.calibrated) flagged++;
+    end
+    $display("FIGURE cal_flags calibrated %0d soft_completions %0d", flagged, soft_count);
+  endfunction
+
+  // Refusals and clears around the calibration of run_cal. The case has a sampled decode that
+  // fails and a row below CAL_MIN. Refused writes leave CAL_CTRL, CAL_MIN, EPOCH, the shadow and
+  // the bins as they were, which the later reads show.
+  task automatic run_cal_errors();
+    logic [APB_DATA_W-1:0] kept;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W-1:0] unused;
+    logic [APB_DATA_W-1:0] llr_cfg;
+    bit error;
+    longint start;
+    int epoch;
+    tb.u_sb.cal_enabled = 1;
+    cal_load_plan();
+    tb.u_req.hold_from[cal_chan] = cal_hold;
+    boot();
+    start_script();
+    for (int i = 0; i < cal_hold; i++) begin
+      while (line_state[cal_chan][i] != LINE_DONE && cycle < tb.max_cycles) @(posedge tb.clk);
+    end
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+
+    // fields out of range
+    tb.u_apb.read(UGR_REG_CAL_CTRL, kept);
+    tb.u_apb.write_check(
+        UGR_REG_CAL_CTRL,
+        (kept & ~(32'h1F << UGR_CAL_CTRL_AGE_LSB)) | (32'(CAL_AGE_MIN - 1) << UGR_CAL_CTRL_AGE_LSB),
+        1);
+    tb.u_apb.read_check(UGR_REG_CAL_CTRL, kept, '1, "CAL_CTRL after a W of 15");
+    tb.u_apb.read(UGR_REG_CAL_MIN, kept);
+    tb.u_apb.write_check(UGR_REG_CAL_MIN, 0, 1);
+    tb.u_apb.read_check(UGR_REG_CAL_MIN, kept, '1, "CAL_MIN after a write of 0");
+
+    // writes refused while an apply runs
+    cal_apply(cal_plan[0]);
+    tb.u_apb.read(UGR_REG_EPOCH, kept);
+    cal_refused_in_apply(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB, "COMMIT");
+    tb.u_apb.read_check(UGR_REG_EPOCH, kept, '1, "EPOCH after a COMMIT refused in an apply");
+    tb.u_apb.read_check(UGR_REG_COMMIT_STATUS, 0, 32'(1) << UGR_COMMIT_STATUS_BUSY_LSB,
+                        "COMMIT_STATUS after a COMMIT refused in an apply");
+    cal_refused_in_apply(cal_llr_addr(1, 0), 32'h0505_0505, "the LLR window");
+    tb.u_apb.read(UGR_WIN_LLR_CFG, llr_cfg);
+    cal_refused_in_apply(UGR_WIN_LLR_CFG, llr_cfg ^ (32'(1) << UGR_LLR_CFG_STEP_LSB), "LLR_CFG");
+    tb.u_apb.read_check(UGR_WIN_LLR_CFG, llr_cfg, '1, "LLR_CFG after a write refused in an apply");
+    cal_refused_in_apply(UGR_REG_CAL_APPLY, 32'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB,
+                         "CAL_APPLY");
+    cal_refused_in_apply(UGR_REG_CAL_CLEAR, 32'(cal_plan[0]) << UGR_CAL_CLEAR_PTYPES_LSB,
+                         "CAL_CLEAR");
+    cal_llr_check("cal_llr.txt");
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+
+    // the fitted rows committed, then the jobs of epoch 2
+    tb.u_apb.replay({case_dir, "/cal_commit.txt"}, 0);
+    tb.u_req.hold_from[cal_chan] = -1;
+    finish_traffic();
+    cal_bins_check("cal_bins_end.txt", 1);
+    cal_state_check("cal_state_end.txt");
+
+    // CAL_APPLY refused while a commit copies, which COMMIT_STATUS read after it must show
+    tb.u_apb.read(UGR_REG_EPOCH, kept);
+    epoch = int'(kept[EPOCH_W-1:0]);
+    tb.u_apb.write(UGR_REG_COMMIT, 32'(1) << UGR_COMMIT_REQUEST_LSB);
+    tb.u_apb.access(1, UGR_REG_CAL_APPLY, 32'(cal_plan[0]) << UGR_CAL_APPLY_PTYPES_LSB, unused,
+                    error);
+    tb.u_apb.read(UGR_REG_COMMIT_STATUS, data);
+    $display("FIGURE cal_refused CAL_APPLY during a commit copy: pslverr %0d, copying after %0d",
+             error, data[UGR_COMMIT_STATUS_COPYING_LSB]);
+    if (!data[UGR_COMMIT_STATUS_COPYING_LSB])
+      tb_error("the commit copy had ended when the CAL_APPLY write was checked");
+    else if (!error) tb_error("CAL_APPLY during a commit copy was accepted");
+    wait_commit_done("commit after the epoch 2 jobs");
+    tb.u_apb.read_check(UGR_REG_EPOCH, 32'(epoch + 1), 32'(16'hFFFF), "EPOCH after the commit");
+    tb.u_apb.read_check(UGR_REG_CAL_STATUS, cal_status_expected(), '1,
+                        "CAL_STATUS after a CAL_APPLY refused in a commit copy");
+    cal_llr_check("cal_llr.txt");
+
+    // CAL_CLEAR of the calibrated page types, then a write to CAL_SAMPLES
+    tb.u_apb.access(1, UGR_REG_CAL_CLEAR, 32'(cal_plan[4]) << UGR_CAL_CLEAR_PTYPES_LSB, unused,
+                    error);
+    start = tb.u_apb.access_end;
+    if (error) tb_error("CAL_CLEAR was refused");
+    tb.u_apb.read(UGR_REG_CAL_STATUS, data);
+    if (!data[UGR_CAL_STATUS_CLEAR_BUSY_LSB])
+      tb_error("CAL_STATUS.clear_busy reads 0 in the first access after CAL_CLEAR");
+    cal_wait_idle("CAL_CLEAR");
+    $display("FIGURE cal_clear mask %h cycles %0d", cal_plan[4], tb.u_apb.access_end - start);
+    if (tb.u_apb.access_end - start > longint'(CAL_ROWS) + CAL_BIN_WAIT_LIMIT)
+      tb_error($sformatf("CAL_CLEAR took %0d cycles", tb.u_apb.access_end - start));
+    cal_bins_check("cal_bins_cleared.txt", 0);
+    cal_state_check("cal_state_cleared.txt");
+    tb.u_apb.write(UGR_REG_CAL_SAMPLES, '1);
+    tb.u_apb.read_check(UGR_REG_CAL_SAMPLES, 0, '1, "CAL_SAMPLES after a write");
+    cal_flag_figures();
+  endtask
+
+  // Every calibrated completion is a sample added, and with every decode a success none is
+  // dropped. The first load finds the region memory free, so at least one is sampled.
+  task automatic cal_share_check();
+    logic [APB_DATA_W-1:0] data;
+    int soft_count = 0;
+    int flagged = 0;
+    foreach (tb.u_sb.cpl_log[i]) begin
+      if (tb.u_sb.cpl_log[i].status == CPL_SOFT) soft_count++;
+      if (tb.u_sb.cpl_log[i].flags.calibrated) flagged++;
+    end
+    tb.u_apb.read(UGR_REG_CAL_SAMPLES, data);
+    $display("FIGURE cal_throughput sampled %0d of %0d soft decodes, share %0.2f, CAL_SAMPLES %h",
+             flagged, soft_count, soft_count > 0 ? real'(flagged) / real'(soft_count) : 0.0, data);
+    if (flagged == 0) tb_error("no decode was sampled at K = 0");
+    if (int'(data[UGR_CAL_SAMPLES_ADDED_LSB+:UGR_CAL_SAMPLES_ADDED_W]) != flagged)
+      tb_error($sformatf("CAL_SAMPLES reads %h with %0d calibrated completions", data, flagged));
+    if (tb.u_sb.status_count[CPL_UNCORRECTABLE] == 0 &&
+        data[UGR_CAL_SAMPLES_DROPPED_LSB+:UGR_CAL_SAMPLES_DROPPED_W] != '0)
+      tb_error($sformatf("CAL_SAMPLES reads %h, dropped with every decode a success", data));
+  endtask
+
+  // Soft jobs one at a time at K = 0, so that every one that succeeds is added. The bins and
+  // records are read against the model, the rows fitted and committed as epoch 2, and the
+  // jobs held until then decode with the fitted rows.
+  task automatic run_cal();
+    longint start;
+    tb.u_sb.cal_enabled = 1;
+    cal_load_plan();
+    tb.u_req.hold_from[cal_chan] = cal_hold;
+    boot();
+    start_script();
+    for (int i = 0; i < cal_hold; i++) begin
+      while (line_state[cal_chan][i] != LINE_DONE && cycle < tb.max_cycles) @(posedge tb.clk);
+    end
+    if (tb.u_sb.completions != cal_hold)
+      tb_error($sformatf(
+               "%0d completions before the apply, expected %0d", tb.u_sb.completions, cal_hold));
+    cal_flag_figures();
+
+    cal_bins_check("cal_bins_before.txt", 1);
+    cal_state_check("cal_state_before.txt");
+    cal_apply(cal_plan[0]);
+    cal_llr_check("cal_llr.txt");
+    start = cycle;
+    tb.u_apb.replay({case_dir, "/cal_commit.txt"}, 0);
+    $display("FIGURE cal_commit cycles %0d", cycle - start);
+
+    tb.u_req.hold_from[cal_chan] = -1;
+    finish_traffic();
+    cal_bins_check("cal_bins_end.txt", 1);
+    cal_state_check("cal_state_end.txt");
+    cal_flag_figures();
+    if (!tb.u_sb.epoch_completions.exists(2)) tb_error("no job completed in epoch 2");
+    else $display("FIGURE cal epoch_2 completions %0d", tb.u_sb.epoch_completions[2]);
   endtask
 
   initial begin
@@ -6290,6 +6684,8 @@ module ugr_top_test;
         run_soft_merge();
       end
       "soft_throughput": run_soft_throughput();
+      "cal_throughput": run_soft_throughput(1);
+      "cal_errors": run_cal_errors();
       "latency_soft": run_latency_soft(1);
       "latency_soft_cluster": run_latency_soft(0);
       "history": begin
@@ -6360,6 +6756,10 @@ module ugr_top_test;
       "stripe_c_differs": run_stripe_c_differs();
       "stripe_open_bind": run_stripe_open_bind();
       "stripe_gen_wrap": run_stripe_gen_wrap();
+      "cal": begin
+        want_status = int'(CPL_SOFT);
+        run_cal();
+      end
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     conclude();

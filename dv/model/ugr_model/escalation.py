@@ -102,6 +102,8 @@ class Completion:
     calibrated: int = 0
     final_word: np.ndarray = None
     final_converged: bool = False
+    soft_regions: np.ndarray = None
+    calibrated: int = 0
 
     @property
     def flags(self):
@@ -195,6 +197,7 @@ def run_job(request, epoch, read_page, erased_threshold, stage_h=None, start=ZER
     from . import llr as llr_map
     from . import ms
     regions = cells.soft_region(hard, strobes)
+    done.soft_regions = regions
     channel = llr_map.map_regions(regions, epoch.llr[request.ptype][request.bucket])
     if assist is not None:
         accumulator, failed = assist
