@@ -103,7 +103,6 @@ class Completion:
     final_word: np.ndarray = None
     final_converged: bool = False
     soft_regions: np.ndarray = None
-    calibrated: int = 0
 
     @property
     def flags(self):
