@@ -82,7 +82,7 @@ help:
 	@echo "make mutants   apply dv/mutants/mutants.tsv to copies and run their tests"
 	@echo "make regress   the seeds, long tests and epoch-wrap test that CI leaves out"
 	@echo "make test-long the long tests alone, which make regress also runs"
-	@echo "make test-wrap top_epoch_wrap alone, which make regress runs with a one-hour limit"
+	@echo "make test-wrap top_epoch_wrap alone, which make regress runs with a two-hour limit"
 	@echo "make accuracy  correction limits of the min-sum, sum-product and parity-assisted models"
 	@echo "make floor     min-sum failures below the correction limit"
 	@echo "make clean     remove build/"
@@ -173,7 +173,9 @@ mutants:
 # 3 of the top-level tests, the long tests and top_epoch_wrap. Every part runs and reports, and
 # any failure fails the target.
 REGRESS := $(BUILD)/regress
-REGRESS_WRAP_TIMEOUT := 3600
+# top_epoch_wrap took 4,688 s of simulation on a loaded eight-core machine (3,224 s of CPU), so its
+# limit leaves half as much again
+REGRESS_WRAP_TIMEOUT := 7200
 
 regress:
 	status=0; \
