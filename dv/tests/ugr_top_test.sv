@@ -6232,6 +6232,8 @@ module ugr_top_test;
     status_expect(data, 0, 0, "after the rebuild");
     stripe_counts_check(data, generation, count, count, 1, "after the rebuild");
     stripe_end_checks();
+  endtask
+
   // online calibration, expected values from the case files of the model
   localparam longint CAL_APPLY_CYCLES_LIMIT = 400;
   localparam longint CAL_BIN_WAIT_LIMIT = 40;
