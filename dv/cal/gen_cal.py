@@ -309,6 +309,23 @@ def build(seed):
         s.apply(int(rng.integers(1, 16)), int(rng.integers(1, 256)), int(rng.integers(1, 100)))
     s.config(scale=cal.SCALE_DEFAULT, minimum=1)
 
+    # CAL_MIN at and just above the smallest region of a row
+    for ptype, bucket in [(p, b) for p in range(NUM_PTYPES) for b in range(NUM_BUCKETS)]:
+        record = s.model.records[ptype]
+        if not record.valid or (record.pairs, record.step) != s.shadow[ptype]:
+            continue
+        row = s.model.row(ptype, bucket)
+        smallest = min(row[r] + row[8 + r] for r in range(8) if r % 4 <= record.pairs)
+        if smallest > 0:
+            s.config(minimum=smallest)
+            assert (ptype, bucket) in s.apply(1 << ptype).rows
+            s.config(minimum=smallest + 1)
+            assert (ptype, bucket) in s.apply(1 << ptype).skipped_rows
+            break
+    else:
+        raise RuntimeError("no row for the CAL_MIN boundary")
+    s.config(minimum=1)
+
     # a page type whose shadow strobes differ is skipped whole
     ptype = int(rng.integers(NUM_PTYPES))
     pairs, step = s.shadow[ptype]
@@ -348,8 +365,15 @@ def build(seed):
     s.set_shadow(ptype, pairs, step + 1)
     s.apply(1 << ptype)
 
-    # aging at small W, one sample at a time
+    # aging at small W, one sample at a time, first with a sum of exactly 2^W
     s.op("phase", 8)
+    s.config(age=16)
+    ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
+    s.clear(1 << ptype)
+    s.check_records()
+    for _ in range(2):
+        s.job(slot=s.active, ptype=ptype, bucket=bucket, cols=128, success=True, kind="even")
+    assert sum(s.model.row(ptype, bucket)) < 1 << 16
     for age in (16, 17, 16):
         s.config(age=age)
         ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))

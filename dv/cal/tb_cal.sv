@@ -247,9 +247,14 @@ module tb_cal;
   task automatic give_verdict(tag_t tag, logic success, logic flag);
     verdict_t value;
     int verdict_cycle;
+    logic [1:0] failed_checks;
     value = verdict_t'({$urandom, $urandom});
     value.tag = tag;
-    value.success = success;
+
+    // a failed verdict misses the syndrome, the CRC or both
+    failed_checks = success ? 2'b00 : 2'($urandom_range(1, 3));
+    value.syndrome_ok = !failed_checks[0];
+    value.crc_ok = !failed_checks[1];
     verdict_valid <= 1'b1;
     verdict <= value;
     step();
@@ -401,22 +406,22 @@ module tb_cal;
       fail($sformatf(
            "apply of mask %h wrote %0d rows, expected %0d", mask, llr_seen.size(), expected.size()
            ));
-    for (int index = 0; index < expected.size() && index < llr_seen.size(); index++)
-      if (llr_seen[index] != expected[index])
+    for (int index = 0; index < expected.size() && index < llr_seen.size(); index++) begin
+      if (llr_seen[index] != expected[index]) begin
+        string want = row_text(expected[index].row);
+        string seen = row_text(llr_seen[index].row);
         fail($sformatf(
-             "apply row write %0d expected ptype %0d bucket %0d row %s, seen ptype %0d bucket %0d row %s",
+             "apply row write %0d expected ptype %0d bucket %0d row%s, seen %0d %0d row%s",
              index,
              expected[index].ptype,
              expected[index].bucket,
-             row_text(
-                 expected[index].row
-             ),
+             want,
              llr_seen[index].ptype,
              llr_seen[index].bucket,
-             row_text(
-                 llr_seen[index].row
-             )
+             seen
              ));
+      end
+    end
     if (int'(status.rows_written) != written || int'(status.rows_skipped) != skipped ||
         int'(status.ptypes_skipped) != ptypes)
       fail($sformatf(
@@ -432,8 +437,13 @@ module tb_cal;
   endtask
 
   function automatic string row_text(llr_row_t row);
-    string text = "";
-    for (int r = 0; r < NUM_REGIONS; r++) text = {text, $sformatf(" %0d", row[r])};
+    string text;
+    text = "";
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      llr_t entry;
+      entry = row[r];
+      text  = {text, $sformatf(" %0d", int'(entry))};
+    end
     return text;
   endfunction
 

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from ugr_model import cal
+from ugr_model import cal, codegen
 
 SHADOW = [(3, 8)] * 4
 
@@ -30,6 +30,10 @@ def test_log_table():
     assert cal.LOG_TABLE[:4] == (0, 6, 11, 17)
     assert cal.LOG_TABLE[16] == 82 and cal.LOG_TABLE[32] == 150 and cal.LOG_TABLE[63] == 253
     assert all(b > a for a, b in zip(cal.LOG_TABLE, cal.LOG_TABLE[1:]))
+
+
+def test_log_rom_generator_matches():
+    assert codegen.log_table() == list(cal.LOG_TABLE)
 
 
 @pytest.mark.parametrize("n", [0, 1 << 32])
