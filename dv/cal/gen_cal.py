@@ -28,6 +28,8 @@ LLR_W = const("LLR_W")
 K_MAX = (1 << const("CAL_K_W")) - 1
 RANDOM = 0xFFFFFFFF
 SETTLE = 16
+SATURATE = (1 << 16) + 3
+BURST_GAP = 8
 
 
 def hex_lanes(values, width):
@@ -213,6 +215,24 @@ class Stimulus:
         self.check_status()
         return outcome
 
+    def burst(self, count, ptype, bucket, success, gap):
+        """Samples of two columns back to back, each the same codeword."""
+        pairs, step = self.seq_cfg[self.active][ptype]
+        regions, word = self.codeword(2, pairs)
+        counts = cal.sample_counts(regions, word, 2)
+        first_col, first_word = len(self.cols), len(self.words)
+        self.columns(0, regions)
+        self.ops.pop()
+        self.drain(0, word)
+        self.ops.pop()
+        self.op("burst", count, self.tag(), self.active, ptype, bucket, 2, first_col, first_word,
+                int(success), gap)
+        for _ in range(count):
+            if success:
+                self.model.add_sample(ptype, bucket, counts, True, pairs, step)
+            else:
+                self.model.drop_sample()
+
     def apply(self, mask, scale_after=None, minimum_after=None):
         result = cal.fit(self.model, mask, self.shadow, self.scale, self.minimum)
         scale_after = self.scale if scale_after is None else scale_after
@@ -397,6 +417,15 @@ def build(seed):
     s.check_all()
     s.apply(0xF)
 
+    # the sample counters saturate
+    s.op("sclear")
+    s.model.clear_samples()
+    ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
+    for success in (False, True):
+        s.burst(SATURATE, ptype, bucket, success, BURST_GAP)
+        s.check_status()
+    s.check_row(ptype, bucket)
+
     # reset clears everything
     s.op("phase", 10)
     s.op("reset")
@@ -408,13 +437,33 @@ def build(seed):
     return s
 
 
+def build_gap(seed):
+    """The next sample's first pair a few cycles after a good verdict, which frees the counts."""
+    s = Stimulus(seed)
+    s.op("phase", 1)
+    s.config(1, 0, cal.AGE_DEFAULT, cal.SCALE_DEFAULT, 1)
+    for ptype in range(NUM_PTYPES):
+        s.set_shadow(ptype, 3, 8)
+        s.set_seq_cfg(0, ptype, 3, 8)
+    s.set_active(0)
+    ptype, bucket = int(s.rng.integers(NUM_PTYPES)), int(s.rng.integers(NUM_BUCKETS))
+    for gap in (0, 1, 2, 3, 4):
+        s.op("phase", 2 + gap)
+        s.burst(4, ptype, bucket, True, gap)
+        s.check_status()
+        s.check_row(ptype, bucket)
+    s.op("end")
+    return s
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("seeds", type=int, nargs="+")
+    parser.add_argument("--case", choices=("main", "gap"), default="main")
     args = parser.parse_args()
     for seed in args.seeds:
-        s = build(seed)
+        s = build(seed) if args.case == "main" else build_gap(seed)
         out = pathlib.Path(args.out) / str(seed)
         out.mkdir(parents=True, exist_ok=True)
         (out / "ops.txt").write_text("\n".join(s.ops) + "\n")

@@ -457,6 +457,51 @@ module tb_cal;
     step(2);
   endtask
 
+  // many short samples back to back, for the saturation of the sample counters
+  task automatic burst(int count, tag_t tag, int slot, int ptype, int bucket, int cols,
+                       logic [31:0] first_col, logic [31:0] first_word, logic success, int gap);
+    for (int index = 0; index < count; index++) begin
+      verdict_t value;
+      load(tag, slot, ptype, bucket);
+      for (int c = 0; c < cols; c++) begin
+        col_valid <= 1'b1;
+        col <= '{
+            tag: tag,
+            col: COL_W'(c),
+            last: c == cols - 1,
+            hard: col_mem[first_col+c][LINE_W-1:0],
+            diff: col_mem[first_col+c][3*LINE_W-1:LINE_W]
+        };
+        step();
+      end
+      col_valid <= 1'b0;
+      for (int p = 0; p < (cols + 1) / 2; p++) begin
+        pair_valid <= 1'b1;
+        pair <= make_pair(tag, p, cols, first_word);
+        step();
+      end
+      pair_valid <= 1'b0;
+      value = verdict_t'({$urandom, $urandom});
+      value.tag = tag;
+      value.syndrome_ok = success;
+      value.crc_ok = success;
+      verdict_valid <= 1'b1;
+      verdict <= value;
+      step();
+      verdict_valid <= 1'b0;
+      step(gap);
+    end
+    step(FLAG_WINDOW);
+    if (flags.size() != (success ? count : 0))
+      fail($sformatf(
+           "%0d calibrated flags after %0d samples, expected %0d",
+           flags.size(),
+           count,
+           success ? count : 0
+           ));
+    flags.delete();
+  endtask
+
   task automatic reset_dut();
     rst_n <= 1'b0;
     step(5);
@@ -586,6 +631,7 @@ module tb_cal;
           step();
         end
         "reset": reset_dut();
+        "burst": burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], f[8][0], f[9]);
         "end": break;
         default: $fatal(1, "tb_cal: unknown operation %s at line %0d", name, line_number);
       endcase
