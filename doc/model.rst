@@ -30,6 +30,7 @@ Module             Content
 ``regs``           register writes of the configuration script
 ``files``          writers and readers of the testbench files
 ``stripe``         stripe slots, parity CRC rule, assisted LLRs
+``cal``            online LLR calibration: sample counts, histogram, aging, P and step record, fit
 ``case``           case generator
 =================  ==================================================================
 
@@ -180,8 +181,9 @@ at which 1 % of codewords fail, and that of the parity-assisted min-sum decoder.
 and it writes its report to ``accuracy/report.txt`` in the build folder. ``ACCURACY_ARGS`` passes
 options to ``ugr_model.accuracy`` (``--scale``, ``--top``, ``--offset``, ``--magnitude-max``,
 ``--only``, ``--low``, ``--high``, ``--width``, ``--jobs``, ``--count``, ``--assist-low``,
-``--assist-high`` and ``--prior``). The target exits non-zero when the ratio below or the assisted
-limit misses its target, or when a limit is not found inside its bracket.
+``--assist-high``, ``--prior`` and the options of the calibration run below). The target exits
+non-zero when the ratio below, the assisted limit or the calibration limit misses its target, or when
+a limit is not found inside its bracket.
 
 Every codeword carries random data and is written to page type 2 of the default code's word line.
 Each cell takes a random state that holds the codeword bit on that page. Every state, the erased one
@@ -304,6 +306,39 @@ ACCURACY_ARGS="--jobs 2"``), whose accuracy code is the present one, took 3,815 
 one-minute load average between about 20 and 25, its own processes included. Its min-sum sweep took
 905 s, the two assisted sweeps 1,780 s and the sum-product sweep 1,130 s, and the plain sweeps visited
 the same points with the same failures as the run on commit f914837.
+
+Calibration limit
+^^^^^^^^^^^^^^^^^
+
+``--calibration`` replaces the other sweeps with three on pages of a late retention bucket (bucket 4
+by default, ``--cal-bucket``), whose states are moved down by 24 x s / 15 DAC steps as in the default
+cell model and are read at zero offsets. The sweeps differ only in the LLR table. The fresh table is
+that of a bucket-0 page at the same sigma, the own table is quantized from the bucket's own region
+likelihoods, and the fitted table is the row that ``cal.fit`` writes from a histogram of sampled
+codewords. At each sigma 256 sampled codewords (``--cal-samples``) are decoded with the fresh table,
+from generators seeded with [round(1000 s), chunk, 3]. Those that converge to their written codeword
+are counted into one row by ``cal.Histogram`` at W = 24, and the row is fitted at CAL_SCALE 55
+(``--cal-scale``) and CAL_MIN 1 (``--cal-min``). A skipped row leaves the fresh table in use, as the
+hardware leaves the shadow row. The limits are searched over sigma 8 to 14 (``--cal-low`` and
+``--cal-high``) with the bisection of the plain limit, and the raw bit error rate is that of the late
+bucket at that sigma. The target is a fitted limit of at least 0.95 of the own limit and above the
+fresh limit.
+
+=========  ===============================  ===========  ================
+Table      Table at the limit               Limit sigma  Limit (raw BER)
+=========  ===============================  ===========  ================
+fresh      15 12 7 2 -15 -12 -7 -2          11.319       0.01765
+own        10 5 2 0 -13 -7 -5 -2            11.894       0.01964
+fitted     10 5 2 0 -13 -7 -5 -2            11.894       0.01964
+=========  ===============================  ===========  ================
+
+The fitted limit is 1.000 of the own limit and 1.113 of the fresh limit, so both targets are met.
+Between sigma 11.0 and 12.125 the fitted table equals the own table, so both sweeps visited the same
+points with the same failures (0, 1, 5, 33 and 333 of 2,000 at sigma 11.0, 11.75, 11.844, 11.938
+and 12.125). The fit learns only from codewords that the fresh table decodes. Of the 256 sampled
+codewords 256 were counted at sigma 11.0, 148 at 11.75 and 29 at 12.125, and none at 12.5 and 14.0,
+where the fresh table fails almost every codeword, so the row was skipped there. The run of ``make
+accuracy ACCURACY_ARGS="--calibration --jobs 3"`` on commit 7bb3763 took 1,917 s on 3 processes.
 
 Error floor (make floor)
 ------------------------
