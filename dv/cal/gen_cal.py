@@ -198,6 +198,10 @@ class Stimulus:
             self.op("verdict", other, 1, 0)
         outcome = self.verdict(tag, sampled, success, ptype, bucket, slot, pairs, step,
                                regions, word, cols)
+
+        # the completion after the verdict changes nothing
+        if rng.random() < 0.5:
+            self.op("out", tag)
         return tag, sampled, outcome
 
     def verdict(self, tag, sampled, success, ptype, bucket, slot, pairs, step, regions, word,
@@ -300,6 +304,7 @@ def build(seed):
         nxt_regions, nxt_word = s.codeword(nxt_cols, nxt_pairs)
         s.columns(nxt, nxt_regions)
         s.verdict(tag, True, True, ptype, bucket, slot, pairs, step, regions, word, cols)
+        s.op("out", tag)
         s.drain(nxt, nxt_word)
         s.op("wait", 3)
         s.verdict(nxt, True, True, nxt_ptype, 1, slot, nxt_pairs, nxt_step, nxt_regions,
@@ -316,6 +321,19 @@ def build(seed):
             s.job(success=True, cols=int(rng.integers(2, 40)))
         s.config(enable=1)
     s.config(k=0)
+
+    # a sample in flight finishes when calibration is disabled
+    for _ in range(2):
+        slot, ptype, bucket = s.active, int(rng.integers(NUM_PTYPES)), int(rng.integers(8))
+        pairs, step = s.seq_cfg[slot][ptype]
+        tag = s.tag()
+        assert s.load(tag, slot, ptype, bucket, False)
+        regions, word = s.codeword(30, pairs)
+        s.columns(tag, regions)
+        s.config(enable=0)
+        s.drain(tag, word)
+        s.verdict(tag, True, True, ptype, bucket, slot, pairs, step, regions, word, 30)
+        s.config(enable=1)
     s.check_all()
 
     # fits of the rows read back, then with other settings latched at the start
