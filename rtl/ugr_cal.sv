@@ -71,8 +71,7 @@ module ugr_cal
 
   typedef enum logic [1:0] {
     COUNTS_FREE = 2'd0,
-    COUNTS_WAIT = 2'd1,
-    COUNTS_ADD  = 2'd2
+    COUNTS_WAIT = 2'd1
   } counts_state_e;
 
   // sample selection
@@ -212,7 +211,8 @@ module ugr_cal
     end
   end
 
-  logic                                 count_busy;
+  logic [         2:0]                  count_valid;
+  logic                                 count_restart;
   logic [CAL_BINS-1:0][CAL_COUNT_W-1:0] count_q;
 
   ugr_cal_count u_count (
@@ -223,11 +223,12 @@ module ugr_cal
       .pair_cols_valid(pair_cols_valid_s1),
       .pair_data      (pair_data_s1),
       .pair_regions   (region_rdata),
-      .count_busy     (count_busy),
+      .count_valid    (count_valid),
+      .count_restart  (count_restart),
       .count_q        (count_q)
   );
 
-  // counts of the drained sample until its verdict and addition
+  // counts of the drained sample until its verdict
   counts_state_e   counts_state_q;
   sample_t         counts_sample_q;
   cal_record_vec_t record_q;
@@ -240,13 +241,6 @@ module ugr_cal
   logic            add_reset;
   logic            sample_drop;
   logic            counts_ended;
-  logic            add_reset_q;
-  logic            add_valid;
-  logic            add_ready;
-  logic            add_fire;
-  logic            add_done;
-  logic            add_sent_q;
-  logic            add_pending;
 
   assign verdict_success = verify_seq_verdict.success;
 
@@ -269,9 +263,7 @@ module ugr_cal
       counts_state_q <= COUNTS_FREE;
     end else if (pair_first) begin
       counts_state_q <= COUNTS_WAIT;
-    end else if (add_take) begin
-      counts_state_q <= COUNTS_ADD;
-    end else if (sample_drop || counts_ended || add_done) begin
+    end else if (verdict_hit || counts_ended) begin
       counts_state_q <= COUNTS_FREE;
     end
   end
@@ -284,24 +276,90 @@ module ugr_cal
     end
   end
 
+  // handover of the counts to the addition
+  // Pairs read just before the verdict can still be in the count pipeline. Their stages are
+  // followed, and the copy is taken once the last of them is in the counts and the previous
+  // addition has written its row.
+  logic [          3:0]                  count_stages;
+  logic [          3:0]                  hand_stages;
+  logic [          3:0]                  hand_stages_q;
+  logic                                  hand_pending_q;
+  logic                                  hand_request;
+  logic                                  hand;
+  logic [CAL_ROW_W-1:0]                  hand_row_q;
+  logic                                  hand_reset_q;
+  logic [ CAL_BINS-1:0][CAL_COUNT_W-1:0] add_counts_q;
+  logic [CAL_ROW_W-1:0]                  add_row_q;
+  logic                                  add_reset_q;
+  logic                                  add_queued_q;
+  logic                                  add_valid;
+  logic                                  add_ready;
+  logic                                  add_fire;
+  logic                                  add_done;
+  logic                                  add_sent_q;
+  logic                                  add_pending;
+
+  assign count_stages = {pair_valid_s1, count_valid};
+  assign hand_stages = add_take ? count_stages : hand_stages_q;
+  assign hand_request = add_take || hand_pending_q;
+  assign hand = hand_request && (hand_stages == '0) && !add_queued_q && (!add_sent_q || add_done);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      add_reset_q <= 1'b0;
-    end else if (add_take) begin
-      add_reset_q <= add_reset;
+      hand_stages_q <= '0;
+    end else if (add_take || hand_stages_q != '0) begin
+      hand_stages_q <= hand_stages >> 1;
     end
   end
 
-  // the addition waits for the last pair to leave the count pipeline
-  assign add_pending = counts_state_q == COUNTS_ADD;
-  assign add_valid = add_pending && !add_sent_q && !pair_valid_s1 && !count_busy;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_pending_q <= 1'b0;
+    end else if (hand_request) begin
+      hand_pending_q <= !hand;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hand_row_q   <= '0;
+      hand_reset_q <= 1'b0;
+    end else if (add_take) begin
+      hand_row_q   <= {counts_sample_q.ptype, counts_sample_q.bucket};
+      hand_reset_q <= add_reset;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_counts_q <= '0;
+      add_row_q    <= '0;
+      add_reset_q  <= 1'b0;
+    end else if (hand) begin
+      add_counts_q <= count_q;
+      add_row_q    <= add_take ? {counts_sample_q.ptype, counts_sample_q.bucket} : hand_row_q;
+      add_reset_q  <= add_take ? add_reset : hand_reset_q;
+    end
+  end
+
+  // addition queued until the histogram port takes it, copy held until its row is written
+  assign add_valid = add_queued_q;
   assign add_fire = add_valid && add_ready;
+  assign add_pending = hand_pending_q || add_queued_q || add_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_queued_q <= 1'b0;
+    end else if (hand || add_fire) begin
+      add_queued_q <= hand;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_sent_q <= 1'b0;
     end else if (add_fire || add_done) begin
-      add_sent_q <= !add_done;
+      add_sent_q <= add_fire;
     end
   end
 
@@ -454,8 +512,8 @@ module ugr_cal
       .regs_cal_age         (regs_cal_cfg.age),
       .add_valid            (add_valid),
       .add_reset            (add_reset_q),
-      .add_row              ({counts_sample_q.ptype, counts_sample_q.bucket}),
-      .add_counts           (count_q),
+      .add_row              (add_row_q),
+      .add_counts           (add_counts_q),
       .add_ready            (add_ready),
       .add_done             (add_done),
       .clear_valid          (clear_valid),

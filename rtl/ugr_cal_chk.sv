@@ -34,13 +34,17 @@ module ugr_cal_chk
     input logic [1:0] region_en,
     input logic       region_we,
 
-    // counts and additions
-    input logic       count_busy,
+    // counts, handover and additions
+    input logic       count_restart,
     input logic [1:0] counts_state_q,
     input tag_t       counts_tag,
     input logic       verdict_success,
     input logic       add_take,
     input logic       sample_drop,
+    input logic       hand_pending_q,
+    input logic [3:0] hand_stages_q,
+    input logic       hand,
+    input logic       add_queued_q,
     input logic       add_fire,
     input logic       add_done,
 
@@ -93,27 +97,34 @@ module ugr_cal_chk
   ugr_cal_region_write_enabled :
   assert property (region_we |-> $onehot(region_en));
 
+  // the counts are free from the cycle after the verdict
   ugr_cal_counts_free :
   assert property (pair_first |-> counts_state_q == COUNTS_FREE);
 
-  ugr_cal_counts_settled :
-  assert property (add_fire |-> !count_busy);
+  ugr_cal_counts_released :
+  assert property (add_take || sample_drop |=> counts_state_q == COUNTS_FREE || pair_first);
+
+  // a pair of the next sample restarts the counts only after their handover
+  ugr_cal_counts_handed :
+  assert property (count_restart && hand_pending_q && !hand_stages_q[0] |-> hand);
+
+  ugr_cal_hand_once :
+  assert property (add_take |-> !hand_pending_q);
 
   // additions
-  logic added_q;
-  logic add_sent_q;
-  logic add_flight_q;
+  logic       added_q;
+  logic [1:0] owed_q;
+  logic       add_flight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       added_q <= 1'b0;
-      add_sent_q <= 1'b0;
+      owed_q <= '0;
       add_flight_q <= 1'b0;
     end else begin
       if (pair_first) added_q <= 1'b0;
       if (add_take) added_q <= 1'b1;
-      if (add_take) add_sent_q <= 1'b0;
-      if (add_fire) add_sent_q <= 1'b1;
+      owed_q <= owed_q + 2'(add_take) - 2'(add_fire);
       if (add_fire) add_flight_q <= 1'b1;
       else if (add_done) add_flight_q <= 1'b0;
     end
@@ -130,7 +141,17 @@ module ugr_cal_chk
   assert property (!(add_take && sample_drop));
 
   ugr_cal_one_addition :
-  assert property (add_fire |-> added_q && !add_sent_q);
+  assert property (add_fire |-> owed_q == 2'd1);
+
+  ugr_cal_additions_owed :
+  assert property (owed_q <= 2'd1);
+
+  ugr_cal_addition_queued :
+  assert property (add_queued_q |-> owed_q == 2'd1 && !hand_pending_q);
+
+  // the copy of the counts is held until the row write of its addition
+  ugr_cal_copy_held :
+  assert property (hand |-> !add_queued_q && (!add_flight_q || add_done));
 
   ugr_cal_add_done_in_flight :
   assert property (add_done |-> add_flight_q);
@@ -217,12 +238,16 @@ bind ugr_cal ugr_cal_chk u_ugr_cal_chk (
     .pair_first              (pair_first),
     .region_en               (region_en),
     .region_we               (region_we),
-    .count_busy              (count_busy),
+    .count_restart           (count_restart),
     .counts_state_q          (counts_state_q),
     .counts_tag              (counts_sample_q.tag),
     .verdict_success         (verdict_success),
     .add_take                (add_take),
     .sample_drop             (sample_drop),
+    .hand_pending_q          (hand_pending_q),
+    .hand_stages_q           (hand_stages_q),
+    .hand                    (hand),
+    .add_queued_q            (add_queued_q),
     .add_fire                (add_fire),
     .add_done                (add_done),
     .clear_fire              (clear_fire),

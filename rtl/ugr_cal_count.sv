@@ -12,7 +12,8 @@ module ugr_cal_count
     input logic        [1:0][LIFT*CAL_REGION_W-1:0] pair_regions,
 
     // sample counts
-    output logic                                 count_busy,
+    output logic [         2:0]                  count_valid,
+    output logic                                 count_restart,
     output logic [CAL_BINS-1:0][CAL_COUNT_W-1:0] count_q
 );
 
@@ -142,7 +143,8 @@ module ugr_cal_count
     end
   end
 
-  assign count_busy = valid_s1 || valid_s2 || valid_s3;
+  assign count_valid   = {valid_s1, valid_s2, valid_s3};
+  assign count_restart = valid_s3 && first_s3;
 
   // balanced adder trees
   function automatic logic [GROUP_W-1:0] sum8_bits(logic [GROUP-1:0] bits);

@@ -111,28 +111,29 @@ module ugr_cal_fv
 
       // the next drain comes a load and an iteration after the verdict of the last one
       assume (!(u_cal.pair_first && u_cal.counts_state_q != COUNTS_FREE));
+
+      // and the previous addition has its row written before the next drain reaches the counts
+      assume (!(u_cal.count_restart && u_cal.hand_pending_q && !u_cal.hand_stages_q[0] &&
+          !u_cal.hand));
+      assume (!(u_cal.add_take && u_cal.hand_pending_q));
     end
   end
 
-  // history of the sample being counted
-  logic added_q;
-  logic sent_q;
+  // history of the sample being counted, and additions decided but not yet sent
+  logic       added_q;
+  logic [1:0] owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       added_q <= 1'b0;
-      sent_q  <= 1'b0;
+      owed_q  <= '0;
     end else begin
       if (u_cal.pair_first) begin
         added_q <= 1'b0;
       end else if (u_cal.add_take) begin
         added_q <= 1'b1;
       end
-      if (u_cal.add_take) begin
-        sent_q <= 1'b0;
-      end else if (u_cal.add_fire) begin
-        sent_q <= 1'b1;
-      end
+      owed_q <= owed_q + 2'(u_cal.add_take) - 2'(u_cal.add_fire);
     end
   end
 
@@ -152,9 +153,19 @@ module ugr_cal_fv
           (verify_seq_verdict.tag == u_cal.counts_sample_q.tag)));
       ugr_cal_fv_added_once : assert (!(u_cal.add_take && added_q));
       ugr_cal_fv_wait_not_added : assert (!(u_cal.counts_state_q == COUNTS_WAIT && added_q));
-      ugr_cal_fv_sent_once : assert (!(u_cal.add_fire && sent_q));
-      ugr_cal_fv_sent_matches : assert (u_cal.add_sent_q == (sent_q && u_cal.add_pending));
-      ugr_cal_fv_pending_added : assert (!u_cal.add_pending || added_q);
+      // every decided addition is sent exactly once, and the copy is not taken over
+      ugr_cal_fv_sent_once : assert (!u_cal.add_fire || owed_q == 2'd1);
+      ugr_cal_fv_owed : assert (owed_q == 2'(u_cal.hand_pending_q || u_cal.add_queued_q));
+      ugr_cal_fv_copy_held :
+      assert (!u_cal.hand || (!u_cal.add_queued_q && (!u_cal.add_sent_q || u_cal.add_done)));
+      ugr_cal_fv_sent_flight : assert (u_cal.add_sent_q == u_cal.u_hist.add_busy_q);
+      ugr_cal_fv_owed_one : assert (owed_q <= 2'd1);
+      ugr_cal_fv_queued_alone : assert (!(u_cal.add_queued_q && u_cal.hand_pending_q));
+      ugr_cal_fv_queued_ready : assert (!u_cal.add_queued_q || !u_cal.add_sent_q);
+
+      // the followed stages of a handover hold pairs
+      ugr_cal_fv_stages_pending : assert (u_cal.hand_stages_q == '0 || u_cal.hand_pending_q);
+      ugr_cal_fv_stages_held : assert ((u_cal.hand_stages_q & ~{1'b0, u_cal.count_valid}) == '0);
     end
   end
 
@@ -165,6 +176,8 @@ module ugr_cal_fv
       ugr_cal_fv_cover_reset_add : cover (u_cal.add_fire && u_cal.add_reset_q);
       ugr_cal_fv_cover_ended : cover (u_cal.held_ended);
       ugr_cal_fv_cover_dropped : cover (u_cal.sample_drop);
+      ugr_cal_fv_cover_late_hand : cover (u_cal.hand && u_cal.hand_pending_q);
+      ugr_cal_fv_cover_pair_after_verdict : cover (u_cal.pair_first && u_cal.add_queued_q);
     end
   end
 
