@@ -31,12 +31,21 @@ SETTLE = 16
 SATURATE = (1 << 16) + 3
 BURST_GAP = 8
 
+# verdict checks as bits: converged, syndrome good, CRC good
+CONVERGED, SYNDROME_OK, CRC_OK = 4, 2, 1
+PASSED = CONVERGED | SYNDROME_OK | CRC_OK
+
 
 def hex_lanes(values, width):
     value = 0
     for lane, item in enumerate(values):
         value |= int(item) << (lane * width)
     return f"{value:0{(len(values) * width + 3) // 4}x}"
+
+
+def verdict_success(checks):
+    """The success bit of ugr_verify: converged, syndrome good and CRC good."""
+    return checks == PASSED
 
 
 def llr_word(row):
@@ -161,7 +170,7 @@ class Stimulus:
 
     # one job
     def job(self, slot=None, ptype=None, bucket=None, cols=None, success=None, mode="plain",
-            kind=None):
+            kind=None, checks=None):
         """Load, columns, drain and verdict of one job while no sample is in flight."""
         rng = self.rng
         slot = self.active if slot is None else slot
@@ -195,17 +204,27 @@ class Stimulus:
                    if mode == "interleave" else None)
         self.op("wait", int(rng.integers(0, 12)))
         if mode == "interleave":
-            self.op("verdict", other, 1, 0)
+            self.op("verdict", other, 1, 0, PASSED)
         outcome = self.verdict(tag, sampled, success, ptype, bucket, slot, pairs, step,
-                               regions, word, cols)
+                               regions, word, cols, checks)
 
         # the completion after the verdict changes nothing
         if rng.random() < 0.5:
             self.op("out", tag)
         return tag, sampled, outcome
 
+    def failed_checks(self):
+        """Checks of a failed verdict, a third of them a drain that did not converge but passes
+        both checks."""
+        if self.rng.random() < 1 / 3:
+            return SYNDROME_OK | CRC_OK
+        return int(self.rng.choice([c for c in range(8) if c not in (PASSED, SYNDROME_OK | CRC_OK)]))
+
     def verdict(self, tag, sampled, success, ptype, bucket, slot, pairs, step, regions, word,
-                cols):
+                cols, checks=None):
+        if checks is None:
+            checks = PASSED if success else self.failed_checks()
+        success = verdict_success(checks)
         outcome = "none"
         if sampled and success:
             counts = cal.sample_counts(regions, word, cols)
@@ -213,14 +232,17 @@ class Stimulus:
                                             step)
         elif sampled:
             outcome = self.model.drop_sample()
-        self.op("verdict", tag, int(success), int(outcome == "added"))
+        self.op("verdict", tag, int(success), int(outcome == "added"), checks)
         self.op("wait", SETTLE)
         self.check_row(ptype, bucket)
         self.check_status()
         return outcome
 
-    def burst(self, count, ptype, bucket, success, gap):
+    def burst(self, count, ptype, bucket, success, gap, checks=None):
         """Samples of two columns back to back, each the same codeword."""
+        if checks is None:
+            checks = PASSED if success else self.failed_checks()
+        success = verdict_success(checks)
         pairs, step = self.seq_cfg[self.active][ptype]
         regions, word = self.codeword(2, pairs)
         counts = cal.sample_counts(regions, word, 2)
@@ -230,7 +252,7 @@ class Stimulus:
         self.drain(0, word)
         self.ops.pop()
         self.op("burst", count, self.tag(), self.active, ptype, bucket, 2, first_col, first_word,
-                int(success), gap)
+                int(success), gap, checks)
         for _ in range(count):
             if success:
                 self.model.add_sample(ptype, bucket, counts, True, pairs, step)
@@ -276,6 +298,11 @@ def build(seed):
         mode = ["plain", "plain", "overlap", "interleave"][index % 4]
         cols = [COLS_MAX, COLS_MAX - 1, None, None, 3][index % 5]
         s.job(cols=cols, mode=mode)
+
+    # drains that did not converge but pass the syndrome and CRC checks are dropped
+    for _ in range(3):
+        tag, sampled, outcome = s.job(success=False, checks=SYNDROME_OK | CRC_OK)
+        assert sampled and outcome == "dropped"
 
     # a sample with no drain ends at its completion, and the next load is sampled
     s.op("phase", 3)
@@ -439,8 +466,8 @@ def build(seed):
     s.op("sclear")
     s.model.clear_samples()
     ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
-    for success in (False, True):
-        s.burst(SATURATE, ptype, bucket, success, BURST_GAP)
+    for checks in (SYNDROME_OK | CRC_OK, PASSED):
+        s.burst(SATURATE, ptype, bucket, checks == PASSED, BURST_GAP, checks)
         s.check_status()
     s.check_row(ptype, bucket)
 

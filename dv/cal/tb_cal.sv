@@ -244,17 +244,25 @@ module tb_cal;
     pair <= make_pair(tag, 0, 2, RANDOM);
   endtask
 
-  task automatic give_verdict(tag_t tag, logic success, logic flag);
+  // verdict of ugr_verify from the converged, syndrome and CRC bits of the model
+  function automatic verdict_t make_verdict(tag_t tag, logic [2:0] checks);
     verdict_t value;
-    int verdict_cycle;
-    logic [1:0] failed_checks;
     value = verdict_t'({$urandom, $urandom});
     value.tag = tag;
+    value.syndrome_ok = checks[1];
+    value.crc_ok = checks[0];
+    value.success = &checks;
+    return value;
+  endfunction
 
-    // a failed verdict misses the syndrome, the CRC or both
-    failed_checks = success ? 2'b00 : 2'($urandom_range(1, 3));
-    value.syndrome_ok = !failed_checks[0];
-    value.crc_ok = !failed_checks[1];
+  task automatic give_verdict(tag_t tag, logic success, logic flag, logic [2:0] checks);
+    verdict_t value;
+    int verdict_cycle;
+    value = make_verdict(tag, checks);
+    if (value.success !== success)
+      $fatal(
+          1, "tb_cal: verdict line %0d with success %0d and checks %b", line_number, success, checks
+      );
     verdict_valid <= 1'b1;
     verdict <= value;
     step();
@@ -459,7 +467,8 @@ module tb_cal;
 
   // many short samples back to back, for the saturation of the sample counters
   task automatic burst(int count, tag_t tag, int slot, int ptype, int bucket, int cols,
-                       logic [31:0] first_col, logic [31:0] first_word, logic success, int gap);
+                       logic [31:0] first_col, logic [31:0] first_word, logic success, int gap,
+                       logic [2:0] checks);
     for (int index = 0; index < count; index++) begin
       verdict_t value;
       load(tag, slot, ptype, bucket);
@@ -481,10 +490,11 @@ module tb_cal;
         step();
       end
       pair_valid <= 1'b0;
-      value = verdict_t'({$urandom, $urandom});
-      value.tag = tag;
-      value.syndrome_ok = success;
-      value.crc_ok = success;
+      value = make_verdict(tag, checks);
+      if (value.success !== success)
+        $fatal(
+            1, "tb_cal: burst line %0d with success %0d and checks %b", line_number, success, checks
+        );
       verdict_valid <= 1'b1;
       verdict <= value;
       step();
@@ -587,7 +597,7 @@ module tb_cal;
         "cols": columns(TAG_W'(f[0]), f[1], f[2]);
         "drain": drain(TAG_W'(f[0]), f[1], f[2]);
         "drain2": drain(TAG_W'(f[0]), f[1], f[2], 1'b1, TAG_W'(f[3]), f[4], f[5]);
-        "verdict": give_verdict(TAG_W'(f[0]), f[1][0], f[2][0]);
+        "verdict": give_verdict(TAG_W'(f[0]), f[1][0], f[2][0], f[3][2:0]);
         "out": complete(TAG_W'(f[0]));
         "wait": step(f[0]);
         "bins": begin
@@ -631,7 +641,8 @@ module tb_cal;
           step();
         end
         "reset": reset_dut();
-        "burst": burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], f[8][0], f[9]);
+        "burst":
+        burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], f[8][0], f[9], f[10][2:0]);
         "end": break;
         default: $fatal(1, "tb_cal: unknown operation %s at line %0d", name, line_number);
       endcase
