@@ -42,7 +42,7 @@ module ugr_cal_chk
     input logic       add_take,
     input logic       sample_drop,
     input logic       hand_pending_q,
-    input logic [3:0] hand_stages_q,
+    input logic       hand_stage_s3,
     input logic       hand,
     input logic       add_queued_q,
     input logic       add_fire,
@@ -106,7 +106,7 @@ module ugr_cal_chk
 
   // a pair of the next sample restarts the counts only after their handover
   ugr_cal_counts_handed :
-  assert property (count_restart && hand_pending_q && !hand_stages_q[0] |-> hand);
+  assert property (count_restart && hand_pending_q && !hand_stage_s3 |-> hand);
 
   ugr_cal_hand_once :
   assert property (add_take |-> !hand_pending_q);
@@ -245,7 +245,7 @@ bind ugr_cal ugr_cal_chk u_ugr_cal_chk (
     .add_take                (add_take),
     .sample_drop             (sample_drop),
     .hand_pending_q          (hand_pending_q),
-    .hand_stages_q           (hand_stages_q),
+    .hand_stage_s3           (hand_stages_q[0]),
     .hand                    (hand),
     .add_queued_q            (add_queued_q),
     .add_fire                (add_fire),
