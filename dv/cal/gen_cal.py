@@ -28,6 +28,12 @@ LLR_W = const("LLR_W")
 K_MAX = (1 << const("CAL_K_W")) - 1
 RANDOM = 0xFFFFFFFF
 SETTLE = 16
+SATURATE = (1 << 16) + 3
+BURST_GAP = 8
+
+# verdict checks as bits: converged, syndrome good, CRC good
+CONVERGED, SYNDROME_OK, CRC_OK = 4, 2, 1
+PASSED = CONVERGED | SYNDROME_OK | CRC_OK
 
 
 def hex_lanes(values, width):
@@ -35,6 +41,11 @@ def hex_lanes(values, width):
     for lane, item in enumerate(values):
         value |= int(item) << (lane * width)
     return f"{value:0{(len(values) * width + 3) // 4}x}"
+
+
+def verdict_success(checks):
+    """The success bit of ugr_verify: converged, syndrome good and CRC good."""
+    return checks == PASSED
 
 
 def llr_word(row):
@@ -159,7 +170,7 @@ class Stimulus:
 
     # one job
     def job(self, slot=None, ptype=None, bucket=None, cols=None, success=None, mode="plain",
-            kind=None):
+            kind=None, checks=None):
         """Load, columns, drain and verdict of one job while no sample is in flight."""
         rng = self.rng
         slot = self.active if slot is None else slot
@@ -193,13 +204,27 @@ class Stimulus:
                    if mode == "interleave" else None)
         self.op("wait", int(rng.integers(0, 12)))
         if mode == "interleave":
-            self.op("verdict", other, 1, 0)
+            self.op("verdict", other, 1, 0, PASSED)
         outcome = self.verdict(tag, sampled, success, ptype, bucket, slot, pairs, step,
-                               regions, word, cols)
+                               regions, word, cols, checks)
+
+        # the completion after the verdict changes nothing
+        if rng.random() < 0.5:
+            self.op("out", tag)
         return tag, sampled, outcome
 
+    def failed_checks(self):
+        """Checks of a failed verdict, a third of them a drain that did not converge but passes
+        both checks."""
+        if self.rng.random() < 1 / 3:
+            return SYNDROME_OK | CRC_OK
+        return int(self.rng.choice([c for c in range(8) if c not in (PASSED, SYNDROME_OK | CRC_OK)]))
+
     def verdict(self, tag, sampled, success, ptype, bucket, slot, pairs, step, regions, word,
-                cols):
+                cols, checks=None):
+        if checks is None:
+            checks = PASSED if success else self.failed_checks()
+        success = verdict_success(checks)
         outcome = "none"
         if sampled and success:
             counts = cal.sample_counts(regions, word, cols)
@@ -207,11 +232,32 @@ class Stimulus:
                                             step)
         elif sampled:
             outcome = self.model.drop_sample()
-        self.op("verdict", tag, int(success), int(outcome == "added"))
+        self.op("verdict", tag, int(success), int(outcome == "added"), checks)
         self.op("wait", SETTLE)
         self.check_row(ptype, bucket)
         self.check_status()
         return outcome
+
+    def burst(self, count, ptype, bucket, success, gap, checks=None):
+        """Samples of two columns back to back, each the same codeword."""
+        if checks is None:
+            checks = PASSED if success else self.failed_checks()
+        success = verdict_success(checks)
+        pairs, step = self.seq_cfg[self.active][ptype]
+        regions, word = self.codeword(2, pairs)
+        counts = cal.sample_counts(regions, word, 2)
+        first_col, first_word = len(self.cols), len(self.words)
+        self.columns(0, regions)
+        self.ops.pop()
+        self.drain(0, word)
+        self.ops.pop()
+        self.op("burst", count, self.tag(), self.active, ptype, bucket, 2, first_col, first_word,
+                int(success), gap, checks)
+        for _ in range(count):
+            if success:
+                self.model.add_sample(ptype, bucket, counts, True, pairs, step)
+            else:
+                self.model.drop_sample()
 
     def apply(self, mask, scale_after=None, minimum_after=None):
         result = cal.fit(self.model, mask, self.shadow, self.scale, self.minimum)
@@ -253,6 +299,11 @@ def build(seed):
         cols = [COLS_MAX, COLS_MAX - 1, None, None, 3][index % 5]
         s.job(cols=cols, mode=mode)
 
+    # drains that did not converge but pass the syndrome and CRC checks are dropped
+    for _ in range(3):
+        tag, sampled, outcome = s.job(success=False, checks=SYNDROME_OK | CRC_OK)
+        assert sampled and outcome == "dropped"
+
     # a sample with no drain ends at its completion, and the next load is sampled
     s.op("phase", 3)
     for _ in range(2):
@@ -280,6 +331,7 @@ def build(seed):
         nxt_regions, nxt_word = s.codeword(nxt_cols, nxt_pairs)
         s.columns(nxt, nxt_regions)
         s.verdict(tag, True, True, ptype, bucket, slot, pairs, step, regions, word, cols)
+        s.op("out", tag)
         s.drain(nxt, nxt_word)
         s.op("wait", 3)
         s.verdict(nxt, True, True, nxt_ptype, 1, slot, nxt_pairs, nxt_step, nxt_regions,
@@ -296,6 +348,19 @@ def build(seed):
             s.job(success=True, cols=int(rng.integers(2, 40)))
         s.config(enable=1)
     s.config(k=0)
+
+    # a sample in flight finishes when calibration is disabled
+    for _ in range(2):
+        slot, ptype, bucket = s.active, int(rng.integers(NUM_PTYPES)), int(rng.integers(8))
+        pairs, step = s.seq_cfg[slot][ptype]
+        tag = s.tag()
+        assert s.load(tag, slot, ptype, bucket, False)
+        regions, word = s.codeword(30, pairs)
+        s.columns(tag, regions)
+        s.config(enable=0)
+        s.drain(tag, word)
+        s.verdict(tag, True, True, ptype, bucket, slot, pairs, step, regions, word, 30)
+        s.config(enable=1)
     s.check_all()
 
     # fits of the rows read back, then with other settings latched at the start
@@ -308,6 +373,23 @@ def build(seed):
         s.config(scale=scale, minimum=minimum)
         s.apply(int(rng.integers(1, 16)), int(rng.integers(1, 256)), int(rng.integers(1, 100)))
     s.config(scale=cal.SCALE_DEFAULT, minimum=1)
+
+    # CAL_MIN at and just above the smallest region of a row
+    for ptype, bucket in [(p, b) for p in range(NUM_PTYPES) for b in range(NUM_BUCKETS)]:
+        record = s.model.records[ptype]
+        if not record.valid or (record.pairs, record.step) != s.shadow[ptype]:
+            continue
+        row = s.model.row(ptype, bucket)
+        smallest = min(row[r] + row[8 + r] for r in range(8) if r % 4 <= record.pairs)
+        if smallest > 0:
+            s.config(minimum=smallest)
+            assert (ptype, bucket) in s.apply(1 << ptype).rows
+            s.config(minimum=smallest + 1)
+            assert (ptype, bucket) in s.apply(1 << ptype).skipped_rows
+            break
+    else:
+        raise RuntimeError("no row for the CAL_MIN boundary")
+    s.config(minimum=1)
 
     # a page type whose shadow strobes differ is skipped whole
     ptype = int(rng.integers(NUM_PTYPES))
@@ -348,8 +430,15 @@ def build(seed):
     s.set_shadow(ptype, pairs, step + 1)
     s.apply(1 << ptype)
 
-    # aging at small W, one sample at a time
+    # aging at small W, one sample at a time, first with a sum of exactly 2^W
     s.op("phase", 8)
+    s.config(age=16)
+    ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
+    s.clear(1 << ptype)
+    s.check_records()
+    for _ in range(2):
+        s.job(slot=s.active, ptype=ptype, bucket=bucket, cols=128, success=True, kind="even")
+    assert sum(s.model.row(ptype, bucket)) < 1 << 16
     for age in (16, 17, 16):
         s.config(age=age)
         ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
@@ -373,6 +462,15 @@ def build(seed):
     s.check_all()
     s.apply(0xF)
 
+    # the sample counters saturate
+    s.op("sclear")
+    s.model.clear_samples()
+    ptype, bucket = int(rng.integers(NUM_PTYPES)), int(rng.integers(NUM_BUCKETS))
+    for checks in (SYNDROME_OK | CRC_OK, PASSED):
+        s.burst(SATURATE, ptype, bucket, checks == PASSED, BURST_GAP, checks)
+        s.check_status()
+    s.check_row(ptype, bucket)
+
     # reset clears everything
     s.op("phase", 10)
     s.op("reset")
@@ -384,13 +482,33 @@ def build(seed):
     return s
 
 
+def build_gap(seed):
+    """The next sample's first pair a few cycles after a good verdict, which frees the counts."""
+    s = Stimulus(seed)
+    s.op("phase", 1)
+    s.config(1, 0, cal.AGE_DEFAULT, cal.SCALE_DEFAULT, 1)
+    for ptype in range(NUM_PTYPES):
+        s.set_shadow(ptype, 3, 8)
+        s.set_seq_cfg(0, ptype, 3, 8)
+    s.set_active(0)
+    ptype, bucket = int(s.rng.integers(NUM_PTYPES)), int(s.rng.integers(NUM_BUCKETS))
+    for gap in (0, 1, 2, 3, 4):
+        s.op("phase", 2 + gap)
+        s.burst(4, ptype, bucket, True, gap)
+        s.check_status()
+        s.check_row(ptype, bucket)
+    s.op("end")
+    return s
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
     parser.add_argument("seeds", type=int, nargs="+")
+    parser.add_argument("--case", choices=("main", "gap"), default="main")
     args = parser.parse_args()
     for seed in args.seeds:
-        s = build(seed)
+        s = build(seed) if args.case == "main" else build_gap(seed)
         out = pathlib.Path(args.out) / str(seed)
         out.mkdir(parents=True, exist_ok=True)
         (out / "ops.txt").write_text("\n".join(s.ops) + "\n")

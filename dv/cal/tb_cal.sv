@@ -244,12 +244,25 @@ module tb_cal;
     pair <= make_pair(tag, 0, 2, RANDOM);
   endtask
 
-  task automatic give_verdict(tag_t tag, logic success, logic flag);
+  // verdict of ugr_verify from the converged, syndrome and CRC bits of the model
+  function automatic verdict_t make_verdict(tag_t tag, logic [2:0] checks);
     verdict_t value;
-    int verdict_cycle;
     value = verdict_t'({$urandom, $urandom});
     value.tag = tag;
-    value.success = success;
+    value.syndrome_ok = checks[1];
+    value.crc_ok = checks[0];
+    value.success = &checks;
+    return value;
+  endfunction
+
+  task automatic give_verdict(tag_t tag, logic success, logic flag, logic [2:0] checks);
+    verdict_t value;
+    int verdict_cycle;
+    value = make_verdict(tag, checks);
+    if (value.success !== success)
+      $fatal(
+          1, "tb_cal: verdict line %0d with success %0d and checks %b", line_number, success, checks
+      );
     verdict_valid <= 1'b1;
     verdict <= value;
     step();
@@ -401,22 +414,22 @@ module tb_cal;
       fail($sformatf(
            "apply of mask %h wrote %0d rows, expected %0d", mask, llr_seen.size(), expected.size()
            ));
-    for (int index = 0; index < expected.size() && index < llr_seen.size(); index++)
-      if (llr_seen[index] != expected[index])
+    for (int index = 0; index < expected.size() && index < llr_seen.size(); index++) begin
+      if (llr_seen[index] != expected[index]) begin
+        string want = row_text(expected[index].row);
+        string seen = row_text(llr_seen[index].row);
         fail($sformatf(
-             "apply row write %0d expected ptype %0d bucket %0d row %s, seen ptype %0d bucket %0d row %s",
+             "apply row write %0d expected ptype %0d bucket %0d row%s, seen %0d %0d row%s",
              index,
              expected[index].ptype,
              expected[index].bucket,
-             row_text(
-                 expected[index].row
-             ),
+             want,
              llr_seen[index].ptype,
              llr_seen[index].bucket,
-             row_text(
-                 llr_seen[index].row
-             )
+             seen
              ));
+      end
+    end
     if (int'(status.rows_written) != written || int'(status.rows_skipped) != skipped ||
         int'(status.ptypes_skipped) != ptypes)
       fail($sformatf(
@@ -432,8 +445,13 @@ module tb_cal;
   endtask
 
   function automatic string row_text(llr_row_t row);
-    string text = "";
-    for (int r = 0; r < NUM_REGIONS; r++) text = {text, $sformatf(" %0d", row[r])};
+    string text;
+    text = "";
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      llr_t entry;
+      entry = row[r];
+      text  = {text, $sformatf(" %0d", int'(entry))};
+    end
     return text;
   endfunction
 
@@ -445,6 +463,53 @@ module tb_cal;
     clear_mask  <= NUM_PTYPES'($urandom);
     wait_busy("clear", CLEAR_CYCLES, 1'b1);
     step(2);
+  endtask
+
+  // many short samples back to back, for the saturation of the sample counters
+  task automatic burst(int count, tag_t tag, int slot, int ptype, int bucket, int cols,
+                       logic [31:0] first_col, logic [31:0] first_word, logic success, int gap,
+                       logic [2:0] checks);
+    for (int index = 0; index < count; index++) begin
+      verdict_t value;
+      load(tag, slot, ptype, bucket);
+      for (int c = 0; c < cols; c++) begin
+        col_valid <= 1'b1;
+        col <= '{
+            tag: tag,
+            col: COL_W'(c),
+            last: c == cols - 1,
+            hard: col_mem[first_col+c][LINE_W-1:0],
+            diff: col_mem[first_col+c][3*LINE_W-1:LINE_W]
+        };
+        step();
+      end
+      col_valid <= 1'b0;
+      for (int p = 0; p < (cols + 1) / 2; p++) begin
+        pair_valid <= 1'b1;
+        pair <= make_pair(tag, p, cols, first_word);
+        step();
+      end
+      pair_valid <= 1'b0;
+      value = make_verdict(tag, checks);
+      if (value.success !== success)
+        $fatal(
+            1, "tb_cal: burst line %0d with success %0d and checks %b", line_number, success, checks
+        );
+      verdict_valid <= 1'b1;
+      verdict <= value;
+      step();
+      verdict_valid <= 1'b0;
+      step(gap);
+    end
+    step(FLAG_WINDOW);
+    if (flags.size() != (success ? count : 0))
+      fail($sformatf(
+           "%0d calibrated flags after %0d samples, expected %0d",
+           flags.size(),
+           count,
+           success ? count : 0
+           ));
+    flags.delete();
   endtask
 
   task automatic reset_dut();
@@ -532,7 +597,7 @@ module tb_cal;
         "cols": columns(TAG_W'(f[0]), f[1], f[2]);
         "drain": drain(TAG_W'(f[0]), f[1], f[2]);
         "drain2": drain(TAG_W'(f[0]), f[1], f[2], 1'b1, TAG_W'(f[3]), f[4], f[5]);
-        "verdict": give_verdict(TAG_W'(f[0]), f[1][0], f[2][0]);
+        "verdict": give_verdict(TAG_W'(f[0]), f[1][0], f[2][0], f[3][2:0]);
         "out": complete(TAG_W'(f[0]));
         "wait": step(f[0]);
         "bins": begin
@@ -576,6 +641,8 @@ module tb_cal;
           step();
         end
         "reset": reset_dut();
+        "burst":
+        burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], f[8][0], f[9], f[10][2:0]);
         "end": break;
         default: $fatal(1, "tb_cal: unknown operation %s at line %0d", name, line_number);
       endcase
