@@ -45,6 +45,7 @@ SYN_CROSS ?= $(wildcard syn/$(UNIT).tcl)
 #   <bench>_WAIVE := Verilator warnings turned off, each with its reason
 #   <bench>_TIMEOUT := seconds per run (default 600)
 #   TEST_FIRST += <bench> starts it ahead of the others, for a long build or long seeds
+#   <bench>_OPT := C++ optimization level (default UNIT_OPT, empty for Verilator's own)
 # dv/scripts/verdict.sh decides a run: it passes when it exits 0 and prints a PASS line and no
 # %Error, FAIL or ERROR line. A bench target exits 1 when a seed fails.
 TESTS :=
@@ -56,6 +57,11 @@ PYTEST_FILES := $(sort $(shell find . \( -path ./build -o -path ./.git \) -prune
   -name 'test_*.py' -print | sed 's|^\./||'))
 
 test_file_list = $(or $($(1)_F),dv/$(1)/tb.f)
+
+# Unit benches compile at -O0, because their seeds run for seconds and the build takes most of
+# their time. A level already in the environment, as the mutant runs set it, wins.
+UNIT_OPT := -O0
+test_opt = $(if $(filter undefined,$(origin $(1)_OPT)),$(UNIT_OPT),$($(1)_OPT))
 test_seeds = $(or $($(1)_SEEDS),1)
 SEED_NAMES := $(foreach bench,$(TESTS),$(foreach seed,$(call test_seeds,$(bench)),$(bench)/$(seed)))
 TEST_PYTEST ?= yes
@@ -105,7 +111,8 @@ test-run: $(addprefix test-bench-,$(call test_order,$(TESTS))) $(if $(TEST_PYTES
   $(if $(PYTEST_FILES),$(addprefix test-pytest/,$(PYTEST_FILES)),test-pytest/none) test-codegen)
 
 test-bench-%:
-	+dv/scripts/sim.sh $(BUILD)/test/$* "$(call test_file_list,$*)" "$($*_TOP)" \
+	+SIM_OPT="$${SIM_OPT-$(call test_opt,$*)}" dv/scripts/sim.sh $(BUILD)/test/$* \
+	  "$(call test_file_list,$*)" "$($*_TOP)" \
 	  "$(or $($*_TIMEOUT),600)" "$($*_FLAGS)" "$($*_WAIVE)" "$($*_ARGS)" $(call test_seeds,$*)
 
 test-pytest/none:

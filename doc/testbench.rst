@@ -238,7 +238,31 @@ Continuous integration
 ``make mutants``. Every simulation bench is built once, with line and user coverage, and ``make
 coverage`` reads the data that the test runs left, so no test runs twice. Every build compiles
 through ccache, whose cache is kept in ``build/ccache`` because CI runs with an empty HOME. Job counts
-follow ``nproc``.
+follow ``nproc``. The unit benches compile at -O0 (``UNIT_OPT``), because their seeds run for
+seconds and the build takes most of their time. tb_ms and track keep Verilator's -Os, because their
+seeds run about five times longer at -O0. The optimization level changes no coverage figure.
+
+The stages were timed on commit 73e831e, each held to two cores with ``taskset -c 6,7`` on a machine
+whose other six cores were busy, so the wall times run long. The CPU times (user and system) do not
+depend on that load. The proofs were timed alone on one core. The later columns give the unit benches
+at -O0 and the mutant runs with ``+stop_on_error``. Its test figure is the earlier one less the
+measured saving of the unit benches, whose builds and seeds took 939 s of CPU before and 668 s after
+(``make test TEST_SELECT=<unit benches> TEST_PYTEST=``). Its mutant figure includes about 100 s for
+M005, whose tree was copied from an older state of the work tree and so missed the cache.
+
+===================  ====================================================  ========  =======  ==============  =============
+Stage                Command                                               Wall (s)  CPU (s)  Wall after (s)  CPU after (s)
+===================  ====================================================  ========  =======  ==============  =============
+lint, test, elab     ``make -k -j3 --output-sync=target lint test elab``   2,976     3,651    not rerun       3,381
+coverage             ``make coverage``                                     6         6        not rerun       6
+proofs, one core     ``FORMAL_JOBS=1 make formal``                         630       476      not rerun       476
+mutants              ``make mutants``                                      1,990     2,465    2,021           2,447
+===================  ====================================================  ========  =======  ==============  =============
+
+Half the summed CPU time is about 3,300 s (55 minutes) before and 3,150 s (53 minutes) after. It is
+a lower bound for two idle cores, because the proofs run beside the tests but one core waits at
+times, for example during the Verilator front end of the top-level build that the mutants start
+with.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
 top-level tests, the long tests and top_epoch_wrap. On commit b50e183, ``make regress JOBS=4`` held
@@ -304,6 +328,11 @@ where that run is reused, because a hung mutant runs until the cycle watchdog of
 fires. A run stopped by that limit counts as a survivor (time-out), never as a
 kill. A tree that does not build, or whose line no longer reads as the row's old text, fails the
 target.
+
+Mutant runs pass ``+stop_on_error`` (``STOP_AT_FAILURE`` in ``dv/scripts/sim.sh`` and
+``dv/tests/run.sh``). Every unit bench then ends the run with a FAIL line at its first error, and
+the top-level testbench sets its error limit to one, so its watchdog ends the run at the next clock
+edge. A run without the plusarg goes on to its end and reports every error, as before.
 
 The report gives, for every row, the seed, the compiles that ccache served out of all, the seconds
 of the row and the result. ``MUTANT_SET`` picks the rows (all, unit, top or the rows of one test) and

@@ -147,6 +147,10 @@ module tb_bf;
   function automatic void fail(string message);
     errors++;
     $display("ERROR %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   task automatic read_jobs();

@@ -105,6 +105,10 @@ module tb_code;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_code error: %s", message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   // Reference of the compile skip. A slot holds the result of the last compile that ended without

@@ -48,6 +48,10 @@ module ugr_intake_tb
     if (!condition) begin
       errors++;
       if (errors <= 20) $display("ugr_intake_tb: ERROR at %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_error")) begin
+        $display("FAIL stopped at the first error");
+        $finish;
+      end
     end
   endtask
 

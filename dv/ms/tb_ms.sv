@@ -146,6 +146,10 @@ module tb_ms;
   function automatic void fail(string message);
     errors++;
     $display("ERROR %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   task automatic read_jobs();

@@ -107,6 +107,7 @@ copy() {
 # model's header, which every file reads, and then each extra file costs about a second for
 # reading the 100 MB precompiled header. Each tree compiles one file at a time and keeps its own
 # cache log. MAKEFLAGS is cleared so that the overrides of the calling make do not reach the tree.
+# STOP_AT_FAILURE ends a run at its first error, which decides the mutant as well as the whole run.
 mutant_make() {
   local tree=$1 test=$2
   shift 2
@@ -116,7 +117,7 @@ mutant_make() {
     split=${MUTANT_TOP_SPLIT:-}
   fi
   MAKEFLAGS= SIM_OPT=$opt SIM_SPLIT=$split BUILD_JOBS=1 CCACHE_STATSLOG=$tree/ccache.log \
-    make -C "$tree" --no-print-directory "$@" COVERAGE_FLAGS=
+    STOP_AT_FAILURE=1 make -C "$tree" --no-print-directory "$@" COVERAGE_FLAGS=
 }
 
 # Verdict of each listed seed of a test in a tree: pass, fail, build, timeout or error. The wall

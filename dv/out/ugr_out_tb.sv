@@ -114,6 +114,10 @@ module ugr_out_tb;
   task automatic fail(input string what);
     errors++;
     $display("ERROR %0t %s", $time, what);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endtask
 
   // axi dram subordinate with random ready and response latency

@@ -290,6 +290,10 @@ module tb_sbuf;
   task automatic fail(string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endtask
 
   task automatic check(bit condition, string message);

@@ -89,8 +89,10 @@ verdicts() {
 }
 
 # With STOP_AT_FAILURE set the seeds run one at a time, and a seed that fails other than by a
-# time-out ends the run, because a mutant needs only one failing seed.
+# time-out ends the run, because a mutant needs only one failing seed. Each run also ends at its
+# first error.
 if [[ -n ${STOP_AT_FAILURE:-} ]]; then
+  plusargs="$plusargs +stop_on_error"
   for index in "${!seeds[@]}"; do
     run_seed "${seeds[$index]}"
     verdict=$(head -n 1 "$out/${seeds[$index]}/result")

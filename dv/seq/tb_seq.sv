@@ -132,6 +132,10 @@ module tb_seq
     if (!condition) begin
       errors++;
       if (errors <= 30) $display("tb_seq: ERROR at %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_error")) begin
+        $display("FAIL stopped at the first error");
+        $finish;
+      end
     end
   endfunction
 

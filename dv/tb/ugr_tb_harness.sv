@@ -484,6 +484,7 @@ module ugr_tb_harness
   // The reset input starts high and falls before the first clock edge, so the asynchronous
   // reset sees an edge whatever the random initial state.
   initial begin
+    if ($test$plusargs("stop_on_error")) error_limit = 1;
     rst_n = 1'b1;
     last_progress = 0;
     #(CLOCK_HALF_PERIOD / 2) rst_n = 1'b0;

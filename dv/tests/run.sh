@@ -43,6 +43,11 @@ plusargs=$5
 shift 5
 seeds=("$@")
 
+# a mutant needs only the first error
+if [[ -n ${STOP_AT_FAILURE:-} ]]; then
+  plusargs="$plusargs +stop_on_error"
+fi
+
 mkdir -p "$out"
 if ((${#seeds[@]} == 0)); then
   result none "FAIL no seed listed"

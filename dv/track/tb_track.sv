@@ -65,6 +65,10 @@ module tb_track;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_track error at %0t: %s", $time, message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   // reference history, written from the algorithm text

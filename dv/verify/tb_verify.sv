@@ -227,6 +227,10 @@ module tb_verify;
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) $display("tb_verify error: %s", message);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   // queued case: hard codewords numbered from zero, each pair sent together within 40 cycles

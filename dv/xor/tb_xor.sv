@@ -203,6 +203,10 @@ module tb_xor;
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("tb_xor ERROR cycle %0d: %s", cycle, what);
+    if ($test$plusargs("stop_on_error")) begin
+      $display("FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   function automatic void model_reset();
