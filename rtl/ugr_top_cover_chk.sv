@@ -58,6 +58,11 @@ module ugr_top_cover_chk
     input logic               [BF_ENGINES-1:0] bf_verify_dec_valid,
     input logic                                ms_verify_dec_valid,
     input logic                                verify_rebuild_hold,
+    input logic               [   STRIPES-1:0] intake_regs_stripe_held,
+
+    input logic cal_seq_calibrated_valid,
+    input logic cal_halve_write,
+    input logic cal_row_skipped,
 
     input logic [$clog2(STRIPES + 1)-1:0] rebuild_queue_count,
     input logic                           rebuild_busy,
@@ -238,59 +243,80 @@ module ugr_top_cover_chk
       xor_slot_status[apb_stripe_slot].live == '0 && xor_slot_status[apb_stripe_slot].binding &&
       apb_open_count != '0);
 
+  // open refused by a held request of its next generation alone
+  cov_open_refused_held :
+  cover property (
+      open_refused && xor_slot_status[apb_stripe_slot].state == STRIPE_FREE &&
+      xor_slot_status[apb_stripe_slot].live == '0 && !xor_slot_status[apb_stripe_slot].binding &&
+      intake_regs_stripe_held[apb_stripe_slot] && apb_open_count != '0);
+
+  // calibration
+  cov_cal_added :
+  cover property (cal_seq_calibrated_valid);
+
+  cov_cal_row_halved :
+  cover property (cal_halve_write);
+
+  cov_cal_row_skipped :
+  cover property (cal_row_skipped);
+
 endmodule
 
 bind ugr_top ugr_top_cover_chk u_ugr_top_cover_chk (
-    .clk                       (clk),
-    .rst_n                     (sync_rst_n),
-    .top_init_done             (top_init_done),
-    .cpl_valid                 (cpl_valid),
-    .cpl_ready                 (cpl_ready),
-    .cpl_data                  (cpl_data),
-    .rd_valid                  (rd_valid),
-    .rd_ready                  (rd_ready),
-    .rd_data                   (rd_data),
-    .seq_esc                   (u_seq.esc_q),
-    .sense_tvalid              (sense_tvalid),
-    .sense_tready              (sense_tready),
-    .sense_tuser               (sense_tuser),
+    .clk(clk),
+    .rst_n(sync_rst_n),
+    .top_init_done(top_init_done),
+    .cpl_valid(cpl_valid),
+    .cpl_ready(cpl_ready),
+    .cpl_data(cpl_data),
+    .rd_valid(rd_valid),
+    .rd_ready(rd_ready),
+    .rd_data(rd_data),
+    .seq_esc(u_seq.esc_q),
+    .sense_tvalid(sense_tvalid),
+    .sense_tready(sense_tready),
+    .sense_tuser(sense_tuser),
     .track_seq_lookup_rsp_valid(track_seq_lookup_rsp_valid),
-    .track_seq_lookup_hit      (track_seq_lookup_rsp.hit),
-    .hist_valid_s3             (u_track.u_hist.valid_s3),
-    .hist_update_s3            (u_track.u_hist.op_s3.kind),
-    .hist_during_clear_s3      (u_track.u_hist.op_s3.during_clear),
-    .hist_hit_s3               (u_track.u_hist.hit),
-    .hist_any_invalid_s3       (u_track.u_hist.any_invalid),
-    .chan_abort                (regs_intake_chan_cmd.abort_jobs),
-    .ms_set_state              (u_ms.set_state_q),
-    .ms_set_job                (u_ms.set_job_q),
-    .ms_issue_running          (u_ms.u_dec.u_issue.running),
-    .ms_issue_front            (u_ms.u_dec.u_issue.front),
-    .ms_issue_pick_found       (u_ms.u_dec.u_issue.pick_found),
-    .ms_issue_halt_now         (u_ms.u_dec.u_issue.halt_now),
-    .regs_epoch_slot           (regs_epoch_active.slot),
-    .regs_epoch_valid          (regs_epoch_valid),
-    .epoch_swap                (u_regs.epoch_swap),
-    .epoch_live                (u_regs.epoch_live),
-    .sbuf_seq_slot_free        (sbuf_seq_slot_free),
-    .intake_room               (u_intake.room_active),
-    .verify_seq_verdict_valid  (verify_seq_verdict_valid),
-    .seq_verify_verdict_ready  (seq_verify_verdict_ready),
-    .verdict_syndrome_ok       (verify_seq_verdict.syndrome_ok),
-    .verdict_crc_ok            (verify_seq_verdict.crc_ok),
-    .regs_verify_stat_valid    (regs_verify_stat_valid),
-    .regs_verify_stat_clear    (regs_verify_stat_req.clear),
-    .xor_slot_status           (xor_slot_status),
-    .xor_verify_dec_valid      (xor_verify_dec_valid),
-    .verify_xor_dec_ready      (verify_xor_dec_ready),
-    .bf_verify_dec_valid       (bf_verify_dec_valid),
-    .ms_verify_dec_valid       (ms_verify_dec_valid),
-    .verify_rebuild_hold       (u_verify.rebuild_hold_q),
-    .rebuild_queue_count       (u_xor.u_rebuild.queue_count),
-    .rebuild_busy              (u_xor.u_rebuild.busy_q),
-    .apb_pslverr               (apb_pslverr),
-    .apb_pwrite                (apb_pwrite),
-    .apb_open_count            (u_regs.u_stripe.open_count),
-    .apb_stripe_open           (u_regs.u_apb.decode_q.stripe_open),
-    .apb_stripe_slot           (u_regs.u_apb.apb_stripe_slot)
+    .track_seq_lookup_hit(track_seq_lookup_rsp.hit),
+    .hist_valid_s3(u_track.u_hist.valid_s3),
+    .hist_update_s3(u_track.u_hist.op_s3.kind),
+    .hist_during_clear_s3(u_track.u_hist.op_s3.during_clear),
+    .hist_hit_s3(u_track.u_hist.hit),
+    .hist_any_invalid_s3(u_track.u_hist.any_invalid),
+    .chan_abort(regs_intake_chan_cmd.abort_jobs),
+    .ms_set_state(u_ms.set_state_q),
+    .ms_set_job(u_ms.set_job_q),
+    .ms_issue_running(u_ms.u_dec.u_issue.running),
+    .ms_issue_front(u_ms.u_dec.u_issue.front),
+    .ms_issue_pick_found(u_ms.u_dec.u_issue.pick_found),
+    .ms_issue_halt_now(u_ms.u_dec.u_issue.halt_now),
+    .regs_epoch_slot(regs_epoch_active.slot),
+    .regs_epoch_valid(regs_epoch_valid),
+    .epoch_swap(u_regs.epoch_swap),
+    .epoch_live(u_regs.epoch_live),
+    .sbuf_seq_slot_free(sbuf_seq_slot_free),
+    .intake_room(u_intake.room_active),
+    .verify_seq_verdict_valid(verify_seq_verdict_valid),
+    .seq_verify_verdict_ready(seq_verify_verdict_ready),
+    .verdict_syndrome_ok(verify_seq_verdict.syndrome_ok),
+    .verdict_crc_ok(verify_seq_verdict.crc_ok),
+    .regs_verify_stat_valid(regs_verify_stat_valid),
+    .regs_verify_stat_clear(regs_verify_stat_req.clear),
+    .xor_slot_status(xor_slot_status),
+    .xor_verify_dec_valid(xor_verify_dec_valid),
+    .verify_xor_dec_ready(verify_xor_dec_ready),
+    .bf_verify_dec_valid(bf_verify_dec_valid),
+    .ms_verify_dec_valid(ms_verify_dec_valid),
+    .verify_rebuild_hold(u_verify.rebuild_hold_q),
+    .rebuild_queue_count(u_xor.u_rebuild.queue_count),
+    .rebuild_busy(u_xor.u_rebuild.busy_q),
+    .apb_pslverr(apb_pslverr),
+    .apb_pwrite(apb_pwrite),
+    .apb_open_count(u_regs.u_stripe.open_count),
+    .apb_stripe_open(u_regs.u_apb.decode_q.stripe_open),
+    .apb_stripe_slot(u_regs.u_apb.apb_stripe_slot),
+    .intake_regs_stripe_held(intake_regs_stripe_held),
+    .cal_seq_calibrated_valid(cal_seq_calibrated_valid),
+    .cal_halve_write(u_cal.u_hist.write_valid_s4 && u_cal.u_hist.halve_s4),
+    .cal_row_skipped(u_cal.u_fit.valid_r5 && u_cal.u_fit.tag_r5.last && u_cal.u_fit.row_low)
 );
