@@ -366,6 +366,74 @@ The fault was found by reading the RTL and has not been reproduced in a top-leve
 review removed the drain of a non-converged ugr_bf decode, which ugr_top never requested because the
 final decode of such a member is always the min-sum decode of stage S.
 
+Online LLR calibration
+----------------------
+
+The online calibration was reviewed before its design on the same terms as the stripe parity
+recovery, working ordinary operation, limits, errors, mode changes and the budgets. Rows 16 to 20
+below are its findings, each fixed in the design. The results are those of the runs named in the
+README for the calibration tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - A page type at P = 1 has strobes at plus and minus one step, so d is 0 or 1 and the regions
+       with d of 2 or 3 stay empty. With any CAL_MIN every row of that page type is skipped, and
+       with CAL_MIN of 0 an empty region meets both saturation rules, so calibration works only at
+       P = 3.
+     - major
+     - Only the regions with d at most P count, the others are written as 0. CAL_MIN is at least
+       1 and applies to the regions that can occur.
+     - top_cal_p1, top_cal_p2 and top_cal_basic (P = 1, 2 and 3, every bin and every fitted row
+       against the model), tb_cal, the model tests of the fit
+     - ROW16_RESULT
+   * - Bins give P(bit given region), but the decoder needs P(region given 0) over P(region given
+       1). On pages of mostly zeros every entry gains about 3.4 steps and the weak region of bit 1
+       turns positive, so random-data pages fail near the limit after the commit.
+     - critical
+     - The fit subtracts the row's totals, LLR(r) = S x ((L(n0) - L(N0)) - (L(n1) - L(N1))).
+     - top_cal_skewed (skewed pages calibrated, the fitted rows against the model, then soft
+       decodes of random data on the committed rows), the model test of a skewed row
+     - ROW17_RESULT
+   * - The region memory was freed at the verdict, about ten cycles after the last pair, while the
+       next load starts one cycle after it, so K = 0 sampled every other decode even without
+       overlap.
+     - major
+     - The region memory is freed once the last pair has been read, and the counts wait for the
+       verdict in flops, handed to the histogram port at the verdict. ``ugr_cal_chk`` asserts that
+       the counts are free before the next sample's drain. Under continuous soft traffic ugr_ms's
+       two posterior sets still make about every other decode a sample.
+     - top_cal_throughput (soft throughput with calibration at K = 0 and the share sampled),
+       tb_cal_gap (the next sample's drain in the cycle after a verdict), the assertion in every
+       test
+     - ROW18_RESULT
+   * - Additions happen in verdict order while the calibrated flags reach the testbench in
+       completion order, behind each channel's port, so with a row one sample from 2^W the model
+       and the design halve at different points.
+     - major
+     - Bins are compared only where no sample is in flight, the cases that halve a row run one
+       sample at a time, and every fit is checked against the model of the bins read back just
+       before CAL_APPLY.
+     - top_cal_aging (W = 16, a row halved at every addition, one sample at a time), top_cal_basic
+       and the other calibration tests (bins compared with no sample in flight), tb_cal
+     - ROW19_RESULT
+   * - Rows measured at step 4 are fitted after firmware wrote step 3 into the shadow, and the
+       commit publishes them together. A late job of the old epoch can also clear the rows and
+       record the old step again.
+     - major
+     - CAL_APPLY skips a page type whose recorded P and step differ from its shadow LLR_CFG and
+       reports it. A sample of an older epoch with other P or step is dropped. The recorded values
+       are readable in CAL_RECORD.
+     - tb_cal (samples of the active and of an older epoch with other P and step, applies with a
+       shadow LLR_CFG that differs from the record), the model tests of the record rules
+     - ROW20_RESULT
+
 Findings of the code read
 -------------------------
 

@@ -29,6 +29,8 @@ shadow copy and an epoch commit.
                                        v                                        ^ accumulator
                                 ugr_verify (syndrome, CRC-32C, <---rebuild--- ugr_xor (4 stripe
                                        |   per-die statistics) --members-->   slots, accumulators)
+                                       +--sampled drains--> ugr_cal (regions from ugr_llr,
+                                       |                    histogram, fit) --fitted rows--> ugr_regs
                                        v
                                 ugr_out ---> AXI4 write (256 bit) ---> DRAM
                                         ---> cpl[4] completions
@@ -69,6 +71,12 @@ shadow copy and an epoch commit.
   hold no epoch, plane or live count, and stale, duplicate-die and refused jobs carry stripe_error.
   An open is refused while a request waiting at a port carries the generation it would return, so a
   request held through 15 openings never binds to a later one.
+- Online LLR calibration: soft decodes are sampled at their ugr_ms load (every one that finds the
+  region memory free, or one in K + 1), the region of every bit is recorded, and a successful
+  decode adds its counts of decoded zeros and ones per region to a histogram row of its page type
+  and bucket, which halves when it reaches 2^W. CAL_APPLY fits LLR rows to the histogram (a log2
+  table, the row totals subtracted, rounding and clamping to 15) and writes them into the LLR
+  shadow, from where a commit publishes them. Sampled jobs carry the completion flag calibrated.
 - An AXI4 write manager (256 bits, 16 writes outstanding) and four completion queues that a stalled
   port cannot block for the others.
 - APB4 registers with RETRY, LLR (with the parity priors) and CODE shadow tables (the RETRY and LLR slots in RAM), a compile
