@@ -392,7 +392,8 @@ README for the calibration tests.
        1 and applies to the regions that can occur.
      - top_cal_p1, top_cal_p2 and top_cal_basic (P = 1, 2 and 3, every bin and every fitted row
        against the model), tb_cal, the model tests of the fit
-     - ROW16_RESULT
+     - pass, every bin and every fitted row equal to the model's at P = 1, 2 and 3, the
+       regions with d above P written as 0
    * - Bins give P(bit given region), but the decoder needs P(region given 0) over P(region given
        1). On pages of mostly zeros every entry gains about 3.4 steps and the weak region of bit 1
        turns positive, so random-data pages fail near the limit after the commit.
@@ -400,7 +401,8 @@ README for the calibration tests.
      - The fit subtracts the row's totals, LLR(r) = S x ((L(n0) - L(N0)) - (L(n1) - L(N1))).
      - top_cal_skewed (skewed pages calibrated, the fitted rows against the model, then soft
        decodes of random data on the committed rows), the model test of a skewed row
-     - ROW17_RESULT
+     - pass, the fitted rows equal to the model's and the later random-data decodes SOFT
+       with the model's data
    * - The region memory was freed at the verdict, about ten cycles after the last pair, while the
        next load starts one cycle after it, so K = 0 sampled every other decode even without
        overlap.
@@ -412,7 +414,8 @@ README for the calibration tests.
      - top_cal_throughput (soft throughput with calibration at K = 0 and the share sampled),
        tb_cal_gap (the next sample's drain in the cycle after a verdict), the assertion in every
        test
-     - ROW18_RESULT
+     - pass, 8 of 16 decodes sampled (share 0.50) at 4,377 cycles per codeword, 3.37
+       Gb/s, and tb_cal_gap passes (it failed before the counts were handed over at the verdict)
    * - Additions happen in verdict order while the calibrated flags reach the testbench in
        completion order, behind each channel's port, so with a row one sample from 2^W the model
        and the design halve at different points.
@@ -422,7 +425,7 @@ README for the calibration tests.
        before CAL_APPLY.
      - top_cal_aging (W = 16, a row halved at every addition, one sample at a time), top_cal_basic
        and the other calibration tests (bins compared with no sample in flight), tb_cal
-     - ROW19_RESULT
+     - pass, every bin equal to the model's after each halving
    * - Rows measured at step 4 are fitted after firmware wrote step 3 into the shadow, and the
        commit publishes them together. A late job of the old epoch can also clear the rows and
        record the old step again.
@@ -432,7 +435,8 @@ README for the calibration tests.
        are readable in CAL_RECORD.
      - tb_cal (samples of the active and of an older epoch with other P and step, applies with a
        shadow LLR_CFG that differs from the record), the model tests of the record rules
-     - ROW20_RESULT
+     - tb_cal passes on seeds 1 to 3. No top-level test changes the step by a commit with a
+       sampled job of the old epoch live (README Known issues)
 
 Findings of the code read
 -------------------------
