@@ -16,6 +16,7 @@ REPO = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 from ugr_model import cal  # noqa: E402
+from ugr_model.escalation import Status  # noqa: E402
 from ugr_model.pkg import const  # noqa: E402
 
 LIFT = const("LIFT")
@@ -30,6 +31,10 @@ RANDOM = 0xFFFFFFFF
 SETTLE = 16
 SATURATE = (1 << 16) + 3
 BURST_GAP = 8
+STORM_SAMPLES = 30
+STORM_GAP = 6
+TABLE_SCALE = 255
+TABLE_COLS = 149
 
 # verdict checks as bits: converged, syndrome good, CRC good
 CONVERGED, SYNDROME_OK, CRC_OK = 4, 2, 1
@@ -169,8 +174,11 @@ class Stimulus:
         return regions, word
 
     # one job
+    def complete(self, tag, status):
+        self.op("out", tag, int(status))
+
     def job(self, slot=None, ptype=None, bucket=None, cols=None, success=None, mode="plain",
-            kind=None, checks=None):
+            kind=None, checks=None, status=None, sample=None):
         """Load, columns, drain and verdict of one job while no sample is in flight."""
         rng = self.rng
         slot = self.active if slot is None else slot
@@ -181,7 +189,7 @@ class Stimulus:
         pairs, step = self.seq_cfg[slot][ptype]
         tag = self.tag()
         sampled = self.load(tag, slot, ptype, bucket, False)
-        regions, word = self.codeword(cols, pairs, kind)
+        regions, word = self.codeword(cols, pairs, kind) if sample is None else sample
         self.columns(tag, regions)
 
         # another load of the decoder while the sample decodes
@@ -192,17 +200,28 @@ class Stimulus:
             self.load(other, self.active, int(rng.integers(NUM_PTYPES)), 0, True)
             self.op("cols", other, int(rng.integers(1, COLS_MAX + 1)), RANDOM)
             if mode == "overlap":
-                self.op("out", other)
+                self.complete(other, rng.choice([Status.ABORTED, Status.UNCORRECTABLE,
+                                                 Status.SOFT]))
 
+        # a completion with no verdict drops the sample unless it was aborted
         if mode == "nodrain":
+            if status is None:
+                status = rng.choice([Status.ABORTED, Status.UNCORRECTABLE])
             self.op("wait", int(rng.integers(1, 20)))
-            self.op("out", tag)
+            self.complete(tag, status)
             self.op("wait", 2)
-            return tag, sampled, "ended"
+            outcome = self.model.end_sample(status) if sampled else "none"
+            return tag, sampled, outcome
 
         self.drain(tag, word, (other, int(rng.integers(1, COLS_MAX + 1)))
                    if mode == "interleave" else None)
         self.op("wait", int(rng.integers(0, 12)))
+
+        # the counts waiting for a verdict end the same way
+        if mode == "noverdict":
+            self.complete(tag, status)
+            self.op("wait", 2)
+            return tag, sampled, self.model.end_sample(status) if sampled else "none"
         if mode == "interleave":
             self.op("verdict", other, 1, 0, PASSED)
         outcome = self.verdict(tag, sampled, success, ptype, bucket, slot, pairs, step,
@@ -210,7 +229,7 @@ class Stimulus:
 
         # the completion after the verdict changes nothing
         if rng.random() < 0.5:
-            self.op("out", tag)
+            self.complete(tag, Status.SOFT if outcome == "added" else Status.UNCORRECTABLE)
         return tag, sampled, outcome
 
     def failed_checks(self):
@@ -274,6 +293,101 @@ class Stimulus:
         self.op("clear", mask)
         self.model.clear([p for p in range(NUM_PTYPES) if mask >> p & 1])
 
+    def storm(self, count, ptype, apply_ptype, clear_ptype):
+        """An apply and a clear while samples are added and bins read, on three page types.
+
+        The rows of each page type are touched by one of them only, so the model's order does not
+        matter.
+        """
+        assert len({ptype, apply_ptype, clear_ptype}) == 3
+        rng = self.rng
+        pairs, step = self.seq_cfg[self.active][ptype]
+        bucket = int(rng.integers(NUM_BUCKETS))
+        read_bucket = int(rng.integers(NUM_BUCKETS))
+        regions, word = self.codeword(2, pairs)
+        counts = cal.sample_counts(regions, word, 2)
+        first_col, first_word = len(self.cols), len(self.words)
+        self.columns(0, regions)
+        self.ops.pop()
+        self.drain(0, word)
+        self.ops.pop()
+
+        self.model.clear([clear_ptype])
+        result = cal.fit(self.model, 1 << apply_ptype, self.shadow, self.scale, self.minimum)
+        read_row = self.model.row(apply_ptype, read_bucket)
+        for _ in range(count):
+            assert self.model.add_sample(ptype, bucket, counts, True, pairs, step) == "added"
+        self.op("storm", count, self.tag(), self.active, ptype, bucket, 2, first_col,
+                first_word, STORM_GAP, 1 << clear_ptype, apply_ptype, read_bucket,
+                1 << apply_ptype, result.rows_written, result.rows_skipped,
+                result.ptypes_skipped_mask, len(result.rows))
+        for (row_ptype, row_bucket), row in sorted(result.rows.items()):
+            self.op("llr", row_ptype, row_bucket, llr_word(row))
+        self.op("bins", apply_ptype, read_bucket, *read_row)
+        return result
+
+    def sample_of_counts(self, counts, cols):
+        """Regions and decoded bits of a codeword whose bins are the given counts."""
+        lanes = np.repeat(np.arange(cal.BINS), counts)
+        assert len(lanes) == cols * LIFT
+        self.rng.shuffle(lanes)
+        lanes = lanes.reshape(cols, LIFT)
+        return lanes % cal.NUM_REGIONS, lanes // cal.NUM_REGIONS
+
+
+def changed_table(entry, delta):
+    table = list(cal.LOG_TABLE)
+    table[entry] = (table[entry] + delta) % 256
+    return table
+
+
+TABLE_CHANGES = [(entry, delta) for entry in range(64) for delta in (-1, 1)]
+
+
+def changes_caught(bins, scale):
+    expected = cal.fit_row(bins, 3, scale, 1)
+    return {change for change in TABLE_CHANGES
+            if cal.fit_row(bins, 3, scale, 1, changed_table(*change)) != expected}
+
+
+def table_row(rng, changes, scale, cols):
+    """Bins of one codeword in which region i tells T[f] from T[f] + delta, for the i-th change.
+
+    n0 of the region takes the entry f, and n1 is searched with the totals held, which the last
+    bin of decoded 1 absorbs.
+    """
+    zeros = [int(64 + f) << int(rng.integers(0, 5)) for f, _ in changes]
+    zeros += [int(rng.integers(100, 2000)) for _ in range(cal.NUM_REGIONS - len(zeros))]
+    ones = [int(rng.integers(50, 2000)) for _ in range(cal.NUM_REGIONS)]
+    total0 = sum(zeros)
+    total1 = cols * LIFT - total0
+    for region, (entry, delta) in enumerate(changes):
+        table = changed_table(entry, delta)
+        for n1 in rng.permutation(np.arange(1, 3000)):
+            n1 = int(n1)
+            value = cal.fit_region(zeros[region], n1, total0, total1, scale)
+            other = cal.fit_region(zeros[region], n1, total0, total1, scale, table)
+            if value != other and abs(value) < cal.LLR_MAX:
+                ones[region] = n1
+                break
+    ones[-1] = total1 - sum(ones[:-1])
+    assert ones[-1] > 0
+    return zeros + ones
+
+
+def table_rows(rng, scale, cols):
+    """Rows that together catch a change of any single entry of the log table by one."""
+    caught = set()
+    rows = []
+    while len(caught) < len(TABLE_CHANGES):
+        missing = [change for change in TABLE_CHANGES if change not in caught]
+        bins = table_row(rng, missing[:cal.NUM_REGIONS - 1], scale, cols)
+        new = changes_caught(bins, scale) - caught
+        if new:
+            rows.append(bins)
+            caught |= new
+    return rows
+
 
 def build(seed):
     s = Stimulus(seed)
@@ -306,10 +420,12 @@ def build(seed):
 
     # a sample with no drain ends at its completion, and the next load is sampled
     s.op("phase", 3)
-    for _ in range(2):
-        s.job(mode="nodrain")
-        s.check_status()
-        s.job(success=True)
+    for mode in ("nodrain", "nodrain", "noverdict"):
+        for status in (Status.ABORTED, Status.UNCORRECTABLE):
+            tag, sampled, outcome = s.job(mode=mode, status=status)
+            assert sampled and outcome == ("ended" if status == Status.ABORTED else "dropped")
+            s.check_status()
+            s.job(success=True)
 
     # the next load after the last pair is sampled while the counts wait for the verdict
     s.op("phase", 4)
@@ -331,7 +447,7 @@ def build(seed):
         nxt_regions, nxt_word = s.codeword(nxt_cols, nxt_pairs)
         s.columns(nxt, nxt_regions)
         s.verdict(tag, True, True, ptype, bucket, slot, pairs, step, regions, word, cols)
-        s.op("out", tag)
+        s.complete(tag, Status.SOFT)
         s.drain(nxt, nxt_word)
         s.op("wait", 3)
         s.verdict(nxt, True, True, nxt_ptype, 1, slot, nxt_pairs, nxt_step, nxt_regions,
@@ -367,6 +483,18 @@ def build(seed):
     s.op("phase", 6)
     s.apply(0xF)
     s.check_all()
+
+    # an apply and a clear meet additions and bin reads at the histogram port
+    s.op("phase", 11)
+    fits = {p: cal.fit(s.model, 1 << p, s.shadow, s.scale, s.minimum).rows_written
+            for p in range(NUM_PTYPES)}
+    apply_ptype = max(fits, key=fits.get)
+    assert fits[apply_ptype] > 0
+    others = [p for p in range(NUM_PTYPES) if p != apply_ptype]
+    rng.shuffle(others)
+    s.storm(STORM_SAMPLES, others[0], apply_ptype, others[1])
+    s.check_all()
+    s.op("phase", 6)
     for _ in range(4):
         scale = int(rng.integers(1, 256))
         minimum = int(rng.choice([1, 2, int(rng.integers(1, 3000)), int(rng.integers(1, 1 << 20))]))
@@ -478,6 +606,29 @@ def build(seed):
     s.skip = 0
     s.check_all()
     s.job(success=True)
+
+    # the skip count starts from zero after the reset
+    s.config(k=2)
+    for _ in range(4):
+        s.job(success=True, cols=int(rng.integers(2, 20)))
+    s.config(k=0)
+    s.check_status()
+
+    # every entry of the log table one step up or down changes a fitted row
+    s.op("phase", 12)
+    ptype = int(rng.integers(NUM_PTYPES))
+    s.set_seq_cfg(s.active, ptype, 3, 9)
+    s.set_shadow(ptype, 3, 9)
+    rows = table_rows(rng, TABLE_SCALE, TABLE_COLS)
+    s.config(scale=TABLE_SCALE)
+    for first in range(0, len(rows), NUM_BUCKETS):
+        s.clear(1 << ptype)
+        for bucket, bins in enumerate(rows[first:first + NUM_BUCKETS]):
+            sample = s.sample_of_counts(bins, TABLE_COLS)
+            s.job(ptype=ptype, bucket=bucket, cols=TABLE_COLS, success=True, sample=sample)
+        written = s.apply(1 << ptype).rows
+        assert all((ptype, bucket) in written for bucket in range(len(rows[first:first + 8])))
+    s.config(scale=cal.SCALE_DEFAULT)
     s.op("end")
     return s
 

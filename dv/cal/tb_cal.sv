@@ -4,6 +4,9 @@ module tb_cal;
   localparam int unsigned LINES_MAX = 16384;
   localparam int unsigned WORDS = LINE_W / 32;
   localparam int unsigned INIT_CYCLES = 200;
+  localparam int unsigned INIT_ROWS = CAL_ROWS;
+  localparam int unsigned INIT_LATE = 2;
+  localparam int unsigned STORM_LEAD = 4;
   localparam int unsigned BIN_READ_CYCLES = 40;
   localparam int unsigned APPLY_CYCLES = 400;
   localparam int unsigned CLEAR_CYCLES = 40;
@@ -95,8 +98,8 @@ module tb_cal;
   );
 
   // stimulus files
-  logic        [3*LINE_W-1:0] col_mem             [LINES_MAX];
-  line_t                      word_mem            [LINES_MAX];
+  logic        [3*LINE_W-1:0] col_mem               [LINES_MAX];
+  line_t                      word_mem              [LINES_MAX];
 
   int                         cycle = 0;
   int                         errors = 0;
@@ -105,9 +108,10 @@ module tb_cal;
   int                         line_number = 0;
   string                      op_line;
 
-  flag_t                      flags               [        $];
-  cal_llr_wr_t                llr_seen            [        $];
+  flag_t                      flags                 [        $];
+  cal_llr_wr_t                llr_seen              [        $];
   logic                       apply_window = 1'b0;
+  logic                       init_done_seen = 1'b0;
 
   // counts reported at the end
   int                         n_samples = 0;
@@ -120,6 +124,8 @@ module tb_cal;
 
   // outputs seen
   always @(posedge clk) begin
+    if (rst_n && init_done_seen && init_done !== 1'b1) fail("cal_init_done fell after reset");
+    init_done_seen <= rst_n && (init_done_seen || init_done === 1'b1);
     if (rst_n && calibrated_valid) flags.push_back('{calibrated_tag, cycle});
     if (rst_n && llr_wr_valid) begin
       if (!apply_window)
@@ -296,10 +302,11 @@ module tb_cal;
     end
   endtask
 
-  task automatic complete(tag_t tag);
+  task automatic complete(tag_t tag, logic [2:0] cpl_status);
     out_cmd_t value;
     value = out_cmd_t'({random_line(), random_line()});
     value.cpl.tag = tag;
+    value.cpl.status = cpl_status_e'(cpl_status);
     out_cmd_valid <= 1'b1;
     out_cmd <= value;
     out_cmd_ready <= 1'($urandom_range(0, 1));
@@ -379,9 +386,7 @@ module tb_cal;
     if (waited >= limit) fail($sformatf("%s still busy after %0d cycles", name, limit));
   endtask
 
-  task automatic apply(int fd, int mask, int written, int skipped, int ptypes, int rows,
-                       int scale_after, int minimum_after);
-    cal_llr_wr_t expected[$];
+  task automatic read_llr(int fd, int rows, ref cal_llr_wr_t expected[$]);
     for (int index = 0; index < rows; index++) begin
       string text;
       int ptype, bucket;
@@ -392,6 +397,17 @@ module tb_cal;
         $fatal(1, "tb_cal: bad llr line %0d", line_number);
       expected.push_back('{ptype: PTYPE_W'(ptype), bucket: BUCKET_W'(bucket), row: row});
     end
+  endtask
+
+  task automatic apply(int fd, int mask, int written, int skipped, int ptypes, int rows,
+                       int scale_after, int minimum_after);
+    cal_llr_wr_t expected[$];
+    read_llr(fd, rows, expected);
+    run_apply(mask, expected, written, skipped, ptypes, scale_after, minimum_after);
+  endtask
+
+  task automatic run_apply(int mask, cal_llr_wr_t expected[$], int written, int skipped, int ptypes,
+                           int scale_after, int minimum_after);
     n_applies++;
     llr_seen.delete();
     apply_window = 1'b1;
@@ -512,18 +528,98 @@ module tb_cal;
     flags.delete();
   endtask
 
+  // samples, a clear, an apply and bin reads at once on rows that none of the others touches
+  // The clear comes first, while the first sample loads, because dense two-column samples could
+  // hold it past its bound, which the system's samples, a decode apart, never do.
+  task automatic storm(int fd, logic [31:0] f[18]);
+    cal_llr_wr_t                 expected    [       $];
+    logic        [CAL_BIN_W-1:0] row_expected[CAL_BINS];
+    logic                        done = 1'b0;
+    string                       text;
+    int                          read_ptype;
+    int                          read_bucket;
+    read_llr(fd, f[16], expected);
+    void'($fgets(text, fd));
+    line_number++;
+    if ($sscanf(
+            text,
+            "bins %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+            read_ptype,
+            read_bucket,
+            row_expected[0],
+            row_expected[1],
+            row_expected[2],
+            row_expected[3],
+            row_expected[4],
+            row_expected[5],
+            row_expected[6],
+            row_expected[7],
+            row_expected[8],
+            row_expected[9],
+            row_expected[10],
+            row_expected[11],
+            row_expected[12],
+            row_expected[13],
+            row_expected[14],
+            row_expected[15]
+        ) != 18)
+      $fatal(1, "tb_cal: bad bins line %0d after storm", line_number);
+    fork
+      begin
+        step(STORM_LEAD);
+        burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], 1'b1, f[8], 3'b111);
+      end
+      begin
+        while (!done) begin
+          logic [CAL_BIN_W-1:0] value;
+          int index = $urandom_range(0, CAL_BINS - 1);
+          read_bin(read_ptype, read_bucket, index, value);
+          n_bins++;
+          if (value !== row_expected[index])
+            fail($sformatf(
+                 "bin read during the apply, ptype %0d bucket %0d bin %0d expected %0d seen %0d",
+                 read_ptype,
+                 read_bucket,
+                 index,
+                 row_expected[index],
+                 value
+                 ));
+          step($urandom_range(0, 2));
+        end
+      end
+      begin
+        clear(f[9]);
+        run_apply(f[12], expected, f[13], f[14], f[15], int'(cfg.scale), int'(cfg[CAL_MIN_W-1:0]));
+        done = 1'b1;
+      end
+    join
+  endtask
+
+  // rows are cleared one per cycle after reset, so init done comes no earlier than the last row
   task automatic reset_dut();
+    int waited;
     rst_n <= 1'b0;
     step(5);
     if (init_done !== 1'b0) fail("cal_init_done high in reset");
     rst_n <= 1'b1;
-    for (int waited = 0; init_done !== 1'b1; waited++) begin
+    step();
+    for (waited = 0; init_done !== 1'b1; waited++) begin
       if (waited > INIT_CYCLES) begin
         fail($sformatf("cal_init_done low %0d cycles after reset", INIT_CYCLES));
         break;
       end
+      if (waited < INIT_ROWS && status.clear_busy !== 1'b1)
+        fail($sformatf("clear_busy low %0d cycles after reset", waited + 1));
       step();
     end
+    if (waited < INIT_ROWS || waited > INIT_ROWS + INIT_LATE)
+      fail($sformatf(
+           "cal_init_done %0d cycles after reset, expected %0d to %0d",
+           waited + 1,
+           INIT_ROWS + 1,
+           INIT_ROWS + INIT_LATE + 1
+           ));
+    if (status.clear_busy !== 1'b0) fail("clear_busy high at cal_init_done");
     flags.delete();
     step(2);
   endtask
@@ -598,7 +694,7 @@ module tb_cal;
         "drain": drain(TAG_W'(f[0]), f[1], f[2]);
         "drain2": drain(TAG_W'(f[0]), f[1], f[2], 1'b1, TAG_W'(f[3]), f[4], f[5]);
         "verdict": give_verdict(TAG_W'(f[0]), f[1][0], f[2][0], f[3][2:0]);
-        "out": complete(TAG_W'(f[0]));
+        "out": complete(TAG_W'(f[0]), f[1][2:0]);
         "wait": step(f[0]);
         "bins": begin
           logic [CAL_BIN_W-1:0] expected[CAL_BINS];
@@ -641,6 +737,7 @@ module tb_cal;
           step();
         end
         "reset": reset_dut();
+        "storm": storm(fd, f);
         "burst":
         burst(f[0], TAG_W'(f[1]), f[2], f[3], f[4], f[5], f[6], f[7], f[8][0], f[9], f[10][2:0]);
         "end": break;

@@ -2,6 +2,7 @@ import numpy as np
 import pytest
 
 from ugr_model import cal, codegen
+from ugr_model.escalation import Status
 
 SHADOW = [(3, 8)] * 4
 
@@ -232,3 +233,31 @@ def test_expected_bins_replays_calibrated_jobs():
     assert histogram.row(2, 4) == jobs[2].counts()
     assert histogram.records[0] == cal.Record(True, 2, 8)
     assert histogram.added == 4
+
+
+def test_sample_ended_without_verdict():
+    histogram = cal.Histogram()
+    histogram.add_sample(0, 0, [1] * 16, True, 3, 8)
+    before = histogram.bins.copy()
+
+    # an aborted sample moves neither counter
+    assert histogram.end_sample(Status.ABORTED) == "ended"
+    assert (histogram.added, histogram.dropped) == (1, 0)
+
+    # a soft decode that did not converge is dropped
+    assert histogram.end_sample(Status.UNCORRECTABLE) == "dropped"
+    assert histogram.end_sample(Status.PARITY) == "dropped"
+    assert (histogram.added, histogram.dropped) == (1, 2)
+    assert np.array_equal(histogram.bins, before)
+
+    histogram.dropped = 0xFFFF
+    histogram.end_sample(Status.UNCORRECTABLE)
+    assert histogram.dropped == 0xFFFF
+
+
+def test_fit_takes_another_table():
+    table = list(cal.LOG_TABLE)
+    assert cal.fit_region(92, 1, 65, 1, 64, table) == 1
+    table[28] -= 1
+    assert cal.fit_region(92, 1, 65, 1, 64, table) == 0
+    assert cal.log2_fixed(92, table) == cal.log2_fixed(92) - 1

@@ -4,6 +4,7 @@ import math
 import numpy as np
 
 from . import cells
+from .escalation import Status
 from .llr import NUM_REGIONS, region_index
 from .pkg import const
 
@@ -29,14 +30,14 @@ LIFT = const("LIFT")
 LOG_TABLE = tuple(int(math.floor(256 * math.log2(1 + f / 64) + 0.5)) for f in range(64))
 
 
-def log2_fixed(n):
+def log2_fixed(n, table=LOG_TABLE):
     """L(n): leading-one position with 8 fraction bits from the six bits below it."""
     n = int(n)
     if not 1 <= n <= BIN_MAX:
         raise ValueError("L(n) takes n from 1 to 2^32 - 1")
     k = n.bit_length() - 1
     f = ((n << LOG_INDEX_W) >> k) & ((1 << LOG_INDEX_W) - 1)
-    return (k << LOG_FRAC) + LOG_TABLE[f]
+    return (k << LOG_FRAC) + table[f]
 
 
 def row_index(ptype, bucket):
@@ -124,6 +125,12 @@ class Histogram:
         """A sampled decode whose verdict failed."""
         return self.drop()
 
+    def end_sample(self, status):
+        """A sampled job completed with no verdict: dropped unless it was aborted."""
+        if Status(status) == Status.ABORTED:
+            return "ended"
+        return self.drop()
+
     def clear(self, ptypes):
         for ptype in ptypes:
             first = row_index(ptype, 0)
@@ -154,18 +161,19 @@ class FitResult:
         return sum(1 << ptype for ptype in self.skipped_ptypes)
 
 
-def fit_region(n0, n1, total0, total1, scale):
+def fit_region(n0, n1, total0, total1, scale, table=LOG_TABLE):
     """One entry of a row from its bins and the row's totals."""
     if n1 == 0:
         return LLR_MAX
     if n0 == 0:
         return -LLR_MAX
-    difference = (log2_fixed(n0) - log2_fixed(total0)) - (log2_fixed(n1) - log2_fixed(total1))
+    difference = ((log2_fixed(n0, table) - log2_fixed(total0, table))
+                  - (log2_fixed(n1, table) - log2_fixed(total1, table)))
     value = (scale * difference + (1 << (PRODUCT_FRAC - 1))) >> PRODUCT_FRAC
     return max(-LLR_MAX, min(LLR_MAX, value))
 
 
-def fit_row(bins, pairs, scale, minimum):
+def fit_row(bins, pairs, scale, minimum, table=LOG_TABLE):
     """LLR row of one histogram row, or None when a region that can occur is below minimum."""
     bins = [int(v) for v in bins]
     zeros, ones = bins[:NUM_REGIONS], bins[NUM_REGIONS:]
@@ -178,7 +186,7 @@ def fit_row(bins, pairs, scale, minimum):
         n0, n1 = zeros[region], ones[region]
         if n0 + n1 < minimum:
             return None
-        row.append(fit_region(n0, n1, total0, total1, scale))
+        row.append(fit_region(n0, n1, total0, total1, scale, table))
     return tuple(row)
 
 

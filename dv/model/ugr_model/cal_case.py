@@ -113,8 +113,15 @@ class Calibration:
             job.first_run = None
 
     def take(self, job, done):
-        """Sample of a job that loaded ugr_ms: added when it succeeded, else dropped."""
+        """Sample of a job that loaded ugr_ms: added when it succeeded, else dropped.
+
+        A failed soft decode is dropped whether its completion came with a failed verdict or
+        with none, and an aborted sample ends with neither counter moved.
+        """
         if not self.settings.enable or not sampled(done):
+            return 0
+        if done.status == Status.ABORTED:
+            self.histogram.end_sample(done.status)
             return 0
         if done.status != Status.SOFT:
             self.histogram.drop_sample()
