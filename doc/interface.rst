@@ -913,12 +913,22 @@ correct)                                               bucket after the rule of 
                                                        CAL_SAMPLES.added + 1, completion carries
                                                        calibrated
 any other verdict                                      counts dropped, CAL_SAMPLES.dropped + 1
-no drain (aborted before its drain, its read failed    sample ends when the job's completion
-before the decode, or completed without a verdict)     command is sent, nothing added, neither
+completion without a verdict, status other than        sample ends when the job's completion
+ABORTED (the decode did not converge)                  command is sent, nothing added,
+                                                       CAL_SAMPLES.dropped + 1
+completion without a verdict, status ABORTED           sample ends when the job's completion
+                                                       command is sent, nothing added, neither
                                                        count moves
 abort of its channel after its drain has begun         no effect, the job completes SOFT and
                                                        calibrated when its verdict is a success
 =====================================================  =============================================
+
+A load is sampled only after its soft read has succeeded, so a sampled job that completes without a
+verdict and is not ABORTED is one whose decode did not converge and was not drained.
+CAL_SAMPLES.dropped therefore counts the samples whose decode did not succeed, at a verdict whose
+success bit is 0 or at a completion without a verdict that is not ABORTED, together with the samples
+refused by the record rule of the next section. A sampled job that completes ABORTED moves neither
+count.
 
 An addition is one read-modify-write of the row. When the sum of the 16 bins of the row is then at
 least 2^W (W from CAL_CTRL, 16 to 31), every bin of the row is halved, rounding down, and the halved

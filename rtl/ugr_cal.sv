@@ -401,8 +401,21 @@ module ugr_cal
   assign cal_regs_record = record_q;
 
   // samples added and dropped
+  // A completion without a verdict drops its sample unless the job was aborted. A held and a
+  // counted sample can end in the same cycle, so two drops can be added at once.
+  logic                   ended_aborted;
+  logic                   held_lost;
+  logic                   counts_lost;
+  logic [            1:0] drop_count;
+  logic [  CAL_COUNT_W:0] dropped_sum;
   logic [CAL_COUNT_W-1:0] added_q;
   logic [CAL_COUNT_W-1:0] dropped_q;
+
+  assign ended_aborted = seq_out_cmd.cpl.status == CPL_ABORTED;
+  assign held_lost = held_ended && !ended_aborted;
+  assign counts_lost = counts_ended && !ended_aborted;
+  assign drop_count = 2'(sample_drop) + 2'(held_lost) + 2'(counts_lost);
+  assign dropped_sum = {1'b0, dropped_q} + (CAL_COUNT_W + 1)'(drop_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,12 +424,12 @@ module ugr_cal
     end else if (regs_cal_samples_clear) begin
       added_q   <= '0;
       dropped_q <= '0;
-    end else if (add_take || sample_drop) begin
+    end else if (add_take || drop_count != '0) begin
       if (add_take && added_q != '1) begin
         added_q <= added_q + 1'b1;
       end
-      if (sample_drop && dropped_q != '1) begin
-        dropped_q <= dropped_q + 1'b1;
+      if (drop_count != '0) begin
+        dropped_q <= dropped_sum[CAL_COUNT_W] ? '1 : dropped_sum[CAL_COUNT_W-1:0];
       end
     end
   end

@@ -7,6 +7,7 @@ module ugr_cal_chk
     // commands from ugr_regs
     input logic        regs_cal_apply_valid,
     input logic        regs_cal_clear_valid,
+    input logic        regs_cal_samples_clear,
     input cal_status_t cal_regs_status,
 
     // bin reads and shadow writes
@@ -35,18 +36,21 @@ module ugr_cal_chk
     input logic       region_we,
 
     // counts, handover and additions
-    input logic       count_restart,
-    input logic [1:0] counts_state_q,
-    input tag_t       counts_tag,
-    input logic       verdict_success,
-    input logic       add_take,
-    input logic       sample_drop,
-    input logic       hand_pending_q,
-    input logic       hand_stage_s3,
-    input logic       hand,
-    input logic       add_queued_q,
-    input logic       add_fire,
-    input logic       add_done,
+    input logic              count_restart,
+    input logic        [1:0] counts_state_q,
+    input tag_t              counts_tag,
+    input logic              verdict_success,
+    input logic              add_take,
+    input logic              sample_drop,
+    input logic              held_ended,
+    input logic              counts_ended,
+    input cpl_status_e       ended_status,
+    input logic              hand_pending_q,
+    input logic              hand_stage_s3,
+    input logic              hand,
+    input logic              add_queued_q,
+    input logic              add_fire,
+    input logic              add_done,
 
     // histogram port
     input logic clear_fire,
@@ -176,6 +180,35 @@ module ugr_cal_chk
   ugr_cal_calibrated_tag :
   assert property (cal_seq_calibrated_valid |-> cal_seq_calibrated_tag == counts_tag_q);
 
+  // sample counters, a completion without a verdict dropping its sample unless aborted
+  logic [            1:0] drops;
+  logic [  CAL_COUNT_W:0] dropped_sum;
+  logic [CAL_COUNT_W-1:0] added_next_q;
+  logic [CAL_COUNT_W-1:0] dropped_next_q;
+  logic                   counters_step_q;
+
+  assign drops = 2'(sample_drop) + 2'(held_ended && ended_status != CPL_ABORTED) +
+      2'(counts_ended && ended_status != CPL_ABORTED);
+  assign dropped_sum = {1'b0, cal_regs_status.dropped} + (CAL_COUNT_W + 1)'(drops);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      added_next_q    <= '0;
+      dropped_next_q  <= '0;
+      counters_step_q <= 1'b0;
+    end else begin
+      added_next_q <= cal_regs_status.added + CAL_COUNT_W'(add_take && cal_regs_status.added != '1);
+      dropped_next_q <= dropped_sum[CAL_COUNT_W] ? '1 : dropped_sum[CAL_COUNT_W-1:0];
+      counters_step_q <= !regs_cal_samples_clear;
+    end
+  end
+
+  ugr_cal_added_counted :
+  assert property (counters_step_q |-> cal_regs_status.added == added_next_q);
+
+  ugr_cal_dropped_counted :
+  assert property (counters_step_q |-> cal_regs_status.dropped == dropped_next_q);
+
   // histogram port, one operation per cycle and none beside an addition
   logic bin_fire;
 
@@ -218,6 +251,7 @@ bind ugr_cal ugr_cal_chk u_ugr_cal_chk (
     .rst_n                   (rst_n),
     .regs_cal_apply_valid    (regs_cal_apply_valid),
     .regs_cal_clear_valid    (regs_cal_clear_valid),
+    .regs_cal_samples_clear  (regs_cal_samples_clear),
     .cal_regs_status         (cal_regs_status),
     .regs_cal_bin_rd_valid   (regs_cal_bin_rd_valid),
     .regs_cal_bin_rd         (regs_cal_bin_rd),
@@ -244,6 +278,9 @@ bind ugr_cal ugr_cal_chk u_ugr_cal_chk (
     .verdict_success         (verdict_success),
     .add_take                (add_take),
     .sample_drop             (sample_drop),
+    .held_ended              (held_ended),
+    .counts_ended            (counts_ended),
+    .ended_status            (seq_out_cmd.cpl.status),
     .hand_pending_q          (hand_pending_q),
     .hand_stage_s3           (hand_stages_q[0]),
     .hand                    (hand),
