@@ -88,7 +88,7 @@ module ugr_llr
   logic        [       PRIOR_W-1:0]                    prior_q;
   llr_col_t                                            col_llr;
   logic        [   SOFT_STAGES-1:0]                    soft_valid_q;
-  soft_stage_t                                         soft_q          [   SOFT_STAGES];
+  soft_stage_t [   SOFT_STAGES-1:0]                    soft_q;
   logic                                                soft_en;
   llr_col_t                                            col_assisted;
   logic                                                unused;
