@@ -231,6 +231,22 @@ netlist. The items below give each of these.
   is counted as failed, because the verdict's one success bit requires a converged decode. tb_xor,
   tb_seq and tb_verify check that rule, and no top-level test has such a member, because the case
   generator cannot aim at one.
+- Online LLR calibration, tests not yet written at the top level. No top-level test changes the
+  strobe step by a commit while a sampled job of the old epoch is live (design review row 20, which
+  tb_cal and the model tests check), aborts a sampled job in ugr_ms or its channel during its drain,
+  resets the block in mid-sample, meets an addition with a CAL_CLEAR or CAL_APPLY of the same row, or
+  runs K above 0. The hard-path throughput and latency runs were not repeated with calibration
+  enabled, because hard traffic starts no soft decode. top_cal_throughput checks its flags by their
+  rules and by CAL_SAMPLES, because which decodes are sampled depends on timing there.
+- ugr_cal has no layout. Its synthesis gives 97,048 cells, most of them the 16 population counts of
+  512 lanes, which is past the size that the flow routes on a 24 GiB machine (ugr_xor, at 36,000
+  cells, ran out of memory in detailed routing), and no attempt was made. Its netlist has not been
+  replayed at gate level, and no joined synthesis of ugr_verify and ugr_cal was run.
+- ugr_cal's region memory maps to 24 macros of 128 x 64 and its histogram to 12 register files of
+  32 x 46, 36 macros in all, where the architecture counted about eight at 256 x 256. The wrapper's
+  own mapping picks the smaller macros, which take half the area.
+- Mutant rows M045 to M047 were added by hand on the calibration lines of ugr_regs and ugr_llr, not
+  drawn by `dv/mutants/draw.sh`. The six rows of ugr_cal (M048 to M053) were drawn.
 - The eqy equivalence proofs of the refactors (chapter Formal verification) compare commit 3e0a2b2
   with the RTL before the stripe parity recovery. Their units have new ports now, so the proofs no
   longer apply to the present RTL and were not run again.
