@@ -147,6 +147,10 @@ module tb_cal;
           cycle,
           what
       );
+    if ($test$plusargs("stop_on_error")) begin
+      $display("tb_cal FAIL stopped at the first error");
+      $finish;
+    end
   endfunction
 
   function automatic line_t random_line();
