@@ -170,6 +170,12 @@ give the details.
 | a target and a member of one opening held at disabled ports while their slot is opened 15 times, then enabled | the sixteenth open refused, both complete stale, the next opening rebuilds its own target | refused, both stale with stripe_error, target rebuilt with the model's data | `test-bench-top_stripe_gen_wrap` |
 | rated hard traffic with a quarter of the jobs stripe members and two rebuilds mixed in, the same three figures | 0, at most 1,500, at most 1,500 | 0 on every port, at most 864 cycles (average 747), 179 cycles | `test-bench-top_stripe_rated` |
 | parity-assisted soft decode with one and with two failed members of targets whose plain decode fails in the model | SOFT with parity_assist, data equal to the model's | SOFT with parity_assist in both | `test-bench-top_stripe_assist_1`, `test-bench-top_stripe_assist_2` |
+| online calibration at P = 3, 2 and 1: 12 soft decodes sampled one at a time, every bin of the 32 rows, CAL_SAMPLES, CAL_RECORD, the apply and the 32 fitted LLR shadow rows, then six soft decodes on the committed rows | equal to the model, apply within 400 cycles | equal to the model in all three, apply 78 cycles, six SOFT completions with the model's data and epoch | `test-bench-top_cal_basic`, `test-bench-top_cal_p2`, `test-bench-top_cal_p1` |
+| the same on pages of mostly zeros, then random-data pages on the fitted rows | equal to the model, the later decodes SOFT | equal, SOFT | `test-bench-top_cal_skewed` |
+| the same with W = 16, a row halved at every addition after its first | equal to the model | equal | `test-bench-top_cal_aging` |
+| a failed sampled decode, a row below CAL_MIN, COMMIT, LLR window, LLR_CFG, CAL_APPLY and CAL_CLEAR writes during an apply, CAL_APPLY during a commit copy, CAL_CLEAR | dropped 1 and no flag, the row skipped, every write refused with PSLVERR, the rows cleared | as required, CAL_CLEAR of one page type in 12 cycles | `test-bench-top_cal_errors` |
+| soft decode with calibration enabled at K = 0, fixed 10 iterations, 16 soft jobs, and the share of decodes sampled | at least 3.0 Gb/s (at most 4,915 cycles per codeword) | 4,377 cycles per codeword, 3.37 Gb/s, 8 of 16 decodes sampled | `test-bench-top_cal_throughput` |
+| correction limit of late-bucket pages (bucket 4) with the table fitted by the model of ugr_cal from 256 sampled codewords, against the table from the generator's own distributions and the fresh-page table | at least 95 % of the generator's table, above the fresh-page table | raw BER 0.01964 with the fitted table, 0.01964 with the generator's (100 %), 0.01765 with the fresh-page table (commit 7bb3763, 1,917 s on three processes) | `accuracy ACCURACY_ARGS=--calibration` |
 | soft load of 149 columns | none set | 157 cycles, at most 165 beside hard reads | `test-bench-sbuf` |
 | correction limit of the fixed-point decoder against floating-point sum-product, 2,000 codewords per point, default LLR table (scale 1.25, offset 1) | at least 90 % | 92.0 % (raw BER 0.01704 against 0.01852) | `accuracy` |
 | correction limit of the parity-assisted decode with one and with two failed members of the same raw BER as the target, against the plain min-sum limit | above the plain limit | raw BER 0.04710 (one failed) and 0.03757 (two failed) against 0.01704, 2.76 and 2.20 times the plain limit (commit d83c36f, 3,815 s on two jobs) | `accuracy` |
