@@ -185,8 +185,8 @@ give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | +499 ps (ugr_regs, from `apb_pwdata` through the STRIPE_OPEN refusal to `regs_xor_open_valid`), then ugr_ms +619, ugr_seq +634, ugr_intake +649, ugr_verify +658 and ugr_xor +676 ps, and ugr_llr +877, ugr_out +888, ugr_bf +941 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
-| worst setup slack after synthesis of ugr_xor (28,191 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits) | 0 or more | +676 ps, hold +75 ps | `synth UNIT=ugr_xor` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | on commit 0dcdf0e: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_seq +586, ugr_xor +615 and ugr_intake +655 ps; on commit e4a46f5: ugr_cal +765 ps (97,048 cells) and ugr_llr +874 ps (55,847 cells); not run again since the drains gained their converged bit: ugr_ms +619 and ugr_bf +941 ps; ugr_out +888 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis of ugr_xor (28,155 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits), commit 0dcdf0e | 0 or more | +615 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
@@ -244,6 +244,10 @@ netlist. The items below give each of these.
   runs K above 0. The hard-path throughput and latency runs were not repeated with calibration
   enabled, because hard traffic starts no soft decode. top_cal_throughput checks its flags by their
   rules and by CAL_SAMPLES, because which decodes are sampled depends on timing there.
+- The calibration run of `make accuracy` uses bucket 4, because with the retention shift of bucket
+  5 the fresh-page table fails every codeword at every raw BER tried, so its limit cannot be found.
+  The fit learns only from codewords that the present table decodes, so at raw BERs where none of
+  the 256 sampled codewords decodes, the rows are skipped and the fresh table stays in use.
 - ugr_cal has no layout. Its synthesis gives 97,048 cells, most of them the 16 population counts of
   512 lanes, which is past the size that the flow routes on a 24 GiB machine (ugr_xor, at 36,000
   cells, ran out of memory in detailed routing), and no attempt was made. Its netlist has not been
