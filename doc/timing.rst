@@ -364,6 +364,30 @@ path from each unit to each other unit was reported separately. Every such path 
 and the smallest is from the fetch index of the ugr_ms issue window to the read address of the
 layer-list RAMs in ugr_code, which is again a macro-pin net without buffers.
 
+One success bit in the verdict, the STRIPE_OPEN refusal by a held request and the online
+calibration changed ugr_regs, ugr_intake, ugr_seq, ugr_verify, ugr_xor, ugr_llr, ugr_bf, ugr_ms and
+ugr_out, and added ugr_cal. The units below were synthesized again with ``make synth UNIT=<unit>``
+beside other jobs, ugr_cal and ugr_llr on commit e4a46f5 and the others on commit 0dcdf0e, whose
+RTL of those units is the same. ugr_bf and ugr_ms, whose drains now carry the converged bit, and
+ugr_out, whose completion record is one bit wider, were not synthesized again.
+
+==========  =========  =======  =======
+Unit        Cells      Setup    Hold
+==========  =========  =======  =======
+ugr_regs    16,210     +553 ps  +70 ps
+ugr_intake  30,424     +655 ps  +76 ps
+ugr_seq     169,886    +586 ps  +74 ps
+ugr_verify  160,703    +569 ps  +72 ps
+ugr_xor     28,155     +615 ps  +77 ps
+ugr_llr     55,847     +874 ps  +77 ps
+ugr_cal     97,048     +765 ps  +75 ps
+==========  =========  =======  =======
+
+Synthesis of ugr_llr first stopped at the flow's memory limit, because its soft-path stages were an
+unpacked array that Yosys collected into a memory of 4,136 bits once the d word for ugr_cal joined
+them. They are now a packed array of flops. Most of the cells of ugr_cal are its 16 population
+counts of 512 lanes, in three register stages.
+
 Worst paths
 -----------
 
