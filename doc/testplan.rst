@@ -86,13 +86,13 @@ Features
        top_stripe_gen_wrap
      - cov_cpl_parity, cov_cpl_parity_assist, cov_cpl_stripe_error, cov_stripe_broken,
        cov_rebuild_slot_held, cov_rebuild_behind_decode, cov_rebuild_four_ready,
-       cov_open_refused_bind
+       cov_open_refused_bind, cov_open_refused_held
    * - online LLR calibration: sampling at K = 0, histogram bins, P and step record, CAL_SAMPLES,
        the fit at P = 1, 2 and 3 written into the LLR shadow and committed, aging, the calibrated
        flag, CAL_MIN, CAL_CLEAR and the refusals around an apply
      - top_cal_basic, top_cal_p1, top_cal_p2, top_cal_skewed, top_cal_aging, top_cal_errors,
-       top_cal_throughput
-     -
+       top_cal_throughput, tb_cal, tb_cal_gap
+     - cov_cal_added, cov_cal_row_halved, cov_cal_row_skipped
 
 The throughput and latency targets are measured by top_throughput, top_throughput_short_tr,
 top_throughput_rated, top_latency, top_latency_soft, top_latency_soft_four, top_soft_throughput,
