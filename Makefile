@@ -154,6 +154,7 @@ GATE_BENCH_ugr_code := code
 GATE_BENCH_ugr_track := track
 GATE_BENCH_ugr_llr := sbuf
 GATE_BENCH_ugr_xor := tb_xor
+GATE_BENCH_ugr_cal := tb_cal
 GATE_CYCLES_ugr_intake := 0
 GATE_CYCLES_ugr_regs := 0
 GATE_CYCLES_ugr_out := 0

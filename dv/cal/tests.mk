@@ -23,3 +23,8 @@ $(BUILD)/gen/tb_cal_gap/ops.stamp: dv/cal/gen_cal.py $(wildcard dv/model/ugr_mod
 	rm -rf $(BUILD)/gen/tb_cal_gap
 	python3 dv/cal/gen_cal.py --case gap $(BUILD)/gen/tb_cal_gap $(tb_cal_gap_SEEDS)
 	touch $@
+
+# the gate-level replay of ugr_cal runs tb_cal on its generated stimulus
+ifeq ($(UNIT),ugr_cal)
+gate: $(BUILD)/gen/tb_cal/ops.stamp
+endif

@@ -105,12 +105,12 @@ there, and that Python is 3.11 or later.
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
 | `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
 | `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` (the long tests) and `make test-wrap` with a time limit of one hour (outside CI) |
-| `make test-wrap` | top_epoch_wrap alone, 65,538 commits (outside CI) |
+| `make test-wrap` | top_epoch_wrap alone, 65,538 commits (outside CI, about an hour) |
 | `make accuracy` | correction limits of the min-sum model, of the parity-assisted decode with one and two failed members, and of a floating-point sum-product decoder; with `ACCURACY_ARGS=--calibration` the limits of late-bucket pages with the fresh-page, the generator's and the fitted LLR tables (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
 | `make synth UNIT=name` | OpenROAD synthesis and slow-corner timing of one unit on ASAP7. `UNIT=ugr_top` synthesizes every unit, then the glue, and times the joined design |
 | `make pnr UNIT=name` | the OpenROAD flow of one unit through routing, both corners (outside CI) |
-| `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
+| `make gate UNIT=name` | for ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal, the units with a gate-level bench: the unit synthesized (or `NETLIST=path`), and the unit testbench's port values replayed on the netlist in Icarus from unknown values, every output compared with the RTL run (outside CI) |
 
 `.ci/run` runs lint, `make test`, elaboration, the proofs, coverage and the mutants. Seeds 2 and 3
 of the top-level tests, the long tests and top_epoch_wrap are left to `make regress`, to keep
@@ -182,6 +182,7 @@ give the details.
 | min-sum failures below the correction limit, 10,000 codewords at each of raw BER 0.01180, 0.01348 and 0.01517 (0.7, 0.8 and 0.9 of 0.01685, the min-sum limit with the earlier magnitude cap of 15) | none set (aim none) | 0, 0 and 0 | `floor` |
 | throughput with a commit every 20 us (9,000 cycles), 160 codewords | within 2 % | 0.56 % higher (38,088 cycles against 38,300) | `test-bench-top_commit_rate` |
 | the same over 800 codewords, 19 commits | within 2 % | 0.15 % higher (177,199 cycles against 177,459), commit to swap at most 2,708 cycles | `regress` (`test-long`) |
+| the 16-bit epoch wrap: 65,538 commits, jobs of epoch 65,535 live across the wrap, EPOCH read whole (valid, number, slot) around it, and the cycles from the metadata write response of each of the last three jobs of epoch 65,535 to DRAIN, RETIRED and the waiting swap | every check passes, DRAIN and RETIRED count a job live up to the cycle after its response and not from the second cycle, the swap shown from the third | pass on commit e022fb6 (9,291,316 cycles, 3,314 s of simulation beside a `.ci/run`), each of the three responses on its planned cycle; also pass on commit 73e831e without the new checks (4,688 s on a loaded machine) | `test-wrap` |
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
@@ -190,7 +191,7 @@ give the details.
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
-| synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track and ugr_llr from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, whose RTL of those two is unchanged since, pass over their whole testbench runs with every output compared (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only, where all six units then passed | `gate UNIT=<unit>` |
+| synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_cal on commit e4a46f5 passes over cycles 0 to 19,999 and 1,835,216 to 1,843,758 (the reset window) of tb_cal seed 1, 10 of 10 outputs; ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, before their calibration ports, passed over their whole testbench runs (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only. The changed units have not been replayed on the present RTL, except ugr_cal | `gate UNIT=<unit>` |
 | ugr_out placed and routed, on commit f914837: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
 | the same for ugr_llr, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | the same for ugr_intake, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
@@ -334,15 +335,6 @@ netlist. The items below give each of these.
   15), and the unbounded tag-table proof assumes that a full channel queue takes no push. The
   segment count of the sense buffer has no proof. Under load, two proofs need more than the default
   limit of 480 s per proof, and CI runs them with a longer limit.
-- top_epoch_wrap (65,538 commits, so that the epoch number wraps while jobs of epoch 65,535 are
-  live) misses its aim of running to its end in `make regress` within an hour. A commit with the
-  compile skipped takes about 141 cycles of the test against 2,684 with the compile, and in
-  `make regress` on commit b50e183 the test had reached epoch 51,200 (its last progress note) when its limit
-  of 3,600 s stopped it, about 850 commits a minute on a machine shared with a `.ci/run` and
-  synthesis. It is listed in `dv/known_failing.txt`. This is
-  the first attempt at that aim. The interface chapter's rules for EPOCH.valid at the epoch wrap and
-  for the cycles from an epoch's last completion to RETIRED and DRAIN were read from the RTL, and no
-  test checks them.
 - Test limitations. The soft-load cycle count is measured only in the ugr_sbuf testbench.
   top_history, top_history_lru and top_history_evict order the jobs that meet in the history by the
   stimulus, and only top_history_order has meetings whose outcome does not depend on order. The
