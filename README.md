@@ -104,7 +104,7 @@ there, and that Python is 3.11 or later.
 | `make formal` | SymbiYosys proofs of the tag table, the epoch handover, the stripe slots and the calibration samples |
 | `make coverage` | line, branch and cover-point coverage of the last `make test` runs, against 90 % and the cover points |
 | `make mutants` | every row of the mutant table applied to a hard-linked copy and run against its test on the seed that kills it, with the unchanged objects served by ccache |
-| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` (the long tests) and `make test-wrap` with a time limit of one hour (outside CI) |
+| `make regress` | seeds 2 and 3 of the top-level tests, `make test-long` (the long tests) and `make test-wrap` with a time limit of two hours (outside CI) |
 | `make test-wrap` | top_epoch_wrap alone, 65,538 commits (outside CI, about an hour) |
 | `make accuracy` | correction limits of the min-sum model, of the parity-assisted decode with one and two failed members, and of a floating-point sum-product decoder; with `ACCURACY_ARGS=--calibration` the limits of late-bucket pages with the fresh-page, the generator's and the fitted LLR tables (outside CI) |
 | `make floor` | min-sum failures out of 10,000 codewords at 0.7, 0.8 and 0.9 of the correction limit (outside CI) |
