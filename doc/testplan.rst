@@ -259,41 +259,45 @@ count is the number of cycles in which the cover property held.
 =========  ======  ================================  ===========
 Figure     Target  Measured                          make target
 =========  ======  ================================  ===========
-lines      90 %    99.7 % (5,549 of 5,565)           coverage
-branches   90 %    99.2 % (2,949 of 2,974)           coverage
+lines      90 %    99.7 % (6,299 of 6,315)           coverage
+branches   90 %    99.2 % (3,304 of 3,330)           coverage
 =========  ======  ================================  ===========
 
 ===========================  =====================================================================================  =======
 Cover point                  Event                                                                                  Hits
 ===========================  =====================================================================================  =======
 cov_cpl_clean                a CLEAN completion is taken                                                            112
-cov_cpl_hard                 a HARD completion is taken                                                             3,798
+cov_cpl_hard                 a HARD completion is taken                                                             3,806
 cov_cpl_retry                a RETRY completion is taken                                                            199
-cov_cpl_soft                 a SOFT completion is taken                                                             119
-cov_cpl_uncorrectable        an UNCORRECTABLE completion is taken                                                   80
+cov_cpl_soft                 a SOFT completion is taken                                                             234
+cov_cpl_uncorrectable        an UNCORRECTABLE completion is taken                                                   82
 cov_cpl_erased               an ERASED completion is taken                                                          18
 cov_cpl_aborted              an ABORTED completion is taken                                                         89
-cov_cpl_parity               a PARITY completion is taken                                                           31
-cov_read_strobes_2           a sequencer takes a read of 2 strobes                                                  61
-cov_read_strobes_4           a sequencer takes a read of 4 strobes                                                  76
-cov_read_strobes_6           a sequencer takes a read of 6 strobes                                                  42
+cov_cpl_parity               a PARITY completion is taken                                                           32
+cov_read_strobes_2           a sequencer takes a read of 2 strobes                                                  83
+cov_read_strobes_4           a sequencer takes a read of 4 strobes                                                  102
+cov_read_strobes_6           a sequencer takes a read of 6 strobes                                                  110
 cov_stage_t_repeat           a stage-T read is issued again after a failed one                                      3
 cov_sense_merge_four         four sense ports take later-strobe beats in one cycle                                  1,434
 cov_history_hit              a history lookup hits                                                                  29
 cov_history_evict            an update evicts a valid entry of a full history set                                   8
-cov_ms_scoreboard_stall      every entry of the ugr_ms issue window waits on a write                                47,381
+cov_ms_scoreboard_stall      every entry of the ugr_ms issue window waits on a write                                70,298
 cov_ms_abort_layer           ugr_ms stops an aborted decode at a layer boundary                                     2
 cov_chan_abort_in_ms         a channel is aborted while ugr_ms holds one of its jobs                                1
 cov_commit_swap_live         a commit swaps banks while old-epoch jobs are live                                     23
-cov_soft_slots_held          all four soft slots are held                                                           241,529
+cov_soft_slots_held          all four soft slots are held                                                           294,763
 cov_sbuf_full                the sense buffer has no room for a plane                                               401,593
 cov_verify_miscorrection     ugr_verify fails a converged codeword                                                  51
-cov_stats_read               a statistics counter is read over APB                                                  2,754
+cov_stats_read               a statistics counter is read over APB                                                  2,890
 cov_cpl_parity_assist        a completion with parity_assist is taken                                               2
-cov_cpl_stripe_error         a completion with stripe_error is taken                                                28
+cov_cpl_stripe_error         a completion with stripe_error is taken                                                30
 cov_stripe_broken            a stripe slot is broken                                                                24
 cov_rebuild_slot_held        a rebuild waits while another rebuild holds an output slot                             1,404
 cov_rebuild_behind_decode    a rebuild waits while a decoder drain is waiting                                       428
 cov_rebuild_four_ready       ugr_xor holds four exact rebuilds, one streaming and three queued                      65
 cov_open_refused_bind        a STRIPE_OPEN write is refused only because a request bound to its slot in that cycle  1
+cov_open_refused_held        a STRIPE_OPEN write is refused only because a request of its next generation waits     1
+cov_cal_added                a calibration sample is added and its job flagged calibrated                           107
+cov_cal_row_halved           a histogram row is halved after an addition                                            16
+cov_cal_row_skipped          an apply skips a row with a region below CAL_MIN                                       72
 ===========================  =====================================================================================  =======

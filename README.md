@@ -130,24 +130,18 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
-on a clean clone of commit baded31. Its RTL is that of the present main. The later commits change
-documents and tidy testbench code without changing a check: the APB driver, tb_xor, the request
-model and the stripe register helpers of the top-level test. They were run again only on tb_xor
-(seeds 1 to 4, the same output as before), top_stripe_open_bind, top_stripe_reopen,
-top_stripe_reset, top_stripe_errors, top_stripe_close and top_commit. The rows marked
+on a clean clone of commit f400b09, whose RTL and tests are those of the present main. The later
+commits change documents, the time limit of `make regress` for top_epoch_wrap, the list of known
+failures and the gate-level bench of ugr_cal, none of which `.ci/run` runs. The rows marked
 `regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
-stripe parity recovery, and have not been repeated since. The synthesis figures of ugr_xor,
-ugr_seq and the joined ugr_verify and ugr_xor come from `make synth` on commit baded31, whose RTL
-is that of the present main, those of ugr_regs and ugr_intake from commit 88d1f9c, whose RTL of
-those units is unchanged since, those of the other units that the stripe parity recovery changed from their RTL of
-commit bbb744e, which is that of the present main, and those of ugr_sbuf, ugr_code and ugr_track
-from commit b4c8f09, whose RTL of those units is unchanged. The layout figures name their own
-commits, because those layouts were made on earlier RTL, and so do the gate-level replays. The
-plain correction limit and the floor are those of commit f914837, because the arithmetic of the
-model's fixed-point decoder has not changed since, and the parity-assisted limits those of commit d83c36f. The best figures of the
-targets missed (the whole-design timing and the ugr_xor and ugr_code layouts) are given, with their
-commits, under Known issues. The chapters Top-level testbench, Reference model, Timing and Layout
-give the details.
+stripe parity recovery, and have not been repeated since. The synthesis figures name their commits
+(chapter Timing). The layout figures name their own commits, because those layouts were made on
+earlier RTL, and so do the gate-level replays. The plain correction limit and the floor are those
+of commit f914837, because the arithmetic of the model's fixed-point decoder has not changed since,
+the parity-assisted limits those of commit d83c36f, and the calibration limits those of commit
+7bb3763. The best figures of the targets missed (the whole-design timing and the ugr_xor and
+ugr_code layouts) are given, with their commits, under Known issues. The chapters Top-level
+testbench, Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -200,10 +194,10 @@ give the details.
 | the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (5,549 of 5,565), 99.2 % branches (2,949 of 2,974), 30 of 30 cover points | `coverage` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,299 of 6,315), 99.2 % branches (3,304 of 3,330), 34 of 34 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit baded31. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
-| formal proofs | every proof passes | 14 of 14 (four unbounded proofs, five bounded at depths 9 to 15, five covers), in `.ci/run` of commit baded31 | `formal` |
+| formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit f400b09 | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
 
