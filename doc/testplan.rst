@@ -248,7 +248,7 @@ ugr_track_hist.sv   cleared_word                    constant function for the cl
 Results
 ^^^^^^^
 
-The run of ``.ci/run`` on commit baded31 that the README gives measured the figures below over the 130
+The run of ``.ci/run`` on commit f400b09 that the README gives measured the figures below over the 142
 runs of ``make test`` that leave coverage data (the unit testbenches and tb_selftest on seeds 1 to 3
 and the top-level tests on seed 1), the known failing top_latency_soft_cluster and top_stripe_commit included. Verilator records
 one point per block of statements, so every line of a reached block counts as reached. The
