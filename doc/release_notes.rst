@@ -14,6 +14,17 @@ firmware and the channel controllers see at the ports, as the chapter Interface 
   the statistics counter 16 (PARITY) are new. The chapter Interface, section Stripes, gives the
   rules, and the chapter ugr_xor the unit. A soft column now leaves ugr_llr three cycles after it
   arrives instead of one, so a soft load of 149 columns takes two cycles longer.
+- Online LLR calibration, the second feature named for later work, with the new unit ugr_cal. The
+  completion gains the flag calibrated as the most significant of its five flags, and the registers
+  CAL_CTRL, CAL_SCALE, CAL_MIN, CAL_APPLY, CAL_CLEAR, CAL_STATUS, CAL_SAMPLES, CAL_RECORD and the
+  CAL_BIN window are new. COMMIT and writes to the LLR window, LLR_CFG and LLR_PRIOR are refused
+  while an apply runs. The chapter Interface, section Online LLR calibration, gives the rules, and
+  the chapter ugr_cal the unit. The post-reset initialization also clears the histogram.
+- A STRIPE_OPEN is refused when a request presented at a port in the cycle before names the slot
+  with the generation that the open would give, so a request held at a port through 15 openings of
+  its slot never binds to the sixteenth.
+- The verdict carries one success bit (converged, syndrome good and CRC good) that ugr_seq and
+  ugr_xor both read, and ugr_bf no longer drains a decode that did not converge.
 
 - A min-sum iteration limit of 0 in CODE_MS is refused at commit with cause 6 (CODE_ERR_MS_LIMIT),
   so the min-sum decoder runs 1 to 63 iterations and a decode that runs the whole limit reports the

@@ -271,6 +271,11 @@ a lower bound for two idle cores, because the proofs run beside the tests but on
 times, for example during the Verilator front end of the top-level build that the mutants start
 with.
 
+The whole ``.ci/run`` of commit f400b09, which adds the online calibration, on a clean clone with
+an empty HOME and held to ``taskset -c 0,1`` on a machine whose other cores were idle after its first
+25 minutes, passed in 3,975 s (66 minutes, 7,662 s of CPU): lint, tests, elaboration and coverage
+took 43 minutes with the proofs beside them, and the 52 mutants 24 minutes.
+
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
 top-level tests, the long tests and top_epoch_wrap. On commit b50e183, ``make regress JOBS=4`` held
 to four cores (``taskset -c 2-5``), beside a run of ``.ci/run`` on two other cores and synthesis on

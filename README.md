@@ -195,8 +195,8 @@ testbench, Reference model, Timing and Layout give the details.
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,299 of 6,315), 99.2 % branches (3,304 of 3,330), 34 of 34 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 40 of 43 killed, in `.ci/run` of commit baded31. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
-| cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit f400b09. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
+| cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six, `.ci/run` of commit baded31) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit f400b09 | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
@@ -353,13 +353,14 @@ netlist. The items below give each of these.
 - Build scripts. Under `make -n`, the build lines of the benches still run Verilator, because they
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
-- `.ci/run` is over the specification's aim of half an hour for the full CI. The project aims it at
-  60 minutes on a two-core machine, with 90 minutes as its limit, and the stripe parity recovery
-  added 19 top-level tests, a unit bench, five proofs and nine mutants to it. The run of commit
-  baded31 on a clean clone with an empty HOME, held to two cores (`taskset -c 0,1`) while synthesis,
-  a gate-level replay and testbench builds used some of the other six, passed (exit status 0) in
-  5,311 s (88.5 minutes), under the limit and over the aim. It passed lint, the tests (150 passed
-  and the two known failures), elaboration, coverage and the proofs within about 55 minutes, and
-  the mutants took the rest. The run of commit 46e339f, beside heavier jobs, took 6,090 s, over
-  the limit. On commit f914837 with no other build on the machine the full run took 36 minutes
-  (2,164 s).
+- `.ci/run` is over the specification's aim of half an hour for the full CI and over the
+  project's own aim of 60 minutes on two cores. The run of commit f400b09 on a clean clone with an
+  empty HOME, held to two cores (`taskset -c 0,1`) on a machine whose other cores ran a top_epoch_wrap
+  simulation and a gate-level replay for its first 25 minutes and were idle after, passed (exit
+  status 0) in 3,975 s (66 minutes, 128 minutes of CPU): lint, the tests (164 passed and the two
+  known failures), elaboration and coverage in 43 minutes, the proofs beside them, and the 52
+  mutants in 24 minutes. The first-error stop of the mutant runs and the unit benches at -O0 saved
+  about 5 minutes of the earlier 55 (chapter Testbench, section Continuous integration), and the
+  calibration then added seven top-level tests, a unit bench of three seeds and a gap case, two
+  proofs and six mutants. The next cut is to build the mutant bases as `make test` builds its benches,
+  so that they come from ccache. This was the first attempt at the 60-minute aim.
