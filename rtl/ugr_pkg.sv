@@ -1014,12 +1014,7 @@ package ugr_pkg;
     logic [CAL_BIN_INDEX_W-1:0] bin;
   } cal_bin_rd_t;
 
-  typedef struct packed {
-    tag_t                tag;
-    logic [COL_W-1:0]    col;
-    logic                last;
-    line_t               hard;
-    logic [2*LINE_W-1:0] diff;
-  } cal_col_t;
+  // the soft column as ugr_llr received it, passed on beside the llr column
+  typedef soft_rd_rsp_t cal_col_t;
 
 endpackage
