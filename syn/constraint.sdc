@@ -1,8 +1,8 @@
 set clock_period 2222
 set input_delay_max [expr {0.25 * $clock_period}]
-set input_delay_min [expr {0.1 * $clock_period}]
+set input_delay_min [expr {0.02 * $clock_period}]
 set output_delay_max [expr {0.25 * $clock_period}]
-set output_delay_min 0
+set output_delay_min [expr {-$input_delay_min}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
@@ -13,5 +13,8 @@ set inputs [all_inputs -no_clocks]
 set reference [lindex [all_registers -clock_pins -edge_triggered] 0]
 set_input_delay -max $input_delay_max -clock clk -reference_pin $reference $inputs
 set_input_delay -min $input_delay_min -clock clk -reference_pin $reference $inputs
+
+# Every output holds its old value until the minimum input delay after the clock arrival, which is
+# what the receiving unit's input hold check assumes.
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference [all_outputs]
