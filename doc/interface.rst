@@ -235,11 +235,11 @@ cancel or flush marker with ``tlast`` low              the marker acts on its fi
 ``tdata`` or strobe index not zero in a marker         ignored
 =====================================================  =============================================
 
-After every page, including a page of wrong length, the next expected index is that page's index plus
-one, so one skipped strobe costs one malformed page. A page longer than C x 4 beats is discarded up to
-its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel marker for a read that is
-not outstanding counts in ERR_STALE and raises STALE_PAGE, as a stale page does. A flush marker with no
-flush pending is dropped with no count, no interrupt and no FLUSH_DONE.
+After every page, including a page of wrong length, the next expected index is that page's index
+plus one, modulo 8, so one skipped strobe costs one malformed page. A page longer than C x 4 beats
+is discarded up to its ``tlast`` beat and counts once in ERR_MALFORMED, at that beat. A cancel
+marker for a read that is not outstanding counts in ERR_STALE and raises STALE_PAGE, as a stale page
+does. A flush marker with no flush pending is dropped with no count, no interrupt and no FLUSH_DONE.
 
 The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether or
 not its index was expected. The read then fails unless every page of it was well formed and had the
@@ -254,9 +254,11 @@ and after an abort its job completes ABORTED.
 
 A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
 states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
-(T + 1) x 1,024 cycles after the sequencer took the read request or the cancel. A new value written to
-SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads issued and cancels sent after the write. Whether a
-read or cancel already under way is timed with the old or the new value is free.
+(T + 1) x 1,024 cycles after the sequencer took the read request or the cancel. Its interrupt is raised
+within that window, and so is the cancel of a sense timeout unless another cancel of the channel is
+waiting on ``rd_cancel``. A new value written to SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads
+issued and cancels sent after the write. Whether a read or cancel already under way is timed with
+the old or the new value is free.
 
 Whether a sense timeout that falls due close to the end of its read fires is free. When it fires, the
 read fails, counts once in ERR_SENSE_TIMEOUT and raises SENSE_ERROR, even if its last page arrived

@@ -110,9 +110,9 @@ page with another strobe index                page discarded, read marked failed
 A page must have exactly C x 4 beats. A tlast before beat C x 4 - 1, or no tlast on it, makes the page
 malformed. Beats after the last expected one are discarded. ``sbuf_regs_malformed`` pulses in the cycle
 after the tlast of every malformed page. After every page the next expected strobe index is the page's
-index plus one, so one skipped strobe costs one malformed page. The page whose index is the read's last
-(N - 1) ends the read: READ_OK when every page of the read was well formed and had the expected index,
-otherwise READ_MALFORMED. A page with an index above N - 1 never ends the read.
+index plus one, modulo 8, so one skipped strobe costs one malformed page. The page whose index is the
+read's last (N - 1) ends the read: READ_OK when every page of the read was well formed and had the
+expected index, otherwise READ_MALFORMED. A page with an index above N - 1 never ends the read.
 
 A line is written when its page has the expected index, the page is still well formed and the tag's
 abort bit is clear at the beat that completes the line. A line of a read with ``to_soft`` set is
