@@ -58,7 +58,8 @@ its reads across a block reset, and a test can reset it alone (as firmware does 
 timeout). It also checks the block's side: the first request after a block reset must be a FLUSH,
 no READ may come before the flush marker has returned, a tag may have only one read owed on any
 channel, the generation must advance by one with every read of a tag, the strobe count must be 1, 2,
-4 or 6, and ptype must equal page mod 4.
+4 or 6, ptype must equal page mod 4, and a cancel must not name a read that the model took after the
+cancel was first presented.
 
 Faults are attached to the next read of a given tag:
 
@@ -232,8 +233,9 @@ misses that the replacement order gives in the history cases, the difference bet
 epochs of the soft job in the soft commit case, the decode at the limit of the abort case, the
 failed stage-H read of the flush case, the lost stage-S and stage-T reads of the soft-fail case,
 the pages of the latency_soft_four case, the soft jobs at 63 iterations in epoch 2 of the
-commit_ms_limit case, the different retry reads of epochs 2 and 4 in the retired_ahead case and
-the abortable jobs of the abort_window case. ``dv/tests/test_top_soft_history_cases.py`` checks
+commit_ms_limit case, the different retry reads of epochs 2 and 4 in the retired_ahead case, the
+abortable jobs of the abort_window case and the reads and tags that give a later read of the cancel
+cases the read id of an earlier one. ``dv/tests/test_top_soft_history_cases.py`` checks
 that page-type-0 jobs succeed and fail at six strobes and decode less often at two, the failures and
 soft jobs of the refill case, and that every outcome and the history contents of the history order
 case stay the same when the jobs of a phase are shuffled.
@@ -467,6 +469,14 @@ top_commit_shadow                  the shadow tables of epoch 4 written while th
                                    Epoch 3 runs its own tables and epoch 4 the ones written
 top_err_saturate                   ERR_DUP_TAG driven past 0xFFFF, read twice and cleared by a write
 top_cancel_cross                   a timed-out read whose page lands while its cancel waits at the port
+top_cancel_wrap                    a soft job whose timed-out stage-H read leaves its cancel waiting until
+                                   the strobe read carries the same read id (see below)
+top_cancel_wrap_abort              the cancel of an aborted job waiting while four more jobs of its tag
+                                   read, the fourth under the cancel's read id (see below)
+top_cancel_late_abort              a cancel taken 200 cycles after both aborted jobs of channel 1 have
+                                   completed (see below)
+top_cancel_late_flush              a cancel taken after CHAN_FLUSH has ended its timed-out read and the
+                                   job has completed (see below)
 top_quiesce_abort                  channel 2 quiesced with eight jobs whose reads are held, then aborted
                                    and quiesced again. Every job ends ABORTED and the channel stays
                                    aborting
@@ -659,6 +669,31 @@ cycle after the access cycle is an error. A READ presented by then must be taken
 every aborted job must complete ABORTED once. A job accepted after the access cycle waits for the
 enable and must complete normally. The test fails unless at least one abort finds the job's READ
 presented and at least one finds none.
+
+The cancel tests hold ``rd_cancel_ready`` of one channel low, so that a cancel still waits at the
+port after its read has ended, and release it later. CANCEL_TIMEOUT is 1 and, because a cancel of a
+read that has ended owes no marker, ERR_CANCEL_TIMEOUT must read 0 once that timeout would have
+fired, with ERR_STALE at 0. Every completion is checked against the model.
+
+top_cancel_wrap times out the stage-H read of a soft job on channel 0 (SENSE_TIMEOUT 1, the page
+2,048 cycles late) and turns the timeout off once the cancel is presented. The job then reads two
+retry rows and stage T, so its strobe read is the fourth read after the stage-H read and carries the
+same read id. The port is released 20 cycles after the strobe read is taken or, when the block holds
+that read back, 4,000 cycles after stage T has ended. The strobe read, or the next generation of the
+tag when it is held, must match the waiting cancel, exactly one cancel may be taken, and the job
+must complete SOFT with sense_error and the model's data. top_cancel_wrap_abort gives channel 0 a
+single tag. Its first job is aborted with its read held, the page then ends the read, and three
+clean jobs take one read each, so the read of the fifth job carries the cancel's read id. That job
+must complete CLEAN, and the sixth job, of the same history key, must read stage H at zero offsets,
+which an entry written by the fifth job would change.
+
+top_cancel_late_abort aborts channel 1 with the reads of two clean jobs held, lets their pages end
+both reads and releases the port 200 cycles after both jobs have completed ABORTED.
+top_cancel_late_flush hangs the stage-H read of a retry job on channel 2 until it times out and
+flushes the channel while the cancel waits. The job completes RETRY at its retry row with
+sense_error, and the port is released 200 cycles later. In both tests the cancel must be
+transferred while the bound assertions run, no cancel may still wait 100 cycles after the release,
+and the later jobs of the channel, some of them on the same tags, must complete as the model says.
 
 top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
 checking the whole of EPOCH (number, slot and valid) after every commit, and STATUS and RETIRED round

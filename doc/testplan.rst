@@ -212,6 +212,20 @@ Corner cases
    * - the epoch number wraps from 65,535 to 0 while jobs of 65,535 are live
      - top_epoch_wrap (make test-wrap and make regress), which has not yet run to the end
      -
+   * - a cancel waits at a stalled port while its job reads on until the strobe read carries the
+       cancel's read id again
+     - top_cancel_wrap
+     -
+   * - the cancel of an aborted job waits while later jobs of its tag read, until one of them reads
+       under the cancel's read id
+     - top_cancel_wrap_abort
+     -
+   * - a cancel is taken after its read has ended and its aborted job has completed
+     - top_cancel_late_abort
+     -
+   * - a cancel is taken after CHAN_FLUSH has ended its read and its job has completed
+     - top_cancel_late_flush
+     -
 
 Coverage
 --------

@@ -214,6 +214,38 @@ def test_abort_window_case_has_abortable_clean_jobs_on_one_channel():
     assert len({job.request.tag for job in case.jobs}) == len(case.jobs) == 48
 
 
+def test_cancel_wrap_case_reads_stage_s_four_reads_after_its_failed_stage_h():
+    case, results = outcomes("top_cancel_wrap")
+    done = results[(0, 0)][0]
+    assert [stage for stage, _, _ in done.stages] == ["H", "R0", "R1", "T", "S"]
+    assert (done.status.name, done.sense_error, done.stages[0][2]) == ("SOFT", 1, "read failed")
+    assert {job.request.tag for job in case.jobs} == {0}
+
+
+def test_cancel_wrap_abort_case_reads_once_per_job_on_one_tag():
+    case, results = outcomes("top_cancel_wrap_abort")
+    assert [job.abort for job in case.jobs] == [True] + [False] * 5
+    assert {(job.chan, job.request.tag) for job in case.jobs} == {(0, 0)}
+    assert all([stage for stage, _, _ in results[(0, i)][0].stages] == ["H"]
+               and results[(0, i)][0].status.name == "CLEAN" for i in range(6))
+    history = History(case.group_shift)
+    keys = [history.key(job.request.die, job.request.block, job.request.ptype)
+            for job in case.jobs]
+    assert keys[4] == keys[5] and keys[4] not in keys[:4]
+    assert case.retry[case.jobs[4].request.ptype][0] != (0, 0, 0, 0)
+
+
+def test_cancel_late_cases_reuse_the_tags_of_their_first_jobs():
+    case = load("top_cancel_late_abort")
+    assert [(job.chan, job.abort) for job in case.jobs] == [(1, True)] * 2 + [(1, False)] * 4
+    assert [job.request.tag for job in case.jobs[4:]] == [job.request.tag for job in case.jobs[:2]]
+    case, results = outcomes("top_cancel_late_flush")
+    done = results[(2, 0)][0]
+    assert (case.jobs[0].fail_reads, done.status.name, done.steps, done.sense_error) == (
+        frozenset({0}), "RETRY", 1, 1)
+    assert case.jobs[4].request.tag == case.jobs[0].request.tag
+
+
 @pytest.mark.parametrize("name, failed", [("top_stripe_assist_1", 1), ("top_stripe_assist_2", 2)])
 def test_stripe_assist_cases_need_the_prior(name, failed):
     case = load(name)

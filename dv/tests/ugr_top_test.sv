@@ -2539,6 +2539,346 @@ module ugr_top_test;
     check_irq(UGR_IRQ_SENSE_ERROR_LSB, "SENSE_ERROR");
   endtask
 
+  // cancels of the cancel_wrap and cancel_late tests
+  localparam longint CANCEL_WAIT_LIMIT = 20_000;
+  localparam longint CANCEL_UNITS_LATE = 1;
+
+  task automatic wait_cancel(int c, tag_t t, string what, output read_id_t id);
+    longint start = cycle;
+    while (!(tb.rd_cancel_valid[c] && tb.rd_cancel_id[c].tag == t)) begin
+      @(posedge tb.clk);
+      if (cycle - start > CANCEL_WAIT_LIMIT) begin
+        tb_error($sformatf("channel %0d presented no cancel of tag %0d %s", c, t, what));
+        break;
+      end
+    end
+    id = tb.rd_cancel_id[c];
+  endtask
+
+  function automatic bit cancel_waiting(int c, read_id_t id);
+    return tb.rd_cancel_valid[c] && tb.rd_cancel_id[c] == id;
+  endfunction
+
+  task automatic wait_cancel_taken(int c, read_id_t id, longint since);
+    while (cancel_cycle[c][id.tag] < since) begin
+      @(posedge tb.clk);
+      if (cycle - since > 1000) begin
+        tb_error($sformatf("cancel %0d.%0d was not taken after the release", id.gen, id.tag));
+        break;
+      end
+    end
+  endtask
+
+  // A read that a job issues while an old cancel waits. Returns whether the read was taken
+  // within hold_limit cycles, and checks that it carries the cancel's read id or, when the
+  // block holds it back, that the tag's next generation is the cancel's.
+  task automatic wait_read_meets_cancel(int c, tag_t t, int reads_before, read_id_t id,
+                                        longint hold_limit, string what, output bit issued);
+    longint start = cycle;
+    while (job_reads[t].size() <= reads_before && cycle - start < hold_limit) @(posedge tb.clk);
+    issued = job_reads[t].size() > reads_before;
+    if (issued && read_busy_id[t] != id)
+      tb_error($sformatf(
+               "%s carries read id %0d.%0d, the waiting cancel names %0d.%0d",
+               what,
+               read_busy_id[t].gen,
+               t,
+               id.gen,
+               id.tag
+               ));
+    if (!issued && gen_last[t] + 1'b1 != id.gen)
+      tb_error($sformatf(
+               "%s was not issued and would carry generation %0d, the cancel names %0d",
+               what,
+               gen_last[t] + 1'b1,
+               id.gen
+               ));
+    if (!cancel_waiting(c, id))
+      tb_error($sformatf("cancel %0d.%0d no longer waits when %s is due", id.gen, id.tag, what));
+  endtask
+
+  // rd_cancel_ready follows the setting at the next edge, so it changes away from the edge
+  task automatic cancel_ready_set(int c, int percent);
+    @(negedge tb.clk);
+    case (c)
+      0: tb.g_seq[0].u_bfm.cancel_ready_pct = percent;
+      1: tb.g_seq[1].u_bfm.cancel_ready_pct = percent;
+      2: tb.g_seq[2].u_bfm.cancel_ready_pct = percent;
+      default: tb.g_seq[3].u_bfm.cancel_ready_pct = percent;
+    endcase
+  endtask
+
+  function automatic int cancels_taken(int c);
+    case (c)
+      0: return tb.g_seq[0].u_bfm.cancels_accepted;
+      1: return tb.g_seq[1].u_bfm.cancels_accepted;
+      2: return tb.g_seq[2].u_bfm.cancels_accepted;
+      default: return tb.g_seq[3].u_bfm.cancels_accepted;
+    endcase
+  endfunction
+
+  // Counters after a cancel of an ended read was taken. No cancel timer may run for it, so
+  // ERR_CANCEL_TIMEOUT is read once its timeout would have fired.
+  task automatic late_cancel_counters(longint taken, int sense_timeouts);
+    while (cycle < taken + (CANCEL_UNITS_LATE + 1) * TIMEOUT_UNIT_CYCLES + 16) @(posedge tb.clk);
+    read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", sense_timeouts);
+    read_counter(UGR_REG_ERR_CANCEL_TIMEOUT, "ERR_CANCEL_TIMEOUT", 0);
+    read_counter(UGR_REG_ERR_STALE, "ERR_STALE", 0);
+  endtask
+
+  // The stage-H read of channel 0's soft job times out, and its cancel waits at the stalled port
+  // while the job reads its two retry rows and stage T. The strobe read of stage S is then the
+  // fourth read after the stage-H read and carries its read id again. The block may hold that
+  // read back until the cancel is taken or issue it before, and the old cancel must not end it.
+  task automatic run_cancel_wrap();
+    localparam int CHAN = 0;
+    localparam int LATE = 2 * TIMEOUT_UNIT_CYCLES;
+    localparam int READS_BEFORE_SOFT = 4;
+    localparam longint HOLD_WAIT = 4000;
+    localparam longint ESCALATION_LIMIT = 50_000;
+    tag_t     tag = line_tag(CHAN, 0);
+    read_id_t cancel_id;
+    longint   start;
+    longint   release_at;
+    bit       soft_issued;
+    string    strobe_read = "held";
+
+    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
+    tb.u_req.hold_from[CHAN] = 1;
+    boot();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
+    plan_fails('{INJ_LATE}, '{LATE});
+    cancel_cycle[CHAN][tag] = -1;
+    start_script();
+
+    // The timeout is turned off once it has fired, because the strobe read takes longer.
+    wait_cancel(CHAN, tag, "after the sense timeout", cancel_id);
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
+    if (!read_busy[tag] || read_busy_id[tag] != cancel_id || job_reads[tag].size() != 1)
+      tb_error("the cancel does not name the owed stage-H read");
+
+    // retry rows and stage T
+    start = cycle;
+    while (reads_done[tag] < READS_BEFORE_SOFT && cycle - start < ESCALATION_LIMIT)
+      @(posedge tb.clk);
+    if (reads_done[tag] < READS_BEFORE_SOFT)
+      tb_error(
+          $sformatf(
+          "the job ended %0d reads, expected %0d before stage S", reads_done[tag], READS_BEFORE_SOFT
+          ));
+    wait_read_meets_cancel(CHAN, tag, READS_BEFORE_SOFT, cancel_id, HOLD_WAIT, "the strobe read",
+                           soft_issued);
+    if (soft_issued) wait_cycles(20);
+
+    cancel_ready_set(CHAN, 100);
+    release_at = cycle;
+    wait_cancel_taken(CHAN, cancel_id, release_at);
+    if (soft_issued) strobe_read = $sformatf("%0d", job_read_cycles[tag][READS_BEFORE_SOFT]);
+    $display("FIGURE cancel_wrap read %0d cancel %0d.%0d strobe_read %s released %0d taken %0d",
+             job_first_read[tag], cancel_id.gen, cancel_id.tag, strobe_read, release_at,
+             cancel_cycle[CHAN][tag]);
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    fails_done();
+    if (cancels_taken(CHAN) != 1)
+      tb_error($sformatf("channel 0 took %0d cancels, expected 1", cancels_taken(CHAN)));
+    late_cancel_counters(cancel_cycle[CHAN][tag], 1);
+  endtask
+
+  // Channel 0 has a single tag. Its first job is aborted with its read owed and its cancel waiting
+  // at the stalled port, and the page then ends the read. The three clean jobs after it take one
+  // read each, so the read of the fifth job carries the cancel's read id. The old cancel must not
+  // end that read, so the job completes CLEAN and writes no history entry, which the sixth job,
+  // of the same key, would find.
+  task automatic run_cancel_wrap_abort();
+    localparam int CHAN = 0;
+    localparam int REUSE_LINE = 4;
+    localparam longint HOLD_WAIT = 3000;
+    tag_t     tag = line_tag(CHAN, 0);
+    read_id_t cancel_id;
+    longint   abort_cycle;
+    longint   release_at;
+    longint   start;
+    bit       reuse_issued;
+    string    reuse_read = "held";
+
+    tb.set_sequencers(300, 300, 1, 1, 0, 100, 100);
+    tb.set_hold(CHAN, 1);
+    boot();
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
+    cancel_cycle[CHAN][tag] = -1;
+    start_script();
+
+    // abort with the first read owed and the cancel port stalled
+    wait_line_live(CHAN, 0, "before the abort");
+    start = cycle;
+    while (!read_busy[tag] && cycle - start < CANCEL_WAIT_LIMIT) @(posedge tb.clk);
+    wait_cycles(50);
+    cancel_ready_set(CHAN, 0);
+    abort_channel(CHAN, abort_cycle);
+    if (abort_class[tag] != ABORT_MUST) tb_error("the first job had no read owed at the abort");
+    wait_cancel(CHAN, tag, "after the abort", cancel_id);
+    if (!read_busy[tag] || read_busy_id[tag] != cancel_id)
+      tb_error("the cancel does not name the owed read of the aborted job");
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    if (!cancel_waiting(CHAN, cancel_id))
+      tb_error("the cancel no longer waits after the aborted job completed");
+
+    // later jobs of the tag while the cancel waits
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    wait_line_live(CHAN, REUSE_LINE, "after the enable");
+    wait_read_meets_cancel(CHAN, tag, 0, cancel_id, HOLD_WAIT, "the read of line 5", reuse_issued);
+    if (reuse_issued) wait_cycles(20);
+
+    cancel_ready_set(CHAN, 100);
+    release_at = cycle;
+    wait_cancel_taken(CHAN, cancel_id, release_at);
+    if (reuse_issued) reuse_read = $sformatf("%0d", job_first_read[tag]);
+    $display("FIGURE cancel_wrap_abort abort %0d cancel %0d.%0d read %s released %0d taken %0d",
+             abort_cycle, cancel_id.gen, cancel_id.tag, reuse_read, release_at,
+             cancel_cycle[CHAN][tag]);
+    finish_traffic();
+    if (tb.u_sb.status_count[CPL_ABORTED] != 1)
+      tb_error($sformatf("%0d jobs ended ABORTED, expected 1", tb.u_sb.status_count[CPL_ABORTED]));
+    if (cancels_taken(CHAN) != 1)
+      tb_error($sformatf("channel 0 took %0d cancels, expected 1", cancels_taken(CHAN)));
+    late_cancel_counters(cancel_cycle[CHAN][tag], 0);
+  endtask
+
+  // Channel 1 is aborted with the reads of its two jobs owed and its cancel port stalled. Their
+  // pages end both reads and both jobs complete ABORTED while a cancel still waits. Released
+  // 200 cycles later, the cancel must be transferred, and the later jobs of the channel, two of
+  // them on the same tags, run as usual.
+  task automatic run_cancel_late_abort();
+    localparam int CHAN = 1;
+    localparam int ABORTED_LINES = 2;
+    tag_t     tags        [ABORTED_LINES];
+    read_id_t cancel_id;
+    longint   abort_cycle;
+    longint   idle_at;
+    longint   release_at;
+    longint   start;
+    bit       owed;
+
+    tb.set_sequencers(600, 600, 1, 1, 0, 100, 100);
+    tb.set_hold(CHAN, 1);
+    tb.u_req.hold_from[CHAN] = ABORTED_LINES;
+    boot();
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
+    start_script();
+
+    // both reads owed, then the abort with the cancel port stalled
+    for (int i = 0; i < ABORTED_LINES; i++) begin
+      tags[i] = line_tag(CHAN, i);
+      wait_line_live(CHAN, i, "before the abort");
+    end
+    start = cycle;
+    do begin
+      @(posedge tb.clk);
+      owed = 1;
+      foreach (tags[i]) if (!read_busy[tags[i]]) owed = 0;
+    end while (!owed && cycle - start < CANCEL_WAIT_LIMIT);
+    wait_cycles(200);
+    cancel_ready_set(CHAN, 0);
+    abort_channel(CHAN, abort_cycle);
+    foreach (tags[i])
+      if (abort_class[tags[i]] != ABORT_MUST)
+        tb_error($sformatf("line %0d had no read owed at the abort", i + 1));
+    start = cycle;
+    while (!tb.rd_cancel_valid[CHAN] && cycle - start < CANCEL_WAIT_LIMIT) @(posedge tb.clk);
+    cancel_id = tb.rd_cancel_id[CHAN];
+    if (!tb.rd_cancel_valid[CHAN] || (cancel_id.tag != tags[0] && cancel_id.tag != tags[1]) ||
+        read_busy_id[cancel_id.tag] != cancel_id)
+      tb_error("no cancel of an owed read of the aborted jobs is presented");
+
+    // the pages end both reads and both jobs complete
+    tb.set_hold(CHAN, 0);
+    wait_chan_idle(CHAN);
+    idle_at = cycle;
+    if (!cancel_waiting(CHAN, cancel_id))
+      tb_error("no cancel waits after both aborted jobs completed");
+    wait_cycles(200);
+
+    cancel_ready_set(CHAN, 100);
+    release_at = cycle;
+    wait_cancel_taken(CHAN, cancel_id, release_at);
+    start = cycle;
+    while (tb.rd_cancel_valid[CHAN] && cycle - start < 100) @(posedge tb.clk);
+    if (tb.rd_cancel_valid[CHAN]) tb_error("a cancel still waits 100 cycles after the release");
+    $display("FIGURE cancel_late_abort abort %0d idle %0d cancel %0d.%0d job_done %0d taken %0d",
+             abort_cycle, idle_at, cancel_id.gen, cancel_id.tag, tag_done_cycle[cancel_id.tag],
+             cancel_cycle[CHAN][cancel_id.tag]);
+
+    // back in service
+    tb.u_apb.chan_enable(4'(1 << CHAN));
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    if (tb.u_sb.status_count[CPL_ABORTED] != ABORTED_LINES)
+      tb_error(
+          $sformatf(
+          "%0d jobs ended ABORTED, expected %0d", tb.u_sb.status_count[CPL_ABORTED], ABORTED_LINES
+          ));
+    late_cancel_counters(cancel_cycle[CHAN][cancel_id.tag], 0);
+  endtask
+
+  // The stage-H read of channel 2's retry job hangs and times out, and its cancel waits at the
+  // stalled port. CHAN_FLUSH ends the read, the job completes at its retry row, and the cancel
+  // still waits. Released 200 cycles later, it must be transferred, and the later jobs of the
+  // channel, one of them on the same tag, run as usual.
+  task automatic run_cancel_late_flush();
+    localparam int CHAN = 2;
+    localparam longint DONE_LIMIT = 20_000;
+    tag_t     tag = line_tag(CHAN, 0);
+    read_id_t cancel_id;
+    longint   flush_at;
+    longint   done_at;
+    longint   release_at;
+    longint   start;
+
+    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
+    tb.u_req.hold_from[CHAN] = 1;
+    boot();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
+    plan_fails('{INJ_HANG}, '{0});
+    cancel_cycle[CHAN][tag] = -1;
+    start_script();
+
+    // the sense timeout presents the cancel, and the retry read is not timed
+    wait_cancel(CHAN, tag, "after the sense timeout", cancel_id);
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
+    if (!read_busy[tag] || read_busy_id[tag] != cancel_id)
+      tb_error("the cancel does not name the owed stage-H read");
+
+    // the flush ends the hung read, and the job completes at its retry row
+    tb.u_apb.chan_flush(4'(1 << CHAN));
+    flush_at = cycle;
+    start = cycle;
+    while (tag_live[tag] && cycle - start < DONE_LIMIT) @(posedge tb.clk);
+    done_at = cycle;
+    if (tag_live[tag]) tb_error("the job of the flushed read never completed");
+    if (!cancel_waiting(CHAN, cancel_id))
+      tb_error("the cancel no longer waits after its job completed");
+    wait_cycles(200);
+
+    cancel_ready_set(CHAN, 100);
+    release_at = cycle;
+    wait_cancel_taken(CHAN, cancel_id, release_at);
+    start = cycle;
+    while (tb.rd_cancel_valid[CHAN] && cycle - start < 100) @(posedge tb.clk);
+    if (tb.rd_cancel_valid[CHAN]) tb_error("a cancel still waits 100 cycles after the release");
+    $display("FIGURE cancel_late_flush cancel %0d.%0d flush %0d job_done %0d taken %0d",
+             cancel_id.gen, cancel_id.tag, flush_at, done_at, cancel_cycle[CHAN][tag]);
+    tb.u_req.hold_from[CHAN] = -1;
+    finish_traffic();
+    fails_done();
+    if (cancels_taken(CHAN) != 1)
+      tb_error($sformatf("channel 2 took %0d cancels, expected 1", cancels_taken(CHAN)));
+    late_cancel_counters(cancel_cycle[CHAN][tag], 1);
+  endtask
+
   // Channel 2 is quiesced with eight jobs whose reads are held, then aborted, then quiesced
   // again. The abort must still end every job ABORTED, and the second quiesce must leave the
   // channel aborting.
@@ -6718,6 +7058,19 @@ module ugr_top_test;
       "commit_shadow": run_commit_shadow();
       "err_saturate": run_err_saturate();
       "cancel_cross": run_cancel_cross();
+      "cancel_wrap": begin
+        want_status = int'(CPL_SOFT);
+        run_cancel_wrap();
+      end
+      "cancel_wrap_abort": begin
+        want_status = int'(CPL_CLEAN);
+        run_cancel_wrap_abort();
+      end
+      "cancel_late_abort": run_cancel_late_abort();
+      "cancel_late_flush": begin
+        want_status = int'(CPL_RETRY);
+        run_cancel_late_flush();
+      end
       "quiesce_abort": run_quiesce_abort();
       "commit_cpl_hold": run_commit_cpl_hold();
       "xfer_multi": run_xfer_multi();
