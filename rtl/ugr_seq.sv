@@ -142,6 +142,7 @@ module ugr_seq
   tag_vec_t                                     slot_valid_q;
   tag_vec_t                                     write_data_q;
   tag_vec_t                                     end_ok_q;
+  tag_vec_t                                     end_abort_q;
   tag_vec_t                                     timed_out_q;
   tag_vec_t                                     restart_q;
   tag_vec_t                                     expired_q;
@@ -256,6 +257,7 @@ module ugr_seq
   offsets_t               read_fire_offsets;
   tag_vec_t               accept_hit;
   tag_vec_t               end_hit;
+  tag_vec_t               end_abort_hit;
   tag_vec_t               end_ok;
   tag_vec_t               cancel_queue_hit;
   tag_vec_t               cancel_sent_hit;
@@ -315,6 +317,7 @@ module ugr_seq
       .fire_offsets           (read_fire_offsets),
       .accept_hit             (accept_hit),
       .end_hit                (end_hit),
+      .end_abort_hit          (end_abort_hit),
       .end_ok                 (end_ok),
       .cancel_queue_hit       (cancel_queue_hit),
       .cancel_sent_hit        (cancel_sent_hit),
@@ -382,26 +385,32 @@ module ugr_seq
   logic          e1_valid_q;
   tag_t          e1_tag_q;
   logic          e1_ok_q;
+  logic          e1_sense_error_q;
+  tag_vec_t      end_failed;
   seq_esc_step_t e1_step;
   logic          e1_abort;
   tag_vec_t      e1_hit;
   seq_phase_e    e1_phase;
   cpl_status_e   e1_status;
   logic          e1_esc_we;
-  logic          e1_sense_error;
 
   assign e_pick_hit = first_set(in_rd_end);
 
-  // a read that timed out fails even when its last page made it
+  // A read that timed out fails even when its last page made it. Its sense_error follows the
+  // abort bit of its end cycle, while ABORTED follows the present one.
+  assign end_failed = ~end_ok_q | timed_out_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e1_valid_q <= 1'b0;
-      e1_tag_q   <= '0;
-      e1_ok_q    <= 1'b0;
+      e1_valid_q       <= 1'b0;
+      e1_tag_q         <= '0;
+      e1_ok_q          <= 1'b0;
+      e1_sense_error_q <= 1'b0;
     end else if (e1_valid_q || e_pick_hit != '0) begin
-      e1_valid_q <= e_pick_hit != '0;
-      e1_tag_q   <= tag_of(e_pick_hit);
-      e1_ok_q    <= |(e_pick_hit & end_ok_q & ~timed_out_q);
+      e1_valid_q       <= e_pick_hit != '0;
+      e1_tag_q         <= tag_of(e_pick_hit);
+      e1_ok_q          <= |(e_pick_hit & ~end_failed);
+      e1_sense_error_q <= |(e_pick_hit & end_failed & (~end_abort_q | timed_out_q));
     end
   end
 
@@ -410,7 +419,6 @@ module ugr_seq
   );
   assign e1_abort = intake_abort_vec[e1_tag_q];
   assign e1_hit = tag_bit(e1_valid_q, e1_tag_q);
-  assign e1_sense_error = !e1_ok_q && (!e1_abort || timed_out_q[e1_tag_q]);
 
   // a failed read counts as a failed decode of its stage, except in stages T and S
   always_comb begin
@@ -664,6 +672,8 @@ module ugr_seq
       .accept_hit       (accept_hit),
       .end_hit          (end_hit),
       .end_ok           (end_ok),
+      .end_abort_hit    (end_abort_hit),
+      .end_abort        (intake_abort_vec),
       .cancel_queue_hit (cancel_queue_hit),
       .cancel_sent_hit  (cancel_sent_hit),
       .restart_clear_hit(tag_bit(sweep_restart, sweep_tag)),
@@ -675,7 +685,7 @@ module ugr_seq
       .e1_status        (e1_status),
       .e1_esc_we        (e1_esc_we),
       .e1_esc           (e1_step.next),
-      .e1_sense_error   (e1_sense_error),
+      .e1_sense_error   (e1_sense_error_q),
       .dispatch_hit     (dispatch_hit),
       .dec_fire_hit     (dec_fire_hit),
       .r1_hit           (r1_hit),
@@ -716,6 +726,7 @@ module ugr_seq
       .slot_valid_q     (slot_valid_q),
       .write_data_q     (write_data_q),
       .end_ok_q         (end_ok_q),
+      .end_abort_q      (end_abort_q),
       .timed_out_q      (timed_out_q),
       .restart_q        (restart_q),
       .expired_q        (expired_q)

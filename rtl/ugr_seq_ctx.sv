@@ -25,6 +25,8 @@ module ugr_seq_ctx
     input tag_vec_t               accept_hit,
     input tag_vec_t               end_hit,
     input tag_vec_t               end_ok,
+    input tag_vec_t               end_abort_hit,
+    input tag_vec_t               end_abort,
     input tag_vec_t               cancel_queue_hit,
     input tag_vec_t               cancel_sent_hit,
     input tag_vec_t               restart_clear_hit,
@@ -85,6 +87,7 @@ module ugr_seq_ctx
     output tag_vec_t                                 slot_valid_q,
     output tag_vec_t                                 write_data_q,
     output tag_vec_t                                 end_ok_q,
+    output tag_vec_t                                 end_abort_q,
     output tag_vec_t                                 timed_out_q,
     output tag_vec_t                                 restart_q,
     output tag_vec_t                                 expired_q
@@ -272,14 +275,20 @@ module ugr_seq_ctx
     end
   end
 
-  // read ends waiting for the event pipeline
+  // Read ends waiting for the event pipeline. The abort bit is kept from the cycle in which the
+  // read ended or a flush failed it, because sense_error depends on whether that came before the
+  // abort, and the pipeline can take an end many cycles later when a flush ends many reads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_ok_q <= '0;
+      end_ok_q    <= '0;
+      end_abort_q <= '0;
     end else begin
       for (int unsigned t = 0; t < NUM_TAGS; t++) begin
         if (end_hit[t]) begin
           end_ok_q[t] <= end_ok[t];
+        end
+        if (end_abort_hit[t]) begin
+          end_abort_q[t] <= end_abort[t];
         end
       end
     end

@@ -58,6 +58,7 @@ module ugr_seq_read
     output offsets_t               fire_offsets,
     output tag_vec_t               accept_hit,
     output tag_vec_t               end_hit,
+    output tag_vec_t               end_abort_hit,
     output tag_vec_t               end_ok,
     output tag_vec_t               cancel_queue_hit,
     output tag_vec_t               cancel_sent_hit,
@@ -334,15 +335,20 @@ module ugr_seq_read
   tag_vec_t sbuf_end;
   tag_vec_t sbuf_end_ok;
   tag_vec_t flush_hit;
+  tag_vec_t flush_port_hit;
 
   always_comb begin
     accept_hit     = '0;
     flushed_accept = '0;
     sbuf_end       = '0;
     sbuf_end_ok    = '0;
+    flush_port_hit = '0;
     for (int unsigned c = 0; c < NUM_CHANS; c++) begin
       accept_hit |= tag_bit(accept_valid[c] && !accept_flushed[c], accept_tag[c]);
       flushed_accept |= tag_bit(accept_valid[c] && accept_flushed[c], accept_tag[c]);
+      flush_port_hit |= tag_bit(
+          flush_now[c] && rd_valid[c] && rd_data[c].cmd == RD_READ, rd_data[c].id.tag
+      );
       sbuf_end |= tag_bit(sbuf_seq_read_end_valid[c], sbuf_seq_read_end[c].tag);
       sbuf_end_ok |= tag_bit(
           sbuf_seq_read_end_valid[c] && sbuf_seq_read_end[c].result == READ_OK,
@@ -356,7 +362,10 @@ module ugr_seq_read
 
   // ends of reads that are not outstanding come too late and are ignored
   assign end_hit = (sbuf_end & in_rd_out) | flush_hit | flushed_accept;
-  assign end_ok  = sbuf_end_ok & in_rd_out & ~flush_hit;
+  assign end_ok = sbuf_end_ok & in_rd_out & ~flush_hit;
+
+  // a read held at the port fails in the cycle of the flush, though it ends when it is taken
+  assign end_abort_hit = (sbuf_end & in_rd_out) | flush_hit | flush_port_hit;
 
   // cancels, one per channel and cycle
   tag_vec_t cancel_want;
