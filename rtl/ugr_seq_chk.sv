@@ -319,9 +319,6 @@ module ugr_seq_chk
     assert property (rd_valid[c] && rd_data[c].cmd == RD_FLUSH |-> rd_data[c][$bits(
         rd_req_t
     )-2:0] == '0);
-
-    ugr_seq_chk_cancel_live :
-    assert property (cancel_fire[c] |-> live_q[rd_cancel_id[c].tag]);
   end
 
   // the sense buffer hears of a read as it is placed at its port
@@ -543,6 +540,30 @@ module ugr_seq_chk
     end
   end
 
+  // A cancel can outlive its read and its job, so it is checked only against the reads taken
+  // while it was presented, on any channel.
+  logic [NUM_CHANS-1:0] cancel_reuse;
+  logic [NUM_CHANS-1:0] cancel_reused_q;
+
+  always_comb begin
+    cancel_reuse = '0;
+    for (int unsigned c = 0; c < NUM_CHANS; c++) begin
+      for (int unsigned r = 0; r < NUM_CHANS; r++) begin
+        if (rd_cancel_valid[c] && read_fire[r] && rd_data[r].id == rd_cancel_id[c]) begin
+          cancel_reuse[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_reused_q <= '0;
+    end else begin
+      cancel_reused_q <= rd_cancel_valid & ~cancel_fire & (cancel_reused_q | cancel_reuse);
+    end
+  end
+
   // no read is placed at a port once its tag shows the abort
   ugr_seq_chk_abort_no_load :
   assert property (seq_sbuf_read_valid |-> !intake_abort_vec[seq_sbuf_read.id.tag]);
@@ -557,6 +578,10 @@ module ugr_seq_chk
     assert property (cancel_first[c] |-> gen_seen_q[rd_cancel_id[c].tag] &&
         rd_cancel_id[c].gen == gen_q[rd_cancel_id[c].tag] && !cancelled_q[rd_cancel_id[c].tag] &&
         !read_taken[rd_cancel_id[c].tag] && !taken_last_q[rd_cancel_id[c].tag]);
+
+    // no read taken since the cancel was first presented carries its id
+    ugr_seq_chk_cancel_not_reused :
+    assert property (cancel_fire[c] |-> !cancel_reused_q[c] && !cancel_reuse[c]);
   end
 
   ugr_seq_chk_abort_status :
