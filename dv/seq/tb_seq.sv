@@ -3,7 +3,9 @@ module tb_seq
 ;
 
   localparam int unsigned CYCLES_MAX = 20000;
+  localparam int unsigned PHASE_CYCLES_MAX = 8000;
   localparam int unsigned READ_DELAY = 12;
+  localparam int unsigned READ_NEVER = 1_000_000;
   localparam int unsigned DECODE_DELAY = 9;
   localparam int unsigned VERDICT_DELAY = 7;
   localparam int unsigned ANSWER_DELAY = 3;
@@ -39,7 +41,7 @@ module tb_seq
   logic               [ NUM_CHANS-1:0] rd_ready = '0;
   rd_req_t            [ NUM_CHANS-1:0] rd_data;
   logic               [ NUM_CHANS-1:0] rd_cancel_valid;
-  logic               [ NUM_CHANS-1:0] rd_cancel_ready = '1;
+  logic               [ NUM_CHANS-1:0] rd_cancel_ready;
   read_id_t           [ NUM_CHANS-1:0] rd_cancel_id;
   logic                                seq_sbuf_read_valid;
   sbuf_read_t                          seq_sbuf_read;
@@ -103,9 +105,15 @@ module tb_seq
 
   ugr_seq u_dut (.*);
 
+  // stalled read and cancel ports, as a sequencer may hold them
+  logic [NUM_CHANS-1:0] rd_stall = '0;
+  logic [NUM_CHANS-1:0] cancel_stall = '0;
+
+  assign rd_cancel_ready = ~cancel_stall;
+
   // random backpressure on the read ports, the decoders and the completion port
   always @(negedge clk) begin
-    rd_ready          <= NUM_CHANS'($urandom());
+    rd_ready          <= NUM_CHANS'($urandom()) & ~rd_stall;
     bf_seq_req_ready  <= $urandom_range(0, 3) != 0;
     ms_seq_req_ready  <= $urandom_range(0, 3) != 0;
     out_seq_cmd_ready <= $urandom_range(0, 2) != 0;
@@ -151,12 +159,16 @@ module tb_seq
 
   typedef struct {
     bit           used;
+    int           chan;
     stripe_t      stripe;
     bit           aborted_at_admit;
     bit           refused;
     bit           rebuild;
     bit           bound;
     bit           read_fails;
+    int unsigned  read_delay;
+    int unsigned  first_read_delay;
+    int           abort_after_read;
     dec_outcome_e decodes[$];
     bit           verdict_pass;
     bit           check_error;
@@ -173,6 +185,7 @@ module tb_seq
     bit           want_assist;
     logic [1:0]   want_prior;
     bit           want_release;
+    bit           want_sense_error;
   } job_plan_t;
 
   job_plan_t plan[NUM_TAGS];
@@ -187,7 +200,7 @@ module tb_seq
   typedef struct {
     int unsigned due;
     int          chan;
-    tag_t        tag;
+    read_id_t    id;
     read_end_e   result;
   } read_end_ev_t;
 
@@ -222,6 +235,8 @@ module tb_seq
   answer_ev_t   estimates      [        $];
   int unsigned  flush_due      [NUM_CHANS];
   bit           flush_owed     [NUM_CHANS];
+  bit           flush_pending  [NUM_CHANS];
+  int unsigned  abort_due      [ NUM_TAGS];
   bit           ms_drain_always[ NUM_TAGS];
   bit           ms_member      [ NUM_TAGS];
   bit           unconverged    [ NUM_TAGS];
@@ -275,33 +290,55 @@ module tb_seq
       track_seq_lookup_rsp_valid <= 1'b0;
       track_seq_est_rsp_valid <= 1'b0;
 
+      // The pages of reads taken before a flush's FLUSH request are discarded up to its
+      // marker, so those reads never end here.
       for (int c = 0; c < NUM_CHANS; c++) begin
         if (seq_sbuf_flush[c]) begin
-          flush_owed[c] = 1;
-          flush_due[c]  = cycle + ANSWER_DELAY + 4;
+          flush_pending[c] = 1;
+          for (int i = read_ends.size() - 1; i >= 0; i--) begin
+            if (read_ends[i].chan == c) read_ends.delete(i);
+          end
         end
         if (flush_owed[c] && cycle >= flush_due[c]) begin
           flush_owed[c] = 0;
           sbuf_seq_flush_done[c] <= 1'b1;
         end
+        if (rd_valid[c] && rd_ready[c] && rd_data[c].cmd == RD_FLUSH) begin
+          flush_pending[c] = 0;
+          flush_owed[c]    = 1;
+          flush_due[c]     = cycle + ANSWER_DELAY;
+        end
         if (rd_valid[c] && rd_ready[c] && rd_data[c].cmd == RD_READ) begin
           read_end_ev_t ev;
           tag_t         tag;
-          tag       = rd_data[c].id.tag;
-          ev.due    = cycle + READ_DELAY;
-          ev.chan   = c;
-          ev.tag    = tag;
-          ev.result = READ_OK;
+          tag = rd_data[c].id.tag;
           reads_seen[tag]++;
+          ev.due = cycle + (reads_seen[tag] == 1 ? plan[tag].first_read_delay : plan[tag].read_delay);
+          ev.chan = c;
+          ev.id = rd_data[c].id;
+          ev.result = READ_OK;
           if (plan[tag].read_fails && reads_seen[tag] > 1) ev.result = READ_MALFORMED;
-          read_ends.push_back(ev);
+          if (!flush_pending[c]) read_ends.push_back(ev);
+          if (reads_seen[tag] == 1 && plan[tag].abort_after_read >= 0) begin
+            abort_due[tag] = cycle + plan[tag].abort_after_read;
+          end
+        end
+
+        // a cancel ends its read with a marker, and a cancel of a read that has ended is ignored
+        if (rd_cancel_valid[c] && rd_cancel_ready[c]) begin
+          foreach (read_ends[i]) begin
+            if (read_ends[i].chan == c && read_ends[i].id == rd_cancel_id[c]) begin
+              read_ends[i].due    = cycle + 2;
+              read_ends[i].result = READ_CANCELLED;
+            end
+          end
         end
       end
 
       for (int i = 0; i < read_ends.size(); i++) begin
         if (cycle >= read_ends[i].due && !sbuf_seq_read_end_valid[read_ends[i].chan]) begin
           sbuf_seq_read_end_valid[read_ends[i].chan] <= 1'b1;
-          sbuf_seq_read_end[read_ends[i].chan].tag <= read_ends[i].tag;
+          sbuf_seq_read_end[read_ends[i].chan].tag <= read_ends[i].id.tag;
           sbuf_seq_read_end[read_ends[i].chan].result <= read_ends[i].result;
           read_ends.delete(i);
           break;
@@ -403,6 +440,10 @@ module tb_seq
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (plan[t].used && plan[t].abort_after_admit >= 0 && admit_cycle[t] != 0 &&
             cycle == admit_cycle[t] + plan[t].abort_after_admit) begin
+          intake_abort_vec[t] <= 1'b1;
+        end
+        if (abort_due[t] != 0 && cycle == abort_due[t]) begin
+          abort_due[t] = 0;
           intake_abort_vec[t] <= 1'b1;
         end
       end
@@ -509,6 +550,8 @@ module tb_seq
               "tag %0d parity_assist %0d", tag, cmd.cpl.flags.parity_assist));
         check(cmd.cpl.flags.calibrated == calibrated_sent[tag], $sformatf(
               "tag %0d calibrated %0d", tag, cmd.cpl.flags.calibrated));
+        check(cmd.cpl.flags.sense_error == p.want_sense_error, $sformatf(
+              "tag %0d sense_error %0d", tag, cmd.cpl.flags.sense_error));
         check(seq_xor_end_valid == (p.stripe.role != ROLE_NONE), $sformatf(
               "tag %0d end event %0d", tag, seq_xor_end_valid));
         if (seq_xor_end_valid) begin
@@ -528,20 +571,31 @@ module tb_seq
   end
 
   // stimulus
+  bit admitting = 0;
+
+  // one admission at a time, whichever case thread asks
   task automatic admit(input tag_t tag);
     job_t job;
-    job                = '0;
-    job.req.tag        = tag;
-    job.req.die        = DIE_W'(tag % NUM_DIES);
-    job.req.ptype      = PTYPE_W'(tag % NUM_PTYPES);
-    job.req.stripe     = plan[tag].stripe;
-    job.chan           = CHAN_W'(tag % NUM_CHANS);
-    job.epoch.slot     = '0;
-    job.epoch.number   = 16'd1;
-    job.age            = AGE_W'(tag);
-    job.aborted        = plan[tag].aborted_at_admit;
-    job.stripe_refused = plan[tag].refused;
-    job.rebuild        = plan[tag].rebuild;
+    while (admitting) @(negedge clk);
+    admitting             = 1;
+    done[tag]             = 0;
+    reads_seen[tag]       = 0;
+    soft_loaded[tag]      = 0;
+    calibrated_sent[tag]  = 0;
+    abort_due[tag]        = 0;
+    intake_abort_vec[tag] = 1'b0;
+    job                   = '0;
+    job.req.tag           = tag;
+    job.req.die           = DIE_W'(tag % NUM_DIES);
+    job.req.ptype         = PTYPE_W'(tag % NUM_PTYPES);
+    job.req.stripe        = plan[tag].stripe;
+    job.chan              = CHAN_W'(plan[tag].chan);
+    job.epoch.slot        = '0;
+    job.epoch.number      = 16'd1;
+    job.age               = AGE_W'(tag);
+    job.aborted           = plan[tag].aborted_at_admit;
+    job.stripe_refused    = plan[tag].refused;
+    job.rebuild           = plan[tag].rebuild;
     if (plan[tag].bound) xor_seq_bound[tag] = 1'b1;
     @(negedge clk);
     intake_seq_admit_valid = 1'b1;
@@ -550,11 +604,20 @@ module tb_seq
     @(negedge clk);
     intake_seq_admit_valid = 1'b0;
     repeat (2) @(negedge clk);
+    admitting = 0;
   endtask
 
-  function automatic job_plan_t base_plan(stripe_role_e role, int slot);
+  task automatic wait_done(input tag_t tag);
+    int unsigned start;
+    start = cycle;
+    while (!done[tag] && cycle < start + PHASE_CYCLES_MAX) @(negedge clk);
+    check(done[tag], $sformatf("tag %0d never completed", tag));
+  endtask
+
+  function automatic job_plan_t base_plan(tag_t tag, stripe_role_e role, int slot);
     job_plan_t p;
     p.used                  = 1;
+    p.chan                  = int'(tag) % NUM_CHANS;
     p.stripe.role           = role;
     p.stripe.slot           = STRIPE_W'(slot);
     p.stripe.generation     = 4'd1;
@@ -563,6 +626,9 @@ module tb_seq
     p.rebuild               = 0;
     p.bound                 = role != ROLE_NONE;
     p.read_fails            = 0;
+    p.read_delay            = READ_DELAY;
+    p.first_read_delay      = READ_DELAY;
+    p.abort_after_read      = -1;
     p.decodes               = {};
     p.verdict_pass          = 1;
     p.check_error           = 0;
@@ -579,8 +645,170 @@ module tb_seq
     p.want_assist           = 0;
     p.want_prior            = '0;
     p.want_release          = 1;
+    p.want_sense_error      = 0;
     return p;
   endfunction
+
+  // Cancels that outlive their reads. Tag 17 (channel 1) has its stage-H read timed out, and the
+  // cancel waits on the stalled port while the job goes through two retry rows and stage T, so
+  // its strobe read is the fourth read after the cancelled one and would carry the same id. The
+  // port opens 20 cycles after the soft slot claim, while a strobe read issued at once would
+  // still be outstanding.
+  task automatic run_cancel_timeout();
+    tag_t tag;
+    tag = 6'd17;
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].first_read_delay = 1400;
+    plan[tag].read_delay = 60;
+    plan[tag].decodes = {DEC_FAIL, DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
+    plan[tag].want_status = CPL_SOFT;
+    plan[tag].want_sense_error = 1;
+    cancel_stall[plan[tag].chan] = 1'b1;
+    admit(tag);
+    while (!(seq_sbuf_slot_claim_valid && seq_sbuf_slot_claim.tag == tag) && !done[tag]) begin
+      @(negedge clk);
+    end
+    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag,
+          "cancel of tag 17 waits at its soft slot claim");
+    repeat (20) @(negedge clk);
+    cancel_stall[plan[tag].chan] = 1'b0;
+    wait_done(tag);
+  endtask
+
+  // Tag 18 (channel 2) is aborted while its read is outstanding, and its cancel waits past the
+  // job's completion. The tag then runs four HARD jobs of one read each, and the port opens 30
+  // cycles after the admission of the last, whose read would carry the id of the cancel.
+  task automatic run_cancel_reuse();
+    tag_t tag;
+    tag = 6'd18;
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].read_delay = 60;
+    plan[tag].first_read_delay = 60;
+    plan[tag].abort_after_read = 10;
+    plan[tag].want_status = CPL_ABORTED;
+    plan[tag].want_slot_valid = 0;
+    plan[tag].want_write = 0;
+    cancel_stall[plan[tag].chan] = 1'b1;
+    admit(tag);
+    wait_done(tag);
+    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag,
+          "cancel of tag 18 waits after its job");
+    for (int job = 0; job < 4; job++) begin
+      plan[tag] = base_plan(tag, ROLE_NONE, 0);
+      plan[tag].decodes = {DEC_CONVERGE};
+      if (job == 3) begin
+        plan[tag].read_delay = 60;
+        plan[tag].first_read_delay = 60;
+      end
+      admit(tag);
+      if (job == 3) begin
+        repeat (30) @(negedge clk);
+        cancel_stall[plan[tag].chan] = 1'b0;
+      end
+      wait_done(tag);
+    end
+  endtask
+
+  // Cancels taken after their jobs completed: tag 19 (channel 3) ends its read with the last
+  // page and tag 20 (channel 0) with a flush, both aborted with the cancel waiting.
+  task automatic run_cancel_late(input tag_t tag, input bit flush);
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].read_delay = flush ? READ_NEVER : 60;
+    plan[tag].first_read_delay = plan[tag].read_delay;
+    plan[tag].abort_after_read = 10;
+    plan[tag].want_status = CPL_ABORTED;
+    plan[tag].want_slot_valid = 0;
+    plan[tag].want_write = 0;
+    cancel_stall[plan[tag].chan] = 1'b1;
+    admit(tag);
+    if (flush) begin
+      while (!rd_cancel_valid[plan[tag].chan]) @(negedge clk);
+      repeat (20) @(negedge clk);
+      intake_seq_flush[plan[tag].chan] = 1'b1;
+      @(negedge clk);
+      intake_seq_flush[plan[tag].chan] = 1'b0;
+    end
+    wait_done(tag);
+    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag, $sformatf(
+          "cancel of tag %0d waits after its job", tag));
+    repeat (20) @(negedge clk);
+    cancel_stall[plan[tag].chan] = 1'b0;
+    repeat (2) @(negedge clk);
+    check(!rd_cancel_valid[plan[tag].chan], $sformatf("cancel of tag %0d taken", tag));
+  endtask
+
+  // A flush of twelve outstanding reads, on one channel or on two at once, and of a READ held
+  // at the port of channel 0, with the abort of those channels visible 1 to 16 cycles after the
+  // flush. The held READ is taken 4 cycles after the abort. The flush fails every read in its
+  // cycle, before the abort, so every job completes ABORTED with sense_error.
+  localparam int unsigned SWEEP_JOBS = 13;
+  localparam int unsigned SWEEP_TAG = 24;
+  localparam int unsigned SWEEP_CYCLES_MAX = 16;
+
+  task automatic plan_sweep_job(input tag_t tag, input int chan);
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].chan = chan;
+    plan[tag].read_delay = READ_NEVER;
+    plan[tag].first_read_delay = READ_NEVER;
+    plan[tag].want_status = CPL_ABORTED;
+    plan[tag].want_slot_valid = 0;
+    plan[tag].want_write = 0;
+    plan[tag].want_sense_error = 1;
+  endtask
+
+  task automatic run_flush_sweep();
+    for (int chans = 1; chans <= 2; chans++) begin
+      for (int unsigned delay = 1; delay <= SWEEP_CYCLES_MAX; delay++) begin
+        tag_t                        held_tag;
+        bit                          ready;
+        int unsigned                 start;
+        logic        [NUM_CHANS-1:0] flushed;
+        flushed = '0;
+        for (int unsigned i = 0; i < SWEEP_JOBS - 1; i++) begin
+          plan_sweep_job(TAG_W'(SWEEP_TAG + i), i % chans);
+          flushed[i%chans] = 1'b1;
+          admit(TAG_W'(SWEEP_TAG + i));
+        end
+        start = cycle;
+        ready = 0;
+        while (!ready && cycle < start + PHASE_CYCLES_MAX) begin
+          @(negedge clk);
+          ready = 1;
+          for (int unsigned i = 0; i < SWEEP_JOBS - 1; i++) begin
+            if (reads_seen[SWEEP_TAG+i] == 0) ready = 0;
+          end
+        end
+        check(ready, $sformatf("sweep reads taken, delay %0d", delay));
+
+        held_tag = TAG_W'(SWEEP_TAG + SWEEP_JOBS - 1);
+        plan_sweep_job(held_tag, 0);
+        rd_stall[0] = 1'b1;
+        admit(held_tag);
+        start = cycle;
+        while (!(rd_valid[0] && rd_data[0].cmd == RD_READ && rd_data[0].id.tag == held_tag) &&
+               cycle < start + PHASE_CYCLES_MAX) begin
+          @(negedge clk);
+        end
+        check(rd_valid[0] && rd_data[0].id.tag == held_tag, $sformatf(
+              "sweep READ held at the port, delay %0d", delay));
+
+        intake_seq_flush = flushed;
+        @(negedge clk);
+        intake_seq_flush = '0;
+        repeat (delay - 1) @(negedge clk);
+        for (int unsigned i = 0; i < SWEEP_JOBS; i++) intake_abort_vec[SWEEP_TAG+i] = 1'b1;
+        repeat (4) @(negedge clk);
+        rd_stall[0] = 1'b0;
+        for (int unsigned i = 0; i < SWEEP_JOBS; i++) wait_done(TAG_W'(SWEEP_TAG + i));
+
+        start = cycle;
+        while ((seq_regs_chan_synced & flushed) != flushed && cycle < start + PHASE_CYCLES_MAX) begin
+          @(negedge clk);
+        end
+        check((seq_regs_chan_synced & flushed) == flushed, "sweep channels synced again");
+      end
+    end
+  endtask
 
   initial begin
     for (int t = 0; t < NUM_TAGS; t++) plan[t].used = 0;
@@ -642,16 +870,16 @@ module tb_seq
     };
 
     // role NONE, corrected at stage H
-    plan[0] = base_plan(ROLE_NONE, 0);
+    plan[0] = base_plan(0, ROLE_NONE, 0);
     plan[0].decodes = {DEC_CONVERGE};
 
     // member corrected at stage H
-    plan[1] = base_plan(ROLE_MEMBER, 0);
+    plan[1] = base_plan(1, ROLE_MEMBER, 0);
     plan[1].decodes = {DEC_CONVERGE};
 
     // member whose stage-S decode fails and drains, with a member check error, aborted after the
     // result was taken
-    plan[2] = base_plan(ROLE_MEMBER, 0);
+    plan[2] = base_plan(2, ROLE_MEMBER, 0);
     plan[2].decodes = {DEC_FAIL, DEC_FAIL, DEC_FAIL};
     plan[2].verdict_pass = 0;
     plan[2].check_error = 1;
@@ -661,7 +889,7 @@ module tb_seq
     plan[2].want_stripe_error = 1;
 
     // erased member
-    plan[3] = base_plan(ROLE_MEMBER, 0);
+    plan[3] = base_plan(3, ROLE_MEMBER, 0);
     plan[3].decodes = {DEC_ERASED};
     plan[3].want_status = CPL_ERASED;
     plan[3].want_slot_valid = 0;
@@ -670,9 +898,10 @@ module tb_seq
     plan[3].want_break = 1;
 
     // member whose stage-H decode fails and whose stage-T reads both fail
-    plan[4] = base_plan(ROLE_MEMBER, 0);
+    plan[4] = base_plan(4, ROLE_MEMBER, 0);
     plan[4].decodes = {DEC_FAIL};
     plan[4].read_fails = 1;
+    plan[4].want_sense_error = 1;
     plan[4].want_status = CPL_UNCORRECTABLE;
     plan[4].want_slot_valid = 0;
     plan[4].want_write = 0;
@@ -680,13 +909,13 @@ module tb_seq
     plan[4].want_break = 1;
 
     // exact rebuild
-    plan[5] = base_plan(ROLE_TARGET, 1);
+    plan[5] = base_plan(5, ROLE_TARGET, 1);
     plan[5].rebuild = 1;
     plan[5].want_status = CPL_PARITY;
     plan[5].want_release = 0;
 
     // rebuild whose C differs from its slot
-    plan[6] = base_plan(ROLE_TARGET, 2);
+    plan[6] = base_plan(6, ROLE_TARGET, 2);
     plan[6].rebuild = 1;
     plan[6].want_status = CPL_UNCORRECTABLE;
     plan[6].want_slot_valid = 0;
@@ -695,7 +924,7 @@ module tb_seq
     plan[6].want_release = 0;
 
     // target refused before admission
-    plan[7] = base_plan(ROLE_TARGET, 0);
+    plan[7] = base_plan(7, ROLE_TARGET, 0);
     plan[7].refused = 1;
     plan[7].bound = 0;
     plan[7].want_status = CPL_UNCORRECTABLE;
@@ -706,7 +935,7 @@ module tb_seq
     plan[7].want_release = 0;
 
     // target with two failed members, assisted stage S
-    plan[8] = base_plan(ROLE_TARGET, 3);
+    plan[8] = base_plan(8, ROLE_TARGET, 3);
     plan[8].decodes = {DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
     plan[8].want_status = CPL_SOFT;
     plan[8].want_parity_assist = 1;
@@ -714,12 +943,12 @@ module tb_seq
     plan[8].want_prior = 2'd1;
 
     // bound PARITY with an even N
-    plan[9] = base_plan(ROLE_PARITY, 0);
+    plan[9] = base_plan(9, ROLE_PARITY, 0);
     plan[9].decodes = {DEC_CONVERGE};
     plan[9].want_crc_zero = 1;
 
     // member aborted before admission
-    plan[10] = base_plan(ROLE_MEMBER, 0);
+    plan[10] = base_plan(10, ROLE_MEMBER, 0);
     plan[10].aborted_at_admit = 1;
     plan[10].want_status = CPL_ABORTED;
     plan[10].want_admitted = 0;
@@ -728,32 +957,32 @@ module tb_seq
     plan[10].want_release = 0;
 
     // stale PARITY, checked as a plain page, with a member check error
-    plan[11] = base_plan(ROLE_PARITY, 0);
+    plan[11] = base_plan(11, ROLE_PARITY, 0);
     plan[11].bound = 0;
     plan[11].decodes = {DEC_CONVERGE};
     plan[11].check_error = 1;
     plan[11].want_stripe_error = 1;
 
     // member aborted soon after its admission
-    plan[12] = base_plan(ROLE_MEMBER, 0);
+    plan[12] = base_plan(12, ROLE_MEMBER, 0);
     plan[12].abort_after_admit = 4;
     plan[12].want_status = CPL_ABORTED;
     plan[12].want_slot_valid = 0;
     plan[12].want_write = 0;
 
     // member corrected at stage S
-    plan[13] = base_plan(ROLE_MEMBER, 0);
+    plan[13] = base_plan(13, ROLE_MEMBER, 0);
     plan[13].decodes = {DEC_FAIL, DEC_FAIL, DEC_CONVERGE};
     plan[13].want_status = CPL_SOFT;
 
     // rebuild aborted while its request waits at the port
-    plan[14] = base_plan(ROLE_TARGET, 1);
+    plan[14] = base_plan(14, ROLE_TARGET, 1);
     plan[14].rebuild = 1;
     plan[14].want_status = CPL_PARITY;
     plan[14].want_release = 0;
 
     // rebuild whose verdict fails
-    plan[15] = base_plan(ROLE_TARGET, 1);
+    plan[15] = base_plan(15, ROLE_TARGET, 1);
     plan[15].rebuild = 1;
     plan[15].verdict_pass = 0;
     plan[15].want_status = CPL_UNCORRECTABLE;
@@ -761,7 +990,7 @@ module tb_seq
     plan[15].want_release = 0;
 
     // member whose stage-S decode drains without converging and passes both checks
-    plan[16] = base_plan(ROLE_MEMBER, 0);
+    plan[16] = base_plan(16, ROLE_MEMBER, 0);
     plan[16].decodes = {DEC_FAIL, DEC_FAIL, DEC_FAIL};
     plan[16].want_status = CPL_UNCORRECTABLE;
     plan[16].want_write = 0;
@@ -785,6 +1014,22 @@ module tb_seq
       if (all_done) break;
       @(negedge clk);
     end
+    repeat (10) @(negedge clk);
+
+    // stale and late cancels on all four channels, with the sense timeout at one unit and two
+    // retry rows for tag 17
+    regs_seq_sense_timeout = TIMEOUT_W'(1);
+    regs_seq_retry_rows[0][17%NUM_PTYPES] = RETRY_COUNT_W'(2);
+    fork
+      run_cancel_timeout();
+      run_cancel_reuse();
+      run_cancel_late(6'd19, 1'b0);
+      run_cancel_late(6'd20, 1'b1);
+    join
+    regs_seq_sense_timeout = '0;
+    repeat (10) @(negedge clk);
+
+    run_flush_sweep();
     repeat (10) @(negedge clk);
 
     for (int t = 0; t < NUM_TAGS; t++) begin
