@@ -478,6 +478,9 @@ top_xfer_multi                     five failed write responses (SLVERR, EXOKAY a
 top_flush_live                     channel 1 flushed with a page half landed, two reads held and a READ
                                    waiting at the port. The waiting READ goes out ahead of the one FLUSH,
                                    nothing is counted as a sense error and the other channels keep going
+top_flush_abort                    twelve stage-H reads owed on channel 1 flushed and the channel aborted 1
+                                   to 24 cycles after the flush acts, then channels 1 to 3 together. Every
+                                   job ends ABORTED with sense_error (see below)
 top_abort_enable                   channel 2 enabled in the access after its abort, with eight aborted jobs
                                    still in flight. They end ABORTED, later jobs run and no CHAN_IDLE rises
 top_commit_error                   five commits refused by one code limit each under traffic, with
@@ -659,6 +662,22 @@ cycle after the access cycle is an error. A READ presented by then must be taken
 every aborted job must complete ABORTED once. A job accepted after the access cycle waits for the
 enable and must complete normally. The test fails unless at least one abort finds the job's READ
 presented and at least one finds none.
+
+top_flush_abort checks the sense_error rule of the Interface chapter (sections Completions and
+Channels) on reads that one flush ends together. Twelve fresh jobs of channel 1 have their stage-H
+reads taken by the sequencer model, which never answers them and drops them when it takes the FLUSH.
+CHAN_FLUSH is written with its access phase in cycle A, so every read ends in A + 2, and CHAN_ABORT
+in cycle A + 2 + d. Both writes are placed on their cycles by the APB model, and a write whose access
+phase ends in another cycle is an error. d runs from 1 to 24 with fresh jobs at each point, and the
+channel is enabled again once its flush marker has returned. Channels 1 to 3 are then flushed and
+aborted by single writes, twelve jobs each, at d = 1, 4, 9, 14, 19, 24, 30 and 36, so that 36 reads
+end in one cycle. A read issued after the flush has a tR of 5,000 cycles and is cancelled first, so
+no job can reach a verdict, and every job must complete ABORTED and carry sense_error. The model
+leaves the flags of an ABORTED line out of the comparison, so the flag is checked by this rule, while
+status, counts, DRAM writes, steps, offsets and reads are compared as for any abortable job. Channels
+0, 2 and 3 run noise jobs during the first sweep and channel 0 during the second, and each of them
+must complete jobs in its window. Each point prints A, the abort cycle and the number of completions
+with sense_error.
 
 top_epoch_wrap commits 65,531 times with no traffic and no shadow write after the script's commit,
 checking the whole of EPOCH (number, slot and valid) after every commit, and STATUS and RETIRED round
@@ -1064,4 +1083,5 @@ No top-level test has a commit that changes CODE_BF or CODE_BF_THRESH under traf
 top_commit_ms_limit commits a new CODE_MS, but it holds its soft jobs until the swap, so no job of
 the old settings decodes with ugr_ms after it. top_commit_code changes the code, and top_soft_commit
 the strobe pairs, step and LLRs. The soft-load cycles inside ugr_ms are not measured at the top level, because they are not
-visible at the ports of ugr_top. The abort and quiesce tests use one channel each.
+visible at the ports of ugr_top. The abort and quiesce tests use one channel each, apart from
+top_flush_abort, which flushes and aborts three channels with single writes.

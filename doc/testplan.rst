@@ -64,7 +64,7 @@ Features
      - cov_commit_swap_live
    * - channel quiesce, abort and flush
      - top_abort, top_quiesce, top_flush, top_soft_abort, top_chan_meet, top_quiesce_abort,
-       top_abort_enable, top_flush_live, top_chan_idle, top_abort_window
+       top_abort_enable, top_flush_live, top_chan_idle, top_abort_window, top_flush_abort
      - cov_cpl_aborted, cov_chan_abort_in_ms, cov_ms_abort_layer
    * - sense errors: stale, malformed and wrongly indexed pages, sense and cancel timeouts
      - sbuf, top_stale, top_malformed, top_sense_timeout, top_stale_after_reset, top_flush,
@@ -194,6 +194,10 @@ Corner cases
    * - a history entry is evicted mid-escalation while the sense buffer is full
      - top_history_evict
      - cov_history_evict, cov_sbuf_full
+   * - a flush ends many reads of one or three channels in one cycle and an abort follows 1 to 36
+       cycles later, so every ABORTED job keeps the sense_error of its failed read
+     - top_flush_abort
+     -
    * - RETIRED of epochs up to 32,768 ahead of the active one, and of the epoch a waiting commit
        will make active
      - top_retired_ahead

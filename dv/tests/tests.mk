@@ -18,6 +18,7 @@ TOP_TESTS += stripe_rebuild_odd stripe_rebuild_even stripe_assist_1 stripe_assis
   stripe_close stripe_abort_target stripe_c_differs stripe_open_bind stripe_gen_wrap
 TOP_TESTS += stripe_rebuild4_held
 TOP_TESTS += cal_basic cal_p1 cal_p2 cal_skewed cal_aging cal_errors cal_throughput
+TOP_TESTS += flush_abort
 # top_epoch_wrap runs alone under make test-wrap and after the long tests in make regress
 TOP_WRAP_TESTS := epoch_wrap
 

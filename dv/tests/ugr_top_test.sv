@@ -2866,6 +2866,201 @@ module ugr_top_test;
     read_counter(UGR_REG_ERR_STALE, "ERR_STALE at the end", 0);
   endtask
 
+  // A write whose access phase falls in a chosen cycle. The cycle in which it ended is checked
+  // too, because a wait state would shift every cycle counted from it.
+  task automatic write_at(longint at, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data,
+                          string what);
+    logic [APB_DATA_W-1:0] unused;
+    bit                    error;
+    tb.u_apb.access_at(at, 1'b1, addr, data, unused, error);
+    if (error) tb_error($sformatf("%s: unexpected PSLVERR", what));
+    if (tb.u_apb.access_end != at)
+      tb_error($sformatf(
+               "%s: access phase ended in cycle %0d, planned for %0d", what, tb.u_apb.access_end, at
+               ));
+  endtask
+
+  localparam int FLUSH_ABORT_JOBS = 12;
+  localparam longint FLUSH_ABORT_WAIT = 20_000;
+  // far beyond the last abort, so no read issued after a flush returns a page before its cancel
+  localparam int FLUSH_ABORT_TR = 5000;
+
+  function automatic bit stage_h_owed(int c, int index);
+    tag_t t;
+    if (line_state[c].size() <= index || line_state[c][index] != LINE_LIVE) return 0;
+    t = line_tag(c, index);
+    return read_busy[t] && read_busy_chan[t] == c && job_reads[t].size() == 1;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] synced_bits(logic [NUM_CHANS-1:0] mask);
+    logic [APB_DATA_W-1:0] bits = '0;
+    for (int c = 0; c < NUM_CHANS; c++)
+    if (mask[c]) bits[c*UGR_CHAN_STATUS_STRIDE+UGR_CHAN_STATUS_SYNCED_LSB] = 1'b1;
+    return bits;
+  endfunction
+
+  // Lines first to first + 11 of each channel in the mask have their stage-H reads taken and
+  // never answered. The channels are flushed in access cycle A, which ends all those reads in
+  // A + 2, and aborted in access cycle A + 2 + d. missing counts the jobs without sense_error.
+  task automatic flush_abort_point(logic [NUM_CHANS-1:0] mask, int first[NUM_CHANS], int d,
+                                   output int missing);
+    longint flush_at;
+    longint abort_at;
+    longint start;
+    bit     owed;
+    int     chans = 0;
+    int     jobs = 0;
+    int     aborted = 0;
+    int     flagged = 0;
+    int     c;
+    int     index;
+    string  lacking = "";
+
+    // reads that the sequencer takes and never answers
+    for (int k = 0; k < NUM_CHANS; k++) begin
+      if (!mask[k]) continue;
+      chans++;
+      tb.set_tr(k, FLUSH_ABORT_TR, FLUSH_ABORT_TR);
+      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
+      tb.inject(k, line_tag(k, i), INJ_HANG);
+      tb.u_req.hold_from[k] = first[k] + FLUSH_ABORT_JOBS;
+    end
+    start = cycle;
+    do begin
+      @(posedge tb.clk);
+      owed = 1;
+      for (int k = 0; k < NUM_CHANS; k++) begin
+        if (!mask[k]) continue;
+        for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
+        if (!stage_h_owed(k, i)) owed = 0;
+      end
+    end while (!owed && cycle - start < FLUSH_ABORT_WAIT);
+    if (!owed) tb_error($sformatf("d = %0d: the stage-H reads were never all taken", d));
+
+    // flush, and abort d cycles after the flush has acted
+    flush_at = cycle + 3;
+    abort_at = flush_at + 2 + longint'(d);
+    write_at(flush_at, UGR_REG_CHAN_FLUSH, APB_DATA_W'(mask), "flush");
+    write_at(abort_at, UGR_REG_CHAN_ABORT, APB_DATA_W'(mask), "abort");
+
+    // Every stage-H read has failed and a later read is cancelled long before its tR, so no
+    // job can reach a verdict.
+    for (int k = 0; k < NUM_CHANS; k++) begin
+      if (!mask[k]) continue;
+      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
+      abort_class[line_tag(k, i)] = ABORT_MUST;
+    end
+    for (int k = 0; k < NUM_CHANS; k++) begin
+      if (!mask[k]) continue;
+      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
+      wait_until_done(k, i, $sformatf("flushed and aborted at d = %0d", d));
+    end
+
+    // sense_error on every completion
+    foreach (tb.u_sb.cpl_log[n]) begin
+      c = tb.u_sb.cpl_log[n].chan;
+      index = tb.u_sb.cpl_log[n].index;
+      if (!mask[c] || index < first[c] || index >= first[c] + FLUSH_ABORT_JOBS) continue;
+      jobs++;
+      if (tb.u_sb.cpl_log[n].status == CPL_ABORTED) aborted++;
+      if (tb.u_sb.cpl_log[n].flags.sense_error) flagged++;
+      else lacking = {lacking, $sformatf(" %0d.%0d", c, index + 1)};
+    end
+    missing = jobs - flagged;
+    $display(
+        "FIGURE flush_abort channels %b d %0d flush %0d abort %0d jobs %0d aborted %0d sense_error %0d",
+        mask, d, flush_at, abort_at, jobs, aborted, flagged);
+    if (jobs != chans * FLUSH_ABORT_JOBS)
+      tb_error($sformatf("d = %0d: %0d completions, expected %0d", d, jobs, chans * FLUSH_ABORT_JOBS
+               ));
+    if (missing > 0)
+      tb_note($sformatf("d = %0d: without sense_error (channel.line):%s", d, lacking));
+
+    // back in service once the flush markers have returned
+    tb.u_apb.poll(UGR_REG_CHAN_STATUS, synced_bits(mask), synced_bits(mask), "flush marker");
+    tb.u_apb.chan_enable(mask);
+  endtask
+
+  // Channel 1 is flushed with twelve stage-H reads owed and aborted d cycles after the flush
+  // acts, for d from 1 to 24, while the other channels stream. Channels 1 to 3 are then flushed
+  // and aborted together, so that 36 reads end in one cycle, while channel 0 streams. Every
+  // swept job must end ABORTED with sense_error, and every other job as the model says.
+  task automatic run_flush_abort();
+    localparam int CHAN = 1;
+    localparam int POINTS = 24;
+    localparam int TRAFFIC_LINES = 4;
+    localparam logic [NUM_CHANS-1:0] MEET = 4'b1110;
+    localparam int MEET_D[8] = '{1, 4, 9, 14, 19, 24, 30, 36};
+    int    first       [NUM_CHANS];
+    int    expected    [NUM_CHANS];
+    int    done_before [NUM_CHANS];
+    int    missing;
+    string failed = "";
+
+    // the case holds the swept jobs after the traffic lines of channels 2 and 3
+    expected = '{
+        0,
+        (POINTS + $size(MEET_D)) * FLUSH_ABORT_JOBS,
+        TRAFFIC_LINES + $size(MEET_D) * FLUSH_ABORT_JOBS,
+        TRAFFIC_LINES + $size(MEET_D) * FLUSH_ABORT_JOBS
+    };
+    for (int c = 1; c < NUM_CHANS; c++) begin
+      if (req_lines[c].size() != expected[c])
+        tb_error(
+            $sformatf(
+            "channel %0d has %0d lines, the test needs %0d", c, req_lines[c].size(), expected[c]));
+    end
+
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
+    tb.u_req.hold_from[CHAN] = 0;
+    for (int c = 2; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = TRAFFIC_LINES;
+    boot();
+    start_script();
+    while (!script_done) @(posedge tb.clk);
+
+    // every swept job issues a read after its failed stage-H read in the model
+    for (int c = 1; c < NUM_CHANS; c++) begin
+      for (int i = (c == CHAN) ? 0 : TRAFFIC_LINES; i < req_lines[c].size(); i++) begin
+        longint key = tb.u_sb.read_key(i, 1);
+        if (!tb.u_sb.model_reads[c].exists(key) || tb.u_sb.model_reads[c][key].size() < 2)
+          tb_error($sformatf("channel %0d line %0d has no read after stage H", c, i + 1));
+      end
+    end
+
+    // channel 1 alone
+    for (int c = 0; c < NUM_CHANS; c++) done_before[c] = tb.u_sb.chan_completions[c];
+    first = '{default: 0};
+    for (int d = 1; d <= POINTS; d++) begin
+      first[CHAN] = (d - 1) * FLUSH_ABORT_JOBS;
+      flush_abort_point(4'(1 << CHAN), first, d, missing);
+      if (missing > 0) failed = {failed, $sformatf(" %0d (%0d)", d, missing)};
+    end
+    if (failed != "")
+      tb_error($sformatf("channel 1: jobs without sense_error at d (jobs):%s", failed));
+    others_flowing(CHAN, done_before, "while channel 1 was swept");
+
+    // channels 1 to 3 together, once the traffic of channels 2 and 3 has completed
+    for (int c = 2; c < NUM_CHANS; c++)
+      for (int i = 0; i < TRAFFIC_LINES; i++) wait_until_done(c, i, "traffic");
+    done_before[0] = tb.u_sb.chan_completions[0];
+    failed = "";
+    foreach (MEET_D[k]) begin
+      first[CHAN] = (POINTS + k) * FLUSH_ABORT_JOBS;
+      for (int c = 2; c < NUM_CHANS; c++) first[c] = TRAFFIC_LINES + k * FLUSH_ABORT_JOBS;
+      flush_abort_point(MEET, first, MEET_D[k], missing);
+      if (missing > 0) failed = {failed, $sformatf(" %0d (%0d)", MEET_D[k], missing)};
+    end
+    if (failed != "")
+      tb_error($sformatf("channels 1 to 3: jobs without sense_error at d (jobs):%s", failed));
+    $display("FIGURE flush_abort meeting channel 0 completions %0d",
+             tb.u_sb.chan_completions[0] - done_before[0]);
+    if (tb.u_sb.chan_completions[0] == done_before[0])
+      tb_error("channel 0 completed nothing while channels 1 to 3 were flushed together");
+
+    for (int c = 0; c < NUM_CHANS; c++) tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+  endtask
+
   // Channel 2 is aborted with eight jobs whose reads are held and enabled again at once. The
   // eight still end ABORTED while the requests after them are taken and run normally, and the
   // abort raises no CHAN_IDLE.
@@ -6722,6 +6917,7 @@ module ugr_top_test;
       "commit_cpl_hold": run_commit_cpl_hold();
       "xfer_multi": run_xfer_multi();
       "flush_live": run_flush_live();
+      "flush_abort": run_flush_abort();
       "abort_enable": run_abort_enable();
       "commit_error": run_commit_error();
       "latency_soft_four": begin
