@@ -966,19 +966,19 @@ next is taken and every soft decode that succeeds is sampled at K = 0. The case 
 CAL_MIN and CAL_CTRL before the channel is enabled, and the jobs of epoch 2 are held at the request
 port. The model writes the files below, and the test reads every register named there against them.
 
-=======================  ================================================================================
-File                     Contents
-=======================  ================================================================================
-``cal_plan.txt``         channel, first held line, apply mask, rows written and skipped, page types
-                         skipped, clear mask
-``cal_bins_before.txt``  the 16 bins of each of the 32 rows once the jobs of epoch 1 have completed
-``cal_state_before.txt`` CAL_SAMPLES (added, dropped) and the record of each page type at that point
-``cal_llr.txt``          every LLR shadow row after the apply: the model's fit of the bins above, or the
-                         row of epoch 1 where the fit skips it
-``cal_bins_end.txt``,    the same after the jobs of epoch 2, and after CAL_CLEAR of the clear mask
+========================  ================================================================================
+File                      Contents
+========================  ================================================================================
+``cal_plan.txt``          channel, first held line, apply mask, rows written and skipped, page types
+                          skipped, clear mask
+``cal_bins_before.txt``   the 16 bins of each of the 32 rows once the jobs of epoch 1 have completed
+``cal_state_before.txt``  CAL_SAMPLES (added, dropped) and the record of each page type at that point
+``cal_llr.txt``           every LLR shadow row after the apply: the model's fit of the bins above, or the
+                          row of epoch 1 where the fit skips it
+``cal_bins_end.txt``,     the same after the jobs of epoch 2, and after CAL_CLEAR of the clear mask
 ``cal_bins_cleared.txt``
-``cal_commit.txt``       the commit of epoch 2, as an APB script
-=======================  ================================================================================
+``cal_commit.txt``        the commit of epoch 2, as an APB script
+========================  ================================================================================
 
 Once the jobs of epoch 1 have completed, top_cal_basic reads every bin over the CAL_BIN window,
 CAL_SAMPLES and CAL_RECORD. Each bin read may wait at most 40 cycles. It writes CAL_APPLY and polls
