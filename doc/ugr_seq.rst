@@ -64,6 +64,7 @@ CPL_PREP    completion record held for ugr_out                              ``se
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
 the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
+result of the last read end and the abort bit of the cycle in which it ended, the
 soft slot and whether one is held, whether the job has given an observation, the calibrated flag,
 and four flags that
 hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
@@ -108,8 +109,9 @@ Source              Handling
 admission           writes the context, the RAMs and the age matrix in its cycle
 read grant          registered pick, retry row request, address RAM read, port load after
                     ``RETRY_RD_LATENCY`` + 1 cycles, one grant per cycle over all channels
-read end            up to four ``sbuf_seq_read_end`` per cycle mark tags RD_END, and one tag
-                    per cycle is picked and escalated in the next cycle
+read end            up to four ``sbuf_seq_read_end`` and the flushes of a cycle mark tags
+                    RD_END, and one tag per cycle, the lowest, is picked and escalated in the
+                    next cycle
 decode result       one stage for both decoders, escalated in the next cycle, with
                     ``seq_bf_result_ready`` high and ``seq_ms_result_ready`` low only while a
                     ugr_bf result is offered
@@ -129,8 +131,10 @@ A read channel takes a grant only when its port is empty, no read for it is in t
 and its last flush has returned, so a channel holds at most one read that the sequencer has not
 accepted. A job takes part in the read arbitration only while its bit in ``sbuf_seq_plane_ready`` is
 set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
-end of the fill to the release, which covers every read of the job. A job aborted while waiting
-for a read or a decoder is masked from those arbiters and picked by the completion arbiter.
+end of the fill to the release, which covers every read of the job. A job is also held back while
+a cancel with the id of its next read waits at any port (section Reads, flushes and cancels). A job
+aborted while waiting for a read or a decoder is masked from those arbiters and picked by the
+completion arbiter.
 
 Offsets and soft slots
 ----------------------
@@ -167,7 +171,8 @@ of a channel whose ``seq_regs_chan_synced`` is low is dropped, because ugr_sbuf 
 marker per channel and no read has gone out since the flush that owes it.
 
 * Every RD_OUT read fails at once.
-* A read held at the port is still sent ahead of the FLUSH request and fails when it is accepted.
+* A read held at the port is still sent ahead of the FLUSH request. It fails in the cycle of the
+  flush and ends when it is accepted.
 * A read still in the issue pipeline is dropped without being sent and goes back to RD_WANT. It is
   not a failed read, so neither steps nor sense_error change.
 * One FLUSH request is queued. ``seq_regs_chan_synced`` falls and rises again when its marker has
@@ -184,8 +189,12 @@ loaded at the latest in the access cycle and first presented on ``rd`` at the la
 after it. A read that reached the port by then is transferred and cancelled as an RD_OUT read.
 
 A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
-per channel and cycle. A cancel accepted after its read ended changes nothing, because the tag is
-then no longer RD_OUT or has a read of a newer generation.
+per channel and cycle. It stays in the channel's ``rd_cancel`` register until the sequencer takes
+it, also after its read has ended by its last page or a flush and after its job has completed. The
+generation repeats every four reads of a tag, so the read arbiter masks a tag while the register of
+any channel holds a cancel of that tag with the generation its next read would carry. That read is
+granted no earlier than the cycle after the sequencer takes the cancel, so a cancel never reaches a
+read other than its own. A cancel taken after its read ended changes nothing in the unit.
 
 Timeouts
 --------
@@ -202,10 +211,13 @@ channel is flushed. Zero disables either timeout.
 Escalation and completion
 -------------------------
 
-A failed read sets sense_error and counts as a failed decode of its stage, except that a failed
-stage-T read is repeated at the same offsets until ``T_READ_TRIES`` reads have failed and the job then
-completes UNCORRECTABLE, and a failed strobe read completes the job UNCORRECTABLE. The sense_error
-flag is not set by the cancel of an aborted job unless that read had also timed out. A stage-T decode
+A failed read counts as a failed decode of its stage, except that a failed stage-T read is repeated at
+the same offsets until ``T_READ_TRIES`` reads have failed and the job then completes UNCORRECTABLE,
+and a failed strobe read completes the job UNCORRECTABLE. A read that timed out sets sense_error. Any
+other failed read sets it unless the tag's bit of ``intake_abort_vec`` was set in the cycle in which
+the read ended, or in which a flush failed it. A flush can end many reads in one cycle while the
+read-end stage takes one per cycle, so each tag keeps that bit until the stage takes its end. The
+choice of ABORTED follows the abort bit of the cycle in which the stage takes the end. A stage-T decode
 that did not converge always leaves a complete stage-T page in the plane, so it moves the job on to
 stage S.
 
@@ -365,7 +377,9 @@ Bound checker
 * No read is placed at a port while its tag shows the abort, and no read of a tag is first presented
   on ``rd`` in a cycle after one in which ``intake_abort_vec`` showed the tag aborted.
 * A cancel is first presented only for the last read taken of its tag, once for that read and from
-  the second cycle after its handshake.
+  the second cycle after its handshake. No READ taken on any channel from the first presentation of
+  a cancel to its handshake carries the cancel's id. A cancel may be taken after its job has
+  completed.
 * A job that had no read taken when its abort became visible, or that was aborted before admission,
   gets no decode request and completes ABORTED. Jobs that never read (refused, mismatched and
   rebuild targets) are left out of the first case.
@@ -395,15 +409,17 @@ Bound checker
 Verification
 ------------
 
-The unit is tested at the top level and, for its stripe paths, by the directed testbench ``tb_seq``
-(``make test-bench-seq``, seeds 1 to 3, which change the initial flop values and the backpressure).
-Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds after
-fixed delays, the read ports, decoders and completion port apply random backpressure, and the bound
-checker runs with them. The bench checks the completion command, the end event, the release and the
-statistics event of every job and the stripe fields of every decode and rebuild request, against
-expectations written from the interface chapter. The verdict model gives ``success`` only to a drain
-that converged and passes, as ugr_verify does, so a ugr_seq that decided from the two check
-results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
+The unit is tested at the top level and, for its stripe paths, its cancels and the ends of flushed
+reads, by the directed testbench ``tb_seq`` (``make test-bench-seq``, seeds 1 to 3, which change the
+initial flop values and the backpressure). Simple models around the unit answer reads, lookups,
+estimates, decodes, verdicts and rebuilds after fixed delays, the read ports, decoders and completion
+port apply random backpressure, and the bound checker runs with them. The sequencer model ends a read
+with a cancel marker when it takes a cancel of that read, ignores a cancel of a read that has ended,
+drops the reads of a flushed channel and answers a FLUSH request after it is taken. The bench checks
+the completion command, the end event, the release and the statistics event of every job and the
+stripe fields of every decode and rebuild request, against expectations written from the interface
+chapter. The verdict model gives ``success`` only to a drain that converged and passes, as
+ugr_verify does, so a ugr_seq that decided from the two check results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
 cycle after every successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the
 bench compares the calibrated flag of every command and fails unless some job was calibrated.
 
@@ -433,9 +449,32 @@ Tag    Role           Case and expected completion
                       UNCORRECTABLE, slot freed, no data
 =====  =============  ====================================================================
 
+When these jobs have completed, the bench runs the cases of cancels and flushes, all with role NONE.
+Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low.
+SENSE_TIMEOUT is 1 while they run, and the page type of tag 17 has two retry rows.
+
+=====  ====================================================================================
+Tag    Case and expected completion
+=====  ====================================================================================
+17     stage-H read timed out, its cancel waiting through both retry rows and stage T until
+       the strobe read of stage S would carry its id, port opened 20 cycles after the soft
+       slot claim: SOFT with sense_error and data
+18     aborted with its cancel waiting: ABORTED. The tag then runs four one-read jobs, the
+       port opening 30 cycles after the admission of the last: HARD without sense_error
+19     aborted with its cancel waiting, read ended by its page, cancel taken 20 cycles after
+       the completion: ABORTED without sense_error
+20     as tag 19, with the read ended by a flush of channel 0
+24-36  twelve reads outstanding on channel 0, or six each on channels 0 and 1, and a READ
+       held at the port of channel 0, a flush of those channels and their abort visible
+       1 to 16 cycles later (32 runs): ABORTED with sense_error
+=====  ====================================================================================
+
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit baded31
-gives 169,835 cells with a worst setup slack of +634 ps (hold +74 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` to the cancel flags of ``u_ctx``.
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 86a30d6
+gives 174,208 cells with a worst setup slack of +612 ps (hold +17 ps) at the slow corner and
+2,222 ps. The worst path runs from ``intake_abort_vec`` through the abort test of the port load to
+``seq_sbuf_read_valid``, and the worst path into a register from ``intake_abort_vec`` to the
+``rd_cancel`` registers of the ports (+664 ps).
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
-which is the only path from an input to an output that the stripe logic adds.
+which is the only path from an input to an output that the stripe logic adds and the path of the
+worst hold slack.
