@@ -106,17 +106,14 @@ module ugr_seq_read
   assign chan_open = port_free & synced & ~issue_busy;
 
   // A cancel can wait at its port after its read has ended, and the generation repeats every
-  // four reads, so a read that would carry the id of a waiting cancel on any channel is held
+  // four reads, so a read that would carry the id of the cancel waiting on its channel is held
   // until that cancel is taken. The sequencer would otherwise end the new read with it.
   tag_vec_t cancel_wait;
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      cancel_wait[t] = 1'b0;
-      for (int unsigned c = 0; c < NUM_CHANS; c++) begin
-        cancel_wait[t] |= rd_cancel_valid[c] && rd_cancel_id[c].tag == TAG_W'(t) &&
-            rd_cancel_id[c].gen == gen_q[t] + GEN_W'(1);
-      end
+      cancel_wait[t] = rd_cancel_valid[chan_q[t]] && rd_cancel_id[chan_q[t]].tag == TAG_W'(t) &&
+          rd_cancel_id[chan_q[t]].gen == gen_q[t] + GEN_W'(1);
     end
   end
 
@@ -391,11 +388,11 @@ module ugr_seq_read
       cancel_load_id[c].tag = cancel_tag;
       cancel_queue_hit |= cancel_load_valid[c] ? cancel_pick : '0;
 
-      // a cancel taken after its read ended changes nothing, since no read of its id is granted
-      // while it waits
+      // A cancel taken after its read ended changes nothing, since no read of its id is granted
+      // on its channel while it waits. A read of that id on another channel is not its read.
       sent_tag = cancel_accept_id[c].tag;
       cancel_sent_hit |= tag_bit(
-          cancel_accept_valid[c] && in_rd_out[sent_tag] &&
+          cancel_accept_valid[c] && in_rd_out[sent_tag] && chan_q[sent_tag] == CHAN_W'(c) &&
                                  cancel_q[sent_tag] == CANCEL_QUEUED &&
                                  gen_q[sent_tag] == cancel_accept_id[c].gen,
           sent_tag
