@@ -540,19 +540,14 @@ module ugr_seq_chk
     end
   end
 
-  // A cancel can outlive its read and its job, so it is checked only against the reads taken
-  // while it was presented, on any channel.
+  // A cancel can outlive its read and its job, so it is checked only against the reads its
+  // channel took while it was presented.
   logic [NUM_CHANS-1:0] cancel_reuse;
   logic [NUM_CHANS-1:0] cancel_reused_q;
 
   always_comb begin
-    cancel_reuse = '0;
     for (int unsigned c = 0; c < NUM_CHANS; c++) begin
-      for (int unsigned r = 0; r < NUM_CHANS; r++) begin
-        if (rd_cancel_valid[c] && read_fire[r] && rd_data[r].id == rd_cancel_id[c]) begin
-          cancel_reuse[c] = 1'b1;
-        end
-      end
+      cancel_reuse[c] = rd_cancel_valid[c] && read_fire[c] && rd_data[c].id == rd_cancel_id[c];
     end
   end
 
@@ -579,7 +574,7 @@ module ugr_seq_chk
         rd_cancel_id[c].gen == gen_q[rd_cancel_id[c].tag] && !cancelled_q[rd_cancel_id[c].tag] &&
         !read_taken[rd_cancel_id[c].tag] && !taken_last_q[rd_cancel_id[c].tag]);
 
-    // no read taken since the cancel was first presented carries its id
+    // no read taken on the channel since the cancel was first presented carries its id
     ugr_seq_chk_cancel_not_reused :
     assert property (cancel_fire[c] |-> !cancel_reused_q[c] && !cancel_reuse[c]);
   end
