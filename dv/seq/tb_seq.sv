@@ -737,6 +737,63 @@ module tb_seq
     check(!rd_cancel_valid[plan[tag].chan], $sformatf("cancel of tag %0d taken", tag));
   endtask
 
+  // A cancel on one channel meets a read of the same id on another. Tag 21 is aborted on channel
+  // 2 with its cancel waiting and then runs on channel 3, where the fourth read after the
+  // cancelled one carries the same id, must not be held, times out and has its own cancel
+  // waiting. Channel 2 takes its old cancel 20 cycles later, which must not start the cancel
+  // timeout of channel 3, whose port opens 1,300 cycles later.
+  int unsigned cancel_timeouts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_regs_cancel_timeout != '0) cancel_timeouts++;
+  end
+
+  task automatic run_cancel_cross();
+    tag_t        tag;
+    int unsigned start;
+    tag = 6'd21;
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].chan = 2;
+    plan[tag].read_delay = 60;
+    plan[tag].first_read_delay = 60;
+    plan[tag].abort_after_read = 10;
+    plan[tag].want_status = CPL_ABORTED;
+    plan[tag].want_slot_valid = 0;
+    plan[tag].want_write = 0;
+    cancel_stall[2] = 1'b1;
+    cancel_stall[3] = 1'b1;
+    admit(tag);
+    wait_done(tag);
+    for (int job = 0; job < 4; job++) begin
+      plan[tag] = base_plan(tag, ROLE_NONE, 0);
+      plan[tag].chan = 3;
+      plan[tag].decodes = {DEC_CONVERGE};
+      if (job == 3) begin
+        plan[tag].first_read_delay = READ_NEVER;
+        plan[tag].want_status = CPL_RETRY;
+        plan[tag].want_sense_error = 1;
+      end
+      admit(tag);
+      if (job < 3) wait_done(tag);
+    end
+
+    start = cycle;
+    while (!(rd_cancel_valid[3] && rd_cancel_id[3].tag == tag) &&
+           cycle < start + PHASE_CYCLES_MAX) begin
+      @(negedge clk);
+    end
+    check(rd_cancel_valid[3] && rd_cancel_id[3].tag == tag,
+          "read of tag 21 on channel 3 held by the cancel on channel 2");
+    check(rd_cancel_valid[2] && rd_cancel_id[2] == rd_cancel_id[3],
+          "cancels of one id on channels 2 and 3");
+    repeat (20) @(negedge clk);
+    cancel_stall[2] = 1'b0;
+    repeat (1300) @(negedge clk);
+    cancel_stall[3] = 1'b0;
+    wait_done(tag);
+    check(cancel_timeouts == 0, $sformatf("%0d cancel timeouts", cancel_timeouts));
+  endtask
+
   // A flush of twelve outstanding reads, on one channel or on two at once, and of a READ held
   // at the port of channel 0, with the abort of those channels visible 1 to 16 cycles after the
   // flush. The held READ is taken 4 cycles after the abort. The flush fails every read in its
@@ -1026,7 +1083,10 @@ module tb_seq
       run_cancel_late(6'd19, 1'b0);
       run_cancel_late(6'd20, 1'b1);
     join
-    regs_seq_sense_timeout = '0;
+    regs_seq_cancel_timeout = TIMEOUT_W'(1);
+    run_cancel_cross();
+    regs_seq_sense_timeout  = '0;
+    regs_seq_cancel_timeout = '0;
     repeat (10) @(negedge clk);
 
     run_flush_sweep();
