@@ -132,7 +132,8 @@ and its last flush has returned, so a channel holds at most one read that the se
 accepted. A job takes part in the read arbitration only while its bit in ``sbuf_seq_plane_ready`` is
 set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
 end of the fill to the release, which covers every read of the job. A job is also held back while
-a cancel with the id of its next read waits at any port (section Reads, flushes and cancels). A job
+a cancel with the id of its next read waits at the port of its channel (section Reads, flushes and
+cancels). A job
 aborted while waiting for a read or a decoder is masked from those arbiters and picked by the
 completion arbiter.
 
@@ -192,9 +193,11 @@ A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeou
 per channel and cycle. It stays in the channel's ``rd_cancel`` register until the sequencer takes
 it, also after its read has ended by its last page or a flush and after its job has completed. The
 generation repeats every four reads of a tag, so the read arbiter masks a tag while the register of
-any channel holds a cancel of that tag with the generation its next read would carry. That read is
-granted no earlier than the cycle after the sequencer takes the cancel, so a cancel never reaches a
-read other than its own. A cancel taken after its read ended changes nothing in the unit.
+the tag's channel holds a cancel of that tag with the generation its next read would carry. That
+read is granted no earlier than the cycle after the sequencer takes the cancel, so a cancel never
+reaches a read other than its own. A sequencer sees only the reads of its own channel, so a read of
+the same id on another channel is not held, and a cancel taken after its read ended changes nothing
+in the unit because the cancel state of a tag follows only cancels taken on the tag's channel.
 
 Timeouts
 --------
@@ -377,9 +380,9 @@ Bound checker
 * No read is placed at a port while its tag shows the abort, and no read of a tag is first presented
   on ``rd`` in a cycle after one in which ``intake_abort_vec`` showed the tag aborted.
 * A cancel is first presented only for the last read taken of its tag, once for that read and from
-  the second cycle after its handshake. No READ taken on any channel from the first presentation of
-  a cancel to its handshake carries the cancel's id. A cancel may be taken after its job has
-  completed.
+  the second cycle after its handshake. No READ taken on the cancel's channel from the first
+  presentation of a cancel to its handshake carries the cancel's id. A cancel may be taken after its
+  job has completed.
 * A job that had no read taken when its abort became visible, or that was aborted before admission,
   gets no decode request and completes ABORTED. Jobs that never read (refused, mismatched and
   rebuild targets) are left out of the first case.
@@ -450,8 +453,9 @@ Tag    Role           Case and expected completion
 =====  =============  ====================================================================
 
 When these jobs have completed, the bench runs the cases of cancels and flushes, all with role NONE.
-Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low.
-SENSE_TIMEOUT is 1 while they run, and the page type of tag 17 has two retry rows.
+Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low,
+and tag 21 follows them with CANCEL_TIMEOUT at 1. SENSE_TIMEOUT is 1 while these five run, and the
+page type of tags 17 and 21 has two retry rows.
 
 =====  ====================================================================================
 Tag    Case and expected completion
@@ -464,17 +468,20 @@ Tag    Case and expected completion
 19     aborted with its cancel waiting, read ended by its page, cancel taken 20 cycles after
        the completion: ABORTED without sense_error
 20     as tag 19, with the read ended by a flush of channel 0
+21     aborted on channel 2 with its cancel waiting: ABORTED. Three one-read jobs on channel
+       3, then a fourth whose stage-H read carries the id of that cancel, goes out, times
+       out and has its own cancel waiting. Channel 2 takes the old cancel 20 cycles later
+       and channel 3 its own 1,300 cycles after that: RETRY with sense_error, and no cancel
+       timeout
 24-36  twelve reads outstanding on channel 0, or six each on channels 0 and 1, and a READ
        held at the port of channel 0, a flush of those channels and their abort visible
        1 to 16 cycles later (32 runs): ABORTED with sense_error
 =====  ====================================================================================
 
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 86a30d6
-gives 174,208 cells with a worst setup slack of +612 ps (hold +17 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` through the abort test of the port load to
-``seq_sbuf_read_valid``, and the worst path into a register from ``intake_abort_vec`` to the
-``rd_cancel`` registers of the ports (+664 ps).
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit ef609bb
+gives 173,325 cells with a worst setup slack of +605 ps (hold +17 ps) at the slow corner and
+2,222 ps. The worst path runs from ``intake_abort_vec`` to the ``rd_cancel`` registers of the ports.
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
 which is the only path from an input to an output that the stripe logic adds and the path of the
 worst hold slack.
