@@ -96,6 +96,7 @@ module ugr_sbuf_port
     tag_t                   tag;
     logic                   event_valid;
     read_end_e              result;
+    logic                   aborted;
   } slot_ctl_t;
 
   typedef logic [SEG_W-1:0] seg_id_t;
@@ -152,6 +153,7 @@ module ugr_sbuf_port
   logic         [        BEAT_W-1:0]                   cur_last_beat;
   logic                                                cur_to_soft;
   logic         [   SOFT_SLOT_W-1:0]                   cur_soft_slot;
+  logic                                                cur_aborted;
   logic                                                at_last_beat;
   logic                                                overrun;
   logic                                                page_bad;
@@ -222,6 +224,10 @@ module ugr_sbuf_port
   assign beat = first ? '0 : pkt_beat_q;
   assign page_beat = cur_mode != PKT_SKIP;
 
+  // A read end keeps the abort bit of its end beat. An abort that acts while the end waits for
+  // the lane or in the event stages came after the end, so the bit is not sampled again.
+  assign cur_aborted = abort_vec[cur_tag];
+
   // page fields arrive from the table RAM one cycle after the first beat
   assign cur_fields_valid = !first && (fields_load_q || fields_valid_q);
   assign cur_last_beat = fields_load_q ?
@@ -241,7 +247,7 @@ module ugr_sbuf_port
   assign push_map = (row_state_q == ROW_LOAD) ? row_data : row_map_q;
   assign line_seg = map_entry(push_map, col[COL_W-1:SEG_OFFSET_W]);
   assign write_line = accept && cur_mode == PKT_WRITE && !cur_bad &&
-      beat[BEAT_IN_LINE_W-1:0] == '1 && !abort_vec[cur_tag];
+      beat[BEAT_IN_LINE_W-1:0] == '1 && !cur_aborted;
 
   // read end
   assign end_event = (page_end && cur_end_read) || (accept && first && new_cancel);
@@ -267,7 +273,8 @@ module ugr_sbuf_port
           row: line_seg[SEG_W-1:GROUP_W],
           tag: cur_tag,
           event_valid: end_event,
-          result: end_result
+          result: end_result,
+          aborted: cur_aborted
       };
 
   // read table
@@ -537,7 +544,11 @@ module ugr_sbuf_port
       event_s1_q <= '0;
     end else if (pop || event_s1_valid_q) begin
       event_s1_valid_q <= pop && slot_ctl_q[rd_ptr_q].event_valid && !flush;
-      event_s1_q <= '{tag: slot_ctl_q[rd_ptr_q].tag, result: slot_ctl_q[rd_ptr_q].result};
+      event_s1_q <= '{
+          tag: slot_ctl_q[rd_ptr_q].tag,
+          result: slot_ctl_q[rd_ptr_q].result,
+          aborted: slot_ctl_q[rd_ptr_q].aborted
+      };
     end
   end
 
