@@ -42,6 +42,11 @@ module tb_sbuf;
     llr_rd_req_t table_req;
   } soft_expect_t;
 
+  typedef struct {
+    read_end_t read_end;
+    longint    cycle;
+  } end_seen_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic top_init_done;
@@ -118,7 +123,7 @@ module tb_sbuf;
   int model_ones[NUM_TAGS];
   int tag_gen[NUM_TAGS];
   int serial = 1;
-  read_end_t end_queue[NUM_CHANS][$];
+  end_seen_t end_queue[NUM_CHANS][$];
   int stale_count[NUM_CHANS];
   int malformed_count[NUM_CHANS];
   int flush_done_count[NUM_CHANS];
@@ -156,6 +161,12 @@ module tb_sbuf;
   bit walked[NUM_TAGS];
   bit read_ended[NUM_TAGS];
   int late_writes = 0;
+
+  // end beats and abort edges
+  longint end_beat_cycle[NUM_CHANS];
+  logic [NUM_CHANS-1:0] end_beat_abort;
+  longint abort_rise_cycle[NUM_TAGS];
+  tag_vec_t abort_seen = '0;
 
   always #1 clk = ~clk;
 
@@ -315,7 +326,11 @@ module tb_sbuf;
     taken <= sense_tvalid & sense_tready;
     for (int port = 0; port < NUM_CHANS && in_reset_seen; port++) begin
       if (read_end_valid[port]) begin
-        end_queue[port].push_back(read_end[port]);
+        end_queue[port].push_back('{read_end: read_end[port], cycle: cycle});
+      end
+      if (sense_tvalid[port] && sense_tready[port] && sense_tlast[port]) begin
+        end_beat_cycle[port] = cycle;
+        end_beat_abort[port] = abort_vec[sense_tid[port].tag];
       end
       if (stale[port]) begin
         stale_count[port]++;
@@ -338,6 +353,15 @@ module tb_sbuf;
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    for (int tag = 0; tag < NUM_TAGS; tag++) begin
+      if (abort_vec[tag] && !abort_seen[tag]) begin
+        abort_rise_cycle[tag] = cycle;
+      end
+    end
+    abort_seen = abort_vec;
   end
 
   // plane ready against the reservations: low at a reservation and after a release, and
@@ -711,9 +735,23 @@ module tb_sbuf;
     end
   endtask
 
-  task automatic expect_end(int tag, read_end_e result);
+  task automatic check_end(read_end_t seen, int tag, read_end_e result, bit aborted);
+    bit match = seen.tag == TAG_W'(tag) && seen.result == result && seen.aborted == aborted;
+    check(match, $sformatf(
+          "read end tag %0d result %0d aborted %0d, expected tag %0d result %0d aborted %0d",
+          seen.tag,
+          seen.result,
+          seen.aborted,
+          tag,
+          result,
+          aborted
+          ));
+  endtask
+
+  task automatic wait_end(int tag, output end_seen_t seen);
     int port = chan_of(tag);
     int waited = 0;
+    seen = '{read_end: '0, cycle: -1};
     while (end_queue[port].size() == 0) begin
       @(negedge clk);
       waited++;
@@ -722,16 +760,14 @@ module tb_sbuf;
         return;
       end
     end
-    begin
-      read_end_t event_seen = end_queue[port].pop_front();
-      check(event_seen.tag == TAG_W'(tag) && event_seen.result == result, $sformatf(
-            "read end tag %0d result %0d, expected tag %0d result %0d",
-            event_seen.tag,
-            event_seen.result,
-            tag,
-            result
-            ));
-    end
+    seen = end_queue[port].pop_front();
+  endtask
+
+  task automatic expect_end(int tag, read_end_e result, bit aborted = 1'b0);
+    end_seen_t seen;
+    wait_end(tag, seen);
+    if (seen.cycle < 0) return;
+    check_end(seen.read_end, tag, result, aborted);
   endtask
 
   task automatic expect_no_ends();
@@ -996,7 +1032,7 @@ module tb_sbuf;
     page = make_packet(11, gen, SENSE_PAGE, 0, BEATS);
     page.abort_at = 250;
     port_queue[chan_of(11)].push_back(page);
-    expect_end(11, READ_OK);
+    expect_end(11, READ_OK, 1'b1);
     for (int col = 0; col < COLS; col++) begin
       model_plane[11][col] = (col * BEATS_PER_LINE + 3 <= page.abort_at) ? line_word(page, col) :
           old_plane[col];
@@ -1377,7 +1413,7 @@ module tb_sbuf;
     // the last strobe alone
     port_queue[chan_of(59)].push_back(make_packet(59, gen[59], SENSE_PAGE, 1, BEATS));
 
-    expect_end(56, READ_OK);
+    expect_end(56, READ_OK, 1'b1);
     expect_end(57, READ_MALFORMED);
     expect_end(58, READ_CANCELLED);
     expect_end(59, READ_MALFORMED);
@@ -1449,6 +1485,170 @@ module tb_sbuf;
     wait_free(expected_free);
     wait_slots_free('1);
     check(int'(free_segs) == NUM_SEGS, $sformatf("free count %0d at the end", free_segs));
+  endtask
+
+  // Drives the packets on their own ports at full rate, each port on its own, and raises the
+  // abort of each tag delta cycles after the cycle in which its last beat is taken (before it for
+  // a negative delta). The ports must be idle.
+  task automatic send_with_abort(packet_t packets[$], int delta);
+    int next_beat[$];
+    int gap[$];
+    int after_end[$];
+    int left = packets.size();
+    foreach (packets[index]) begin
+      int abort_beat = packets[index].beats - 1 + delta;
+      next_beat.push_back(0);
+      gap.push_back(abort_beat < 0 ? -abort_beat : 0);
+      after_end.push_back(-1);
+    end
+    @(negedge clk);
+    while (left > 0) begin
+      foreach (packets[index]) begin
+        automatic int port = chan_of(int'(packets[index].id.tag));
+        automatic int tag = int'(packets[index].id.tag);
+        automatic int last_beat = packets[index].beats - 1;
+
+        // the beat presented in the last cycle
+        if (sense_tvalid[port] && taken[port]) begin
+          if (next_beat[index] == last_beat) begin
+            sense_tvalid[port] = 1'b0;
+            after_end[index]   = 0;
+            if (delta <= 0) left--;
+          end
+          next_beat[index]++;
+        end
+
+        // abort after the end, a wait before a short packet, or the next beat
+        if (after_end[index] >= 0) begin
+          if (delta > 0 && after_end[index] < delta) begin
+            after_end[index]++;
+            if (after_end[index] == delta) begin
+              abort_vec[tag] = 1'b1;
+              left--;
+            end
+          end
+        end else if (gap[index] > 0) begin
+          abort_vec[tag] = 1'b1;
+          gap[index]--;
+        end else if (next_beat[index] <= last_beat) begin
+          if (delta <= 0 && next_beat[index] == last_beat + delta) begin
+            abort_vec[tag] = 1'b1;
+          end
+          sense_tvalid[port] = 1'b1;
+          sense_tdata[port] = beat_word(packets[index], next_beat[index]);
+          sense_tid[port] = packets[index].id;
+          sense_tuser[port] = '{
+              kind: packets[index].kind,
+              strobe: STROBE_W'(packets[index].strobe)
+          };
+          sense_tlast[port] = next_beat[index] == last_beat;
+        end
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // The end carries the abort of its tag in the cycle of its end beat. The abort is then
+  // cleared, as the release of the job would.
+  task automatic check_end_abort(int tag, read_end_e result, int delta, output end_seen_t seen);
+    int port = chan_of(tag);
+    longint end_cycle = end_beat_cycle[port];
+    check(abort_rise_cycle[tag] - end_cycle == longint'(delta), $sformatf(
+          "tag %0d abort rose %0d cycles after its end beat, planned %0d",
+          tag,
+          abort_rise_cycle[tag] - end_cycle,
+          delta
+          ));
+    check(end_beat_abort[port] == (delta <= 0), $sformatf(
+          "tag %0d abort %0d at its end beat, planned delta %0d", tag, end_beat_abort[port], delta
+          ));
+    wait_end(tag, seen);
+    check_end(seen.read_end, tag, result, delta <= 0);
+    check(seen.cycle - end_cycle >= 4, $sformatf(
+          "read end of tag %0d left %0d cycles after its end beat", tag, seen.cycle - end_cycle));
+    abort_vec[tag] = 1'b0;
+  endtask
+
+  // Ends taken after, in and before the cycle in which the abort of their tag rises, for every
+  // kind of end: a short page, the last strobe with an unexpected index, a cancel marker and a
+  // good page. Then four good pages end in one cycle, so that three of them wait for the lane,
+  // and their aborts rise one and five cycles after the end beats.
+  task automatic test_abort_at_end();
+    int tags[$] = '{20, 21, 22, 23};
+    int deltas[$] = '{-4, -1, 0, 1, 2, 3};
+    int gen;
+    int lane_delayed = 0;
+    packet_t pages[$];
+    end_seen_t seen;
+
+    foreach (tags[index]) begin
+      reserve_tag(tags[index]);
+    end
+    wait_ports_idle();
+    foreach (deltas[index]) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        int tag = tags[kind];
+        packet_t page;
+        read_end_e result;
+        case (kind)
+          0: begin
+            issue_read(tag, 1, gen);
+            page   = make_packet(tag, gen, SENSE_PAGE, 0, 101);
+            result = READ_MALFORMED;
+          end
+          1: begin
+            issue_read(tag, 2, gen);
+            page   = make_packet(tag, gen, SENSE_PAGE, 1, BEATS);
+            result = READ_MALFORMED;
+          end
+          2: begin
+            issue_read(tag, 1, gen);
+            page   = make_packet(tag, gen, SENSE_CANCEL, 0, 1);
+            result = READ_CANCELLED;
+          end
+          default: begin
+            issue_read(tag, 1, gen);
+            page   = make_packet(tag, gen, SENSE_PAGE, 0, BEATS);
+            result = READ_OK;
+          end
+        endcase
+        send_with_abort('{page}, deltas[index]);
+        check_end_abort(tag, result, deltas[index], seen);
+        if (deltas[index] > 0) begin
+          check(seen.cycle > abort_rise_cycle[tag], $sformatf(
+                "read end of tag %0d left before its abort rose", tag));
+        end
+      end
+    end
+
+    // The lane serves one line per cycle, so the four last lines leave one after another. With
+    // the aborts five cycles after the end beats, those that waited longest leave after them.
+    for (int delta = 1; delta <= 5; delta += 4) begin
+      longint end_cycle;
+      longint last_cycle = 0;
+      pages.delete();
+      foreach (tags[index]) begin
+        issue_read(tags[index], 1, gen);
+        pages.push_back(make_packet(tags[index], gen, SENSE_PAGE, 0, BEATS));
+      end
+      send_with_abort(pages, delta);
+      end_cycle = end_beat_cycle[chan_of(tags[0])];
+      foreach (tags[index]) begin
+        check(end_beat_cycle[chan_of(tags[index])] == end_cycle, $sformatf(
+              "end beat of tag %0d not taken with the others", tags[index]));
+        check_end_abort(tags[index], READ_OK, delta, seen);
+        if (seen.cycle > last_cycle) last_cycle = seen.cycle;
+        if (delta == 5 && seen.cycle > abort_rise_cycle[tags[index]]) lane_delayed++;
+      end
+      check(last_cycle - end_cycle >= 7, $sformatf(
+            "last of four ends left %0d cycles after the end beats", last_cycle - end_cycle));
+    end
+    check(lane_delayed >= 2, $sformatf(
+          "%0d ends held back by the lane past their abort, expected 2 or more", lane_delayed));
+
+    release_tags(tags);
+    expected_free += tags.size() * SEGS;
+    wait_free(expected_free);
   endtask
 
   initial begin
@@ -1525,6 +1725,7 @@ module tb_sbuf;
     test_slot_lifecycle();
     test_failed_strobe_reads();
     test_fill_after_failures(load_alone);
+    test_abort_at_end();
 
     $display(
         "tready low at rated load (0.67 beat per cycle per port, decoder reading): %0d of %0d valid cycles",
