@@ -258,6 +258,7 @@ module ugr_seq
   tag_vec_t               accept_hit;
   tag_vec_t               end_hit;
   tag_vec_t               end_abort_hit;
+  tag_vec_t               end_abort;
   tag_vec_t               end_ok;
   tag_vec_t               cancel_queue_hit;
   tag_vec_t               cancel_sent_hit;
@@ -318,6 +319,7 @@ module ugr_seq
       .accept_hit             (accept_hit),
       .end_hit                (end_hit),
       .end_abort_hit          (end_abort_hit),
+      .end_abort              (end_abort),
       .end_ok                 (end_ok),
       .cancel_queue_hit       (cancel_queue_hit),
       .cancel_sent_hit        (cancel_sent_hit),
@@ -673,7 +675,7 @@ module ugr_seq
       .end_hit          (end_hit),
       .end_ok           (end_ok),
       .end_abort_hit    (end_abort_hit),
-      .end_abort        (intake_abort_vec),
+      .end_abort        (end_abort),
       .cancel_queue_hit (cancel_queue_hit),
       .cancel_sent_hit  (cancel_sent_hit),
       .restart_clear_hit(tag_bit(sweep_restart, sweep_tag)),

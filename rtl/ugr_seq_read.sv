@@ -59,6 +59,7 @@ module ugr_seq_read
     output tag_vec_t               accept_hit,
     output tag_vec_t               end_hit,
     output tag_vec_t               end_abort_hit,
+    output tag_vec_t               end_abort,
     output tag_vec_t               end_ok,
     output tag_vec_t               cancel_queue_hit,
     output tag_vec_t               cancel_sent_hit,
@@ -331,15 +332,17 @@ module ugr_seq_read
   tag_vec_t flushed_accept;
   tag_vec_t sbuf_end;
   tag_vec_t sbuf_end_ok;
+  tag_vec_t sbuf_end_aborted;
   tag_vec_t flush_hit;
   tag_vec_t flush_port_hit;
 
   always_comb begin
-    accept_hit     = '0;
-    flushed_accept = '0;
-    sbuf_end       = '0;
-    sbuf_end_ok    = '0;
-    flush_port_hit = '0;
+    accept_hit       = '0;
+    flushed_accept   = '0;
+    sbuf_end         = '0;
+    sbuf_end_ok      = '0;
+    sbuf_end_aborted = '0;
+    flush_port_hit   = '0;
     for (int unsigned c = 0; c < NUM_CHANS; c++) begin
       accept_hit |= tag_bit(accept_valid[c] && !accept_flushed[c], accept_tag[c]);
       flushed_accept |= tag_bit(accept_valid[c] && accept_flushed[c], accept_tag[c]);
@@ -350,6 +353,9 @@ module ugr_seq_read
       sbuf_end_ok |= tag_bit(
           sbuf_seq_read_end_valid[c] && sbuf_seq_read_end[c].result == READ_OK,
           sbuf_seq_read_end[c].tag
+      );
+      sbuf_end_aborted |= tag_bit(
+          sbuf_seq_read_end_valid[c] && sbuf_seq_read_end[c].aborted, sbuf_seq_read_end[c].tag
       );
     end
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
@@ -363,6 +369,13 @@ module ugr_seq_read
 
   // a read held at the port fails in the cycle of the flush, though it ends when it is taken
   assign end_abort_hit = (sbuf_end & in_rd_out) | flush_hit | flush_port_hit;
+
+  // A failed end from the sense buffer carries the abort bit of its end beat, which was taken
+  // several cycles before the end arrives here. Any other end takes the present bit.
+  tag_vec_t sbuf_end_failed;
+
+  assign sbuf_end_failed = sbuf_end & ~sbuf_end_ok & in_rd_out;
+  assign end_abort = (sbuf_end_failed & sbuf_end_aborted) | (~sbuf_end_failed & intake_abort_vec);
 
   // cancels, one per channel and cycle
   tag_vec_t cancel_want;
