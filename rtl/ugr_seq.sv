@@ -350,7 +350,7 @@ module ugr_seq
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      sense_armed[t]  = cancel_q[t] == CANCEL_NONE && !timed_out_q[t];
+      sense_armed[t]  = cancel_q[t] == CANCEL_NONE && !timed_out_q[t] && !intake_abort_vec[t];
       cancel_armed[t] = cancel_q[t] == CANCEL_SENT && !expired_q[t];
     end
   end
