@@ -166,6 +166,8 @@ module tb_seq
     bit           rebuild;
     bit           bound;
     bit           read_fails;
+    bit           first_read_fails;
+    int unsigned  end_latency;
     int unsigned  read_delay;
     int unsigned  first_read_delay;
     int           abort_after_read;
@@ -202,6 +204,9 @@ module tb_seq
     int          chan;
     read_id_t    id;
     read_end_e   result;
+    bit          beat_taken;
+    bit          aborted;
+    int unsigned deliver;
   } read_end_ev_t;
 
   typedef struct {
@@ -317,7 +322,11 @@ module tb_seq
           ev.chan = c;
           ev.id = rd_data[c].id;
           ev.result = READ_OK;
+          ev.beat_taken = 0;
+          ev.aborted = 0;
+          ev.deliver = 0;
           if (plan[tag].read_fails && reads_seen[tag] > 1) ev.result = READ_MALFORMED;
+          if (plan[tag].first_read_fails && reads_seen[tag] == 1) ev.result = READ_MALFORMED;
           if (!flush_pending[c]) read_ends.push_back(ev);
           if (reads_seen[tag] == 1 && plan[tag].abort_after_read >= 0) begin
             abort_due[tag] = cycle + plan[tag].abort_after_read;
@@ -327,7 +336,8 @@ module tb_seq
         // a cancel ends its read with a marker, and a cancel of a read that has ended is ignored
         if (rd_cancel_valid[c] && rd_cancel_ready[c]) begin
           foreach (read_ends[i]) begin
-            if (read_ends[i].chan == c && read_ends[i].id == rd_cancel_id[c]) begin
+            if (read_ends[i].chan == c && read_ends[i].id == rd_cancel_id[c] &&
+                !read_ends[i].beat_taken) begin
               read_ends[i].due    = cycle + 2;
               read_ends[i].result = READ_CANCELLED;
             end
@@ -335,11 +345,22 @@ module tb_seq
         end
       end
 
+      // The end beat takes the abort bit of its tag, and the end reaches the unit end_latency
+      // cycles later, as through the line slots and event stages of the sense buffer.
+      foreach (read_ends[i]) begin
+        if (cycle >= read_ends[i].due && !read_ends[i].beat_taken) begin
+          read_ends[i].beat_taken = 1;
+          read_ends[i].aborted    = intake_abort_vec[read_ends[i].id.tag];
+          read_ends[i].deliver    = cycle + plan[read_ends[i].id.tag].end_latency;
+        end
+      end
       for (int i = 0; i < read_ends.size(); i++) begin
-        if (cycle >= read_ends[i].due && !sbuf_seq_read_end_valid[read_ends[i].chan]) begin
+        if (read_ends[i].beat_taken && cycle >= read_ends[i].deliver &&
+            !sbuf_seq_read_end_valid[read_ends[i].chan]) begin
           sbuf_seq_read_end_valid[read_ends[i].chan] <= 1'b1;
           sbuf_seq_read_end[read_ends[i].chan].tag <= read_ends[i].id.tag;
           sbuf_seq_read_end[read_ends[i].chan].result <= read_ends[i].result;
+          sbuf_seq_read_end[read_ends[i].chan].aborted <= read_ends[i].aborted;
           read_ends.delete(i);
           break;
         end
@@ -626,6 +647,8 @@ module tb_seq
     p.rebuild               = 0;
     p.bound                 = role != ROLE_NONE;
     p.read_fails            = 0;
+    p.first_read_fails      = 0;
+    p.end_latency           = 0;
     p.read_delay            = READ_DELAY;
     p.first_read_delay      = READ_DELAY;
     p.abort_after_read      = -1;
@@ -867,6 +890,83 @@ module tb_seq
     end
   endtask
 
+  // A failed end beat taken close to an abort. Tag 40 (channel 1) has its first page malformed,
+  // and the end reaches the unit 4 cycles after its beat. The abort is visible from 0 to 5
+  // cycles after the beat. The read fails before the abort unless the abort is visible in the
+  // cycle of the beat.
+  localparam int unsigned END_LATENCY = 4;
+  localparam int unsigned END_READ_DELAY = 40;
+
+  task automatic run_end_abort_sweep();
+    tag_t tag;
+    tag = 6'd40;
+    for (int offset = -1; offset <= int'(END_LATENCY); offset++) begin
+      plan[tag] = base_plan(tag, ROLE_NONE, 0);
+      plan[tag].chan = 1;
+      plan[tag].first_read_fails = 1;
+      plan[tag].first_read_delay = END_READ_DELAY;
+      plan[tag].end_latency = END_LATENCY;
+      plan[tag].abort_after_read = int'(END_READ_DELAY) + offset;
+      plan[tag].want_status = CPL_ABORTED;
+      plan[tag].want_slot_valid = 0;
+      plan[tag].want_write = 0;
+      plan[tag].want_sense_error = offset >= 0;
+      admit(tag);
+      wait_done(tag);
+    end
+  endtask
+
+  // Aborts long before the sense timeout. Tags 44 to 46 (channel 2) have their reads taken and
+  // never answered, and the cancel port is held, so only the first cancel can be queued. The
+  // abort stops the sense timer of all three, so no timeout fires in the 2,300 cycles before
+  // the port opens, and each read ends with its marker.
+  localparam int unsigned TIMER_TAG = 44;
+  localparam int unsigned TIMER_JOBS = 3;
+
+  int unsigned sense_timeouts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && seq_regs_sense_timeout) sense_timeouts++;
+  end
+
+  task automatic run_abort_timer();
+    bit          ready;
+    int unsigned start;
+    int unsigned timeouts_before;
+    cancel_stall[2] = 1'b1;
+    for (int unsigned i = 0; i < TIMER_JOBS; i++) begin
+      tag_t tag;
+      tag = TAG_W'(TIMER_TAG + i);
+      plan[tag] = base_plan(tag, ROLE_NONE, 0);
+      plan[tag].chan = 2;
+      plan[tag].read_delay = READ_NEVER;
+      plan[tag].first_read_delay = READ_NEVER;
+      plan[tag].want_status = CPL_ABORTED;
+      plan[tag].want_slot_valid = 0;
+      plan[tag].want_write = 0;
+      admit(tag);
+    end
+    start = cycle;
+    ready = 0;
+    while (!ready && cycle < start + PHASE_CYCLES_MAX) begin
+      @(negedge clk);
+      ready = 1;
+      for (int unsigned i = 0; i < TIMER_JOBS; i++) begin
+        if (reads_seen[TIMER_TAG+i] == 0) ready = 0;
+      end
+    end
+    check(ready, "reads of tags 44 to 46 taken");
+
+    repeat (100) @(negedge clk);
+    timeouts_before = sense_timeouts;
+    for (int unsigned i = 0; i < TIMER_JOBS; i++) intake_abort_vec[TIMER_TAG+i] = 1'b1;
+    repeat (2300) @(negedge clk);
+    check(sense_timeouts == timeouts_before, $sformatf(
+          "%0d sense timeouts after the abort", sense_timeouts - timeouts_before));
+    cancel_stall[2] = 1'b0;
+    for (int unsigned i = 0; i < TIMER_JOBS; i++) wait_done(TAG_W'(TIMER_TAG + i));
+  endtask
+
   initial begin
     for (int t = 0; t < NUM_TAGS; t++) plan[t].used = 0;
 
@@ -1090,6 +1190,12 @@ module tb_seq
     repeat (10) @(negedge clk);
 
     run_flush_sweep();
+    repeat (10) @(negedge clk);
+
+    run_end_abort_sweep();
+    regs_seq_sense_timeout = TIMEOUT_W'(1);
+    run_abort_timer();
+    regs_seq_sense_timeout = '0;
     repeat (10) @(negedge clk);
 
     for (int t = 0; t < NUM_TAGS; t++) begin
