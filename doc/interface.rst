@@ -202,7 +202,10 @@ The block presents a cancel only for a READ that the sequencer has taken, no ear
 cycle after that handshake, and at most once for each READ, so a sense timeout followed by an abort
 sends one cancel. Each channel presents one cancel at a time. A cancel already presented when a flush
 ends its read is still transferred, so the sequencer can receive a cancel for a read that the flush
-has ended.
+has ended. A cancel stays presented until the sequencer takes it, also after its read has ended and
+after its job has completed. While a channel presents a cancel, no READ with the same read id is
+presented on that channel's ``rd``, and such a READ waits until the cancel has been taken. The
+sequencer must take every cancel it is presented within a bounded time, also across its own reset.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
 beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
@@ -262,9 +265,11 @@ the old or the new value is free.
 
 Whether a sense timeout that falls due close to the end of its read fires is free. When it fires, the
 read fails, counts once in ERR_SENSE_TIMEOUT and raises SENSE_ERROR, even if its last page arrived
-first, and a cancel is sent only if the read had not ended by then. Once the cancel of an abort has
-been queued, the read is no longer timed by the sense timeout. When the two fall close together, which
-comes first is free, and a sense timeout that comes first counts and sets sense_error.
+first, and a cancel is sent only if the read had not ended by then. An abort stops the sense timeout
+of the reads of the jobs it aborts from the cycle after the access cycle of the CHAN_ABORT write. A
+sense timeout that falls due in or before the access cycle fires, and one that falls due later never
+fires for that read, so a read taken less than T x 1,024 cycles before the access cycle never times
+out.
 
 A cancel timeout fires at most once for a read and concerns that read alone. Its job waits until the
 read ends, either by a late page or marker, which ends it as a cancelled read, or by a flush of the
@@ -702,6 +707,8 @@ the others. A read whose last page or marker arrives a few cycles before the flu
 way. The pages of the failed reads, and the rest of a page half landed, arrive before the marker and are
 discarded. Each failed read sets the sense_error flag of its job and escalation continues as for any
 failed read, but a read failed by a flush counts in no error counter and raises no interrupt.
+For the sense_error rule of section Completions, a read failed by a flush, including a READ presented
+and not yet taken when the flush acts, ends in the cycle in which the flush acts.
 CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
 Because synced clears at the end of the cycle in which the flush acts, a read of CHAN_STATUS in the
 access right after the write can still show it set. A flush that arrives while synced is clear,
