@@ -64,7 +64,7 @@ CPL_PREP    completion record held for ugr_out                              ``se
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
 the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
-result of the last read end and the abort bit of the cycle in which it ended, the
+result of the last read end and the abort bit that decides its sense_error, the
 soft slot and whether one is held, whether the job has given an observation, the calibrated flag,
 and four flags that
 hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
@@ -207,7 +207,10 @@ restarts at the first visit after its read (or cancel) was accepted, and the tim
 visit where the count reaches T x 16. The sense timeout therefore fires between T x 1,024 + 1 and
 T x 1,024 + 64 cycles after the ``rd`` handshake, and the cancel timeout the same after the
 ``rd_cancel`` handshake. A sense timeout pulses ``seq_regs_sense_timeout`` and queues the cancel. The
-read then fails when it ends, even if its last page arrives first. A cancel timeout pulses
+read then fails when it ends, even if its last page arrives first. The sense timeout is armed only
+while no cancel is queued for the read and the tag's bit of ``intake_abort_vec`` is clear. An abort
+therefore stops it from the cycle after the access cycle of the CHAN_ABORT write, although the
+cancel of the abort can wait behind another cancel of the channel. A cancel timeout pulses
 ``seq_regs_cancel_timeout`` for the channel once, and the job waits until its read ends or the
 channel is flushed. Zero disables either timeout.
 
@@ -217,12 +220,24 @@ Escalation and completion
 A failed read counts as a failed decode of its stage, except that a failed stage-T read is repeated at
 the same offsets until ``T_READ_TRIES`` reads have failed and the job then completes UNCORRECTABLE,
 and a failed strobe read completes the job UNCORRECTABLE. A read that timed out sets sense_error. Any
-other failed read sets it unless the tag's bit of ``intake_abort_vec`` was set in the cycle in which
-the read ended, or in which a flush failed it. A flush can end many reads in one cycle while the
-read-end stage takes one per cycle, so each tag keeps that bit until the stage takes its end. The
-choice of ABORTED follows the abort bit of the cycle in which the stage takes the end. A stage-T decode
-that did not converge always leaves a complete stage-T page in the plane, so it moves the job on to
-stage S.
+other failed read sets it unless its abort bit is set. That bit is taken where the read failed, as
+the table below shows, and each tag keeps it until the read-end stage takes the end, because a flush
+can end many reads in one cycle while the stage takes one per cycle. The choice of ABORTED follows
+the abort bit of the cycle in which the stage takes the end. A stage-T decode that did not converge
+always leaves a complete stage-T page in the plane, so it moves the job on to stage S.
+
+=============================================  ==================================================
+Failed read                                    Abort bit for sense_error
+=============================================  ==================================================
+failed end on ``sbuf_seq_read_end``            ``aborted`` of the end, which ugr_sbuf takes from
+(malformed page, cancel marker), also in the   ``intake_abort_vec`` at the end beat
+cycle of a flush
+RD_OUT read ended by a flush, also when its    ``intake_abort_vec`` in the cycle of the flush
+end from ugr_sbuf passed and arrives in the
+same cycle
+READ on ``rd`` in the cycle of the flush,      ``intake_abort_vec`` in the cycle of the flush
+ending when it is taken
+=============================================  ==================================================
 
 =====================================  ==========================================================
 Event                                  Next
@@ -452,7 +467,9 @@ Tag    Role           Case and expected completion
                       UNCORRECTABLE, slot freed, no data
 =====  =============  ====================================================================
 
-When these jobs have completed, the bench runs the cases of cancels and flushes, all with role NONE.
+When these jobs have completed, the bench runs the cases of cancels, flushes and aborts, all with
+role NONE. The sense buffer model takes the abort bit of a read end at its end beat and can deliver
+the end some cycles later, as ugr_sbuf does.
 Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low,
 and tag 21 follows them with CANCEL_TIMEOUT at 1. SENSE_TIMEOUT is 1 while these five run, and the
 page type of tags 17 and 21 has two retry rows.
@@ -476,12 +493,20 @@ Tag    Case and expected completion
 24-36  twelve reads outstanding on channel 0, or six each on channels 0 and 1, and a READ
        held at the port of channel 0, a flush of those channels and their abort visible
        1 to 16 cycles later (32 runs): ABORTED with sense_error
+40     first page malformed on channel 1, the end reaching the unit 4 cycles after its
+       beat, the abort visible from the cycle of the beat to 5 cycles after it (6 runs):
+       ABORTED, with sense_error unless the abort was visible in the cycle of the beat
+44-46  reads never answered on channel 2, ``rd_cancel_ready`` low, abort 100 cycles after
+       the reads were taken, SENSE_TIMEOUT at 1, port opened 2,300 cycles later: no sense
+       timeout, ABORTED without sense_error
 =====  ====================================================================================
 
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit ef609bb
-gives 173,325 cells with a worst setup slack of +605 ps (hold +17 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` to the ``rd_cancel`` registers of the ports.
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 2ad181b
+gives 174,062 cells with a worst setup slack of +630 ps (hold +17 ps) at the slow corner and
+2,222 ps. The worst path runs from ``intake_abort_vec`` through the abort test of the port load to
+``seq_sbuf_read_valid``, and the worst path into a register from ``intake_abort_vec`` to the cancel
+state of the context (+660 ps).
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
 which is the only path from an input to an output that the stripe logic adds and the path of the
 worst hold slack.
