@@ -64,6 +64,7 @@ CPL_PREP    completion record held for ugr_out                              ``se
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
 the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
+result of the last read end and the abort bit that decides its sense_error, the
 soft slot and whether one is held, whether the job has given an observation, the calibrated flag,
 and four flags that
 hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
@@ -108,8 +109,9 @@ Source              Handling
 admission           writes the context, the RAMs and the age matrix in its cycle
 read grant          registered pick, retry row request, address RAM read, port load after
                     ``RETRY_RD_LATENCY`` + 1 cycles, one grant per cycle over all channels
-read end            up to four ``sbuf_seq_read_end`` per cycle mark tags RD_END, and one tag
-                    per cycle is picked and escalated in the next cycle
+read end            up to four ``sbuf_seq_read_end`` and the flushes of a cycle mark tags
+                    RD_END, and one tag per cycle, the lowest, is picked and escalated in the
+                    next cycle
 decode result       one stage for both decoders, escalated in the next cycle, with
                     ``seq_bf_result_ready`` high and ``seq_ms_result_ready`` low only while a
                     ugr_bf result is offered
@@ -129,8 +131,11 @@ A read channel takes a grant only when its port is empty, no read for it is in t
 and its last flush has returned, so a channel holds at most one read that the sequencer has not
 accepted. A job takes part in the read arbitration only while its bit in ``sbuf_seq_plane_ready`` is
 set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
-end of the fill to the release, which covers every read of the job. A job aborted while waiting
-for a read or a decoder is masked from those arbiters and picked by the completion arbiter.
+end of the fill to the release, which covers every read of the job. A job is also held back while
+a cancel with the id of its next read waits at the port of its channel (section Reads, flushes and
+cancels). A job
+aborted while waiting for a read or a decoder is masked from those arbiters and picked by the
+completion arbiter.
 
 Offsets and soft slots
 ----------------------
@@ -167,7 +172,8 @@ of a channel whose ``seq_regs_chan_synced`` is low is dropped, because ugr_sbuf 
 marker per channel and no read has gone out since the flush that owes it.
 
 * Every RD_OUT read fails at once.
-* A read held at the port is still sent ahead of the FLUSH request and fails when it is accepted.
+* A read held at the port is still sent ahead of the FLUSH request. It fails in the cycle of the
+  flush and ends when it is accepted.
 * A read still in the issue pipeline is dropped without being sent and goes back to RD_WANT. It is
   not a failed read, so neither steps nor sense_error change.
 * One FLUSH request is queued. ``seq_regs_chan_synced`` falls and rises again when its marker has
@@ -184,8 +190,14 @@ loaded at the latest in the access cycle and first presented on ``rd`` at the la
 after it. A read that reached the port by then is transferred and cancelled as an RD_OUT read.
 
 A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
-per channel and cycle. A cancel accepted after its read ended changes nothing, because the tag is
-then no longer RD_OUT or has a read of a newer generation.
+per channel and cycle. It stays in the channel's ``rd_cancel`` register until the sequencer takes
+it, also after its read has ended by its last page or a flush and after its job has completed. The
+generation repeats every four reads of a tag, so the read arbiter masks a tag while the register of
+the tag's channel holds a cancel of that tag with the generation its next read would carry. That
+read is granted no earlier than the cycle after the sequencer takes the cancel, so a cancel never
+reaches a read other than its own. A sequencer sees only the reads of its own channel, so a read of
+the same id on another channel is not held, and a cancel taken after its read ended changes nothing
+in the unit because the cancel state of a tag follows only cancels taken on the tag's channel.
 
 Timeouts
 --------
@@ -195,19 +207,37 @@ restarts at the first visit after its read (or cancel) was accepted, and the tim
 visit where the count reaches T x 16. The sense timeout therefore fires between T x 1,024 + 1 and
 T x 1,024 + 64 cycles after the ``rd`` handshake, and the cancel timeout the same after the
 ``rd_cancel`` handshake. A sense timeout pulses ``seq_regs_sense_timeout`` and queues the cancel. The
-read then fails when it ends, even if its last page arrives first. A cancel timeout pulses
+read then fails when it ends, even if its last page arrives first. The sense timeout is armed only
+while no cancel is queued for the read and the tag's bit of ``intake_abort_vec`` is clear. An abort
+therefore stops it from the cycle after the access cycle of the CHAN_ABORT write, although the
+cancel of the abort can wait behind another cancel of the channel. A cancel timeout pulses
 ``seq_regs_cancel_timeout`` for the channel once, and the job waits until its read ends or the
 channel is flushed. Zero disables either timeout.
 
 Escalation and completion
 -------------------------
 
-A failed read sets sense_error and counts as a failed decode of its stage, except that a failed
-stage-T read is repeated at the same offsets until ``T_READ_TRIES`` reads have failed and the job then
-completes UNCORRECTABLE, and a failed strobe read completes the job UNCORRECTABLE. The sense_error
-flag is not set by the cancel of an aborted job unless that read had also timed out. A stage-T decode
-that did not converge always leaves a complete stage-T page in the plane, so it moves the job on to
-stage S.
+A failed read counts as a failed decode of its stage, except that a failed stage-T read is repeated at
+the same offsets until ``T_READ_TRIES`` reads have failed and the job then completes UNCORRECTABLE,
+and a failed strobe read completes the job UNCORRECTABLE. A read that timed out sets sense_error. Any
+other failed read sets it unless its abort bit is set. That bit is taken where the read failed, as
+the table below shows, and each tag keeps it until the read-end stage takes the end, because a flush
+can end many reads in one cycle while the stage takes one per cycle. The choice of ABORTED follows
+the abort bit of the cycle in which the stage takes the end. A stage-T decode that did not converge
+always leaves a complete stage-T page in the plane, so it moves the job on to stage S.
+
+=============================================  ==================================================
+Failed read                                    Abort bit for sense_error
+=============================================  ==================================================
+failed end on ``sbuf_seq_read_end``            ``aborted`` of the end, which ugr_sbuf takes from
+(malformed page, cancel marker), also in the   ``intake_abort_vec`` at the end beat
+cycle of a flush
+RD_OUT read ended by a flush, also when its    ``intake_abort_vec`` in the cycle of the flush
+end from ugr_sbuf passed and arrives in the
+same cycle
+READ on ``rd`` in the cycle of the flush,      ``intake_abort_vec`` in the cycle of the flush
+ending when it is taken
+=============================================  ==================================================
 
 =====================================  ==========================================================
 Event                                  Next
@@ -365,7 +395,9 @@ Bound checker
 * No read is placed at a port while its tag shows the abort, and no read of a tag is first presented
   on ``rd`` in a cycle after one in which ``intake_abort_vec`` showed the tag aborted.
 * A cancel is first presented only for the last read taken of its tag, once for that read and from
-  the second cycle after its handshake.
+  the second cycle after its handshake. No READ taken on the cancel's channel from the first
+  presentation of a cancel to its handshake carries the cancel's id. A cancel may be taken after its
+  job has completed.
 * A job that had no read taken when its abort became visible, or that was aborted before admission,
   gets no decode request and completes ABORTED. Jobs that never read (refused, mismatched and
   rebuild targets) are left out of the first case.
@@ -395,15 +427,17 @@ Bound checker
 Verification
 ------------
 
-The unit is tested at the top level and, for its stripe paths, by the directed testbench ``tb_seq``
-(``make test-bench-seq``, seeds 1 to 3, which change the initial flop values and the backpressure).
-Simple models around the unit answer reads, lookups, estimates, decodes, verdicts and rebuilds after
-fixed delays, the read ports, decoders and completion port apply random backpressure, and the bound
-checker runs with them. The bench checks the completion command, the end event, the release and the
-statistics event of every job and the stripe fields of every decode and rebuild request, against
-expectations written from the interface chapter. The verdict model gives ``success`` only to a drain
-that converged and passes, as ugr_verify does, so a ugr_seq that decided from the two check
-results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
+The unit is tested at the top level and, for its stripe paths, its cancels and the ends of flushed
+reads, by the directed testbench ``tb_seq`` (``make test-bench-seq``, seeds 1 to 3, which change the
+initial flop values and the backpressure). Simple models around the unit answer reads, lookups,
+estimates, decodes, verdicts and rebuilds after fixed delays, the read ports, decoders and completion
+port apply random backpressure, and the bound checker runs with them. The sequencer model ends a read
+with a cancel marker when it takes a cancel of that read, ignores a cancel of a read that has ended,
+drops the reads of a flushed channel and answers a FLUSH request after it is taken. The bench checks
+the completion command, the end event, the release and the statistics event of every job and the
+stripe fields of every decode and rebuild request, against expectations written from the interface
+chapter. The verdict model gives ``success`` only to a drain that converged and passes, as
+ugr_verify does, so a ugr_seq that decided from the two check results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
 cycle after every successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the
 bench compares the calibrated flag of every command and fails unless some job was calibrated.
 
@@ -433,9 +467,46 @@ Tag    Role           Case and expected completion
                       UNCORRECTABLE, slot freed, no data
 =====  =============  ====================================================================
 
+When these jobs have completed, the bench runs the cases of cancels, flushes and aborts, all with
+role NONE. The sense buffer model takes the abort bit of a read end at its end beat and can deliver
+the end some cycles later, as ugr_sbuf does.
+Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low,
+and tag 21 follows them with CANCEL_TIMEOUT at 1. SENSE_TIMEOUT is 1 while these five run, and the
+page type of tags 17 and 21 has two retry rows.
+
+=====  ====================================================================================
+Tag    Case and expected completion
+=====  ====================================================================================
+17     stage-H read timed out, its cancel waiting through both retry rows and stage T until
+       the strobe read of stage S would carry its id, port opened 20 cycles after the soft
+       slot claim: SOFT with sense_error and data
+18     aborted with its cancel waiting: ABORTED. The tag then runs four one-read jobs, the
+       port opening 30 cycles after the admission of the last: HARD without sense_error
+19     aborted with its cancel waiting, read ended by its page, cancel taken 20 cycles after
+       the completion: ABORTED without sense_error
+20     as tag 19, with the read ended by a flush of channel 0
+21     aborted on channel 2 with its cancel waiting: ABORTED. Three one-read jobs on channel
+       3, then a fourth whose stage-H read carries the id of that cancel, goes out, times
+       out and has its own cancel waiting. Channel 2 takes the old cancel 20 cycles later
+       and channel 3 its own 1,300 cycles after that: RETRY with sense_error, and no cancel
+       timeout
+24-36  twelve reads outstanding on channel 0, or six each on channels 0 and 1, and a READ
+       held at the port of channel 0, a flush of those channels and their abort visible
+       1 to 16 cycles later (32 runs): ABORTED with sense_error
+40     first page malformed on channel 1, the end reaching the unit 4 cycles after its
+       beat, the abort visible from the cycle of the beat to 5 cycles after it (6 runs):
+       ABORTED, with sense_error unless the abort was visible in the cycle of the beat
+44-46  reads never answered on channel 2, ``rd_cancel_ready`` low, abort 100 cycles after
+       the reads were taken, SENSE_TIMEOUT at 1, port opened 2,300 cycles later: no sense
+       timeout, ABORTED without sense_error
+=====  ====================================================================================
+
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit baded31
-gives 169,835 cells with a worst setup slack of +634 ps (hold +74 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` to the cancel flags of ``u_ctx``.
+checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 2ad181b
+gives 174,062 cells with a worst setup slack of +630 ps (hold +17 ps) at the slow corner and
+2,222 ps. The worst path runs from ``intake_abort_vec`` through the abort test of the port load to
+``seq_sbuf_read_valid``, and the worst path into a register from ``intake_abort_vec`` to the cancel
+state of the context (+660 ps).
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
-which is the only path from an input to an output that the stripe logic adds.
+which is the only path from an input to an output that the stripe logic adds and the path of the
+worst hold slack.

@@ -258,6 +258,7 @@ module ugr_seq
   tag_vec_t               accept_hit;
   tag_vec_t               end_hit;
   tag_vec_t               end_abort_hit;
+  tag_vec_t               end_abort;
   tag_vec_t               end_ok;
   tag_vec_t               cancel_queue_hit;
   tag_vec_t               cancel_sent_hit;
@@ -318,6 +319,7 @@ module ugr_seq
       .accept_hit             (accept_hit),
       .end_hit                (end_hit),
       .end_abort_hit          (end_abort_hit),
+      .end_abort              (end_abort),
       .end_ok                 (end_ok),
       .cancel_queue_hit       (cancel_queue_hit),
       .cancel_sent_hit        (cancel_sent_hit),
@@ -348,7 +350,7 @@ module ugr_seq
 
   always_comb begin
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      sense_armed[t]  = cancel_q[t] == CANCEL_NONE && !timed_out_q[t];
+      sense_armed[t]  = cancel_q[t] == CANCEL_NONE && !timed_out_q[t] && !intake_abort_vec[t];
       cancel_armed[t] = cancel_q[t] == CANCEL_SENT && !expired_q[t];
     end
   end
@@ -673,7 +675,7 @@ module ugr_seq
       .end_hit          (end_hit),
       .end_ok           (end_ok),
       .end_abort_hit    (end_abort_hit),
-      .end_abort        (intake_abort_vec),
+      .end_abort        (end_abort),
       .cancel_queue_hit (cancel_queue_hit),
       .cancel_sent_hit  (cancel_sent_hit),
       .restart_clear_hit(tag_bit(sweep_restart, sweep_tag)),
