@@ -1122,4 +1122,18 @@ COMMIT and CAL_APPLY writes close together             the first accepted runs, 
                                                        runs
 CAL_APPLY while a commit waits for its draining epoch  accepted, and the waiting commit keeps the
                                                        table that it copied
+abort and the sense timeout of the same read           a timeout that falls due in or before the
+                                                       abort's access cycle fires, counts and sets
+                                                       sense_error, and one that falls due later
+                                                       never fires
+abort and the end beat of a failed read                sense_error is set when the end beat is taken
+                                                       in or before the abort's access cycle, and
+                                                       not when it is taken later
+flush, then abort of a job whose READ was presented    the READ is transferred and fails in the
+on ``rd`` and not yet taken at the flush               cycle in which the flush acts, no cancel is
+                                                       sent for it, and the job completes ABORTED
+                                                       with sense_error
+cancel waiting on ``rd_cancel`` and a READ of the      the READ is presented no earlier than the
+same channel that would carry its read id              cycle after the cancel is taken. A READ of
+                                                       that id on another channel is not held
 =====================================================  =============================================
