@@ -25,6 +25,15 @@ firmware and the channel controllers see at the ports, as the chapter Interface 
   its slot never binds to the sixteenth.
 - The verdict carries one success bit (converged, syndrome good and CRC good) that ugr_seq and
   ugr_xor both read, and ugr_bf no longer drains a decode that did not converge.
+- A READ is not presented on a channel while that channel's ``rd_cancel`` presents a cancel with the
+  read id the READ would carry, and the sequencer must take every cancel it is presented. Before,
+  a cancel that waited past the end of its read could end a later READ of its tag once the
+  generation had wrapped.
+- sense_error of a failed read follows the abort of its job as it stood at the read's end beat, or in
+  the cycle in which a flush failed the read, and an abort stops the sense timeout of its reads from
+  the cycle after the write's access cycle. Before, it followed the abort as it stood when the unit
+  handled the end, so reads that one flush ended together could lose the flag, and a timeout that
+  fell due after the abort could still fire.
 
 - A min-sum iteration limit of 0 in CODE_MS is refused at commit with cause 6 (CODE_ERR_MS_LIMIT),
   so the min-sum decoder runs 1 to 63 iterations and a decode that runs the whole limit reports the

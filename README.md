@@ -345,11 +345,14 @@ netlist. The items below give each of these.
   most 3,000). No chapter states the worst-case hard latency as a function of the iteration limit
   (the ugr_bf chapter gives only the decode time at the limit). No top-level test commits new
   decoder settings CODE_BF or CODE_BF_THRESH under traffic (top_commit_ms_limit commits CODE_MS).
-- Behaviour at the ports that the interface chapter states but a user may not expect, each read
-  from the RTL and left for a later change. Write responses are matched to writes in address order with
+- Behaviour at the ports that the interface chapter states but a user may not expect, each read from
+  the RTL and left for a later change. Write responses are matched to writes in address order with
   `axi_bid` unchecked, and a response that arrives after AWVALID rises but before AWREADY counts for
   that write. A cancel or flush marker with `tlast` low discards the beats that follow it up to the
-  next `tlast`. A failed read whose end is taken after the job's abort does not set sense_error.
+  next `tlast`. A failed read whose end beat is taken after the access cycle of the job's abort does
+  not set sense_error, and a sense timeout that falls due after that cycle does not fire. A READ
+  waits while its channel presents a cancel with the read id that the READ would carry, so a channel
+  controller that never takes a cancel holds back the later READs of that tag on its channel.
 - Build scripts. Under `make -n`, the build lines of the benches still run Verilator, because they
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
