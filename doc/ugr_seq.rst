@@ -430,16 +430,17 @@ Verification
 The unit is tested at the top level and, for its stripe paths, its cancels and the ends of flushed
 reads, by the directed testbench ``tb_seq`` (``make test-bench-seq``, seeds 1 to 3, which change the
 initial flop values and the backpressure). Simple models around the unit answer reads, lookups,
-estimates, decodes, verdicts and rebuilds after fixed delays, the read ports, decoders and completion
-port apply random backpressure, and the bound checker runs with them. The sequencer model ends a read
-with a cancel marker when it takes a cancel of that read, ignores a cancel of a read that has ended,
-drops the reads of a flushed channel and answers a FLUSH request after it is taken. The bench checks
-the completion command, the end event, the release and the statistics event of every job and the
-stripe fields of every decode and rebuild request, against expectations written from the interface
-chapter. The verdict model gives ``success`` only to a drain that converged and passes, as
-ugr_verify does, so a ugr_seq that decided from the two check results alone would fail tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the
-cycle after every successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the
-bench compares the calibrated flag of every command and fails unless some job was calibrated.
+estimates, decodes, verdicts and rebuilds after fixed delays, the read ports, decoders and
+completion port apply random backpressure, and the bound checker runs with them. The sequencer model
+ends a read with a cancel marker when it takes a cancel of that read, ignores a cancel of a read
+that has ended, drops the reads of a flushed channel and answers a FLUSH request after it is taken.
+The bench checks the completion command, the end event, the release and the statistics event of
+every job and the stripe fields of every decode and rebuild request, against expectations written
+from the interface chapter. The verdict model gives ``success`` only to a drain that converged and
+passes, as ugr_verify does, so a ugr_seq that decided from the two check results alone would fail
+tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the cycle after every
+successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the bench compares the
+calibrated flag of every command and fails unless some job was calibrated.
 
 =====  =============  ====================================================================
 Tag    Role           Case and expected completion
