@@ -28,9 +28,11 @@ The constraints are the same for every unit and for ugr_top:
 Constraint                        Value
 ================================  ===============================================================
 clock ``clk``                     2,222 ps, ideal before placement
-input delay, every input          555.5 ps maximum (a quarter period), 222.2 ps minimum, both
-                                  from the clock arrival at one register of the unit
-output delay, every output        555.5 ps maximum, 0 minimum
+input delay, every input          555.5 ps maximum (a quarter period) and 44.4 ps minimum (0.02
+                                  of the period), both from the clock arrival at one register of
+                                  the unit
+output delay, every output        555.5 ps maximum from the clock edge, and -44.4 ps minimum
+                                  from the clock arrival at the same register
 ``rst_n``                         false path before placement, because the reset is not buffered
 ``sync_rst_n`` in ugr_top         false path before placement, for the same reason (it is the
                                   reset synchronizer output that resets every unit)
@@ -38,13 +40,13 @@ output delay, every output        555.5 ps maximum, 0 minimum
 
 Each unit may therefore take three quarters of the period from a register to an output or from an
 input to a register, and half the period from an input to an output. The inputs are driven by flops
-on the same clock tree, so their delays count from the clock arrival at a register of the unit
-(``-reference_pin``). Before placement the clock is ideal and that arrival is the clock edge, so the
-synthesis figures are the same as with delays from the edge (``make synth UNIT=ugr_out`` gives
-+801 ps and +76 ps on commit 3b00cdb, with delays from the edge, and on commit f914837). After clock
-tree synthesis the arrival carries the insertion delay, which a minimum delay from the ideal edge
-would leave out (chapter Layout, section Input delays). In ugr_top the paths between units are
-timed as they are, and only the ports of ugr_top carry these delays.
+on the same clock tree, so both input delays count from the clock arrival at a register of the unit
+(``-reference_pin``), and after clock tree synthesis that arrival carries the insertion delay. The
+minimum output delay counts from the same pin, so every output must hold its old value until 44.4
+ps after that arrival, which is the minimum delay that the receiving unit assumes at its inputs.
+The two minimum delays make up the hold budget between units (chapter Layout, section Hold budget
+between units). Before placement the clock is ideal and the arrival is the clock edge. In ugr_top
+the paths between units are timed as they are, and only the ports of ugr_top carry these delays.
 
 Before the figure is taken, ``syn/sta.tcl`` runs ``repair_design -pre_placement``, which buffers
 nets with high fanout and resizes their drivers. This is needed because Yosys leaves nets into macro
