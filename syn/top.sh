@@ -8,9 +8,30 @@ top_list=rtl/ugr_top.f
 
 # Every unit of ugr_top is synthesized on its own, then the netlists are joined under a glue
 # netlist of ugr_top, because one Yosys run over the whole design does not fit in 24 GiB.
-units=(ugr_reset_sync ugr_regs ugr_intake ugr_seq ugr_track ugr_ms ugr_sbuf ugr_llr ugr_code ugr_bf
-  ugr_verify ugr_out)
-declare -A unit_vars=([ugr_ms]="SYNTH_HIERARCHICAL=1 ABC_AREA=1")
+# ugr_seq goes last, so that a change to its RTL made while the other units run is still taken.
+units=(ugr_reset_sync ugr_regs ugr_intake ugr_track ugr_sbuf ugr_llr ugr_code ugr_out ugr_xor ugr_cal
+  ugr_verify ugr_ms ugr_bf ugr_seq)
+declare -A unit_vars=(
+  [ugr_ms]="SYNTH_HIERARCHICAL=1 ABC_AREA=1"
+  [ugr_bf]="SYNTH_HIERARCHICAL=1 ABC_AREA=1"
+)
+
+# the unit list against the module types in a list of instances
+check_units() {
+  local missing extra
+  missing=$(comm -23 <(printf '%s\n' "$2" | sort -u) <(printf '%s\n' "${units[@]}" | sort -u))
+  extra=$(comm -13 <(printf '%s\n' "$2" | sort -u) <(printf '%s\n' "${units[@]}" | sort -u))
+  if [[ -n $missing ]]; then
+    echo "flow: $1 instantiates units that are not in the list:" $missing
+  fi
+  if [[ -n $extra ]]; then
+    echo "flow: $1 does not instantiate units of the list:" $extra
+  fi
+  if [[ -n $missing || -n $extra ]]; then
+    exit 1
+  fi
+}
+check_units rtl/ugr_top.sv "$(sed -nE 's/^ *(ugr_[a-z0-9_]+) +(#\(|[a-z][a-z0-9_]* *\().*/\1/p' rtl/ugr_top.sv)"
 
 # units, one after the other to bound memory
 netlists=()
@@ -45,11 +66,8 @@ if [[ -n $duplicates ]]; then
   echo "flow: module names occur in more than one netlist:" $duplicates
   exit 1
 fi
-for unit in "${units[@]}"; do
-  if ! grep -qE "^ *$unit " "$glue_netlist"; then
-    echo "flow: the glue netlist does not instantiate $unit"
-    exit 1
-  fi
-done
+# Every unit must be a black box in the glue, so its cell types are standard cells and the units.
+check_units "$glue_netlist" "$(sed -nE 's/^ +([A-Za-z_][A-Za-z0-9_$]*) +[^ ]+ +\($/\1/p' "$glue_netlist" |
+  grep -vE '_ASAP7_|^fake')"
 
 SYNTH_NETLIST_FILES="$glue_netlist ${netlists[*]}" syn/flow.sh synth "$out" ugr_top "$top_list"
