@@ -136,13 +136,24 @@ script (``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``) was stopped
 out-of-memory killer after 75 minutes, while ABC mapped the first decode engine of ugr_bf. The
 script works in three steps:
 
-1. Every unit that ugr_top instantiates is synthesized and timed by ``syn/flow.sh``, one after the
-   other, in the folder that ``make synth UNIT=<unit>`` uses. A unit that is up to date is not run
-   again. ugr_ms is synthesized with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1`` and every other unit flat.
+1. Each of the 14 units that ugr_top instantiates is synthesized and timed by ``syn/flow.sh``, one
+   after the other, in the folder and with the file list that ``make synth UNIT=<unit>`` uses. A
+   unit that is up to date is not run again. ugr_ms and ugr_bf are synthesized with
+   ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, as their unit figures are made, and every other unit flat.
 2. ugr_top is synthesized with every unit as a black box (``SYNTH_BLACKBOXES``), which leaves the
    glue logic between the units.
-3. The glue netlist and the twelve unit netlists are joined through ``SYNTH_NETLIST_FILES`` into
-   one ``1_synth.odb``, which ``syn/sta.tcl`` times exactly as it times a unit.
+3. The glue netlist and the 14 unit netlists are joined through ``SYNTH_NETLIST_FILES`` into one
+   ``1_synth.odb``, which ``syn/sta.tcl`` times exactly as it times a unit.
+
+The units are ugr_reset_sync, ugr_regs, ugr_intake, ugr_track, ugr_sbuf, ugr_llr, ugr_code, ugr_out,
+ugr_xor, ugr_cal, ugr_verify, ugr_ms, ugr_bf and ugr_seq, in the order in which they are run.
+ugr_seq is the last, so that a change to its RTL made while the other units run is still taken.
+
+A unit left out of the list would not be a black box in step 2 and would be synthesized flat inside
+the glue, with no netlist or report of its own. The script therefore compares the list with the
+module instances of ugr_top twice, with those in the RTL of ugr_top before the first unit runs and
+with every instance of the glue netlist that is neither a standard cell nor a macro after step 2.
+It stops if a unit is instantiated and not listed, or listed and not instantiated.
 
 The flow keeps the first of two modules with the same name and drops the other without a warning,
 so the script stops if a module name occurs in more than one netlist. Slang writes the parameters
@@ -159,157 +170,65 @@ Results
 
 Cells are counted after mapping and before buffering. Area is the cell and macro area that Yosys
 reports from the liberty files, also before buffering. The LEF footprint that ``syn/sta.tcl`` prints
-is the same for standard cells and larger for macros (107,096 against 105,732 um2 in ugr_sbuf on
-commit 8dacb1e).
+is the same for standard cells and larger for macros (107,071 against 105,707 um2 in ugr_sbuf).
 Setup and hold slack are the worst at the slow corner, after the buffering step of ``syn/sta.tcl``.
-The run time is that of the whole make target and peak memory is the largest resident size of one
-process (Yosys, ABC or OpenROAD), both as GNU time reports them.
+The run time of a unit runs from the start of its synthesis to its timing report.
 
-The stripe parity recovery added ugr_xor and changed ugr_regs, ugr_intake, ugr_seq, ugr_llr, ugr_bf,
-ugr_ms and ugr_verify, and ugr_out carries the two new completion flags. Each of these units was
-synthesized again on its RTL of commit bbb744e, beside other jobs at a load average of 10 to 20.
-Commit 88d1f9c adds the bind of a slot to the refusal of STRIPE_OPEN, which changes ugr_regs and
-ugr_xor and the slot status that ugr_intake and ugr_seq take. These four units were synthesized on
-that commit, beside other jobs at a load average of 4 to 18. Neither ugr_intake nor ugr_seq reads
-the new field. ugr_intake gives exactly its figures of commit bbb744e, and so does ugr_llr, whose
-netlist ``make gate`` made on the same commit. ugr_seq maps to 183 more cells, and its worst path,
-from ``intake_abort_vec`` to ``seq_sbuf_read_valid``, has +545 ps against +623 ps on commit
-bbb744e.
+The table gives the units of ``make synth UNIT=ugr_top`` on the RTL of commit fe4b1a1, under the
+constraints of section Method. The minimum input delay is 0.02 of the period (44.4 ps) and the
+minimum output delay -44.4 ps, both counted from the clock pin of a register of the unit. The units
+were run one after the other with ``NUM_CORES=2`` on an eight-core machine that also ran three
+layouts and testbench builds.
 
-Commit 32a3257 gives ugr_xor the flags of non-converged drains from ugr_seq (``seq_xor_unconverged``),
-so ugr_xor and ugr_seq were synthesized again on commit baded31, whose RTL of both is that of the
-present main. ugr_xor has 28,191 cells and +676 ps, its worst path now from ``verify_xor_pair`` into
-the stage-1 registers of the accumulation (``acc_slot_s1``). ugr_seq has 169,835 cells and +634 ps,
-from ``intake_abort_vec`` to the cancel flags of ``u_ctx``. The spread of these two against their
-figures of commit 88d1f9c (+629 and +545 ps) is that of the synthesis runs, since the change adds
-one gate to a count of ugr_xor and a port to ugr_seq.
+============== ======= ======================= ======= ====== ====== =====
+Unit           Cells   Macros                  Area    Setup  Hold   Run
+                                               (um2)   slack  slack  time
+                                                       (ps)   (ps)   (min)
+============== ======= ======================= ======= ====== ====== =====
+ugr_reset_sync 5       none                    1       +1,565 +16.2  0.2
+ugr_regs       16,210  5 fakeregfile_128x64    3,589   +553   -5.6   0.7
+ugr_intake     30,424  none                    4,372   +655   +17.2  1.4
+ugr_track      14,466  4 fakeram7_256x256,     13,313  +1,063 +35.9  0.7
+                       2 fakeregfile_64x64
+ugr_sbuf       114,169 32 fakeram7_256x256,    105,707 +747   +35.9  4.3
+                       1 fakeregfile_128x64,
+                       9 fakeregfile_64x64
+ugr_llr        55,847  none                    7,194   +874   +17.2  1.8
+ugr_code       19,287  60 fakeregfile_128x64,  20,564  +1,014 -5.6   1.0
+                       21 fakeram7_64x28
+ugr_out        20,616  24 fakeregfile_128x64,  9,650   +844   -5.6   0.8
+                       4 fakeregfile_32x46
+ugr_xor        28,155  32 fakeregfile_128x64   12,424  +615   +35.9  0.8
+ugr_cal        97,048  24 fakeram7_128x64,     22,066  +765   -5.6   6.9
+                       12 fakeregfile_32x46
+ugr_verify     160,703 none                    21,411  +569   +38.6  6.4
+ugr_ms         451,831 160 fakeregfile_128x64, 119,004 +609   +38.5  13.4
+                       78 fakeregfile_32x46,
+                       65 fakeregfile_64x64
+ugr_bf         912,506 40 fakeregfile_128x64,  128,390 +941   +17.2  25.4
+                       32 fakeram7_128x64
+ugr_seq        173,325 none                    22,943  +605   +16.5  11.3
+============== ======= ======================= ======= ====== ====== =====
 
-Every unit meets 450 MHz. The smallest margin is now that of ugr_regs, whose worst path runs from
-``apb_pwdata`` through the refusal check of STRIPE_OPEN to ``regs_xor_open_valid`` (+499 ps). The
-same check ends at ``regs_xor_close`` with +505 ps. ugr_llr nearly doubles because two stages of
-256 LLRs wait for the accumulator read. The path from the input multiplexer of ugr_verify into the
-member check of ugr_xor is timed as one path in section Paths between units, with +436.6 ps, on
-commit baded31.
+Every unit meets 450 MHz in setup. The smallest margin is that of ugr_regs, from ``apb_pwdata`` through the
+refusal check of STRIPE_OPEN to ``regs_xor_open_valid``, followed by ugr_verify (``bf_verify_dec``
+to ``verify_out_alloc_valid``, +569 ps) and ugr_seq (``intake_abort_vec`` to the cancel registers of
+a read port, +605 ps). The minimum delays do not enter synthesis or the setup check. Every unit
+other than ugr_out, ugr_ms, ugr_bf and ugr_seq, whose RTL has changed since, gave exactly the cells
+and setup slack of its last run under the former constraints.
 
-============== ========================= ======= ======================= ====== =====
-Unit           make target               Cells   Macros                  Setup  Hold
-                                                                         slack  slack
-                                                                         (ps)   (ps)
-============== ========================= ======= ======================= ====== =====
-ugr_xor        ``synth UNIT=ugr_xor``    28,191  32 fakeregfile_128x64   +676   +75
-ugr_regs       ``synth UNIT=ugr_regs``   15,474  5 fakeregfile_128x64    +499   +70
-ugr_intake     ``synth UNIT=ugr_intake`` 30,927  none                    +649   +76
-ugr_seq        ``synth UNIT=ugr_seq``    169,835 none                    +634   +74
-ugr_llr        ``synth UNIT=ugr_llr``    51,214  none                    +877   +77
-ugr_verify     ``synth UNIT=ugr_verify`` 160,088 none                    +658   +72
-ugr_ms         ``synth UNIT=ugr_ms``,    452,936 303 as before           +619   +76
-               hierarchical, area
-ugr_bf         ``synth UNIT=ugr_bf``,    913,178 40 fakeregfile_128x64,  +941   +76
-               hierarchical, area                32 fakeram7_128x64
-ugr_out        ``synth UNIT=ugr_out``    20,528  24 fakeregfile_128x64,  +888   +76
-                                                 4 fakeregfile_32x46
-============== ========================= ======= ======================= ====== =====
+ugr_regs, ugr_code, ugr_out and ugr_cal have -5.6 ps of hold slack, each on an input that drives a
+macro pin with no gate between (``llr_regs_table_req``, ``ms_code_layer_req``, ``seq_out_cmd`` and ``llr_cal_col``). The
+hold time of those macro pins is 50 ps, which is more than the minimum input delay of 44.4 ps, and
+no hold repair runs before placement. In every other unit the worst hold path runs from an input
+through one cell to an output or a register (+16.2 to +17.2 ps) or from a register straight to an
+output (+35.9 to +38.6 ps).
 
-The table below gives the runs of commit b4c8f09, before the stripe parity recovery.
-
-The RTL changed after release 1.0 (chapter Release notes), and every unit except ugr_reset_sync
-was synthesized again on commit b4c8f09, whose RTL is that of main. The runs were made two at a
-time, held to one or two cores, beside a continuous-integration run and a regression on the other
-cores (a load average of about 10). ugr_ms and ugr_bf were run with ``SYNTH_HIERARCHICAL=1
-ABC_AREA=1``, as ``syn/top.sh`` runs them, and ugr_bf with ``NUM_CORES=2`` under ``nice -n 5``. Every unit meets 450 MHz, and the smallest margin is now that of
-ugr_seq, whose worst path runs from its abort-vector input, which ugr_intake now drives from the
-channel command of the same cycle, to the cancel registers of a read port.
-
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-Unit           make target               Commit  Cells   Macros                  Area    Setup  Hold  Run   Peak
-                                                                                 (um2)   slack  slack time  memory
-                                                                                         (ps)   (ps)  (min) (GiB)
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-ugr_regs       ``synth UNIT=ugr_regs``   b4c8f09 13,702  5 fakeregfile_128x64    3,285   +798   +75   1.5   0.3
-ugr_intake     ``synth UNIT=ugr_intake`` b4c8f09 26,600  none                    3,689   +652   +78   2.1   0.4
-ugr_seq        ``synth UNIT=ugr_seq``    b4c8f09 162,043 none                    21,459  +600   +74   15    0.8
-ugr_track      ``synth UNIT=ugr_track``  b4c8f09 14,466  4 fakeram7_256x256,     13,487  +1,063 +75   1.4   0.3
-                                                         2 fakeregfile_64x64
-ugr_ms         ``synth UNIT=ugr_ms``     b4c8f09 452,474 160 fakeregfile_128x64, 121,757 +653   +76   21    3.0
-               ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
-               ``ABC_AREA=1``                            65 fakeregfile_64x64
-ugr_sbuf       ``synth UNIT=ugr_sbuf``   b4c8f09 114,169 32 fakeram7_256x256,    107,071 +747   +58   8.0   0.7
-                                                         1 fakeregfile_128x64,
-                                                         9 fakeregfile_64x64
-ugr_llr        ``synth UNIT=ugr_llr``    b4c8f09 27,018  none                    3,226   +1,090 +72   1.8   0.4
-ugr_code       ``synth UNIT=ugr_code``   b4c8f09 19,287  60 fakeregfile_128x64,  21,170  +1,014 +75   1.9   0.4
-                                                         21 fakeram7_64x28
-ugr_verify     ``synth UNIT=ugr_verify`` b4c8f09 155,823 none                    20,931  +672   +72   13    0.9
-ugr_out        ``synth UNIT=ugr_out``    b4c8f09 20,461  24 fakeregfile_128x64,  9,852   +859   +76   1.7   0.4
-                                                         4 fakeregfile_32x46
-ugr_bf         ``synth UNIT=ugr_bf``     b4c8f09 913,144 40 fakeregfile_128x64,  129,254 +941   +76   59    4.4
-               ``SYNTH_HIERARCHICAL=1``                  32 fakeram7_128x64
-               ``ABC_AREA=1``
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-
-The table below, and the sections after it, give the runs of release 1.0.
-
-The runs on commit f914837 were made one at a time under ``nice -n 10``, with the default
-``NUM_CORES`` and no address-space limit, on an eight-core machine shared with two layouts, a
-continuous-integration run and model jobs (a load average of 4 to 15). ugr_ms was run with
-``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, as ``syn/top.sh`` runs it. The ugr_bf row is the flat
-synthesis of commit e1f0ec0, made under a load average of 15 to 50, and its hold slack was not
-kept.
-
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-Unit           make target               Commit  Cells   Macros                  Area    Setup  Hold  Run   Peak
-                                                                                 (um2)   slack  slack time  memory
-                                                                                         (ps)   (ps)  (min) (GiB)
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-ugr_reset_sync ``synth``                 f914837 5       none                    1       +1,565 +72   0.5   0.3
-               ``UNIT=ugr_reset_sync``
-ugr_regs       ``synth UNIT=ugr_regs``   f914837 13,649  5 fakeregfile_128x64    3,243   +764   +70   1.4   0.4
-ugr_intake     ``synth UNIT=ugr_intake`` f914837 26,593  none                    3,697   +648   +78   2.5   0.4
-ugr_seq        ``synth UNIT=ugr_seq``    f914837 162,877 none                    21,558  +666   +74   16    1.1
-ugr_track      ``synth UNIT=ugr_track``  f914837 14,601  4 fakeram7_256x256,     13,320  +919   +75   1.4   0.4
-                                                         2 fakeregfile_64x64
-ugr_ms         ``synth UNIT=ugr_ms``     f914837 452,389 160 fakeregfile_128x64, 119,053 +592   +76   25    3.1
-               ``SYNTH_HIERARCHICAL=1``                  78 fakeregfile_32x46,
-               ``ABC_AREA=1``                            65 fakeregfile_64x64
-ugr_sbuf       ``synth UNIT=ugr_sbuf``   f914837 114,284 32 fakeram7_256x256,    105,732 +762   +54   7.0   0.9
-                                                         1 fakeregfile_128x64,
-                                                         9 fakeregfile_64x64
-ugr_llr        ``synth UNIT=ugr_llr``    f914837 27,018  none                    3,225   +1,090 +72   1.5   0.4
-ugr_code       ``synth UNIT=ugr_code``   f914837 18,629  60 fakeregfile_128x64,  20,479  +977   +75   1.7   0.4
-                                                         21 fakeram7_64x28
-ugr_bf         ``synth UNIT=ugr_bf``     e1f0ec0 882,967 40 fakeregfile_128x64,  128,072 +967   n/a   83    4.1
-                                                         32 fakeram7_128x64
-ugr_verify     ``synth UNIT=ugr_verify`` f914837 159,329 none                    21,374  +693   +72   11    1.1
-ugr_out        ``synth UNIT=ugr_out``    f914837 20,718  24 fakeregfile_128x64,  9,653   +801   +76   1.4   0.4
-                                                         4 fakeregfile_32x46
-============== ========================= ======= ======= ======================= ======= ====== ===== ===== ======
-
-Commit f914837 has the RTL of commit 3b00cdb, and its constraints count the input delays from the
-clock arrival at a register of the unit instead of the clock edge. Before placement the clock is
-ideal, so that arrival is the edge, and every unit synthesized on both commits gave exactly the
-cells, macros, area, setup and hold slack of its row on commit 3b00cdb, with the same worst path in
-each group (Worst paths). The run times are about 15 to 50 % shorter than on commit 3b00cdb (ugr_ms
-25 against 36 minutes), because the runs were made one at a time on a less loaded machine. Peak
-memory is the same to within 0.1 GiB.
-
-On commit 3b00cdb, ugr_reset_sync, ugr_regs, ugr_intake, ugr_seq, ugr_track, ugr_ms, ugr_sbuf,
-ugr_llr and ugr_out gave exactly the cells, macros and setup slack of their former rows, each taken
-on commit 8dacb1e or e1f0ec0. The explicit enables of the flops changed two units. ugr_code has
-18,629 cells and +977 ps, against 18,730 cells and +996 ps on commit 6592627, and ugr_verify has
-159,329 cells, 21,374 um2 and +693 ps, against 164,524 cells, 21,986 um2 and +656 ps on commit
-8dacb1e. An older row of ugr_out gave the LEF footprint (9,869 um2) as its area, which
-``syn/sta.tcl`` also prints for this netlist. ugr_ms has 12 fewer fakeregfile_32x46 than on commit
-e1f0ec0, because the magnitude cap narrowed its check memory, and its worst path is still the one
-from the issue window into phase 1.
-
-The runs below synthesize a unit in another way or one module of it alone, under the same
-constraints, which give every port of the module a quarter of the period. Only ugr_ms_phase2 has
-been run on commit f914837 (hold slack +84 ps, 1.0 GiB), where its worst path runs from ``q_head``
-to the posterior write data register, and ``q_head`` to ``phase2_q_pop`` follows with +575 ps. It
-gave the cells and slacks of commits 8dacb1e and 3b00cdb, in 15 minutes against 23 on commit
-3b00cdb. The ugr_ms_phase1 row was taken with the magnitude cap, after commit efe85ce and before
-8dacb1e. The others were taken on RTL older than commit e1f0ec0, and their run times on a machine
-with less load.
+The runs below synthesize a unit in another way or one module of it alone, under the former
+constraints and on earlier RTL, so only their setup slack is given. Each gives every port of the
+module a quarter of the period. ugr_ms_phase2 was run on commit f914837, where its worst path runs
+from ``q_head`` to the posterior write data register. The ugr_ms_phase1 row was taken with the
+magnitude cap, after commit efe85ce and before 8dacb1e.
 
 ============= ============================ ======= ======= ===================== ====== =====
 Module        make target                  Commit  Cells   Macros                Setup  Run
@@ -327,8 +246,6 @@ ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed           
               ``SYN_F=rtl/ugr_ms.f``       efe85ce
 ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` f914837 118,891 none                  +501   15
               ``SYN_F=rtl/ugr_ms.f``
-ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` b4c8f09 118,891 none                  +501   13
-              ``SYN_F=rtl/ugr_ms.f``
 ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
               ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
 ============= ============================ ======= ======= ===================== ====== =====
@@ -336,16 +253,26 @@ ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                 
 Whole design, results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth UNIT=ugr_top`` on commit e1f0ec0 joined the twelve unit netlists of that commit and
-the glue into one netlist. It holds 1,977,873 cells and 807 macros (320 fakeram7_128x64, 27
-fakeram7_64x21, 290 fakeregfile_128x64, 76 fakeregfile_64x64 and 94 fakeregfile_32x46), with a
-footprint of 468,137 um2 before buffering. These counts are the sums of the unit runs, so no cell
-was lost in the join. That netlist predates the present tiling rule and the magnitude cap, which
-lower the macro count of commit f914837 (RAM wrappers above), and it has not been built again.
+``make synth UNIT=ugr_top`` on the RTL of commit fe4b1a1 synthesized the 14 units, then the glue,
+which holds one standard cell beside the unit instances, and joined them into one ``1_synth.odb``.
+The joined netlist holds 2,094,593 cells, counted from its Verilog, and 605 macros (322
+fakeregfile_128x64, 94 fakeregfile_32x46, 76 fakeregfile_64x64, 56 fakeram7_128x64, 36
+fakeram7_256x256 and 21 fakeram7_64x28), with 490,629 um2 of cell and macro area before buffering.
+These counts are the sums of the unit runs and the glue, so no cell was lost in the join. The
+macros are, kind by kind, the 537 of ugr_top in section RAM wrappers and the 68 of ugr_xor and
+ugr_cal. On commit e1f0ec0, under the former tiling rule, the joined netlist likewise held the sum
+of its unit runs (807 macros).
 
-The joined netlist of commit e1f0ec0 was timed by hand with ``syn/sta.tcl`` with its
-``repair_design`` step left out, in 2.6 minutes at 9.3 GiB. That run is not a make target, and its
-figures are not the specification's figure, which needs the buffering step:
+The joined netlist has no timing figure. ``syn/sta.tcl`` holds the whole design in one OpenROAD
+process, which had reached 8.5 GiB within 3 minutes of reading it and before ``repair_design``
+reported anything, and the run was stopped there because the machine, which also ran three
+layouts, had less than 3 GiB of memory left. On commit e1f0ec0 the same step was still in
+``repair_design`` after 80 minutes at 9.3 GiB.
+
+The joined netlist of commit e1f0ec0, under the former constraints, was timed by hand with
+``syn/sta.tcl`` with its ``repair_design`` step left out, in 2.6 minutes at 9.3 GiB. That run is not
+a make target, and its setup figures are not the specification's figure, which needs the buffering
+step:
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -358,35 +285,11 @@ reg to reg      -2,022     ``valid_q`` of the ugr_ms phase 1 through an unbuffer
 ==============  =========  ===================================================================
 
 The negative register path is the unbuffered macro-pin net that the Method section describes. In the
-ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz (Results). The hand run of
-the joined netlist gives +48 ps of hold slack. In the same hand run, the worst register-to-register
-path from each unit to each other unit was reported separately. Every such path has +880 ps or more,
-and the smallest is from the fetch index of the ugr_ms issue window to the read address of the
-layer-list RAMs in ugr_code, which is again a macro-pin net without buffers.
-
-One success bit in the verdict, the STRIPE_OPEN refusal by a held request and the online
-calibration changed ugr_regs, ugr_intake, ugr_seq, ugr_verify, ugr_xor, ugr_llr, ugr_bf, ugr_ms and
-ugr_out, and added ugr_cal. The units below were synthesized again with ``make synth UNIT=<unit>``
-beside other jobs, ugr_cal and ugr_llr on commit e4a46f5 and the others on commit 0dcdf0e, whose
-RTL of those units is the same. ugr_bf and ugr_ms, whose drains now carry the converged bit, and
-ugr_out, whose completion record is one bit wider, were not synthesized again.
-
-==========  =========  =======  =======
-Unit        Cells      Setup    Hold
-==========  =========  =======  =======
-ugr_regs    16,210     +553 ps  +70 ps
-ugr_intake  30,424     +655 ps  +76 ps
-ugr_seq     169,886    +586 ps  +74 ps
-ugr_verify  160,703    +569 ps  +72 ps
-ugr_xor     28,155     +615 ps  +77 ps
-ugr_llr     55,847     +874 ps  +77 ps
-ugr_cal     97,048     +765 ps  +75 ps
-==========  =========  =======  =======
-
-Synthesis of ugr_llr first stopped at the flow's memory limit, because its soft-path stages were an
-unpacked array that Yosys collected into a memory of 4,136 bits once the d word for ugr_cal joined
-them. They are now a packed array of flops. Most of the cells of ugr_cal are its 16 population
-counts of 512 lanes, in three register stages.
+ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz. In the same hand run, the
+worst register-to-register path from each unit to each other unit was reported separately. Every
+such path has +880 ps or more, and the smallest is from the fetch index of the ugr_ms issue window
+to the read address of the layer-list RAMs in ugr_code, which is again a macro-pin net without
+buffers. Hold between units under the present constraints has not been timed in the joined design.
 
 Worst paths
 -----------
