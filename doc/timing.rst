@@ -149,7 +149,6 @@ script works in three steps:
 
 The units are ugr_reset_sync, ugr_regs, ugr_intake, ugr_track, ugr_sbuf, ugr_llr, ugr_code, ugr_out,
 ugr_xor, ugr_cal, ugr_verify, ugr_ms, ugr_bf and ugr_seq, in the order in which they are run.
-ugr_seq is the last, so that a change to its RTL made while the other units run is still taken.
 
 A unit left out of the list would not be a black box in step 2 and would be synthesized flat inside
 the glue, with no netlist or report of its own. The script therefore compares the list with the

@@ -8,7 +8,6 @@ top_list=rtl/ugr_top.f
 
 # Every unit of ugr_top is synthesized on its own, then the netlists are joined under a glue
 # netlist of ugr_top, because one Yosys run over the whole design does not fit in 24 GiB.
-# ugr_seq goes last, so that a change to its RTL made while the other units run is still taken.
 units=(ugr_reset_sync ugr_regs ugr_intake ugr_track ugr_sbuf ugr_llr ugr_code ugr_out ugr_xor ugr_cal
   ugr_verify ugr_ms ugr_bf ugr_seq)
 declare -A unit_vars=(
