@@ -129,19 +129,20 @@ contains, what is known not to work in it and what it leaves out.
 
 ## Measured results
 
-The simulation figures of seed 1, coverage, the mutants and the proofs below come from `.ci/run`
-on a clean clone of commit f400b09, whose RTL and tests are those of the present main. The later
-commits change documents, the time limit of `make regress` for top_epoch_wrap, the list of known
-failures and the gate-level bench of ugr_cal, none of which `.ci/run` runs. The rows marked
-`regress` and the figures of seeds 2 and 3 come from `make regress` on commit b50e183, before the
-stripe parity recovery, and have not been repeated since. The synthesis figures name their commits
-(chapter Timing). The layout figures name their own commits, because those layouts were made on
-earlier RTL, and so do the gate-level replays. The plain correction limit and the floor are those
-of commit f914837, because the arithmetic of the model's fixed-point decoder has not changed since,
-the parity-assisted limits those of commit d83c36f, and the calibration limits those of commit
-7bb3763. The best figures of the targets missed (the whole-design timing and the ugr_xor and
-ugr_code layouts) are given, with their commits, under Known issues. The chapters Top-level
-testbench, Reference model, Timing and Layout give the details.
+The simulation figures of seed 1 below were taken from `.ci/run` on a clean clone of commit f400b09.
+`.ci/run` on a clean clone of commit 5300429, whose RTL and tests are those of the present main,
+gave the same figures in the rows that were compared (top_throughput, top_latency,
+top_soft_throughput, top_commit_rate, top_cal_throughput and top_reset_first_cycle), and the other
+rows were not compared. Coverage, the mutants and the proofs are those of the run of commit 5300429.
+The rows marked `regress` and the figures of seeds 2 and 3 come from `make regress` on commit
+b50e183, before the stripe parity recovery, and have not been repeated since. The synthesis figures
+name their commits (chapter Timing). The layout figures name their own commits, because two of
+those layouts were made on earlier RTL, and so do the gate-level replays. The plain correction limit and
+the floor are those of commit f914837, because the arithmetic of the model's fixed-point decoder has
+not changed since, the parity-assisted limits those of commit d83c36f, and the calibration limits
+those of commit 7bb3763. The best figures of the targets missed (the whole-design timing and the
+ugr_xor and ugr_code layouts) are given, with their commits, under Known issues. The chapters
+Top-level testbench, Reference model, Timing and Layout give the details.
 
 | Figure | Target | Measured | make target |
 | --- | --- | --- | --- |
@@ -180,34 +181,34 @@ testbench, Reference model, Timing and Layout give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | on commit 0dcdf0e: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_seq +586, ugr_xor +615 and ugr_intake +655 ps; on commit e4a46f5: ugr_cal +765 ps (97,048 cells) and ugr_llr +874 ps (55,847 cells); not run again since the drains gained their converged bit: ugr_ms +619 and ugr_bf +941 ps; ugr_out +888 ps; ugr_sbuf, ugr_code and ugr_track, whose RTL is unchanged, +747 ps or more on commit b4c8f09 | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | the 14 units of `make synth UNIT=ugr_top` on commit fe4b1a1 under the present constraints: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_ms +609, ugr_xor +615, ugr_intake +655, ugr_cal +765, ugr_out +844, ugr_llr +874, ugr_bf +941, ugr_code +1,014, ugr_track +1,063 and ugr_reset_sync +1,565 ps; on their present RTL, ugr_seq +630 ps (174,062 cells, commit 2ad181b) and ugr_sbuf +745 ps (114,332 cells, commit a82ac35) | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`), `synth UNIT=ugr_top` |
 | worst setup slack after synthesis of ugr_xor (28,155 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits), commit 0dcdf0e | 0 or more | +615 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on commit baded31 before the verdict's success bit (not run again) | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_cal on commit e4a46f5 passes over cycles 0 to 19,999 and 1,835,216 to 1,843,758 (the reset window) of tb_cal seed 1, 10 of 10 outputs; ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, before their calibration ports, passed over their whole testbench runs (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only. The changed units have not been replayed on the present RTL, except ugr_cal | `gate UNIT=<unit>` |
-| ugr_out placed and routed, on commit f914837: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
-| the same for ugr_llr, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
-| the same for ugr_intake, on commit f914837 | 0, 0, 0 or more | 0, 0, setup +356 ps (WC) and +733 ps (BC), hold +81 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
-| the same for ugr_track, on commit 0b4186b (release 1.0) | 0, 0, 0 or more | 0, 0, setup +527 ps (WC) and +788 ps (BC), hold +71 ps (WC) and +18 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
-| the same for ugr_regs, on commit a18e242 (before the stripe registers), macro halo 6 x 2 um and 30 % utilization | 0, 0, 0 or more | 0, 0, setup +410 ps (WC) and +735 ps (BC), hold +79 ps (WC) and +8 ps (BC), 54,418 cells after buffering, 2 h 10 min and 6.7 GiB beside other jobs | `pnr UNIT=ugr_regs NUM_CORES=3` |
-| the routed ugr_regs netlist of that layout, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (48,674 cycles), 26 of 26 outputs | `gate UNIT=ugr_regs NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| ugr_intake placed and routed, on commit fca8906 (whose RTL of the unit is that of the present main), with the present minimum port delays: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +346 ps (WC) and +852 ps (BC), hold +33.6 ps (WC) and +14.4 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
+| the same for ugr_track, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +826 ps (WC) and +997 ps (BC), hold +42.4 ps (WC) and +11.2 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
+| the same for ugr_regs, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +443 ps (WC) and +773 ps (BC), hold +32.5 ps (WC) and +13.6 ps (BC), 22,852 cells after buffering, 73 min and 7.4 GiB | `pnr UNIT=ugr_regs NUM_CORES=2` |
+| the same for ugr_llr, on commit fca8906 | 0, 0, 0 or more | not finished: global routing passed with +790 ps of setup and +20.1 ps of hold slack (the worst over both corners), and detailed routing was stopped at 60 % of its first pass at 13.7 GiB. On commit f914837, under the former minimum delays: 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
+| ugr_out placed and routed on commit f914837, with the former minimum port delays (inputs 222 ps, outputs 0) and not run again: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
+| the routed ugr_regs, ugr_intake and ugr_track netlists of commit fca8906, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_regs over its whole testbench run (57,056 cycles, 39 of 39 outputs), ugr_intake over its whole run (30,035 cycles, 14 of 14), ugr_track over cycles 0 to 19,999 and its reset window (9 of 9) | `gate UNIT=<unit> NETLIST=<routed 6_final.v>` (`GATE_CYCLES=0` for a whole run) |
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| the routed ugr_llr and ugr_intake netlists of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench runs (81,941 and 30,002 cycles), 8 of 8 and 11 of 11 outputs | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,299 of 6,315), 99.2 % branches (3,304 of 3,330), 34 of 34 cover points | `coverage` |
+| the routed ugr_llr netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (81,941 cycles), 8 of 8 outputs | `gate UNIT=ugr_llr NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,314 of 6,330), 99.2 % branches (3,306 of 3,332), 34 of 34 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit f400b09. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six, `.ci/run` of commit baded31) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
-| formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit f400b09 | `formal` |
+| formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit 5300429 | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
 
 ## Known issues
 
 Each item is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-and the main branch after it do not meet the release criteria of the specification in full. Only
-ugr_out, ugr_llr, ugr_intake, ugr_track and ugr_regs pass `make pnr`, each on earlier RTL, the design has no
-layout and no timing figure after buffering as a whole, and no top-level test has been run on a
-netlist. The items below give each of these.
+and the main branch after it do not meet the release criteria of the specification in full. ugr_intake,
+ugr_regs and ugr_track pass `make pnr` on their present RTL and constraints, ugr_out and ugr_llr
+passed only on earlier RTL under the former minimum port delays, the design has no layout and no
+timing figure after buffering as a whole, and no top-level test has been run on a netlist. The items below give each of these.
 
 - top_stripe_commit fails. A 31-member stripe is pending while firmware commits every 9,000 cycles,
   and one swap comes 11,888 cycles after its request, against the test's bound of 9,000. The jobs
@@ -284,7 +285,10 @@ netlist. The items below give each of these.
   after 80 minutes at 9.3 GiB. Timed by hand without that step, the port paths meet 450 MHz with
   +755 ps or more and every path between two units has +880 ps or more, but one unbuffered macro
   write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run). Two attempts have been
-  made, and the timing chapter has the figures, which no make target measures.
+  made, and the timing chapter has the figures, which no make target measures. A third `make synth
+  UNIT=ugr_top`, with the fourteen units of the present list, joined 2,094,593 cells and 605 macros
+  on commit fe4b1a1, and its timing was stopped twice at 6.8 and 8.5 GiB, before `repair_design`
+  reported, to keep memory for the layouts that ran beside it.
 - The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
   made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
   hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
@@ -302,12 +306,24 @@ netlist. The items below give each of these.
   (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
   these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
   hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
-  synthesis) are beyond what a 24 GiB machine can route, and ugr_top has no layout. The layouts
-  that pass were made on the RTL of earlier commits (ugr_track on 0b4186b, the others on f914837),
-  and the units have changed since by the refactors of the code-read findings.
+  synthesis) are beyond what a 24 GiB machine can route, and ugr_top has no layout.
+- Layouts under the present minimum port delays, which make every output hold for the minimum input
+  delay that a receiving unit assumes (chapter Layout, section Hold budget between units).
+  ugr_intake, ugr_regs and ugr_track pass with them on commit fca8906. ugr_llr, now 55,847 cells
+  after synthesis, passed global routing on that commit with +790 ps of setup and +20.1 ps of hold
+  slack, the worst over both corners, but its detailed router held 13.7 GiB at 60 % of its first
+  pass and was stopped twice to keep memory for the other runs of the machine. ugr_out was not
+  started. Both keep only their layouts of commit f914837, made under the former delays (inputs
+  222 ps, outputs 0), which credited every input with a hold margin that no sending unit had to
+  give.
+- No run times the joined design with a propagated clock. The skew that the clock tree of the whole
+  design may have between the reference registers of two units is the sum of the sending unit's
+  output hold slack and the receiving unit's input hold slack, and the layouts leave 11.2 to 14.4 ps
+  of worst hold slack at the fast corner.
 - Gate level. The replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
-  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_out, ugr_llr and ugr_intake
-  (f914837) have been replayed in whole and those of ugr_track (8dacb1e and 0b4186b) in part. No
+  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_regs and ugr_intake (fca8906) and
+  of ugr_out and ugr_llr (f914837) have been replayed in whole and that of ugr_track (fca8906) in
+  part. No
   top-level test has been run on a netlist. Of the synthesized netlists of the present RTL, only
   those of ugr_xor (commit baded31), ugr_regs and ugr_llr (commit 88d1f9c) have been replayed.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
