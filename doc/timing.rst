@@ -170,59 +170,60 @@ Results
 
 Cells are counted after mapping and before buffering. Area is the cell and macro area that Yosys
 reports from the liberty files, also before buffering. The LEF footprint that ``syn/sta.tcl`` prints
-is the same for standard cells and larger for macros (107,071 against 105,707 um2 in ugr_sbuf).
+is the same for standard cells and larger for macros (107,103 against 105,739 um2 in ugr_sbuf).
 Setup and hold slack are the worst at the slow corner, after the buffering step of ``syn/sta.tcl``.
 The run time of a unit runs from the start of its synthesis to its timing report.
 
-The table gives the units of ``make synth UNIT=ugr_top`` on the RTL of commit fe4b1a1, under the
+The table gives the units of ``make synth UNIT=ugr_top`` on the RTL of commit b344001, under the
 constraints of section Method. The minimum input delay is 0.02 of the period (44.4 ps) and the
 minimum output delay -44.4 ps, both counted from the clock pin of a register of the unit. The units
-were run one after the other with ``NUM_CORES=2`` on an eight-core machine that also ran three
-layouts and testbench builds.
+were run one after the other with ``NUM_CORES=2`` on an eight-core machine that also ran layouts and
+testbench builds. The exception is ugr_seq, which ``make synth UNIT=ugr_seq`` synthesized with the
+same call of ``syn/flow.sh`` beside the first units, so the run found it up to date.
 
 ============== ======= ======================= ======= ====== ====== =====
 Unit           Cells   Macros                  Area    Setup  Hold   Run
                                                (um2)   slack  slack  time
                                                        (ps)   (ps)   (min)
 ============== ======= ======================= ======= ====== ====== =====
-ugr_reset_sync 5       none                    1       +1,565 +16.2  0.2
-ugr_regs       16,210  5 fakeregfile_128x64    3,589   +553   -5.6   0.7
-ugr_intake     30,424  none                    4,372   +655   +17.2  1.4
-ugr_track      14,466  4 fakeram7_256x256,     13,313  +1,063 +35.9  0.7
+ugr_reset_sync 5       none                    1       +1,565 +16.2  0.3
+ugr_regs       16,210  5 fakeregfile_128x64    3,589   +553   -5.6   1.2
+ugr_intake     30,424  none                    4,372   +655   +17.2  1.9
+ugr_track      14,466  4 fakeram7_256x256,     13,313  +1,063 +35.9  1.0
                        2 fakeregfile_64x64
-ugr_sbuf       114,169 32 fakeram7_256x256,    105,707 +747   +35.9  4.3
+ugr_sbuf       114,332 32 fakeram7_256x256,    105,739 +745   +35.9  5.0
                        1 fakeregfile_128x64,
                        9 fakeregfile_64x64
-ugr_llr        55,847  none                    7,194   +874   +17.2  1.8
-ugr_code       19,287  60 fakeregfile_128x64,  20,564  +1,014 -5.6   1.0
+ugr_llr        55,847  none                    7,194   +874   +17.2  2.0
+ugr_code       19,287  60 fakeregfile_128x64,  20,564  +1,014 -5.6   1.3
                        21 fakeram7_64x28
-ugr_out        20,616  24 fakeregfile_128x64,  9,650   +844   -5.6   0.8
+ugr_out        20,616  24 fakeregfile_128x64,  9,650   +844   -5.6   1.0
                        4 fakeregfile_32x46
-ugr_xor        28,155  32 fakeregfile_128x64   12,424  +615   +35.9  0.8
-ugr_cal        97,048  24 fakeram7_128x64,     22,066  +765   -5.6   6.9
+ugr_xor        28,155  32 fakeregfile_128x64   12,424  +615   +35.9  1.2
+ugr_cal        97,048  24 fakeram7_128x64,     22,066  +765   -5.6   7.5
                        12 fakeregfile_32x46
-ugr_verify     160,703 none                    21,411  +569   +38.6  6.4
-ugr_ms         451,831 160 fakeregfile_128x64, 119,004 +609   +38.5  13.4
+ugr_verify     160,703 none                    21,411  +569   +38.6  7.4
+ugr_ms         451,831 160 fakeregfile_128x64, 119,004 +609   +38.5  15.7
                        78 fakeregfile_32x46,
                        65 fakeregfile_64x64
-ugr_bf         912,506 40 fakeregfile_128x64,  128,390 +941   +17.2  25.4
+ugr_bf         912,506 40 fakeregfile_128x64,  128,390 +941   +17.2  27.4
                        32 fakeram7_128x64
-ugr_seq        173,325 none                    22,943  +605   +16.5  11.3
+ugr_seq        174,062 none                    23,002  +630   +16.5  13.0
 ============== ======= ======================= ======= ====== ====== =====
 
-Every unit meets 450 MHz in setup. The smallest margin is that of ugr_regs, from ``apb_pwdata`` through the
-refusal check of STRIPE_OPEN to ``regs_xor_open_valid``, followed by ugr_verify (``bf_verify_dec``
-to ``verify_out_alloc_valid``, +569 ps) and ugr_seq (``intake_abort_vec`` to the cancel registers of
-a read port, +605 ps). The minimum delays do not enter synthesis or the setup check. Every unit
-other than ugr_out, ugr_ms, ugr_bf and ugr_seq, whose RTL has changed since, gave exactly the cells
-and setup slack of its last run under the former constraints.
+Every unit meets 450 MHz in setup. The smallest margins are those of ugr_regs, from ``apb_pwdata``
+through the refusal check of STRIPE_OPEN to ``regs_xor_open_valid``, and ugr_verify, from
+``bf_verify_dec`` to ``verify_out_alloc_valid``. ugr_seq has +630 ps, from ``intake_abort_vec`` to
+``seq_sbuf_read_valid``. The minimum delays do not enter synthesis or the setup check. Every unit
+other than ugr_sbuf, ugr_out, ugr_ms, ugr_bf and ugr_seq, whose RTL has changed since, gave exactly
+the cells and setup slack of its last run under the former constraints.
 
 ugr_regs, ugr_code, ugr_out and ugr_cal have -5.6 ps of hold slack, each on an input that drives a
-macro pin with no gate between (``llr_regs_table_req``, ``ms_code_layer_req``, ``seq_out_cmd`` and ``llr_cal_col``). The
-hold time of those macro pins is 50 ps, which is more than the minimum input delay of 44.4 ps, and
-no hold repair runs before placement. In every other unit the worst hold path runs from an input
-through one cell to an output or a register (+16.2 to +17.2 ps) or from a register straight to an
-output (+35.9 to +38.6 ps).
+macro pin with no gate between (``llr_regs_table_req``, ``ms_code_layer_req``, ``seq_out_cmd`` and
+``llr_cal_col``). The hold time of those macro pins is 50 ps, which is more than the minimum input
+delay of 44.4 ps, and no hold repair runs before placement. In every other unit the worst hold
+path runs from an input through one cell to an output or a register (+16.2 to +17.2 ps) or from a
+register straight to an output (+35.9 to +38.6 ps).
 
 The runs below synthesize a unit in another way or one module of it alone, under the former
 constraints and on earlier RTL, so only their setup slack is given. Each gives every port of the
@@ -253,21 +254,20 @@ ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                 
 Whole design, results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth UNIT=ugr_top`` on the RTL of commit fe4b1a1 synthesized the 14 units, then the glue,
+``make synth UNIT=ugr_top`` on the RTL of commit b344001 synthesized the 14 units, then the glue,
 which holds one standard cell beside the unit instances, and joined them into one ``1_synth.odb``.
-The joined netlist holds 2,094,593 cells, counted from its Verilog, and 605 macros (322
+The joined netlist holds 2,095,493 cells, counted from its Verilog, of which 605 are macros (322
 fakeregfile_128x64, 94 fakeregfile_32x46, 76 fakeregfile_64x64, 56 fakeram7_128x64, 36
-fakeram7_256x256 and 21 fakeram7_64x28), with 490,629 um2 of cell and macro area before buffering.
+fakeram7_256x256 and 21 fakeram7_64x28), with 490,719 um2 of cell and macro area before buffering.
 These counts are the sums of the unit runs and the glue, so no cell was lost in the join. The
 macros are, kind by kind, the 537 of ugr_top in section RAM wrappers and the 68 of ugr_xor and
 ugr_cal. On commit e1f0ec0, under the former tiling rule, the joined netlist likewise held the sum
 of its unit runs (807 macros).
 
 The joined netlist has no timing figure. ``syn/sta.tcl`` holds the whole design in one OpenROAD
-process, which had reached 8.5 GiB within 3 minutes of reading it and before ``repair_design``
-reported anything, and the run was stopped there because the machine, which also ran three
-layouts, had less than 3 GiB of memory left. On commit e1f0ec0 the same step was still in
-``repair_design`` after 80 minutes at 9.3 GiB.
+process, which reached 8.5 GiB within 3 minutes of reading it, before ``repair_design`` had
+reported anything, and the timing has not been run to its end on a machine that also runs layouts.
+On commit e1f0ec0 the same step was still in ``repair_design`` after 80 minutes at 9.3 GiB.
 
 The joined netlist of commit e1f0ec0, under the former constraints, was timed by hand with
 ``syn/sta.tcl`` with its ``repair_design`` step left out, in 2.6 minutes at 9.3 GiB. That run is not
