@@ -181,11 +181,11 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | post-reset initialization | at most 4,096 cycles | 2,982 cycles | `test-bench-top_reset_first_cycle` |
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
-| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | the 14 units of `make synth UNIT=ugr_top` on commit fe4b1a1 under the present constraints: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_ms +609, ugr_xor +615, ugr_intake +655, ugr_cal +765, ugr_out +844, ugr_llr +874, ugr_bf +941, ugr_code +1,014, ugr_track +1,063 and ugr_reset_sync +1,565 ps; on their present RTL, ugr_seq +630 ps (174,062 cells, commit 2ad181b) and ugr_sbuf +745 ps (114,332 cells, commit a82ac35) | `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`), `synth UNIT=ugr_top` |
+| worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | the 14 units of `make synth UNIT=ugr_top` on commit b344001, whose RTL is that of the present main, under the present constraints: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_ms +609, ugr_xor +615, ugr_seq +630 (174,062 cells), ugr_intake +655, ugr_sbuf +745, ugr_cal +765, ugr_out +844, ugr_llr +874, ugr_bf +941, ugr_code +1,014, ugr_track +1,063 and ugr_reset_sync +1,565 ps | `synth UNIT=ugr_top`, or `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | worst setup slack after synthesis of ugr_xor (28,155 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits), commit 0dcdf0e | 0 or more | +615 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on commit baded31 before the verdict's success bit (not run again) | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
 | the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
-| RAM macros of the whole design | none set | 569, of which 32 hold the stripe accumulators | `elab` |
+| RAM macros of the whole design | none set | 605, of which 32 hold the stripe accumulators and 36 belong to ugr_cal, in `.ci/run` of commit 5300429 and in the joined netlist of `make synth UNIT=ugr_top` on commit b344001 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_cal on commit e4a46f5 passes over cycles 0 to 19,999 and 1,835,216 to 1,843,758 (the reset window) of tb_cal seed 1, 10 of 10 outputs; ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, before their calibration ports, passed over their whole testbench runs (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only. The changed units have not been replayed on the present RTL, except ugr_cal | `gate UNIT=<unit>` |
 | ugr_intake placed and routed, on commit fca8906 (whose RTL of the unit is that of the present main), with the present minimum port delays: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +346 ps (WC) and +852 ps (BC), hold +33.6 ps (WC) and +14.4 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +826 ps (WC) and +997 ps (BC), hold +42.4 ps (WC) and +11.2 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
@@ -286,9 +286,10 @@ timing figure after buffering as a whole, and no top-level test has been run on 
   +755 ps or more and every path between two units has +880 ps or more, but one unbuffered macro
   write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run). Two attempts have been
   made, and the timing chapter has the figures, which no make target measures. A third `make synth
-  UNIT=ugr_top`, with the fourteen units of the present list, joined 2,094,593 cells and 605 macros
-  on commit fe4b1a1, and its timing was stopped twice at 6.8 and 8.5 GiB, before `repair_design`
-  reported, to keep memory for the layouts that ran beside it.
+  UNIT=ugr_top`, with the fourteen units of the present list, joined 2,095,493 cells and 605 macros
+  on commit b344001. Its timing was stopped three times, at 6.3 to 8.5 GiB and before
+  `repair_design` had reported, to keep memory for the layouts that ran beside it, so it has no
+  figure either.
 - The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
   made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
   hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
