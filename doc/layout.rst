@@ -201,8 +201,8 @@ memory at 15.4 GiB, because testbench builds ran beside it. The global routing f
 
 ugr_cal, ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf are not laid out. Each has more than
 95,000 cells after synthesis (chapter Timing, section Results), while the detailed router of
-ugr_llr, with 60,175 cells after buffering, already held 7.7 GiB a tenth of the way through its
-first pass (Not run). A layout at reduced size or submodule by submodule has not been set up.
+ugr_llr, with 60,175 cells after buffering, already held 13.7 GiB before the end of its first pass
+(Not run). A layout at reduced size or submodule by submodule has not been set up.
 
 Reset from unknown values
 -------------------------
@@ -340,8 +340,8 @@ The following were not run:
   reached global routing with 60,175 cells, a die of 136.1 x 136.1 um and 42.5 % utilization, and
   +789.6 ps of setup and +20.1 ps of hold slack (the worst over both corners, with parasitics
   estimated from the global route). The repair added 936 hold buffers after clock tree synthesis
-  and 34 after global routing. Its detailed router held 7.7 GiB a tenth of the way through its
-  first pass and was stopped there to leave the memory of the machine to the ugr_intake layout.
+  and 34 after global routing. Its detailed router held 13.7 GiB at 60 % of its first pass, with
+  5,366 violations, when it was stopped to keep 3 GiB of the machine's memory free for other jobs.
 - A layout of ugr_out on the present RTL and constraints.
 - Timing of the joined design with a propagated clock (Hold budget between units).
 - Detailed routing to the end for ugr_code and ugr_xor (Units without a layout).
