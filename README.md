@@ -196,7 +196,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (81,941 cycles), 8 of 8 outputs | `gate UNIT=ugr_llr NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,314 of 6,330), 99.2 % branches (3,306 of 3,332), 34 of 34 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit f400b09. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit 5300429. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six, `.ci/run` of commit baded31) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
 | formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit 5300429 | `formal` |
 
@@ -246,8 +246,9 @@ timing figure after buffering as a whole, and no top-level test has been run on 
   the 256 sampled codewords decodes, the rows are skipped and the fresh table stays in use.
 - ugr_cal has no layout. Its synthesis gives 97,048 cells, most of them the 16 population counts of
   512 lanes, which is past the size that the flow routes on a 24 GiB machine (ugr_xor, at 36,000
-  cells, ran out of memory in detailed routing), and no attempt was made. Its netlist has not been
-  replayed at gate level, and no joined synthesis of ugr_verify and ugr_cal was run.
+  cells, ran out of memory in detailed routing), and no attempt was made. Only its synthesized
+  netlist has been replayed at gate level (Measured results), and no joined synthesis of ugr_verify
+  and ugr_cal was run.
 - ugr_cal's region memory maps to 24 macros of 128 x 64 and its histogram to 12 register files of
   32 x 46, 36 macros in all, where the architecture counted about eight at 256 x 256. The wrapper's
   own mapping picks the smaller macros, which take half the area.
@@ -373,14 +374,15 @@ timing figure after buffering as a whole, and no top-level test has been run on 
 - Build scripts. Under `make -n`, the build lines of the benches still run Verilator, because they
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
-- `.ci/run` is over the specification's aim of half an hour for the full CI and over the
-  project's own aim of 60 minutes on two cores. The run of commit f400b09 on a clean clone with an
-  empty HOME, held to two cores (`taskset -c 0,1`) on a machine whose other cores ran a top_epoch_wrap
-  simulation and a gate-level replay for its first 25 minutes and were idle after, passed (exit
-  status 0) in 3,975 s (66 minutes, 128 minutes of CPU): lint, the tests (164 passed and the two
-  known failures), elaboration and coverage in 43 minutes, the proofs beside them, and the 52
-  mutants in 24 minutes. The first-error stop of the mutant runs and the unit benches at -O0 saved
-  about 5 minutes of the earlier 55 (chapter Testbench, section Continuous integration), and the
-  calibration then added seven top-level tests, a unit bench of three seeds and a gap case, two
-  proofs and six mutants. The next cut is to build the mutant bases as `make test` builds its benches,
-  so that they come from ccache. This was the first attempt at the 60-minute aim.
+- `.ci/run` is over the specification's aim of half an hour for the full CI and over the project's
+  own aim of 60 minutes on two cores, and its last run was also over the limit of 90 minutes. The
+  run of commit 5300429 on a clean clone with an empty HOME, held to two cores (`taskset -c 0,1`) on
+  a machine whose other six cores ran three layouts, the joined synthesis and other testbench builds
+  and simulations throughout, passed (exit status 0) in 5,610 s (94 minutes, 176 minutes of CPU):
+  lint, the tests (169 passed and the two known failures), elaboration and coverage in 61 minutes,
+  the proofs beside them in 12, and the 52 mutants in 33. The run of commit f400b09, on a machine
+  that was idle after its first 25 minutes, took 3,975 s (66 minutes, 128 minutes of CPU), and the
+  five top-level tests added since run for about 75 s of simulation and 20 s of case generation on
+  seed 1. No run of the present main on a quiet machine was made, so the figure that CI would see is
+  not measured. The next cut is to build the mutant bases as `make test` builds its benches, so that
+  they come from ccache.
