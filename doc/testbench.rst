@@ -280,8 +280,7 @@ took 43 minutes with the proofs beside them, and the 52 mutants 24 minutes. The 
 5300429, which adds five top-level tests of cancels and flushes, was made the same way on a machine
 whose other six cores ran layouts, synthesis and other simulations throughout. It passed in 5,610 s
 (94 minutes, 10,549 s of CPU): lint, tests, elaboration and coverage in 61 minutes, the proofs beside
-them in 12, and the mutants in 33. The contention makes this figure an upper bound, and the run of a
-quiet machine has not been repeated.
+them in 12, and the mutants in 33. No run of that commit on a quiet machine has been made.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
 top-level tests, the long tests and top_epoch_wrap. On commit b50e183, ``make regress JOBS=4`` held
