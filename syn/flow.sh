@@ -56,12 +56,21 @@ logs=$out/logs/asap7/$unit/base
 reports=$out/reports/asap7/$unit/base
 results=$out/results/asap7/$unit/base
 
-# the summary lines of a report, which must hold its setup slack
+# the summary lines of a report, which must give the slacks asked for at every corner asked for
 report_lines() {
-  if [[ ! -s $1 ]] || ! grep -q '^ugr setup_slack' "$1"; then
+  local corner kind number='-?[0-9]+(\.[0-9]*)?([eE][-+]?[0-9]+)?'
+  if [[ ! -s $1 ]]; then
     echo "flow: $2"
     exit 1
   fi
+  for corner in $3; do
+    for kind in ${4:-setup_slack hold_slack}; do
+      if ! grep -qE "^ugr $kind $corner $number\$" "$1"; then
+        echo "flow: $1 has no $kind of corner $corner"
+        exit 1
+      fi
+    done
+  done
   grep '^ugr ' "$1" | sed 's/^ugr /flow: /'
 }
 
@@ -70,7 +79,7 @@ sta() {
     "${orfs[@]}" RUN_SCRIPT="$(realpath syn/sta.tcl)" RUN_LOG_NAME_STEM="ugr_${1}_sta" run \
     >"$out/ugr_${1}_sta.log" 2>&1
   local report=$reports/ugr_$1_timing.rpt
-  report_lines "$report" "timing report $report is missing"
+  report_lines "$report" "timing report $report is missing" "$4"
 }
 
 # Paths between the units of a synthesis wrapper are reported by a script of its own
@@ -85,7 +94,7 @@ cross() {
       "${orfs[@]}" RUN_SCRIPT="$script" RUN_LOG_NAME_STEM=ugr_synth_cross run \
       >"$out/ugr_synth_cross.log" 2>&1 || true
   fi
-  report_lines "$report" "crossing report $report is missing, see $out/ugr_synth_cross.log"
+  report_lines "$report" "crossing report $report is missing, see $out/ugr_synth_cross.log" WC setup_slack
 }
 
 # netlist only, for a design whose units are black boxes
@@ -108,7 +117,7 @@ timing=$reports/ugr_synth_timing.rpt
 if [[ $stage == synth && -s $timing ]] && "${orfs[@]}" -q synth >/dev/null 2>&1 &&
   [[ $timing -nt $results/1_synth.odb && $timing -nt syn/sta.tcl && $timing -nt syn/constraint.sdc ]]; then
   echo "flow: $unit is up to date"
-  grep '^ugr ' "$timing" | sed 's/^ugr /flow: /'
+  report_lines "$timing" "timing report $timing is missing" WC
   cross
   exit 0
 fi
