@@ -2,25 +2,21 @@ Timing
 ======
 
 The design is synthesized for ASAP7 and timed at the slow corner against one clock of 2,222 ps (450
-MHz), unit by unit and as a whole (ugr_top). Every figure in this chapter names the commit of the
-RTL it was taken on, or says that it was taken on earlier RTL. Every unit in Results was
-synthesized on commit f914837 except ugr_bf, whose row is from commit e1f0ec0 (see Not run). Every
-unit synthesized on commit f914837 meets 450 MHz, and ugr_bf met it on commit e1f0ec0. The smallest
-margin is that of ugr_ms, on a register path from the issue window into phase 1, followed by those
-of ugr_intake and ugr_seq. The whole design has been joined from the unit netlists of commit
-e1f0ec0 and timed without buffering, but its timing after buffering did not finish (see Not run).
+MHz), unit by unit and as a whole (ugr_top). On the present RTL every unit meets 450 MHz after
+synthesis, with +553 ps of setup slack or more (Results). The joined design has been synthesized but
+has no timing figure (Whole design). Every figure names the run and the commit that it comes from.
 
 Method
 ------
 
 ``make synth UNIT=<unit>`` runs the OpenROAD flow scripts through synthesis with the configuration
 and constraints in ``syn/`` and then ``syn/sta.tcl``. Synthesis reads the file list ``rtl/<unit>.f``
-where one exists and ``rtl/ugr_top.f`` otherwise, elaborates with slang, maps to the RVT cells of
-the slow corner (WC, SS libraries) with the flow's ABC speed script and leaves every array over
-4,096 bits to the fakeram7 and fakeregfile macros that the RAM wrappers name. ``SYN_F`` names
-another file list, and flow variables such as ``SYNTH_HIERARCHICAL`` and ``ABC_AREA`` pass through
-to the flow. A second ``make synth`` of an unchanged unit takes its figures from the last timing
-report and does not time the unit again.
+where one exists, ``syn/<unit>.f`` for a synthesis wrapper and ``rtl/ugr_top.f`` otherwise,
+elaborates with slang, maps to the RVT cells of the slow corner (WC, SS libraries) with the flow's
+ABC speed script and leaves every array over 4,096 bits to the fakeram7 and fakeregfile macros that
+the RAM wrappers name. ``SYN_F`` names another file list, and flow variables such as
+``SYNTH_HIERARCHICAL`` and ``ABC_AREA`` pass through to the flow. A second ``make synth`` of an
+unchanged unit takes its figures from the last timing report and does not time the unit again.
 
 The constraints are the same for every unit and for ugr_top:
 
@@ -49,12 +45,11 @@ between units). Before placement the clock is ideal and the arrival is the clock
 the paths between units are timed as they are, and only the ports of ugr_top carry these delays.
 
 Before the figure is taken, ``syn/sta.tcl`` runs ``repair_design -pre_placement``, which buffers
-nets with high fanout and resizes their drivers. This is needed because Yosys leaves nets into macro
-pins unbuffered. Without it, on earlier RTL, one adder output drove 108 write address pins of
-fakeregfile macros in ugr_out and another drove 128 in ugr_code, nets that placement would buffer in
-any case. The figures include pin loads but no wire parasitics, and the clock is ideal. Paths are
-reported in four groups: input to register, register to register, register to output and input to
-output.
+nets with high fanout and resizes their drivers. Yosys leaves nets into macro pins unbuffered, and
+one gate can drive more than 100 address pins of register-file macros, a net that placement would
+buffer in any case. The figures include pin loads but no wire parasitics, and the clock is ideal.
+Paths are reported in four groups: input to register, register to register, register to output and
+input to output. No timing exception is set other than the two reset false paths before placement.
 
 RAM wrappers
 ~~~~~~~~~~~~
@@ -77,10 +72,8 @@ depth, width and liberty area of every macro, the area in thousandths of a squar
    the lowest index in the table.
 
 Fewer and larger macros are preferred because every macro adds a halo and a pin edge that the placer
-and router must work around, while the platform's macros differ little in area per bit. Under the
-former rule (least area, then fewest macros) a 256 x 256 array took eight fakeram7_128x64 in place
-of one fakeram7_256x256, for 3 thousandths of a square micron less. Three arrays are tiled
-differently under the present rule, and no fakeregfile tiling has changed:
+and router must work around, while the platform's macros differ little in area per bit. The rule
+tiles three arrays differently from the tiling of least area, and no fakeregfile array:
 
 ========= ============ ===== ===== ========================= ========================= =========
 Unit      RAM          Width Depth Least area                Present rule              Area
@@ -90,53 +83,13 @@ ugr_track history      256   1024  32 fakeram7_128x64        4 fakeram7_256x256 
 ugr_code  shadow       180   149   27 fakeram7_64x21         21 fakeram7_64x28         +3.7 %
 ========= ============ ===== ===== ========================= ========================= =========
 
-The macro counts of each unit are below. Those of the former rule are the ``make synth`` counts on
-commit e1f0ec0. Those of the present rule were counted with ``make elab``, which elaborates ugr_top
-with Yosys and its slang frontend, keeps every macro as a black box and reports each macro cell with
-``stat``. On the former rule that count agreed with ``make synth`` for every unit and for ugr_top
-(Whole design, results). Units without a macro are left out.
-
-=========== ======================================= =======================================
-Unit        Least area                              Present rule
-=========== ======================================= =======================================
-ugr_regs    5 fakeregfile_128x64                    5 fakeregfile_128x64
-ugr_track   34: 32 fakeram7_128x64,                 6: 4 fakeram7_256x256,
-            2 fakeregfile_64x64                     2 fakeregfile_64x64
-ugr_ms      315: 160 fakeregfile_128x64,            315, unchanged
-            90 fakeregfile_32x46,
-            65 fakeregfile_64x64
-ugr_sbuf    266: 256 fakeram7_128x64,               42: 32 fakeram7_256x256,
-            1 fakeregfile_128x64,                   1 fakeregfile_128x64,
-            9 fakeregfile_64x64                     9 fakeregfile_64x64
-ugr_code    87: 60 fakeregfile_128x64,              81: 60 fakeregfile_128x64,
-            27 fakeram7_64x21                       21 fakeram7_64x28
-ugr_bf      72: 40 fakeregfile_128x64,              72, unchanged
-            32 fakeram7_128x64
-ugr_out     28: 24 fakeregfile_128x64,              28, unchanged
-            4 fakeregfile_32x46
-ugr_top     807                                     549
-=========== ======================================= =======================================
-
-The liberty area of all macros of ugr_top, from these counts and the areas in the macro
-liberty files, rises from 216,579 to 216,635 um2 (+0.03 %).
-
-Both columns were counted on the RTL before the min-sum magnitude cap, which narrows the check
-memory of ugr_ms from 4,096 to 3,584 bits per word and maps it to 78 fakeregfile_32x46 instead of
-90 (chapter ugr_ms, section Timing). ``make elab`` on commit 8dacb1e, which has the cap, counts 537
-macros in ugr_top (290 fakeregfile_128x64, 82 fakeregfile_32x46, 76 fakeregfile_64x64, 36
-fakeram7_256x256, 32 fakeram7_128x64 and 21 fakeram7_64x28), so ugr_ms holds 303.
-``make elab`` on commits 3b00cdb and f914837 counts the same 537. Counted by unit from the instance
-names of the netlist of f914837, they agree kind by kind with the ``make synth`` runs of that commit
-in Results (ugr_ms holds 303), and ugr_bf holds the 72 macros of its row of commit e1f0ec0.
+The macros of each unit are those of its row in Results.
 
 Whole design
 ~~~~~~~~~~~~
 
 ``make synth UNIT=ugr_top`` (``syn/top.sh``) builds the design from the bottom up, because one Yosys
-run over the whole design does not fit in 24 GiB. On earlier RTL, a hierarchical run with the area
-script (``make synth UNIT=ugr_top SYNTH_HIERARCHICAL=1 ABC_AREA=1``) was stopped by the
-out-of-memory killer after 75 minutes, while ABC mapped the first decode engine of ugr_bf. The
-script works in three steps:
+run over the whole design does not fit in 24 GiB. The script works in three steps:
 
 1. Each of the 14 units that ugr_top instantiates is synthesized and timed by ``syn/flow.sh``, one
    after the other, in the folder and with the file list that ``make synth UNIT=<unit>`` uses. A
@@ -160,11 +113,7 @@ The flow keeps the first of two modules with the same name and drops the other w
 so the script stops if a module name occurs in more than one netlist. Slang writes the parameters
 of every black box onto its instance, and the Verilog reader of OpenROAD does not accept parameter
 values, so the script removes them from the glue netlist. No instance in ugr_top overrides a
-parameter, and the unit netlists have none.
-
-Logic is not optimized across a unit boundary. As a check of the method, ugr_track of commit
-9428f6c was joined by hand in the same way from its two submodules and gave 16,792 cells and
-+886 ps, against 16,789 cells and +924 ps for the flat synthesis of the unit.
+parameter, and the unit netlists have none. Logic is not optimized across a unit boundary.
 
 Results
 -------
@@ -175,12 +124,10 @@ is the same for standard cells and larger for macros (107,103 against 105,739 um
 Setup and hold slack are the worst at the slow corner, after the buffering step of ``syn/sta.tcl``.
 The run time of a unit runs from the start of its synthesis to its timing report.
 
-The table gives the units of ``make synth UNIT=ugr_top`` on the RTL of commit b344001, under the
-constraints of section Method. The minimum input delay is 0.02 of the period (44.4 ps) and the
-minimum output delay -44.4 ps, both counted from the clock pin of a register of the unit. The units
-were run one after the other with ``NUM_CORES=2`` on an eight-core machine that also ran layouts and
-testbench builds. The exception is ugr_seq, which ``make synth UNIT=ugr_seq`` synthesized with the
-same call of ``syn/flow.sh`` beside the first units, so the run found it up to date.
+The table gives the units of ``make synth UNIT=ugr_top`` on commit b344001, whose RTL is that of the
+present main. The units were run one after the other with ``NUM_CORES=2`` on an eight-core machine
+that also ran layouts and testbench builds. ugr_seq had been synthesized by ``make synth
+UNIT=ugr_seq`` on the same RTL just before, and the joined run took its figures as up to date.
 
 ============== ======= ======================= ======= ====== ====== =====
 Unit           Cells   Macros                  Area    Setup  Hold   Run
@@ -212,66 +159,38 @@ ugr_bf         912,506 40 fakeregfile_128x64,  128,390 +941   +17.2  27.4
 ugr_seq        174,062 none                    23,002  +630   +16.5  13.0
 ============== ======= ======================= ======= ====== ====== =====
 
-Every unit meets 450 MHz in setup. The smallest margins are those of ugr_regs, from ``apb_pwdata``
-through the refusal check of STRIPE_OPEN to ``regs_xor_open_valid``, and ugr_verify, from
-``bf_verify_dec`` to ``verify_out_alloc_valid``. ugr_seq has +630 ps, from ``intake_abort_vec`` to
-``seq_sbuf_read_valid``. The minimum delays do not enter synthesis or the setup check. Every unit
-other than ugr_sbuf, ugr_out, ugr_ms, ugr_bf and ugr_seq, whose RTL has changed since, gave exactly
-the cells and setup slack of its last run under the former constraints.
+The smallest setup margins are those of ugr_regs, from ``apb_pwdata`` through the refusal check of
+STRIPE_OPEN to ``regs_xor_open_valid``, and ugr_verify, from ``bf_verify_dec`` to
+``verify_out_alloc_valid``. ugr_seq has +630 ps, from ``intake_abort_vec`` to
+``seq_sbuf_read_valid``. The minimum delays do not enter synthesis or the setup check.
 
 ugr_regs, ugr_code, ugr_out and ugr_cal have -5.6 ps of hold slack, each on an input that drives a
 macro pin with no gate between (``llr_regs_table_req``, ``ms_code_layer_req``, ``seq_out_cmd`` and
 ``llr_cal_col``). The hold time of those macro pins is 50 ps, which is more than the minimum input
 delay of 44.4 ps, and no hold repair runs before placement. In every other unit the worst hold
 path runs from an input through one cell to an output or a register (+16.2 to +17.2 ps) or from a
-register straight to an output (+35.9 to +38.6 ps).
-
-The runs below synthesize a unit in another way or one module of it alone, under the former
-constraints and on earlier RTL, so only their setup slack is given. Each gives every port of the
-module a quarter of the period. ugr_ms_phase2 was run on commit f914837, where its worst path runs
-from ``q_head`` to the posterior write data register. The ugr_ms_phase1 row was taken with the
-magnitude cap, after commit efe85ce and before 8dacb1e.
-
-============= ============================ ======= ======= ===================== ====== =====
-Module        make target                  Commit  Cells   Macros                Setup  Run
-                                                                                 slack  time
-                                                                                 (ps)   (min)
-============= ============================ ======= ======= ===================== ====== =====
-ugr_bf        ``synth UNIT=ugr_bf``        before  910,358 32 fakeram7_128x64,   +941   24
-              ``SYNTH_HIERARCHICAL=1``     e1f0ec0         40 fakeregfile_128x64
-              ``ABC_AREA=1``
-ugr_bf_load   ``synth UNIT=ugr_bf_load``   before  196,482 none                  +800   6
-              ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
-ugr_bf_dec    ``synth UNIT=ugr_bf_dec``    before  323,271 none                  +1,232 13
-              ``SYN_F=rtl/ugr_bf.f``       e1f0ec0
-ugr_ms_phase1 ``synth UNIT=ugr_ms_phase1`` after   236,210 not listed            +528   n/a
-              ``SYN_F=rtl/ugr_ms.f``       efe85ce
-ugr_ms_phase2 ``synth UNIT=ugr_ms_phase2`` f914837 118,891 none                  +501   15
-              ``SYN_F=rtl/ugr_ms.f``
-ugr_ms_issue  ``synth UNIT=ugr_ms_issue``  before  7,292   none                  +547   n/a
-              ``SYN_F=rtl/ugr_ms.f``       e1f0ec0
-============= ============================ ======= ======= ===================== ====== =====
+register straight to an output (+35.9 to +38.6 ps). Hold is signed off after routing (chapter
+Layout).
 
 Whole design, results
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make synth UNIT=ugr_top`` on the RTL of commit b344001 synthesized the 14 units, then the glue,
-which holds one standard cell beside the unit instances, and joined them into one ``1_synth.odb``.
-The joined netlist holds 2,095,493 cells, counted from its Verilog, of which 605 are macros (322
+``make synth UNIT=ugr_top`` on commit b344001 synthesized the 14 units, then the glue, which holds
+one standard cell beside the unit instances, and joined them into one ``1_synth.odb``. The joined
+netlist holds 2,095,493 cells, counted from its Verilog, of which 605 are macros (322
 fakeregfile_128x64, 94 fakeregfile_32x46, 76 fakeregfile_64x64, 56 fakeram7_128x64, 36
 fakeram7_256x256 and 21 fakeram7_64x28), with 490,719 um2 of cell and macro area before buffering.
-These counts are the sums of the unit runs and the glue, so no cell was lost in the join. The
-macros are, kind by kind, the 537 of ugr_top in section RAM wrappers and the 68 of ugr_xor and
-ugr_cal. On commit e1f0ec0, under the former tiling rule, the joined netlist likewise held the sum
-of its unit runs (807 macros).
+These counts are the sums of the unit rows in Results and the glue, so no cell was lost in the join.
 
 The joined netlist has no timing figure. ``syn/sta.tcl`` holds the whole design in one OpenROAD
 process, which reached 8.5 GiB within 3 minutes of reading it, before ``repair_design`` had
-reported anything, and the timing has not been run to its end on a machine that also runs layouts.
-On commit e1f0ec0 the same step was still in ``repair_design`` after 80 minutes at 9.3 GiB.
+reported anything, and the step was stopped to keep memory for the layouts that shared the
+machine. On the RTL of commit e1f0ec0 the same step was still in ``repair_design`` after 80 minutes
+at 9.3 GiB.
 
-The joined netlist of commit e1f0ec0, under the former constraints, was timed by hand with
-``syn/sta.tcl`` with its ``repair_design`` step left out, in 2.6 minutes at 9.3 GiB. That run is not
+The best figure of the whole design is therefore the joined netlist of commit e1f0ec0, under the
+former minimum port delays (222 ps at the inputs and none at the outputs), timed with
+``syn/sta.tcl`` with its ``repair_design`` step left out (2.6 minutes at 9.3 GiB). That run is not
 a make target, and its setup figures are not the specification's figure, which needs the buffering
 step:
 
@@ -285,53 +204,54 @@ reg to reg      -2,022     ``valid_q`` of the ugr_ms phase 1 through an unbuffer
                            90 to the write enables of its row RAMs (a slew of 4.7 ns)
 ==============  =========  ===================================================================
 
-The negative register path is the unbuffered macro-pin net that the Method section describes. In the
-ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz. In the same hand run, the
-worst register-to-register path from each unit to each other unit was reported separately. Every
-such path has +880 ps or more, and the smallest is from the fetch index of the ugr_ms issue window
-to the read address of the layer-list RAMs in ugr_code, which is again a macro-pin net without
-buffers. Hold between units under the present constraints has not been timed in the joined design.
+The negative register path is an unbuffered macro-pin net of the kind that the Method section
+describes. In the ugr_ms unit run ``repair_design`` buffers it, and the unit meets 450 MHz. In the
+same run, the worst register-to-register path from each unit to each other unit was reported
+separately. Every such path has +880 ps or more, and the smallest is from the fetch index of the
+ugr_ms issue window to the read address of the layer-list RAMs in ugr_code, which is again a
+macro-pin net without buffers. Hold between units has not been timed in the joined design.
 
 Worst paths
 -----------
 
 The tables give the worst setup path of each group at the slow corner. Register names are those of
-the RTL. Each table names the run it comes from.
+the RTL. The tables of ugr_intake, ugr_regs, ugr_track, ugr_llr and ugr_out come from ``make synth
+UNIT=<unit>`` on the present RTL of the unit (commit fca8906, and 078cabb for ugr_out), and their
+slacks are those of Results. The other tables come from runs on earlier RTL, named in each, and the
+present worst slack of those units is that of Results.
 
 ugr_intake
 ~~~~~~~~~~
 
-``make synth UNIT=ugr_intake`` on commit f914837.
+``make synth UNIT=ugr_intake`` on commit fca8906.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +648       ``regs_intake_chan_cmd`` (quiesce, abort) through the accepting
-                           mask and the round-robin grant to ``req_ready``
-in to reg       +910       ``regs_epoch_valid`` through the admission decision and the queue
-                           pop to the bypass register of a channel queue
-reg to out      +1,082     ``s1_req`` tag through the duplicate check to ``intake_regs_dup_tag``
-reg to reg      +1,251     the entry count of a channel queue to the arrival order
-                           ``order_chan_q``
+in to out       +655       ``regs_intake_chan_cmd`` (quiesce, abort) to ``req_ready``
+in to reg       +791       ``regs_intake_chan_cmd`` to the bypass register of the refused-request
+                           queue (``u_refused``)
+reg to out      +1,136     ``intake_xor_bind`` to ``intake_xor_bind_valid``
+reg to reg      +1,204     ``aborted_q`` to the read data register of the job field RAM
+                           (``u_fields``)
 ==============  =========  ===================================================================
 
 ugr_regs
 ~~~~~~~~
 
 The RETRY and LLR slots and the RETRY shadow are held in two 1R1W RAMs (four and one
-fakeregfile_128x64). With the tables in flops the unit had 123,679 cells, no macro and 16,993 um2 of
-area (``make synth UNIT=ugr_regs`` on earlier RTL). The table is from ``make synth UNIT=ugr_regs``
-on commit f914837.
+fakeregfile_128x64). The table is from ``make synth UNIT=ugr_regs`` on commit fca8906.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +764       ``apb_pwdata`` through the refusal check of the access phase to
-                           ``apb_pready``
-in to reg       +895       ``apb_pwdata`` through the write decode to the clear of an error
-                           counter
-reg to out      +940       ``addr_q`` through the read multiplexer to ``apb_prdata``
-reg to reg      +1,321     ``addr_q`` through the write decode to the clear of an error counter
+in to out       +553       ``apb_pwdata`` through the refusal check of STRIPE_OPEN to
+                           ``regs_xor_open_valid``
+reg to out      +950       the calibration address register of the APB block through the read
+                           multiplexer to ``apb_prdata``
+in to reg       +977       ``seq_regs_retry_valid`` to the read data register of an LLR shadow
+reg to reg      +1,408     ``copy_q`` of the table copy to the read data register of an LLR
+                           shadow
 ==============  =========  ===================================================================
 
 ugr_seq
@@ -371,30 +291,29 @@ reg to out      +1,302     ``in_packet`` of a port to ``sense_tready``
 ugr_llr
 ~~~~~~~
 
-``make synth UNIT=ugr_llr`` on commit f914837.
+``make synth UNIT=ugr_llr`` on commit fca8906.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +1,090     ``ms_llr_table_req`` to ``llr_regs_table_req``
-in to reg       +1,171     ``regs_llr_erased_thresh`` through the erased compare to
-                           ``llr_bf_count``
-reg to out      +1,383     output registers to ``llr_bf_pair_valid``
-reg to reg      +1,413     chunk counts to the group sums
+in to out       +874       ``sbuf_llr_soft_rsp_valid`` to ``llr_xor_rd_valid``
+in to reg       +1,149     ``xor_llr_rd_data`` to ``llr_ms_col``
+reg to out      +1,401     the register of ``llr_bf_pair_valid`` to its port
+reg to reg      +1,424     the soft stage register ``soft_q`` to ``llr_ms_col``
 ==============  =========  ===================================================================
 
 ugr_out
 ~~~~~~~
 
-``make synth UNIT=ugr_out`` on commit f914837.
+``make synth UNIT=ugr_out`` on commit 078cabb.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +801       ``seq_out_cmd_valid`` to ``out_regs_live_dec_valid``
-in to reg       +1,012     ``seq_out_cmd_valid`` to a completion queue entry
-reg to out      +1,083     write response pointer to ``out_regs_live_dec_slot``
-reg to reg      +1,466     ``aw_ptr_q`` to ``axi_awaddr``
+in to out       +844       ``seq_out_cmd_valid`` to ``out_regs_live_dec_valid``
+in to reg       +1,038     ``seq_out_cmd_valid`` to a completion queue entry
+reg to out      +1,128     write response pointer ``b_ptr_q`` to ``out_regs_live_dec_slot``
+reg to reg      +1,487     ``aw_ptr_q`` to ``axi_awaddr``
 ==============  =========  ===================================================================
 
 ugr_code
@@ -429,9 +348,8 @@ reg to reg      +1,211     ``s1_pair_q`` to the first-beat flag ``c2_first_q`` o
 ugr_ms
 ~~~~~~
 
-``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit f914837. Each group has the
-worst path that it had on commit e1f0ec0, before the magnitude cap, and the unit has no path from an
-input to an output.
+``make synth UNIT=ugr_ms SYNTH_HIERARCHICAL=1 ABC_AREA=1`` on commit f914837. The unit has no path
+from an input to an output. The chapter ugr_ms gives the runs of its modules alone.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -444,33 +362,28 @@ in to reg       +1,121     ``verify_ms_dec_ready`` to the pins of a post-process
 ugr_track
 ~~~~~~~~~
 
-``make synth UNIT=ugr_track`` on commit f914837.
+``make synth UNIT=ugr_track`` on commit fca8906.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
 ==============  =========  ===================================================================
-in to out       +919       ``seq_track_update_valid`` to ``track_seq_lookup_ready``, because an
+in to out       +1,063     ``seq_track_update_valid`` to ``track_seq_lookup_ready``, because an
                            update takes the history ahead of a lookup
-in to reg       +1,187     ``seq_track_update_valid`` to the first operation register ``op_s1``
+in to reg       +1,182     ``seq_track_update_valid`` to the first operation register ``op_s1``
                            of the history
-reg to reg      +1,253     ``forward_s5_s3`` through the forwarding select and the set update
-                           to ``word_s4``
-reg to out      +1,286     ``op_s1`` to ``track_seq_lookup_ready``
+reg to reg      +1,254     a record macro of the estimator to ``obs_record_s3``
+reg to out      +1,350     the clear walk flag ``walking`` of the history to
+                           ``track_regs_clear_busy``
 ==============  =========  ===================================================================
-
-The magnitude cap of 7 changes phase 1 and phase 2 only. The second table in Results gives the
-setup slack of both modules alone with the cap, and the chapter ugr_ms gives their cells and paths.
 
 ugr_bf
 ~~~~~~
 
-``make synth UNIT=ugr_bf`` on commit e1f0ec0. That flat synthesis spent 69 minutes in Yosys (35
-minutes of processor time, most of it in ABC, and 3.0 GiB at most), and its timing analysis took
-another 12 minutes. The later runs of ugr_bf were stopped before they finished (see Not run). On
-earlier RTL and a less loaded machine, hierarchical synthesis with the speed script mapped the two
-decode engines one after the other and had not finished the second engine after 30 minutes, while
-hierarchical synthesis with the area script (``ABC_AREA=1``) finished, with the figures of the
-ugr_bf row in the second table of Results.
+The unit figure of Results is made hierarchically with the area script
+(``SYNTH_HIERARCHICAL=1 ABC_AREA=1``), because the flat synthesis spends more than an hour in Yosys,
+most of it in ABC, and a hierarchical run with the speed script did not finish the second decode
+engine within 30 minutes. The table is from the flat ``make synth UNIT=ugr_bf`` on commit e1f0ec0, which has not been run
+since.
 
 ==============  =========  ===================================================================
 Group           Slack      Path
@@ -483,10 +396,11 @@ in to out       +1,090     ``llr_bf_pair`` pair index to ``bf_code_load_req``
 reg to out      +1,183     ``pair_q`` of a decode engine to ``bf_code_dec_valid``
 ==============  =========  ===================================================================
 
-The decode engine alone (``make synth UNIT=ugr_bf_dec SYN_F=rtl/ugr_bf.f``, speed script, earlier
-RTL) has the slack below in each stage of its slot pipeline, taken as the worst path into the
-registers that the stage writes. Stage 6 closes the loop through the syndrome register that sets
-the flip delay, and it has more than half a period to spare.
+The decode engine alone (``make synth UNIT=ugr_bf_dec SYN_F=rtl/ugr_bf.f``, speed script, on RTL
+before commit e1f0ec0, 323,271 cells and +1,232 ps) has the slack below in each stage of its slot
+pipeline, taken as the worst path into the registers that the stage writes. Stage 6 closes the loop
+through the syndrome register that sets the flip delay, and it has more than half a period to
+spare.
 
 =====  ==========================================================  =========
 Stage  Work                                                        Slack
@@ -499,21 +413,19 @@ Stage  Work                                                        Slack
 8      sum of the ones groups of the new decisions                 +1,294
 =====  ==========================================================  =========
 
-The load engine's worst register path is the sum of the syndrome weight groups (+1,098 ps), and its
-worst port path is ``llr_bf_pair_valid`` to the page RAM write enable (+800 ps), both from
-``make synth UNIT=ugr_bf_load SYN_F=rtl/ugr_bf.f`` on earlier RTL.
+The load engine alone (``make synth UNIT=ugr_bf_load SYN_F=rtl/ugr_bf.f``, on the same RTL, 196,482
+cells and +800 ps) has its worst register path in the sum of the syndrome weight groups (+1,098 ps)
+and its worst port path from ``llr_bf_pair_valid`` to the page RAM write enable (+800 ps).
 
 Paths between units
 -------------------
 
 ``syn/sta.tcl`` also writes the worst slack of every port into ``ugr_synth_ports.rpt`` beside the
-timing report. On earlier RTL, a path between two units was estimated by adding the slacks of an
-output and of the input of the same name and taking away the 1,111 ps that the two port delays
-reserve. Over the 4,432 bit connections between the units, with ugr_bf from its flat synthesis, the
-worst estimate was +775 ps, from ``intake_seq_flush`` through ugr_seq to the flush input of
-ugr_sbuf. The estimate ignores wires between units, and it checks a path that crosses three units,
-through the input-to-output path of the middle one, only as two separate pairs. The timing of
-ugr_top replaces it.
+timing report. The slack of an output plus that of the input it drives, less the 1,111 ps that the
+two port delays reserve, estimates the setup slack of the path between the two units. The estimate
+leaves out the wires between units, and it checks a path that crosses three units, through the
+input-to-output path of the middle one, only as two separate pairs. No estimate has been made on the
+present RTL.
 
 ugr_verify and ugr_xor
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -544,11 +456,11 @@ The selected input pair is a wrapper pin for the drains of ugr_bf and ugr_ms, wi
 of a quarter period, and the rebuild output buffer for the rebuild stream, which therefore returns
 through ugr_verify into the member check of ugr_xor.
 
-The figures below are from ``make synth UNIT=ugr_verify_xor`` on the RTL of commit baded31 (190,839
-cells, 32 fakeregfile_128x64), which counts a member that did not converge as failed. The worst path
-of the wrapper is a crossing path. Setup slack is +436.6 ps and hold slack +71.9 ps at the slow
-corner, so the joined path meets 450 MHz. On commit ea66e7e, before that change, the same run gave
-+537.7 ps on the same crossing.
+The figures below are from ``make synth UNIT=ugr_verify_xor`` on commit baded31 (190,839 cells, 32
+fakeregfile_128x64), before the success bit of the verdict and under the former minimum input delay
+of 222 ps, and the run has not been repeated since. The worst path of the wrapper is a crossing
+path. Setup slack is +436.6 ps and hold slack +71.9 ps at the slow corner, so the
+joined path meets 450 MHz.
 
 ================================  =========  ==========================================================
 Crossing                          Slack      Path
@@ -566,45 +478,5 @@ ugr_xor flops to ugr_verify pins  +1,290.4   rebuild output count to ``verify_co
 ugr_xor flops to ugr_verify       +1,619.5   rebuild output entry to ``verify_out_wr``
 ================================  =========  ==========================================================
 
-The drain pins carry the quarter-period input delay, while the drains of ugr_bf
-and ugr_ms leave a drain FIFO of flops, so the first row does not include the path inside those
-units.
-
-Placement
----------
-
-Two units were placed on earlier RTL with the flow's own place step, run by hand rather than by a
-make target, and the same configuration, which repairs setup by resizing and buffering, to see what
-wires take. ugr_intake, after detailed placement, has +435 ps (+745 ps after synthesis), and its
-register to register slack falls from +1,184 to +726 ps. ugr_seq, after global placement and
-resizing (its detailed placement did not finish within 30 minutes), has +280 ps (+618 ps after
-synthesis), on a path from ``intake_abort_vec`` into the read issue stage. Both still meet 450 MHz
-without a clock tree.
-
-Not run
--------
-
-Placement and routing (``make pnr``) are described in the chapter Layout, in which ugr_out, ugr_llr
-and ugr_intake pass on commit f914837, ugr_track on commit 0b4186b, and ugr_regs and ugr_code are
-misses. The fast corner and hold after
-clock tree synthesis were not run for the figures of this chapter. Every figure in this
-chapter is taken without wire parasitics and with an ideal clock. No timing exception is set other
-than the two reset false paths before placement.
-
-The timing of ugr_top after buffering has no figure. ``syn/sta.tcl`` spends nearly all of its time
-in ``repair_design`` on the joined netlist, and a run of ``make synth UNIT=ugr_top`` on commit
-e1f0ec0 was still in that step after 80 minutes at 9.3 GiB, with no result recorded. The figures
-of the whole design are therefore without buffering (see Whole design, results).
-
-On commit f914837 every unit has been synthesized for this chapter except ugr_bf, whose row in
-Results is that of commit e1f0ec0. ``make synth UNIT=ugr_bf`` was not run on commit f914837. On
-commit 8dacb1e the same target was stopped after 41 minutes, while ABC was still mapping the flat
-netlist after 33 minutes of processor time, and the flat synthesis has not been tried on commit
-3b00cdb. On commit 3b00cdb, ``make synth UNIT=ugr_bf SYNTH_HIERARCHICAL=1 ABC_AREA=1`` was stopped
-after 15 minutes to keep memory free for a layout that was routing on the same machine. By then ABC
-had mapped the logic of ugr_bf outside the decode engines and had spent 5 minutes on the first
-engine (``ugr_bf_dec``), and its process had grown to 4.5 GiB at more than 1 GiB a minute, with
-4.1 GiB of the machine left available. The same hierarchical run finished on commit b4c8f09
-(Results). ``make synth UNIT=ugr_ms_phase1 SYN_F=rtl/ugr_ms.f`` was not
-run on commit f914837, and neither were the other module runs of the second table in Results apart
-from ugr_ms_phase2. ugr_top has not been joined again since commit e1f0ec0.
+The drain pins carry the quarter-period input delay, while the drains of ugr_bf and ugr_ms leave a
+drain FIFO of flops, so the first row does not include the path inside those units.
