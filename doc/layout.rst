@@ -22,9 +22,9 @@ or one of its slack lines is missing.
 
 Hold is repaired after clock tree synthesis and again after global routing, up to a slack of 20 ps
 (``HOLD_SLACK_MARGIN``) rather than 0. The parasitics of the detailed route take a few picoseconds
-from every path, and a path that the repair leaves at exactly 0 fails after routing. This was seen
-on a path into the chip enable of a fakeram7_256x256 in ugr_track, whose clock arrives 77 ps after
-that of the launching register and which has a hold time of 50 ps.
+from every path, and a path that the repair leaves at exactly 0 fails after routing. Paths into
+macro pins are the usual case, such as the chip enable of a fakeram7_256x256 in ugr_track, which
+has a hold time of 50 ps and a clock that arrives 77 ps after that of the launching register.
 
 The floorplan is sized from a core utilization of 40 % at an aspect ratio of 1, with a global
 placement density of 0.60. Units whose macros and halos take most of the core are given a lower
@@ -34,7 +34,8 @@ utilization in ``syn/config.mk``: 30 % for ugr_regs, ugr_out and ugr_xor and 20 
 Cells are counted after global routing and include the tap, tie and buffer cells that the flow
 adds, but no fill cells. The die area includes a 1 um margin around the core. Utilization is the
 cell and macro area over the core area at the same step. A net is counted as routed when it has two
-or more pins and a wire.
+or more pins and a wire. The run time is the sum of the steps of ``make pnr``, synthesis included,
+and the peak memory is the largest of any step.
 
 Hold budget between units
 -------------------------
@@ -80,21 +81,18 @@ clock tree synthesis the output setup check is pessimistic by the insertion dela
 register.
 
 No run times the joined design with a propagated clock. The synthesis of ugr_top (chapter Timing,
-section Whole design) times the paths between units with an ideal clock and no placement, and
-ugr_top has no layout, so the skew between the units of the joined design has not been checked
-against this budget.
+section Whole design) has no timing figure, and ugr_top has no layout, so the skew between the units
+of the joined design has not been checked against this budget.
 
 Results
 -------
 
-ugr_regs, ugr_intake and ugr_track were laid out on commit fca8906 with the present constraints, on
-the eight-core machine shared with other layouts and with synthesis and simulation jobs. The run
-time and peak memory are those of the whole ``make pnr``, synthesis included. The run times of
-ugr_intake and ugr_track add the part of a first run, up to global routing (18 minutes) or detailed
-placement (10 minutes), to a second ``make pnr`` that resumed from there (52 and 43 minutes). The
-other rows are the last layouts of their units, made on the commit in the table with a minimum input
-delay of a tenth of the period and no minimum output delay. They have not been run again on the
-present RTL and constraints (Not run).
+Each row gives the commit of the layout, made on an eight-core machine shared with other layouts and
+with synthesis and simulation jobs. The layouts of commit fca8906, whose RTL of these units is that
+of the present main, use the present constraints. The layouts of commit f914837 were made under the
+former minimum port delays (222 ps at the inputs and none at the outputs), which credit every input
+with a hold margin that no sending unit has to give, and their cells were counted after detailed
+placement.
 
 ========== ======= ====== ====== =========== ====== ======== ====== ======== ======= ======= =======
 Unit       Commit  Cells  Macros Die (um)    Util.  Unrouted Router Setup WC Hold WC Run     Peak
@@ -116,8 +114,14 @@ ugr_out    f914837 34,094 28     183.4 x     32 %   0        0      +391 /   +84
 Every layout on commit fca8906 passes. The detailed router of ugr_regs converged from 4,165
 violations after its first pass to 418, 243, 4 and none after its fifth, that of ugr_intake from
 8,375 to 1,018, 679, 18, 3, 3 and none after its seventh, and that of ugr_track from 4,020 to 464,
-299, 5 and none after its fifth. In every run the detailed router alone reached the peak memory. The
-cells of the earlier rows were counted after detailed placement.
+299, 5 and none after its fifth. In every run the detailed router alone reached the peak memory.
+
+ugr_llr and ugr_out have no layout on the present RTL. On commit fca8906 ugr_llr (55,847 cells after
+synthesis) reached global routing with 60,175 cells, a die of 136.1 x 136.1 um and 42.5 %
+utilization, and +789.6 ps of setup and +20.1 ps of hold slack (the worst over both corners, with
+parasitics estimated from the global route), after 936 hold buffers from the repair after clock tree
+synthesis and 34 after global routing. Its detailed router held 13.7 GiB at 60 % of its first pass,
+with 5,366 violations, when it was stopped to keep memory for other jobs.
 
 The hold repair after clock tree synthesis and after global routing gives the figures below. The
 slacks are those of the fast corner, and the buffers on output paths are counted in the routed
@@ -149,14 +153,15 @@ ugr_regs (from ``intake_regs_admit_valid``), ``intake_seq_flush[3]`` of ugr_inta
 ``regs_intake_chan_cmd[3]``) and a fakeregfile_64x64 of ``u_est.u_records`` in ugr_track (from
 ``seq_track_est``).
 
-For the connections between any two of these units, the clock may therefore reach the reference
-register of the receiving unit up to 44.9 ps after that of the sending unit at the fast corner
-(+13.6 ps at the outputs of ugr_regs and +31.3 ps at the inputs of ugr_track) and up to 111.0 ps at
-the slow corner (+78.5 ps at the outputs of ugr_intake and +32.5 ps at the inputs of ugr_regs). A
-path that crosses a unit from an input to an output, such as ``regs_epoch_active`` through
-ugr_intake, adds the input-to-output slack of that unit (+20.3 ps at the fast corner) and counts the
-skew between the first sending and the last receiving unit. The other units that these three talk to
-have no layout on the present constraints, so their side of the budget is not known.
+For the connections among ugr_regs, ugr_intake and ugr_track, the clock may therefore reach the
+reference register of the receiving unit up to 44.9 ps after that of the sending unit at the fast
+corner (+13.6 ps at the outputs of ugr_regs and +31.3 ps at the inputs of ugr_track) and up to
+111.0 ps at the slow corner (+78.5 ps at the register outputs of ugr_intake and +32.5 ps at the
+inputs of ugr_regs). A path that crosses a unit from an input to an output, such as
+``regs_epoch_active`` through ugr_intake, adds the input-to-output slack of that unit (+20.3 ps at
+the fast corner and +40.0 ps at the slow corner) and counts the skew between the first sending and
+the last receiving unit. A unit without a layout under the present constraints has no known side of
+the budget.
 
 Macro placement
 ---------------
@@ -165,11 +170,10 @@ Every fakeram7 and fakeregfile macro has all of its signal pins on one side edge
 fakeregfile_128x64 has 210 of them along its 33.6 um edge, 0.144 um apart. The macro placer may turn
 a pin edge towards a neighbour, and placement fills the space in front of it with the tie cells of
 the unused data and mask pins. With a halo of 2 um on every side, two RETRY banks of ugr_regs had
-their pins in a 4 um channel that placement filled with cells, and the detailed router of that
-placement was stopped in its second pass with 3,402 violations left.
-A halo of 6 um at the sides and 2 um above and below keeps macros 12 um apart side by side, which
-leaves every pin edge room for its escapes and its tie cells. The halos take more of the core, hence
-the lower utilizations in Method.
+their pins in a 4 um channel that placement filled with cells, which left 3,402 violations in the
+second pass of the detailed router. A halo of 6 um at the sides and 2 um above and below keeps
+macros 12 um apart side by side, which leaves every pin edge room for its escapes and its tie cells.
+The halos take more of the core, hence the lower utilizations in Method.
 
 ugr_code holds 60 fakeregfile_128x64 and 21 fakeram7_64x28. The placer stands its 36 layer banks
 (``u_layers``) in six columns of six with every pin edge towards the logic, so the nets of the five
@@ -187,22 +191,23 @@ ugr_code was laid out once, on commit f914837, with a minimum input delay of a t
 and no minimum output delay. At 326.7 x 326.7 um and 21.8 % utilization after clock tree synthesis,
 global routing left no overflow and reported +263 ps of setup and +29.6 ps of hold slack, the worst
 over both corners, after 2,418 hold buffers from the repair after clock tree synthesis. The detailed
-router held 24 GiB at 10 % of its first pass and was stopped there. ugr_out, with a die of 183 um,
-peaked at 14.4 GiB, and the die of ugr_code has 3.2 times its area, so its detailed route does not
-fit in 24 GiB even alone. The global routing figures are its best.
+router held 24 GiB at 10 % of its first pass and was stopped there. The die of ugr_code has 3.2
+times the area of the ugr_out die of the same commit (183.4 um), whose detailed router peaked at
+14.4 GiB, so the detailed route of ugr_code does not fit in 24 GiB even alone. The global routing
+figures are its best.
 
-ugr_xor holds 32 fakeregfile_128x64 for its stripe accumulators. At 40 % utilization the macros and
-their halos took 78 % of the core and the macro placer found no solution. On commit 73e831e at 30 %
-(207.1 x 207.1 um) placement, clock tree synthesis and global routing passed with +9.73 ps of setup
-slack at the slow corner and no hold violation, again with a minimum input delay of a tenth of the
-period and no minimum output delay. The
-detailed router had no violation at 20 % of its first pass when the kernel ended it for want of
-memory at 15.4 GiB, because testbench builds ran beside it. The global routing figures are its best.
+ugr_xor holds 32 fakeregfile_128x64 for its stripe accumulators. At the default utilization of 40 %
+the macros and their halos take 78 % of the core and the macro placer finds no solution, hence the
+30 % of Method. On commit 73e831e (207.1 x 207.1 um), under the former minimum port delays,
+placement, clock tree synthesis and global routing passed with +9.73 ps of setup slack at the slow
+corner and no hold violation. The detailed router had no violation at 20 % of its first pass when
+the kernel ended it for want of memory at 15.4 GiB, with testbench builds running beside it. The
+global routing figures are its best.
 
 ugr_cal, ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf are not laid out. Each has more than
 95,000 cells after synthesis (chapter Timing, section Results), while the detailed router of
-ugr_llr, with 60,175 cells after buffering, already held 13.7 GiB before the end of its first pass
-(Not run). A layout at reduced size or submodule by submodule has not been set up.
+ugr_llr, with 60,175 cells after buffering on commit fca8906, held 13.7 GiB in its first pass
+(Results). A layout at reduced size or submodule by submodule has not been set up.
 
 Reset from unknown values
 -------------------------
@@ -271,9 +276,10 @@ Synthesized netlists
 ~~~~~~~~~~~~~~~~~~~~
 
 Each row below is the last replay of the unit's synthesized netlist, by ``make gate UNIT=<unit>``
-with the ``GATE_CYCLES`` of the table above, on the commit in the table. The RTL of most units has
-changed since, and those netlists have not been replayed again. The speed is the number of replayed
-cycles over the run time of each window, on the shared machine.
+with the ``GATE_CYCLES`` of the table above, on the commit in the table. Only the row of ugr_cal is
+of the present RTL of its unit, and the other netlists have not been replayed since their RTL
+changed. The speed is the number of replayed cycles over the run time of each window, on the shared
+machine.
 
 =========== ======= ================ ======================== ======== ====== =============
 Unit        Commit  Netlist          Replayed cycles          Outputs  Result Cycles a
@@ -326,25 +332,8 @@ ugr_llr     f914837       0 (whole run)   0 to 81,940          8 of 8   pass   1
 ugr_out     f914837       0 (whole run)   0 to 40,762          23 of 23 pass   50
 =========== ============= =============== ==================== ======== ====== =========
 
-The rows of ugr_llr and ugr_out are those of the layouts of the same commits in Results. The second
+The rows of commit fca8906 are of the present RTL of their units, and those of ugr_llr and ugr_out
+are those of the layouts of the same commit in Results. The second
 window of ugr_regs starts at the reset that its testbench asserts during a commit, that of
 ugr_intake at the reset at the end of its run, and that of ugr_track at the second reset of its
 testbench.
-
-Not run
--------
-
-The following were not run:
-
-- A layout of ugr_llr on the present RTL. Its run on commit fca8906 (55,847 cells after synthesis)
-  reached global routing with 60,175 cells, a die of 136.1 x 136.1 um and 42.5 % utilization, and
-  +789.6 ps of setup and +20.1 ps of hold slack (the worst over both corners, with parasitics
-  estimated from the global route). The repair added 936 hold buffers after clock tree synthesis
-  and 34 after global routing. Its detailed router held 13.7 GiB at 60 % of its first pass, with
-  5,366 violations, when it was stopped to keep 3 GiB of the machine's memory free for other jobs.
-- A layout of ugr_out on the present RTL and constraints.
-- Timing of the joined design with a propagated clock (Hold budget between units).
-- Detailed routing to the end for ugr_code and ugr_xor (Units without a layout).
-- The large units at reduced size or submodule by submodule.
-- A replay of the synthesized netlists of the present RTL, except that of ugr_cal, and of the
-  routed netlists of ugr_llr and ugr_out on the present RTL.
