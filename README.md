@@ -135,9 +135,8 @@ gave the same figures in the rows that were compared (top_throughput, top_latenc
 top_soft_throughput, top_commit_rate, top_cal_throughput and top_reset_first_cycle), and the other
 rows were not compared. Coverage, the mutants and the proofs are those of the run of commit 5300429.
 The rows marked `regress` and the figures of seeds 2 and 3 come from `make regress` on commit
-b50e183, before the stripe parity recovery, and have not been repeated since. The synthesis figures
-name their commits (chapter Timing). The layout figures name their own commits, because two of
-those layouts were made on earlier RTL, and so do the gate-level replays. The plain correction limit and
+b50e183, before the stripe parity recovery, and have not been repeated since. The synthesis, layout
+and gate-level figures name their commits (chapters Timing and Layout). The plain correction limit and
 the floor are those of commit f914837, because the arithmetic of the model's fixed-point decoder has
 not changed since, the parity-assisted limits those of commit d83c36f, and the calibration limits
 those of commit 7bb3763. The best figures of the targets missed (the whole-design timing and the
@@ -182,9 +181,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | code compile, longest of the 69 compiles among 75 commits, 6 of which skip the compile (R = 20, 745 circulants) | at most 8,000 cycles | 3,350 cycles | `test-bench-code` |
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | the 14 units of `make synth UNIT=ugr_top` on commit b344001, whose RTL is that of the present main, under the present constraints: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_ms +609, ugr_xor +615, ugr_seq +630 (174,062 cells), ugr_intake +655, ugr_sbuf +745, ugr_cal +765, ugr_out +844, ugr_llr +874, ugr_bf +941, ugr_code +1,014, ugr_track +1,063 and ugr_reset_sync +1,565 ps | `synth UNIT=ugr_top`, or `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
-| worst setup slack after synthesis of ugr_xor (28,155 cells, 32 register-file macros of 128 x 64 holding the accumulators of 4 x 149 x 256 = 152,576 bits), commit 0dcdf0e | 0 or more | +615 ps, hold +77 ps | `synth UNIT=ugr_xor` |
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on commit baded31 before the verdict's success bit (not run again) | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
-| the same for the ugr_ms phase-2 stage alone | 0 or more | +501 ps | `synth UNIT=ugr_ms_phase2 SYN_F=rtl/ugr_ms.f` |
 | RAM macros of the whole design | none set | 605, of which 32 hold the stripe accumulators and 36 belong to ugr_cal, in `.ci/run` of commit 5300429 and in the joined netlist of `make synth UNIT=ugr_top` on commit b344001 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_cal on commit e4a46f5 passes over cycles 0 to 19,999 and 1,835,216 to 1,843,758 (the reset window) of tb_cal seed 1, 10 of 10 outputs; ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, before their calibration ports, passed over their whole testbench runs (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only. The changed units have not been replayed on the present RTL, except ugr_cal | `gate UNIT=<unit>` |
 | ugr_intake placed and routed, on commit fca8906 (whose RTL of the unit is that of the present main), with the present minimum port delays: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +346 ps (WC) and +852 ps (BC), hold +33.6 ps (WC) and +14.4 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
@@ -205,10 +202,7 @@ The synthesis figures are without placement or wire parasitics.
 ## Known issues
 
 Each item is a known issue, a missed or unmeasured target, or a feature not yet built. Release 1.0
-and the main branch after it do not meet the release criteria of the specification in full. ugr_intake,
-ugr_regs and ugr_track pass `make pnr` on their present RTL and constraints, ugr_out and ugr_llr
-passed only on earlier RTL under the former minimum port delays, the design has no layout and no
-timing figure after buffering as a whole, and no top-level test has been run on a netlist. The items below give each of these.
+and the main branch after it do not meet the release criteria of the specification in full.
 
 - top_stripe_commit fails. A 31-member stripe is pending while firmware commits every 9,000 cycles,
   and one swap comes 11,888 cycles after its request, against the test's bound of 9,000. The jobs
@@ -244,11 +238,6 @@ timing figure after buffering as a whole, and no top-level test has been run on 
   5 the fresh-page table fails every codeword at every raw BER tried, so its limit cannot be found.
   The fit learns only from codewords that the present table decodes, so at raw BERs where none of
   the 256 sampled codewords decodes, the rows are skipped and the fresh table stays in use.
-- ugr_cal has no layout. Its synthesis gives 97,048 cells, most of them the 16 population counts of
-  512 lanes, which is past the size that the flow routes on a 24 GiB machine (ugr_xor, at 36,000
-  cells, ran out of memory in detailed routing), and no attempt was made. Only its synthesized
-  netlist has been replayed at gate level (Measured results), and no joined synthesis of ugr_verify
-  and ugr_cal was run.
 - ugr_cal's region memory maps to 24 macros of 128 x 64 and its histogram to 12 register files of
   32 x 46, 36 macros in all, where the architecture counted about eight at 256 x 256. The wrapper's
   own mapping picks the smaller macros, which take half the area.
@@ -279,55 +268,37 @@ timing figure after buffering as a whole, and no top-level test has been run on 
   narrower cast is a width warning that the test build treats as an error, so by the table's own
   rule it stays out of the table. `dv/mutants/equiv.sh M013` proves it equivalent. Row M002 followed
   its text into the pointer step of the shared `ugr_fifo`, so it now breaks every FIFO of its bench.
-- The whole design has no timing figure after buffering. On commit e1f0ec0, `make synth
-  UNIT=ugr_top` synthesized every unit, the glue with the units as black boxes, and joined them
-  (1,977,873 cells, 807 macros with the former RAM tiling, 468,137 um2), because one Yosys run over
-  the design ran out of memory on 24 GiB. Timing the joined netlist was still in `repair_design`
-  after 80 minutes at 9.3 GiB. Timed by hand without that step, the port paths meet 450 MHz with
-  +755 ps or more and every path between two units has +880 ps or more, but one unbuffered macro
-  write-enable net in ugr_ms shows -2,022 ps (buffered in the unit run). Two attempts have been
-  made, and the timing chapter has the figures, which no make target measures. A third `make synth
-  UNIT=ugr_top`, with the fourteen units of the present list, joined 2,095,493 cells and 605 macros
-  on commit b344001. Its timing was stopped three times, at 6.3 to 8.5 GiB and before
-  `repair_design` had reported, to keep memory for the layouts that ran beside it, so it has no
-  figure either.
-- The flat synthesis of ugr_bf (`make synth UNIT=ugr_bf` without `SYNTH_HIERARCHICAL`) was last
-  made on commit e1f0ec0 (882,967 cells, +967 ps). Its figure on the present RTL comes from the
-  hierarchical run with `ABC_AREA=1`, which ugr_ms and `syn/top.sh` also use.
-- Layout miss of ugr_xor, after three attempts of `make pnr UNIT=ugr_xor`. The first, at the
-  default 40 % utilization, failed in macro placement, because the 32 register-file macros with
-  their halos took 78 % of the core. The second, at 20 %, was stopped in detailed routing at 17.9 GiB
-  to leave memory to a continuous-integration run. The third, on commit 73e831e at 30 % (207 um die,
-  `NUM_CORES=4`), placed the macros and passed global routing with a worst setup slack of +9.73 ps
-  at the slow corner and no hold violation, which is the best figure. Its detailed router had no
-  violation at 20 % of the first pass when the kernel ended it for want of memory at 15.4 GiB,
-  because testbench builds ran beside it. The routed netlist of ugr_xor does not exist, so `make gate`
-  has replayed only its synthesized netlist. No further attempt is planned on a 24 GiB machine that
-  also runs the tests.
-- Layout misses. The detailed router of ugr_code
-  (326.7 um die, 81 macros) held 24 GiB at 10 % of its first pass, all the memory of the machine of
-  these runs, and was stopped there. After global routing it had +263 ps of setup and +29.6 ps of
-  hold slack. ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf (114,000 to 883,000 cells after
-  synthesis) are beyond what a 24 GiB machine can route, and ugr_top has no layout.
-- Layouts under the present minimum port delays, which make every output hold for the minimum input
-  delay that a receiving unit assumes (chapter Layout, section Hold budget between units).
-  ugr_intake, ugr_regs and ugr_track pass with them on commit fca8906. ugr_llr, now 55,847 cells
-  after synthesis, passed global routing on that commit with +790 ps of setup and +20.1 ps of hold
-  slack, the worst over both corners, but its detailed router held 13.7 GiB at 60 % of its first
-  pass and was stopped twice to keep memory for the other runs of the machine. ugr_out was not
-  started. Both keep only their layouts of commit f914837, made under the former delays (inputs
-  222 ps, outputs 0), which credited every input with a hold margin that no sending unit had to
-  give.
-- No run times the joined design with a propagated clock. The skew that the clock tree of the whole
-  design may have between the reference registers of two units is the sum of the sending unit's
-  output hold slack and the receiving unit's input hold slack, and the layouts leave 11.2 to 14.4 ps
-  of worst hold slack at the fast corner.
-- Gate level. The replays of ugr_code and ugr_track cover 20,000 cycles and one reset window of
-  runs of 262,743 and 630,468 cycles. The routed netlists of ugr_regs and ugr_intake (fca8906) and
-  of ugr_out and ugr_llr (f914837) have been replayed in whole and that of ugr_track (fca8906) in
-  part. No
-  top-level test has been run on a netlist. Of the synthesized netlists of the present RTL, only
-  those of ugr_xor (commit baded31), ugr_regs and ugr_llr (commit 88d1f9c) have been replayed.
+- The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` on commit
+  b344001 joined the fourteen unit netlists (2,095,493 cells, 605 macros), but its timing step was
+  stopped before `repair_design` had reported, to keep memory for the layouts that shared the
+  machine. The best figure is a hand timing without that step of the joined netlist of commit
+  e1f0ec0, which no make target measures: port paths +755 ps or more, paths between two units
+  +880 ps or more, and -2,022 ps on one unbuffered macro write-enable net of ugr_ms that the unit run
+  buffers (chapter Timing, section Whole design, results). No joined synthesis of ugr_verify and
+  ugr_cal was run.
+- Layout misses. ugr_xor and ugr_code have no finished layout, because their detailed routers needed
+  more memory than the 24 GiB machine of these runs could give (ugr_xor was ended at 15.4 GiB with
+  testbench builds beside it, ugr_code held 24 GiB at 10 % of its first pass). Their best figures
+  are after global routing, under the former minimum port delays: ugr_xor on commit 73e831e with
+  +9.73 ps of setup slack at the slow corner and no hold violation, and ugr_code on commit f914837
+  with +263 ps of setup and +29.6 ps of hold slack. ugr_cal, ugr_seq, ugr_sbuf, ugr_verify, ugr_ms
+  and ugr_bf (97,000 to 913,000 cells after synthesis, in ugr_cal mostly the 16 population counts of
+  512 lanes) are beyond what such a machine can route and were not tried, and ugr_top has no layout
+  (chapter Layout, section Units without a layout).
+- ugr_llr and ugr_out have layouts only on commit f914837, under the former minimum port delays
+  (inputs 222 ps, outputs 0), which credited every input with a hold margin that no sending unit had
+  to give. On commit fca8906 ugr_llr passed global routing with +790 ps of setup and +20.1 ps of hold
+  slack, the worst over both corners, and its detailed router was stopped at 13.7 GiB at 60 % of its
+  first pass to keep memory for other runs.
+- No run times the joined design with a propagated clock, so the clock skew between units is not
+  checked. For the connections among ugr_regs, ugr_intake and ugr_track, the layouts allow the clock
+  of a receiving unit to arrive up to 44.9 ps after that of the sending unit at the fast corner
+  (chapter Layout, section Hold budget between units). A unit without a layout under the present
+  constraints has no known side of that budget.
+- Gate level. No top-level test has been run on a netlist. Of the present RTL, the routed netlists
+  of ugr_regs and ugr_intake (commit fca8906) have been replayed over their whole testbench runs,
+  and the routed netlist of ugr_track (fca8906) and the synthesized netlist of ugr_cal (e4a46f5) over
+  20,000 cycles and one reset window. The other replays of Measured results are of earlier RTL.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
   section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
   rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
