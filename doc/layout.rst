@@ -187,14 +187,13 @@ routing resources instead of 17.1 %.
 Units without a layout
 ----------------------
 
-ugr_code was laid out once, on commit f914837, with a minimum input delay of a tenth of the period
-and no minimum output delay. At 326.7 x 326.7 um and 21.8 % utilization after clock tree synthesis,
-global routing left no overflow and reported +263 ps of setup and +29.6 ps of hold slack, the worst
-over both corners, after 2,418 hold buffers from the repair after clock tree synthesis. The detailed
-router held 24 GiB at 10 % of its first pass and was stopped there. The die of ugr_code has 3.2
-times the area of the ugr_out die of the same commit (183.4 um), whose detailed router peaked at
-14.4 GiB, so the detailed route of ugr_code does not fit in 24 GiB even alone. The global routing
-figures are its best.
+ugr_code was laid out once, on commit f914837, under the former minimum port delays. At 326.7 x
+326.7 um and 21.8 % utilization after clock tree synthesis, global routing left no overflow and
+reported +263 ps of setup and +29.6 ps of hold slack, the worst over both corners, after 2,418 hold
+buffers from the repair after clock tree synthesis. The detailed router held 24 GiB at 10 % of its
+first pass and was stopped there. The die of ugr_code has 3.2 times the area of the ugr_out die of
+the same commit (183.4 um), whose detailed router peaked at 14.4 GiB, so the detailed route of
+ugr_code does not fit in 24 GiB even alone. The global routing figures are its best.
 
 ugr_xor holds 32 fakeregfile_128x64 for its stripe accumulators. At the default utilization of 40 %
 the macros and their halos take 78 % of the core and the macro placer finds no solution, hence the
