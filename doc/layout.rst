@@ -325,8 +325,8 @@ ugr_regs    fca8906       0 (whole run)   0 to 57,055 and      39 of 39 pass   1
                                           55,269 to 57,055                     165
 ugr_intake  fca8906       0 (whole run)   0 to 30,034 and      14 of 14 pass   54 and 10
                                           30,003 to 30,034
-ugr_track   fca8906       20,000          0 to 19,999 and      9 of 9   pass   806 and
-                                          624,420 to 630,467                   223
+ugr_track   fca8906       0 (whole run)   0 to 630,467 and     9 of 9   pass   225 and
+                                          624,420 to 630,467                   263
 ugr_llr     f914837       0 (whole run)   0 to 81,940          8 of 8   pass   100
 ugr_out     f914837       0 (whole run)   0 to 40,762          23 of 23 pass   50
 =========== ============= =============== ==================== ======== ====== =========

@@ -189,7 +189,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | the same for ugr_regs, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +443 ps (WC) and +773 ps (BC), hold +32.5 ps (WC) and +13.6 ps (BC), 22,852 cells after buffering, 73 min and 7.4 GiB | `pnr UNIT=ugr_regs NUM_CORES=2` |
 | the same for ugr_llr, on commit fca8906 | 0, 0, 0 or more | not finished: global routing passed with +790 ps of setup and +20.1 ps of hold slack (the worst over both corners), and detailed routing was stopped at 60 % of its first pass at 13.7 GiB. On commit f914837, under the former minimum delays: 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
 | ugr_out placed and routed on commit f914837, with the former minimum port delays (inputs 222 ps, outputs 0) and not run again: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
-| the routed ugr_regs, ugr_intake and ugr_track netlists of commit fca8906, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_regs over its whole testbench run (57,056 cycles, 39 of 39 outputs), ugr_intake over its whole run (30,035 cycles, 14 of 14), ugr_track over cycles 0 to 19,999 and its reset window (9 of 9) | `gate UNIT=<unit> NETLIST=<routed 6_final.v>` (`GATE_CYCLES=0` for a whole run) |
+| the routed ugr_regs, ugr_intake and ugr_track netlists of commit fca8906, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_regs over its whole testbench run (57,056 cycles, 39 of 39 outputs), ugr_intake over its whole run (30,035 cycles, 14 of 14), ugr_track over its whole run (630,468 cycles, 9 of 9) | `gate UNIT=<unit> NETLIST=<routed 6_final.v>` (`GATE_CYCLES=0` for a whole run) |
 | the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | the routed ugr_llr netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (81,941 cycles), 8 of 8 outputs | `gate UNIT=ugr_llr NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,314 of 6,330), 99.2 % branches (3,306 of 3,332), 34 of 34 cover points | `coverage` |
@@ -296,9 +296,9 @@ and the main branch after it do not meet the release criteria of the specificati
   (chapter Layout, section Hold budget between units). A unit without a layout under the present
   constraints has no known side of that budget.
 - Gate level. No top-level test has been run on a netlist. Of the present RTL, the routed netlists
-  of ugr_regs and ugr_intake (commit fca8906) have been replayed over their whole testbench runs,
-  and the routed netlist of ugr_track (fca8906) and the synthesized netlist of ugr_cal (e4a46f5) over
-  20,000 cycles and one reset window. The other replays of Measured results are of earlier RTL.
+  of ugr_regs, ugr_intake and ugr_track (commit fca8906) have been replayed over their whole
+  testbench runs, and the synthesized netlist of ugr_cal (e4a46f5) over 20,000 cycles and one reset
+  window. The other replays of Measured results are of earlier RTL.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
   section Findings of the code read, still lists: the ugr_ms_post frame table is a flop array
   rather than a RAM wrapper, because its read in the pick cycle needs a pipeline stage and a new
