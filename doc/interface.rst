@@ -144,19 +144,22 @@ The fields are defined in the Escalation section of the Algorithms chapter. An E
 offsets of its stage-H read and zero steps, iterations and corrected bits. An ABORTED job reports zero
 iterations and corrected bits, the steps of the reads issued so far and the offsets of its last read
 issued, which are zero when it issued none. xfer_error can be set only for a job with data. sense_error
-is set by a sense timeout of the job and by any other failed read whose end is taken before the job's
-abort, and it stays set when the job is then aborted. A read that ends failed after the abort does not
-set it. calibrated is set exactly when the job was sampled by the online calibration and its counts
-were added to the histogram (section Online LLR calibration). A job with status
-CLEAN, HARD, RETRY, SOFT or PARITY has written its data before its completion is presented. Jobs with other
-statuses write nothing. Completions leave each channel's port in the order the jobs finished, which is
-free with respect to submission order and tags, and a stalled completion port holds back only its own
-channel. The completion records are held per tag and the queue of each channel has room for all 64 tags,
-so every job in flight can have its completion queued whatever the state of the ports, and a queue never
-fills. A channel whose port is stalled goes on accepting, reading, decoding and writing its later jobs,
-whose completions queue behind the waiting one. A job stops being live when its completion is queued, so
-a stalled port does not delay a commit. The tags of the queued jobs stay in flight until their
-handshakes, so a request that reuses one of them on any channel is dropped as a duplicate.
+is set by a sense timeout of the job and by any other failed read that ends in or before the access
+cycle of the CHAN_ABORT write that aborts the job, and it stays set when the job is then aborted. A
+read ends in the cycle in which its end beat is taken (the ``tlast`` beat of its last page, or its
+cancel marker) or in which a flush acts on it (section Channels). A READ that is presented on ``rd``
+and not yet taken when the flush acts also ends in that cycle. calibrated is set exactly when the job
+was sampled by the online calibration and its counts were added to the histogram (section Online LLR
+calibration). A job with status CLEAN, HARD, RETRY, SOFT or PARITY has written its data before its
+completion is presented. Jobs with other statuses write nothing. Completions leave each channel's port
+in the order the jobs finished, which is free with respect to submission order and tags, and a stalled
+completion port holds back only its own channel. The completion records are held per tag and the queue
+of each channel has room for all 64 tags, so every job in flight can have its completion queued
+whatever the state of the ports, and a queue never fills. A channel whose port is stalled goes on
+accepting, reading, decoding and writing its later jobs, whose completions queue behind the waiting
+one. A job stops being live when its completion is queued, so a stalled port does not delay a commit.
+The tags of the queued jobs stay in flight until their handshakes, so a request that reuses one of them
+on any channel is dropped as a duplicate.
 
 ``epoch`` is the epoch captured at admission. A job aborted before admission reports the epoch active
 when its completion record is built, a few cycles before the completion is queued, so a scoreboard
@@ -200,12 +203,12 @@ A cancel of a read that has already ended is ignored by the sequencer.
 
 The block presents a cancel only for a READ that the sequencer has taken, no earlier than the second
 cycle after that handshake, and at most once for each READ, so a sense timeout followed by an abort
-sends one cancel. Each channel presents one cancel at a time. A cancel already presented when a flush
-ends its read is still transferred, so the sequencer can receive a cancel for a read that the flush
-has ended. A cancel stays presented until the sequencer takes it, also after its read has ended and
-after its job has completed. While a channel presents a cancel, no READ with the same read id is
-presented on that channel's ``rd``, and such a READ waits until the cancel has been taken. The
-sequencer must take every cancel it is presented within a bounded time, also across its own reset.
+sends one cancel. Each channel presents one cancel at a time, and a cancel stays presented until the
+sequencer takes it, also after its read has ended by its last page or a flush and after its job has
+completed. While a channel presents a cancel, it presents no READ with the same read id, and such a
+READ waits until the cancel has been taken. A READ with that id on another channel does not wait.
+The sequencer must take every cancel that it is presented, also across its own reset, because the
+READ that waits for it is held until then.
 
 A FLUSH request carries zero in every other field. The sequencer answers it with a flush marker (one
 beat, ``tlast`` high, ``tuser.kind`` = SENSE_FLUSH) after every page and marker of every READ it
@@ -247,29 +250,26 @@ does. A flush marker with no flush pending is dropped with no count, no interrup
 The page with strobe index N - 1, the last of the read, ends the read whatever its length and whether or
 not its index was expected. The read then fails unless every page of it was well formed and had the
 expected index. A page with another index does not end the read, so a read whose page N - 1 does not
-come waits, with the sense timeout at 0, until firmware flushes the channel. A cancel sent because of an
-abort does not set sense_error unless the read had already timed out.
+come waits, with the sense timeout at 0, until firmware flushes the channel.
 
 A cancel can cross the last page of its read. When the read ends with its last page before the
 sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is counted.
 The read still counts as cancelled. After a sense timeout it fails as if it had ended with a marker,
 and after an abort its job completes ABORTED.
 
-A failed read sets the job's sense_error flag and escalation continues as the Algorithms chapter
-states. A timeout value T (in units of 1,024 cycles, 0 disables) fires between T x 1,024 and
-(T + 1) x 1,024 cycles after the sequencer took the read request or the cancel. Its interrupt is raised
-within that window, and so is the cancel of a sense timeout unless another cancel of the channel is
-waiting on ``rd_cancel``. A new value written to SENSE_TIMEOUT or CANCEL_TIMEOUT applies to reads
-issued and cancels sent after the write. Whether a read or cancel already under way is timed with
-the old or the new value is free.
+A failed read sets the job's sense_error flag as section Completions states, and escalation continues
+as the Algorithms chapter states. A timeout value T (in units of 1,024 cycles, 0 disables) fires
+between T x 1,024 and (T + 1) x 1,024 cycles after the sequencer took the read request or the cancel,
+and its interrupt is raised within that window. The cancel of a sense timeout is presented within the
+window too, unless the channel presents other cancels first. A new value written to SENSE_TIMEOUT or
+CANCEL_TIMEOUT applies to reads issued and cancels sent after the write. Whether a read or cancel
+already under way is timed with the old or the new value is free.
 
 Whether a sense timeout that falls due close to the end of its read fires is free. When it fires, the
 read fails, counts once in ERR_SENSE_TIMEOUT and raises SENSE_ERROR, even if its last page arrived
-first, and a cancel is sent only if the read had not ended by then. An abort stops the sense timeout
-of the reads of the jobs it aborts from the cycle after the access cycle of the CHAN_ABORT write. A
-sense timeout that falls due in or before the access cycle fires, and one that falls due later never
-fires for that read, so a read taken less than T x 1,024 cycles before the access cycle never times
-out.
+first, and a cancel is sent only if the read had not ended by then. An abort stops the sense timeouts
+of the reads of its jobs from the cycle after the access cycle of the CHAN_ABORT write, so a read
+taken less than T x 1,024 cycles before that access cycle never times out.
 
 A cancel timeout fires at most once for a read and concerns that read alone. Its job waits until the
 read ends, either by a late page or marker, which ends it as a cancelled read, or by a flush of the
@@ -700,31 +700,29 @@ when it comes later. A write naming several channels acts on each of them as if
 written alone.
 
 CHAN_FLUSH declares every read of the channel ended, failing each one, stops the cancel timers of the
-channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase and
-acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at that
-time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it fails like
-the others. A read whose last page or marker arrives a few cycles before the flush acts may end either
-way. The pages of the failed reads, and the rest of a page half landed, arrive before the marker and are
-discarded. Each failed read sets the sense_error flag of its job and escalation continues as for any
-failed read, but a read failed by a flush counts in no error counter and raises no interrupt.
-For the sense_error rule of section Completions, a read failed by a flush, including a READ presented
-and not yet taken when the flush acts, ends in the cycle in which the flush acts.
-CHAN_STATUS.synced is clear from the flush until its marker returns, and FLUSH_DONE is raised then.
-Because synced clears at the end of the cycle in which the flush acts, a read of CHAN_STATUS in the
-access right after the write can still show it set. A flush that arrives while synced is clear,
-including one written before the marker of the initial flush has returned, is ignored except that the
-write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE of its own, and the
-channel becomes synced when the marker already owed returns. Nothing is lost, because no read is issued
-on a channel while its marker is owed. The owed marker sets synced two cycles after its beat is taken,
-so a write whose access cycle comes in or after the cycle in which that beat is taken sends a new FLUSH
-and raises a FLUSH_DONE of its own later, and an earlier write is ignored. After a cancel timeout,
-firmware resets the channel sequencer and then flushes the channel, which also clears the channel's
-cancel_error status bit. Every flush write clears the bit in the cycle after its access cycle, also when
-the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT in that cycle or in either of the
-next two sets it again, because the cancel timers stop only when the flush acts. A sequencer must answer
-every FLUSH it has taken, also across its own reset, because a channel whose marker is lost stays
-unsynced until the block is reset. Nothing in any of these sequences stalls another channel's
-acceptance, admission, reads, decodes, writes or completions.
+channel and sends a FLUSH request. A write to CHAN_FLUSH is taken at the end of its APB access phase
+and acts on the reads in the second cycle after it. A READ presented on ``rd`` and not yet taken at
+that time is still transferred, as the handshake rule requires, ahead of the FLUSH request, and it
+fails like the others. A read whose last page or marker arrives a few cycles before the flush acts may
+end either way. The pages of the failed reads, and the rest of a page half landed, arrive before the
+marker and are discarded. Each failed read sets the sense_error flag of its job (section Completions)
+and escalation continues as for any failed read, but a read failed by a flush counts in no error
+counter and raises no interrupt. CHAN_STATUS.synced is clear from the flush until its marker returns,
+and FLUSH_DONE is raised then. Because synced clears at the end of the cycle in which the flush acts, a
+read of CHAN_STATUS in the access right after the write can still show it set. A flush that arrives
+while synced is clear, including one written before the marker of the initial flush has returned, is
+ignored except that the write clears cancel_error. It sends no FLUSH request and raises no FLUSH_DONE
+of its own, and the channel becomes synced when the marker already owed returns. Nothing is lost,
+because no read is issued on a channel while its marker is owed. The owed marker sets synced two cycles
+after its beat is taken, so a write whose access cycle comes in or after the cycle in which that beat
+is taken sends a new FLUSH and raises a FLUSH_DONE of its own later, and an earlier write is ignored.
+After a cancel timeout, firmware resets the channel sequencer and then flushes the channel, which also
+clears the channel's cancel_error status bit. Every flush write clears the bit in the cycle after its
+access cycle, also when the flush is ignored. A cancel timeout counted in ERR_CANCEL_TIMEOUT in that
+cycle or in either of the next two sets it again, because the cancel timers stop only when the flush
+acts. A sequencer must answer every FLUSH it has taken, also across its own reset, because a channel
+whose marker is lost stays unsynced until the block is reset. Nothing in any of these sequences stalls
+another channel's acceptance, admission, reads, decodes, writes or completions.
 
 Read-level history
 ------------------
@@ -1122,18 +1120,15 @@ COMMIT and CAL_APPLY writes close together             the first accepted runs, 
                                                        runs
 CAL_APPLY while a commit waits for its draining epoch  accepted, and the waiting commit keeps the
                                                        table that it copied
-abort and the sense timeout of the same read           a timeout that falls due in or before the
-                                                       abort's access cycle fires, counts and sets
-                                                       sense_error, and one that falls due later
-                                                       never fires
-abort and the end beat of a failed read                sense_error is set when the end beat is taken
-                                                       in or before the abort's access cycle, and
-                                                       not when it is taken later
-flush, then abort of a job whose READ was presented    the READ is transferred and fails in the
-on ``rd`` and not yet taken at the flush               cycle in which the flush acts, no cancel is
-                                                       sent for it, and the job completes ABORTED
-                                                       with sense_error
-cancel waiting on ``rd_cancel`` and a READ of the      the READ is presented no earlier than the
-same channel that would carry its read id              cycle after the cancel is taken. A READ of
-                                                       that id on another channel is not held
+abort and the sense timeout of the same read           the timeout fires only if it falls due in or
+                                                       before the abort's access cycle (section
+                                                       Reads)
+abort and the end of a failed read                     sense_error is set only if the read ends in
+                                                       or before the abort's access cycle (section
+                                                       Completions)
+flush, then abort of a job whose READ was presented    the READ is transferred and fails, no cancel
+on ``rd`` and not yet taken at the flush               is sent for it, and the job completes
+                                                       ABORTED with sense_error
+cancel waiting on ``rd_cancel`` and a READ of the      the READ waits until the cancel has been
+same channel that would carry its read id              taken (section Reads)
 =====================================================  =============================================
