@@ -579,7 +579,7 @@ package ugr_pkg;
     READ_CANCELLED = 2'd2
   } read_end_e;
 
-  // sbuf to seq: a read end, with the abort of its tag as it stood at the end beat
+  // read end from sbuf to seq, with the abort bit of its tag at the end beat
   typedef struct packed {
     tag_t      tag;
     read_end_e result;

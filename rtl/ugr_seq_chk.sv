@@ -540,8 +540,8 @@ module ugr_seq_chk
     end
   end
 
-  // A cancel can outlive its read and its job, so it is checked only against the reads its
-  // channel took while it was presented.
+  // A cancel can outlive its read and its job, so it is checked against the reads that its
+  // channel takes while it is presented.
   logic [NUM_CHANS-1:0] cancel_reuse;
   logic [NUM_CHANS-1:0] cancel_reused_q;
 

@@ -275,10 +275,9 @@ module ugr_seq_ctx
     end
   end
 
-  // Read ends waiting for the event pipeline. The abort bit is kept from the end beat of the
-  // read or the cycle in which a flush failed it, because sense_error depends on whether that came
-  // before the abort, and the pipeline can take an end many cycles later when a flush ends many
-  // reads.
+  // Read ends waiting for the event pipeline. The abort bit for sense_error is kept from the cycle
+  // in which the read ended, because a flush can end many reads at once and the pipeline takes
+  // one per cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_ok_q    <= '0;

@@ -367,7 +367,7 @@ module ugr_seq_read
   assign end_hit = (sbuf_end & in_rd_out) | flush_hit | flushed_accept;
   assign end_ok = sbuf_end_ok & in_rd_out & ~flush_hit;
 
-  // a read held at the port fails in the cycle of the flush, though it ends when it is taken
+  // a read held at the port takes its abort bit in the cycle of the flush and ends when taken
   assign end_abort_hit = (sbuf_end & in_rd_out) | flush_hit | flush_port_hit;
 
   // A failed end from the sense buffer carries the abort bit of its end beat, which was taken
