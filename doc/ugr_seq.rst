@@ -64,11 +64,10 @@ CPL_PREP    completion record held for ugr_out                              ``se
 The other per-tag control fields are the channel, epoch slot and page type captured at admission,
 the stage and retry row (the try count in stage T), the read generation, the steps, the final status,
 the output slot, the sense_error flag, the state of the outstanding read's cancel and timeout, the
-result of the last read end and the abort bit that decides its sense_error, the
-soft slot and whether one is held, whether the job has given an observation, the calibrated flag,
-and four flags that
-hold a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask
-for, estimate answer owed). The stripe fields are the role and stripe slot from the request and five
+result of the last read end and the abort bit that decides its sense_error, the soft slot and whether
+one is held, whether the job has given an observation, the calibrated flag, and four flags that hold
+a read back until its offsets are known (lookup to send, lookup answer owed, estimate to ask for,
+estimate answer owed). The stripe fields are the role and stripe slot from the request and five
 flags: rebuild, stripe_error owed, drained, drained without converging, and stage S assisted. They
 are packed vectors of at most 448 bits each. The wide fields live in
 RAM wrappers written once per event and read by one pipeline each.
@@ -131,11 +130,9 @@ A read channel takes a grant only when its port is empty, no read for it is in t
 and its last flush has returned, so a channel holds at most one read that the sequencer has not
 accepted. A job takes part in the read arbitration only while its bit in ``sbuf_seq_plane_ready`` is
 set, so that no page can land before the segment map of its tag is filled. The bit stays set from the
-end of the fill to the release, which covers every read of the job. A job is also held back while
-a cancel with the id of its next read waits at the port of its channel (section Reads, flushes and
-cancels). A job
-aborted while waiting for a read or a decoder is masked from those arbiters and picked by the
-completion arbiter.
+end of the fill to the release, which covers every read of the job, and a waiting cancel can also
+hold the job back (section Reads, flushes and cancels). A job aborted while waiting for a read or a
+decoder is masked from those arbiters and picked by the completion arbiter.
 
 Offsets and soft slots
 ----------------------
@@ -172,8 +169,8 @@ of a channel whose ``seq_regs_chan_synced`` is low is dropped, because ugr_sbuf 
 marker per channel and no read has gone out since the flush that owes it.
 
 * Every RD_OUT read fails at once.
-* A read held at the port is still sent ahead of the FLUSH request. It fails in the cycle of the
-  flush and ends when it is accepted.
+* A read held at the port is still sent ahead of the FLUSH request, and it ends failed when it is
+  accepted.
 * A read still in the issue pipeline is dropped without being sent and goes back to RD_WANT. It is
   not a failed read, so neither steps nor sense_error change.
 * One FLUSH request is queued. ``seq_regs_chan_synced`` falls and rises again when its marker has
@@ -189,15 +186,16 @@ an abort in the cycle after the access cycle of the CHAN_ABORT write, a read of 
 loaded at the latest in the access cycle and first presented on ``rd`` at the latest in the cycle
 after it. A read that reached the port by then is transferred and cancelled as an RD_OUT read.
 
-A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired, at most one
-per channel and cycle. It stays in the channel's ``rd_cancel`` register until the sequencer takes
-it, also after its read has ended by its last page or a flush and after its job has completed. The
-generation repeats every four reads of a tag, so the read arbiter masks a tag while the register of
-the tag's channel holds a cancel of that tag with the generation its next read would carry. That
-read is granted no earlier than the cycle after the sequencer takes the cancel, so a cancel never
-reaches a read other than its own. A sequencer sees only the reads of its own channel, so a read of
-the same id on another channel is not held, and a cancel taken after its read ended changes nothing
-in the unit because the cancel state of a tag follows only cancels taken on the tag's channel.
+A cancel is queued for an RD_OUT read whose tag is aborted or whose sense timeout fired. The
+channel's ``rd_cancel`` register takes one at a time, the lowest such tag of the channel first, and
+holds it until the sequencer takes it, also after its read has ended and after its job has
+completed. Because the generation repeats every four reads of a tag, the read arbiter masks a tag
+while the register of the tag's channel holds a cancel of that tag with the generation that its next
+read would carry. That read is granted no earlier than the cycle after the sequencer takes the
+cancel, so the cancel cannot end it. A read of the same id on another channel is not masked, because
+its sequencer never sees the cancel. A taken cancel marks the tag's read as cancelled only when that
+read is outstanding on the cancel's channel with the cancel's generation, so a cancel taken after its
+read ended changes nothing.
 
 Timeouts
 --------
@@ -208,11 +206,10 @@ visit where the count reaches T x 16. The sense timeout therefore fires between 
 T x 1,024 + 64 cycles after the ``rd`` handshake, and the cancel timeout the same after the
 ``rd_cancel`` handshake. A sense timeout pulses ``seq_regs_sense_timeout`` and queues the cancel. The
 read then fails when it ends, even if its last page arrives first. The sense timeout is armed only
-while no cancel is queued for the read and the tag's bit of ``intake_abort_vec`` is clear. An abort
-therefore stops it from the cycle after the access cycle of the CHAN_ABORT write, although the
-cancel of the abort can wait behind another cancel of the channel. A cancel timeout pulses
-``seq_regs_cancel_timeout`` for the channel once, and the job waits until its read ends or the
-channel is flushed. Zero disables either timeout.
+while it has not fired, no cancel is queued for the read and the tag's bit of ``intake_abort_vec`` is
+clear, so an abort stops it even while the cancel of the abort waits behind another cancel of the
+channel. A cancel timeout pulses ``seq_regs_cancel_timeout`` for the channel once, and the job waits
+until its read ends or the channel is flushed. Zero disables either timeout.
 
 Escalation and completion
 -------------------------
@@ -220,11 +217,12 @@ Escalation and completion
 A failed read counts as a failed decode of its stage, except that a failed stage-T read is repeated at
 the same offsets until ``T_READ_TRIES`` reads have failed and the job then completes UNCORRECTABLE,
 and a failed strobe read completes the job UNCORRECTABLE. A read that timed out sets sense_error. Any
-other failed read sets it unless its abort bit is set. That bit is taken where the read failed, as
-the table below shows, and each tag keeps it until the read-end stage takes the end, because a flush
-can end many reads in one cycle while the stage takes one per cycle. The choice of ABORTED follows
-the abort bit of the cycle in which the stage takes the end. A stage-T decode that did not converge
-always leaves a complete stage-T page in the plane, so it moves the job on to stage S.
+other failed read sets it unless its abort bit is set. That bit is sampled when the read ends, as the
+table below shows, and each tag keeps it until the read-end stage takes the end, because a flush can
+end many reads in one cycle while the stage takes one per cycle. The choice of ABORTED follows the
+tag's bit of ``intake_abort_vec`` in the cycle in which the stage takes the end. A stage-T decode
+that did not converge always leaves a complete stage-T page in the plane, so it moves the job on to
+stage S.
 
 =============================================  ==================================================
 Failed read                                    Abort bit for sense_error
@@ -232,9 +230,8 @@ Failed read                                    Abort bit for sense_error
 failed end on ``sbuf_seq_read_end``            ``aborted`` of the end, which ugr_sbuf takes from
 (malformed page, cancel marker), also in the   ``intake_abort_vec`` at the end beat
 cycle of a flush
-RD_OUT read ended by a flush, also when its    ``intake_abort_vec`` in the cycle of the flush
-end from ugr_sbuf passed and arrives in the
-same cycle
+RD_OUT read ended by a flush, also when a      ``intake_abort_vec`` in the cycle of the flush
+READ_OK end arrives in the same cycle
 READ on ``rd`` in the cycle of the flush,      ``intake_abort_vec`` in the cycle of the flush
 ending when it is taken
 =============================================  ==================================================
@@ -396,8 +393,7 @@ Bound checker
   on ``rd`` in a cycle after one in which ``intake_abort_vec`` showed the tag aborted.
 * A cancel is first presented only for the last read taken of its tag, once for that read and from
   the second cycle after its handshake. No READ taken on the cancel's channel from the first
-  presentation of a cancel to its handshake carries the cancel's id. A cancel may be taken after its
-  job has completed.
+  presentation of a cancel to its handshake carries the cancel's id.
 * A job that had no read taken when its abort became visible, or that was aborted before admission,
   gets no decode request and completes ABORTED. Jobs that never read (refused, mismatched and
   rebuild targets) are left out of the first case.
@@ -503,11 +499,9 @@ Tag    Case and expected completion
 =====  ====================================================================================
 
 In ``make lint``, Verilator ``-Wall`` and slang ``-Wextra`` report nothing for ugr_seq with its
-checker, with the waivers of ``rtl/lint`` applied. ``make synth UNIT=ugr_seq`` on commit 2ad181b
-gives 174,062 cells with a worst setup slack of +630 ps (hold +17 ps) at the slow corner and
-2,222 ps. The worst path runs from ``intake_abort_vec`` through the abort test of the port load to
-``seq_sbuf_read_valid``, and the worst path into a register from ``intake_abort_vec`` to the cancel
-state of the context (+660 ps).
+checker, with the waivers of ``rtl/lint`` applied. The Timing chapter gives the synthesis results of
+the unit. In the run of ``make synth UNIT=ugr_seq`` on commit 2ad181b, the worst path into a register
+runs from ``intake_abort_vec`` to the cancel state of the context, with +660 ps of setup slack.
 ``seq_xor_end_valid`` and ``seq_regs_stripe_error`` follow ``out_seq_cmd_ready`` through one gate,
 which is the only path from an input to an output that the stripe logic adds and the path of the
 worst hold slack.
