@@ -144,9 +144,8 @@ read issued after the event returns the new data.
 A read end carries the tag, the result and an aborted bit. The aborted bit is the tag's bit of
 ``intake_abort_vec`` in the cycle in which the end beat is taken (the tlast beat of page N - 1, or
 the cancel marker), and it is not sampled again while the end waits for the lane or passes the output
-stages. Because the vector shows a CHAN_ABORT from the cycle after its access cycle, an end whose beat
-is taken in or before the access cycle has the bit clear and a later one has it set. ugr_seq uses the
-bit to tell a read that failed before the abort of its job from one that failed after it.
+stages. ugr_seq uses the bit to tell a read that failed before the abort of its job from one that
+failed after it.
 
 Strobe merge
 ------------
@@ -220,8 +219,8 @@ output     ``sbuf_llr_soft_rsp`` registered
 The bank stage stalls while the lane uses the h line's bank, while a merge reads or writes the slot's
 banks, and when it loses a bank pair to a hard read. A hard pair and a soft column that want the same
 bank pair in one cycle take turns, the winner of one such cycle losing the next. Without a stall a
-response follows its request by five cycles, and a load of C = 149 columns returns its last column
-157 cycles after its first request (``make test-bench-sbuf``, below).
+response follows its request by five cycles. The load time of C = 149 columns is given in section
+Verification.
 
 Rules for verification
 ----------------------
@@ -267,11 +266,12 @@ page data. Like ugr_seq, it issues a read only once the tag's ``sbuf_seq_plane_r
 it checks that the bit is clear at every reservation, falls after a release and is never set without a
 live reservation. It runs landing at rated and full rate, plane reads during landing, stale pages,
 short, long, one-beat and wrongly indexed pages, a cancel marker, an abort half-way through a page, an
-erased page, the aborted bit of every kind of end with the abort raised from four cycles before to
-three cycles after the end beat, four ends taken in one cycle whose aborts are raised one and five
-cycles later while three of them wait for the lane, flushes before and during a page, reuse of a tag
-before its release has been walked, pages that follow their reads at once behind 40 back-to-back
-reservations, and the segment count after filling the buffer and releasing everything.
+erased page, the aborted bit of every kind of end with the abort raised 4 and 1 cycles before the
+end beat, in its cycle and 1 to 3 cycles after it, four ends taken in one cycle whose aborts are
+raised 1 and 5 cycles later while three of them wait for the lane, flushes before and during a
+page, reuse of a tag before its release has been walked, pages that follow their reads at once behind
+40 back-to-back reservations, and the segment count after filling the buffer and releasing
+everything.
 
 For the soft path the testbench computes the regions of every slot from the stage-T page and the
 strobe pages it sends, and acts as ugr_seq, ugr_ms and the LLR table of ugr_regs. It runs the
@@ -309,14 +309,7 @@ the same beside hard plane reads at full rate          at most 165 cycles
 
 In the rated and full-rate tests the testbench waits 600 cycles between a read and its page.
 
-``make synth UNIT=ugr_sbuf`` on commits 8dacb1e and 3b00cdb, with the soft banks, the strobe merge
-and the soft reads, gives 114,284 cells, 42 macros and a worst setup slack of +762 ps at the slow
-corner (2,222 ps clock, before placement) under the present RAM tiling rule. Under the former rule
-(commit e1f0ec0) it gave 140,707 cells and +766 ps, on the path from ``sense_tid`` through the
-read-table lookup to the line-slot control, and a first run with the soft path gave +765 ps on the
-same path. With the aborted bit of the read end (commit 19a2ca0) and the output minimum delays of
-commit fca8906, it gives 114,332 cells, 42 macros, a worst setup slack of +745 ps from ``sense_tid``
-to the next strobe index of the read table, and a worst hold slack of +36 ps on a register to output
-path, both at the slow corner before placement. The same run on commit 987e8bb, without the bit,
-gives 114,169 cells, +747 ps and +36 ps. The Timing chapter gives the figures. Formal proofs and
-gate-level simulation of this unit have not been run.
+The Timing chapter gives the synthesis results of the unit. In the run of ``make synth UNIT=ugr_sbuf``
+on commit 19a2ca0, the worst setup path runs from ``sense_tid`` to the next strobe index of the read
+table, and the worst hold path from a register to an output. Formal proofs and gate-level simulation
+of this unit have not been run.
