@@ -25,15 +25,13 @@ firmware and the channel controllers see at the ports, as the chapter Interface 
   its slot never binds to the sixteenth.
 - The verdict carries one success bit (converged, syndrome good and CRC good) that ugr_seq and
   ugr_xor both read, and ugr_bf no longer drains a decode that did not converge.
-- A READ is not presented on a channel while that channel's ``rd_cancel`` presents a cancel with the
-  read id the READ would carry, and the sequencer must take every cancel it is presented. Before,
-  a cancel that waited past the end of its read could end a later READ of its tag once the
-  generation had wrapped.
-- sense_error of a failed read follows the abort of its job as it stood at the read's end beat, or in
-  the cycle in which a flush failed the read, and an abort stops the sense timeout of its reads from
-  the cycle after the write's access cycle. Before, it followed the abort as it stood when the unit
-  handled the end, so reads that one flush ended together could lose the flag, and a timeout that
-  fell due after the abort could still fire.
+- A READ waits while its channel presents a cancel with the read id that the READ would carry, so a
+  cancel that outlives its read can no longer end a later READ of the same tag. The sequencer must
+  take every cancel that it is presented.
+- A failed read sets sense_error when it ends in or before the access cycle of the abort of its job,
+  which for a read failed by a flush is the cycle in which the flush acts, so every read that a
+  flush fails before the abort now sets it. An abort stops the sense timeouts of its reads from the
+  cycle after the write's access cycle.
 
 - A min-sum iteration limit of 0 in CODE_MS is refused at commit with cause 6 (CODE_ERR_MS_LIMIT),
   so the min-sum decoder runs 1 to 63 iterations and a decode that runs the whole limit reports the

@@ -686,15 +686,16 @@ top_cancel_wrap times out the stage-H read of a soft job on channel 0 (SENSE_TIM
 2,048 cycles late) and turns the timeout off once the cancel is presented. The job then reads two
 retry rows and stage T, so its strobe read is the fourth read after the stage-H read and carries the
 same read id. The port is released 20 cycles after the strobe read is taken or, when the block holds
-that read back, 4,000 cycles after stage T has ended. The strobe read, or the next generation of the
-tag when it is held, must match the waiting cancel, exactly one cancel may be taken, and the job
-must complete SOFT with sense_error and the model's data. top_cancel_wrap_abort gives channel 0 a
-single tag. Its first job is aborted with its read held, the page then ends the read, and three
-clean jobs take one read each, so the read of the fifth job carries the cancel's read id. That job
-must complete CLEAN, and the sixth job, of the same history key, must read stage H at zero offsets,
-which an entry written by the fifth job would change.
+that read back, 4,000 cycles after the stage-T read has ended. The strobe read must carry the read
+id of the waiting cancel or, when it is held, the tag's next generation must be the cancel's.
+Exactly one cancel may be taken, and the job must complete SOFT with sense_error and the model's
+data. top_cancel_wrap_abort gives channel 0 a single tag. Its first job is aborted with its read
+owed, the page then ends the read, and three clean jobs take one read each, so the read of the
+fifth job carries the cancel's read id. That job must complete CLEAN, and the sixth job, of the
+same history key, must read stage H at zero offsets, which an entry written by the fifth job would
+change.
 
-top_cancel_late_abort aborts channel 1 with the reads of two clean jobs held, lets their pages end
+top_cancel_late_abort aborts channel 1 with the reads of two clean jobs owed, lets their pages end
 both reads and releases the port 200 cycles after both jobs have completed ABORTED.
 top_cancel_late_flush hangs the stage-H read of a retry job on channel 2 until it times out and
 flushes the channel while the cancel waits. The job completes RETRY at its retry row with
@@ -702,9 +703,9 @@ sense_error, and the port is released 200 cycles later. In both tests the cancel
 transferred while the bound assertions run, no cancel may still wait 100 cycles after the release,
 and the later jobs of the channel, some of them on the same tags, must complete as the model says.
 
-top_flush_abort checks the sense_error rule of the Interface chapter (sections Completions and
-Channels) on reads that one flush ends together. Twelve fresh jobs of channel 1 have their stage-H
-reads taken by the sequencer model, which never answers them and drops them when it takes the FLUSH.
+top_flush_abort checks the sense_error rule of the Interface chapter (section Completions) on
+reads that one flush ends together. Twelve fresh jobs of channel 1 have their stage-H reads taken
+by the sequencer model, which never answers them and drops them when it takes the FLUSH.
 CHAN_FLUSH is written with its access phase in cycle A, so every read ends in A + 2, and CHAN_ABORT
 in cycle A + 2 + d. Both writes are placed on their cycles by the APB model, and a write whose access
 phase ends in another cycle is an error. d runs from 1 to 24 with fresh jobs at each point, and the
