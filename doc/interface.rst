@@ -252,10 +252,10 @@ not its index was expected. The read then fails unless every page of it was well
 expected index. A page with another index does not end the read, so a read whose page N - 1 does not
 come waits, with the sense timeout at 0, until firmware flushes the channel.
 
-A cancel can cross the last page of its read. When the read ends with its last page before the
-sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is counted.
-The read still counts as cancelled. After a sense timeout it fails as if it had ended with a marker,
-and after an abort its job completes ABORTED.
+A cancel can cross the last page of its read. When the read ends with its last page, or by a flush,
+before the sequencer takes the cancel, no cancel marker is owed, no cancel timeout runs and nothing is
+counted. A read that ended with its last page still counts as cancelled. After a sense timeout it
+fails as if it had ended with a marker, and after an abort its job completes ABORTED.
 
 A failed read sets the job's sense_error flag as section Completions states, and escalation continues
 as the Algorithms chapter states. A timeout value T (in units of 1,024 cycles, 0 disables) fires
