@@ -76,9 +76,8 @@ against the skew between the clock pins of the two units.
 The minimum delay is 0.02 of the period (44.4 ps) rather than a tenth (222 ps), which would make the
 hold repair pad every output bit with a chain of buffers (ugr_llr has 2,914). A flop's
 clock-to-output delay covers most of 44.4 ps, and the repair pads an output whose flop falls short
-with a few buffers (Results). The maximum output delay counts from the ideal clock edge, so after
-clock tree synthesis the output setup check is pessimistic by the insertion delay of the launching
-register.
+with a few buffers (Results). The maximum output delay counts from the same register clock pin,
+because OpenSTA keeps one reference pin for both delays of a port.
 
 No run times the joined design with a propagated clock. The synthesis of ugr_top (chapter Timing,
 section Whole design) has no timing figure, and ugr_top has no layout, so the skew between the units

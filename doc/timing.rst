@@ -27,8 +27,8 @@ clock ``clk``                     2,222 ps, ideal before placement
 input delay, every input          555.5 ps maximum (a quarter period) and 44.4 ps minimum (0.02
                                   of the period), both from the clock arrival at one register of
                                   the unit
-output delay, every output        555.5 ps maximum from the clock edge, and -44.4 ps minimum
-                                  from the clock arrival at the same register
+output delay, every output        555.5 ps maximum and -44.4 ps minimum, both from the clock
+                                  arrival at the same register
 ``rst_n``                         false path before placement, because the reset is not buffered
 ``sync_rst_n`` in ugr_top         false path before placement, for the same reason (it is the
                                   reset synchronizer output that resets every unit)

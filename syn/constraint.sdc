@@ -15,6 +15,8 @@ set_input_delay -max $input_delay_max -clock clk -reference_pin $reference $inpu
 set_input_delay -min $input_delay_min -clock clk -reference_pin $reference $inputs
 
 # Every output holds its old value until the minimum input delay after the clock arrival, which is
-# what the receiving unit's input hold check assumes.
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
+# what the receiving unit's input hold check assumes. OpenSTA keeps one reference pin for both
+# delays of a port, so it is named on both lines to keep the minimum from falling back to the
+# ideal edge when the lines are reordered.
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference [all_outputs]
 set_output_delay -min $output_delay_min -clock clk -reference_pin $reference [all_outputs]
