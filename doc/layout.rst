@@ -44,7 +44,9 @@ Every unit is signed off alone, so a path from a register of one unit to a regis
 timed in two halves, one in each unit, and the minimum port delays join them. Both count from the
 clock arrival at the reference register of the unit, the first register that ``all_registers``
 returns (``-reference_pin``). After clock tree synthesis that arrival includes the insertion delay
-of the unit's own clock tree.
+of the unit's own clock tree. The reference register can change with a new synthesis, so the
+budget below holds for the netlists of the layouts in Results and for units assembled with the
+clock trees of those layouts.
 
 =============== ========================================= =========================================
 Side            Constraint                                Check
