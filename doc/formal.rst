@@ -359,8 +359,9 @@ the refusal of a min-sum limit of 0, the compile skip, CHAN_IDLE on every quiesc
 channel, the abort of a READ in the issue pipeline, the reset of the list, layer and history response
 fields, the reset of the drain's landing register in ugr_ms and the enable flops of the layer-list
 writes. Each of these is covered by the unit and top-level tests named in the chapter Test plan. The
-results below were taken on the branches of each unit before they were merged, with the RTL
-that main now holds for that unit.
+results below were taken on the branches of each unit before they were merged and have not been run
+again. A unit whose ports changed later no longer matches its base, so its config fails to combine
+on the present RTL (``sbuf_port``, whose read end carries an abort bit since commit 19a2ca0).
 
 =====================  =========================================================================
 Proof                  Result

@@ -148,7 +148,8 @@ is set by a sense timeout of the job and by any other failed read that ends in o
 cycle of the CHAN_ABORT write that aborts the job, and it stays set when the job is then aborted. A
 read ends in the cycle in which its end beat is taken (the ``tlast`` beat of its last page, or its
 cancel marker) or in which a flush acts on it (section Channels). A READ that is presented on ``rd``
-and not yet taken when the flush acts also ends in that cycle. calibrated is set exactly when the job
+and not yet taken when the flush acts also ends in that cycle. A read whose end beat is taken a few
+cycles before a flush acts may end in either cycle (section Channels). calibrated is set exactly when the job
 was sampled by the online calibration and its counts were added to the histogram (section Online LLR
 calibration). A job with status CLEAN, HARD, RETRY, SOFT or PARITY has written its data before its
 completion is presented. Jobs with other statuses write nothing. Completions leave each channel's port
