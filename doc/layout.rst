@@ -89,11 +89,10 @@ Results
 -------
 
 Each row gives the commit of the layout, made on an eight-core machine shared with other layouts and
-with synthesis and simulation jobs. The layouts of commit fca8906, whose RTL of these units is that
-of the present main, use the present constraints. The layouts of commit f914837 were made under the
-former minimum port delays (222 ps at the inputs and none at the outputs), which credit every input
-with a hold margin that no sending unit has to give, and their cells were counted after detailed
-placement.
+with synthesis and simulation jobs. The RTL of each unit at that commit is that of the present main,
+and every layout uses the present constraints. The detailed routers of ugr_llr and ugr_out ran with
+eight threads and those of the other units with two or three, which accounts for most of the
+difference in peak memory.
 
 ========== ======= ====== ====== =========== ====== ======== ====== ======== ======= ======= =======
 Unit       Commit  Cells  Macros Die (um)    Util.  Unrouted Router Setup WC Hold WC Run     Peak
@@ -106,23 +105,18 @@ ugr_intake fca8906 31,876 none   106.5 x     42 %   0        0      +346 /   +33
                                  106.5                              +852     +14.4
 ugr_track  fca8906 23,298 6      185.6 x     41 %   0        0      +826 /   +42.4 / 53 min  12.0 GiB
                                  185.6                              +997     +11.2
-ugr_llr    f914837 29,539 none   91.8 x 91.8 43 %   0        0      +770 /   +72 /   110 min 8.6 GiB
-                                                                    +979     +30
-ugr_out    f914837 34,094 28     183.4 x     32 %   0        0      +391 /   +84 /   152 min 14.4 GiB
-                                 183.4                              +732     +35
+ugr_llr    fca8906 60,175 none   136.1 x     43 %   0        0      +825 /   +31.7 / 81 min  18.4 GiB
+                                 136.1                              +975     +13.2
+ugr_out    078cabb 35,316 28     183.3 x     32 %   0        0      +715 /   +52.2 / 42 min  16.1 GiB
+                                 183.3                              +935     +17.3
 ========== ======= ====== ====== =========== ====== ======== ====== ======== ======= ======= =======
 
-Every layout on commit fca8906 passes. The detailed router of ugr_regs converged from 4,165
-violations after its first pass to 418, 243, 4 and none after its fifth, that of ugr_intake from
-8,375 to 1,018, 679, 18, 3, 3 and none after its seventh, and that of ugr_track from 4,020 to 464,
-299, 5 and none after its fifth. In every run the detailed router alone reached the peak memory.
-
-ugr_llr and ugr_out have no layout on the present RTL. On commit fca8906 ugr_llr (55,847 cells after
-synthesis) reached global routing with 60,175 cells, a die of 136.1 x 136.1 um and 42.5 %
-utilization, and +789.6 ps of setup and +20.1 ps of hold slack (the worst over both corners, with
-parasitics estimated from the global route), after 936 hold buffers from the repair after clock tree
-synthesis and 34 after global routing. Its detailed router held 13.7 GiB at 60 % of its first pass,
-with 5,366 violations, when it was stopped to keep memory for other jobs.
+Every layout passes. The detailed router of ugr_regs converged from 4,165 violations after its first
+pass to 418, 243, 4 and none after its fifth, that of ugr_intake from 8,375 to 1,018, 679, 18, 3, 3
+and none after its seventh, that of ugr_track from 4,020 to 464, 299, 5 and none after its fifth,
+that of ugr_llr from 16,275 to 1,561, 807, 11, 2, 2 and none after its seventh, and that of ugr_out
+from 6,867 to 809, 561, 55, 8, 8 and none after its seventh. In every run the detailed router alone
+reached the peak memory.
 
 The hold repair after clock tree synthesis and after global routing gives the figures below. The
 slacks are those of the fast corner, and the buffers on output paths are counted in the routed
@@ -137,6 +131,9 @@ Unit       Hold buffers Hold buffers   Output bits  Worst hold at Worst hold at 
 ugr_regs   1,228 / 0    1,019          624 of 846   +13.6         +35.4
 ugr_intake 82 / 6       56             74 of 203    +14.4         +35.6
 ugr_track  1,733 / 586  2              1 of 84      +22.8         +31.3
+ugr_llr    936 / 34     923            1,068 of     +13.2         +36.7
+                                       2,914
+ugr_out    1,121 / 14   324            298 of 806   +17.3         +22.6
 ========== ============ ============== ============ ============= ===============
 
 The worst output of ugr_regs is ``regs_track_est_cfg[191]``, which its flop drives through an
@@ -154,15 +151,55 @@ ugr_regs (from ``intake_regs_admit_valid``), ``intake_seq_flush[3]`` of ugr_inta
 ``regs_intake_chan_cmd[3]``) and a fakeregfile_64x64 of ``u_est.u_records`` in ugr_track (from
 ``seq_track_est``).
 
-For the connections among ugr_regs, ugr_intake and ugr_track, the clock may therefore reach the
-reference register of the receiving unit up to 44.9 ps after that of the sending unit at the fast
-corner (+13.6 ps at the outputs of ugr_regs and +31.3 ps at the inputs of ugr_track) and up to
-111.0 ps at the slow corner (+78.5 ps at the register outputs of ugr_intake and +32.5 ps at the
-inputs of ugr_regs). A path that crosses a unit from an input to an output, such as
-``regs_epoch_active`` through ugr_intake, adds the input-to-output slack of that unit (+20.3 ps at
-the fast corner and +40.0 ps at the slow corner) and counts the skew between the first sending and
-the last receiving unit. A unit without a layout under the present constraints has no known side of
-the budget.
+In ugr_llr the worst output is ``llr_ms_col[225]``, and its flop ``llr_cal_col[737]`` drives two
+outputs, so the padded outputs outnumber the 923 buffers on register-to-output paths. Another 18
+hold buffers lie on the paths from ``ms_llr_table_req`` straight to ``llr_regs_table_req``, and the
+worst register fed by an input is ``table_pending_q[0]`` (from ``ms_llr_table_valid``). In ugr_out
+the worst output is ``cpl_data[226]``, and the worst pin fed by an input is a data pin of a
+fakeregfile_128x64 of ``u_slot_even`` (from ``verify_out_wr[5]``), against the 50 ps hold time of
+the macro. The 62 constant outputs of ugr_out (AXI write attributes and strobes) and 17 of ugr_regs
+(the low bits of the data and metadata bases) are driven by tie cells and have no hold check.
+
+For each pair of units that ugr_top connects, the clock may reach the reference register of the
+receiving unit later than that of the sending unit by the allowance below, which is the worst hold
+slack of the sender's outputs that feed the receiver plus the worst hold slack of the receiver's
+inputs that come from the sender. Wire delay between the units only adds to it.
+
+=================== ================================================ ========= =========
+Sender to receiver  Worst ports at the fast corner (ps)              Fast      Slow
+                                                                     corner    corner
+                                                                     (ps)      (ps)
+=================== ================================================ ========= =========
+ugr_intake to       +20.3 ``intake_regs_stripe_held[1]``,            55.6      124.7
+ugr_regs            +35.4 ``intake_regs_admit_valid``
+ugr_regs to         +23.9 ``regs_intake_chan_cmd[2]``,               59.5      136.2
+ugr_intake          +35.6 ``regs_intake_chan_cmd[3]``
+ugr_regs to ugr_llr +21.0 ``regs_llr_erased_thresh[4]``,             63.7      153.3
+                    +42.7 ``regs_llr_table_row[15]``
+ugr_regs to ugr_out +20.1 ``regs_out_meta_base[36]``,                84.6      184.3
+                    +64.5 ``regs_out_meta_base[32]``
+ugr_regs to         +13.6 ``regs_track_est_cfg[191]``,               88.9      205.2
+ugr_track           +75.3 ``regs_track_est_cfg[100]``
+ugr_out to          +58.4 ``out_intake_tag_free[16]``,               94.9      231.5
+ugr_intake          +36.5 ``out_intake_tag_free[49]``
+ugr_out to ugr_regs +71.7 ``out_regs_live_dec_slot[0]``,             107.5     249.3
+                    +35.8 ``out_regs_live_dec_valid``
+ugr_track to        +36.0 ``track_init_done``, then the reset-done   131.4 to  264.3 to
+ugr_out, ugr_regs   input of the receiver (``top_init_done``)        152.7     335.1
+and ugr_intake
+=================== ================================================ ========= =========
+
+The smallest allowance is 55.6 ps at the fast corner and 124.7 ps at the slow corner, both from
+ugr_intake to ugr_regs. The clock trees of the units already take part of it. With the ``clk`` ports
+fed at the same instant, the reference register of ugr_out sees the clock 38.1 ps after that of
+ugr_regs at the fast corner, and that of ugr_intake 10.3 ps before that of ugr_regs, both within
+their allowances. A path that
+crosses a unit from an input to an output, such as ``regs_epoch_active`` through ugr_intake, adds
+the input-to-output slack of that unit (+20.3 ps at the fast corner and +40.0 ps at the slow corner
+in ugr_intake) and counts the skew between the first sending and the last receiving unit. The
+outputs ``llr_regs_table_valid`` and ``llr_regs_table_req`` of ugr_llr pass straight through from
+ugr_ms (+20.4 ps and +40.1 ps), so their budget starts in ugr_ms. A connection with a unit that has
+no layout has no known side of the budget.
 
 Macro placement
 ---------------
@@ -192,9 +229,8 @@ ugr_code was laid out once, on commit f914837, under the former minimum port del
 326.7 um and 21.8 % utilization after clock tree synthesis, global routing left no overflow and
 reported +263 ps of setup and +29.6 ps of hold slack, the worst over both corners, after 2,418 hold
 buffers from the repair after clock tree synthesis. The detailed router held 24 GiB at 10 % of its
-first pass and was stopped there. The die of ugr_code has 3.2 times the area of the ugr_out die of
-the same commit (183.4 um), whose detailed router peaked at 14.4 GiB, so the detailed route of
-ugr_code does not fit in 24 GiB even alone. The global routing figures are its best.
+first pass and was stopped there, so it does not fit in 24 GiB even alone. The global routing
+figures are its best.
 
 ugr_xor holds 32 fakeregfile_128x64 for its stripe accumulators. At the default utilization of 40 %
 the macros and their halos take 78 % of the core and the macro placer finds no solution, hence the
@@ -206,8 +242,7 @@ global routing figures are its best.
 
 ugr_cal, ugr_seq, ugr_sbuf, ugr_verify, ugr_ms and ugr_bf are not laid out. Each has more than
 95,000 cells after synthesis (chapter Timing, section Results), while the detailed router of
-ugr_llr, with 60,175 cells after buffering on commit fca8906, held 13.7 GiB in its first pass
-(Results). A layout at reduced size or submodule by submodule has not been set up.
+ugr_llr, with 60,175 cells after buffering, peaked at 18.4 GiB (Results). A layout at reduced size or submodule by submodule has not been set up.
 
 Reset from unknown values
 -------------------------
@@ -328,12 +363,11 @@ ugr_intake  fca8906       0 (whole run)   0 to 30,034 and      14 of 14 pass   5
                                           30,003 to 30,034
 ugr_track   fca8906       0 (whole run)   0 to 630,467 and     9 of 9   pass   225 and
                                           624,420 to 630,467                   263
-ugr_llr     f914837       0 (whole run)   0 to 81,940          8 of 8   pass   100
-ugr_out     f914837       0 (whole run)   0 to 40,762          23 of 23 pass   50
+ugr_llr     fca8906       0 (whole run)   0 to 81,909          12 of 12 pass   76
+ugr_out     078cabb       0 (whole run)   0 to 40,762          23 of 23 pass   193
 =========== ============= =============== ==================== ======== ====== =========
 
-The rows of commit fca8906 are of the present RTL of their units, and those of ugr_llr and ugr_out
-are those of the layouts of the same commit in Results. The second
+Each row replays the routed netlist of the layout of the same commit in Results. The second
 window of ugr_regs starts at the reset that its testbench asserts during a commit, that of
 ugr_intake at the reset at the end of its run, and that of ugr_track at the second reset of its
 testbench.

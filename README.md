@@ -187,11 +187,10 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | ugr_intake placed and routed, on commit fca8906 (whose RTL of the unit is that of the present main), with the present minimum port delays: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +346 ps (WC) and +852 ps (BC), hold +33.6 ps (WC) and +14.4 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +826 ps (WC) and +997 ps (BC), hold +42.4 ps (WC) and +11.2 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
 | the same for ugr_regs, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +443 ps (WC) and +773 ps (BC), hold +32.5 ps (WC) and +13.6 ps (BC), 22,852 cells after buffering, 73 min and 7.4 GiB | `pnr UNIT=ugr_regs NUM_CORES=2` |
-| the same for ugr_llr, on commit fca8906 | 0, 0, 0 or more | not finished: global routing passed with +790 ps of setup and +20.1 ps of hold slack (the worst over both corners), and detailed routing was stopped at 60 % of its first pass at 13.7 GiB. On commit f914837, under the former minimum delays: 0, 0, setup +770 ps (WC) and +979 ps (BC), hold +72 ps (WC) and +30 ps (BC) | `pnr UNIT=ugr_llr NUM_CORES=3` |
-| ugr_out placed and routed on commit f914837, with the former minimum port delays (inputs 222 ps, outputs 0) and not run again: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +391 ps (WC) and +732 ps (BC), hold +84 ps (WC) and +35 ps (BC) | `pnr UNIT=ugr_out NUM_CORES=3` |
+| the same for ugr_llr, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +825 ps (WC) and +975 ps (BC), hold +31.7 ps (WC) and +13.2 ps (BC), 60,175 cells after buffering, 81 min and 18.4 GiB | `pnr UNIT=ugr_llr NUM_CORES=3`, resumed with `NUM_CORES=8` for routing |
+| the same for ugr_out, on commit 078cabb (whose RTL of the unit is that of the present main) | 0, 0, 0 or more | 0, 0, setup +715 ps (WC) and +935 ps (BC), hold +52.2 ps (WC) and +17.3 ps (BC), 35,316 cells and 28 macros after buffering, 42 min and 16.1 GiB | `pnr UNIT=ugr_out NUM_CORES=6`, resumed with `NUM_CORES=8` for routing |
 | the routed ugr_regs, ugr_intake and ugr_track netlists of commit fca8906, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_regs over its whole testbench run (57,056 cycles, 39 of 39 outputs), ugr_intake over its whole run (30,035 cycles, 14 of 14), ugr_track over its whole run (630,468 cycles, 9 of 9) | `gate UNIT=<unit> NETLIST=<routed 6_final.v>` (`GATE_CYCLES=0` for a whole run) |
-| the routed ugr_out netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (40,763 cycles), 23 of 23 outputs | `gate UNIT=ugr_out NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
-| the routed ugr_llr netlist of commit f914837, replayed as the synthesized ones | every compared output equal to the RTL run | pass, the whole testbench run (81,941 cycles), 8 of 8 outputs | `gate UNIT=ugr_llr NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
+| the routed ugr_llr netlist of commit fca8906 and ugr_out netlist of commit 078cabb, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_llr over its whole testbench run (81,910 cycles, 12 of 12 outputs), ugr_out over its whole run (40,763 cycles, 23 of 23) | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,314 of 6,330), 99.2 % branches (3,306 of 3,332), 34 of 34 cover points | `coverage` |
 | one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit 5300429. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six, `.ci/run` of commit baded31) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
@@ -285,18 +284,13 @@ and the main branch after it do not meet the release criteria of the specificati
   and ugr_bf (97,000 to 913,000 cells after synthesis, in ugr_cal mostly the 16 population counts of
   512 lanes) are beyond what such a machine can route and were not tried, and ugr_top has no layout
   (chapter Layout, section Units without a layout).
-- ugr_llr and ugr_out have layouts only on commit f914837, under the former minimum port delays
-  (inputs 222 ps, outputs 0), which credited every input with a hold margin that no sending unit had
-  to give. On commit fca8906 ugr_llr passed global routing with +790 ps of setup and +20.1 ps of hold
-  slack, the worst over both corners, and its detailed router was stopped at 13.7 GiB at 60 % of its
-  first pass to keep memory for other runs.
 - No run times the joined design with a propagated clock, so the clock skew between units is not
-  checked. For the connections among ugr_regs, ugr_intake and ugr_track, the layouts allow the clock
-  of a receiving unit to arrive up to 44.9 ps after that of the sending unit at the fast corner
-  (chapter Layout, section Hold budget between units). A unit without a layout under the present
-  constraints has no known side of that budget.
+  checked. For the connections among the five units with layouts, the layouts allow the clock of a
+  receiving unit to arrive at least 55.6 ps after that of the sending unit at the fast corner
+  (chapter Layout, section Hold budget between units). A connection with a unit that has no layout
+  has no known side of that budget.
 - Gate level. No top-level test has been run on a netlist. Of the present RTL, the routed netlists
-  of ugr_regs, ugr_intake and ugr_track (commit fca8906) have been replayed over their whole
+  of ugr_regs, ugr_intake, ugr_track, ugr_llr and ugr_out have been replayed over their whole
   testbench runs, and the synthesized netlist of ugr_cal (e4a46f5) over 20,000 cycles and one reset
   window. The other replays of Measured results are of earlier RTL.
 - The findings of the code reads are applied, except the rows that the chapter Design review,
