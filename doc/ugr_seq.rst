@@ -436,7 +436,8 @@ ends a read with a cancel marker when it takes a cancel of that read, ignores a 
 that has ended, drops the reads of a flushed channel and answers a FLUSH request after it is taken.
 The bench checks the completion command, the end event, the release and the statistics event of
 every job and the stripe fields of every decode and rebuild request, against expectations written
-from the interface chapter. The verdict model gives ``success`` only to a drain that converged and
+from the interface chapter, and that no READ is presented on a channel while that channel presents a
+cancel of the same read id. The verdict model gives ``success`` only to a drain that converged and
 passes, as ugr_verify does, so a ugr_seq that decided from the two check results alone would fail
 tag 16. The calibration model raises ``cal_seq_calibrated_valid`` in the cycle after every
 successful verdict of a job that had a ugr_ms request (tags 8 and 13), and the bench compares the
@@ -470,7 +471,9 @@ Tag    Role           Case and expected completion
 
 When these jobs have completed, the bench runs the cases of cancels, flushes and aborts, all with
 role NONE. The sense buffer model takes the abort bit of a read end at its end beat and can deliver
-the end some cycles later, as ugr_sbuf does.
+the end some cycles later, as ugr_sbuf does. For tags 17 to 21 the bench also checks that the
+waiting cancel names the read it was sent for, and for tags 17, 18 and 21 that the later read in the
+table carries its id.
 Tags 17 to 20 run side by side on channels 1, 2, 3 and 0, each with its ``rd_cancel_ready`` held low,
 and tag 21 follows them with CANCEL_TIMEOUT at 1. SENSE_TIMEOUT is 1 while these five run, and the
 page type of tags 17 and 21 has two retry rows.

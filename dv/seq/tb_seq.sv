@@ -248,6 +248,8 @@ module tb_seq
   bit           bf_member      [ NUM_TAGS];
   int           ms_results_seen[ NUM_TAGS];
   int           reads_seen     [ NUM_TAGS];
+  read_id_t     first_read_id  [ NUM_TAGS];
+  rd_req_t      last_read      [ NUM_TAGS];
 
   function automatic void schedule_drain(tag_t tag, bit member);
     verdict_ev_t verdict;
@@ -318,6 +320,8 @@ module tb_seq
           tag_t         tag;
           tag = rd_data[c].id.tag;
           reads_seen[tag]++;
+          if (reads_seen[tag] == 1) first_read_id[tag] = rd_data[c].id;
+          last_read[tag] = rd_data[c];
           ev.due = cycle + (reads_seen[tag] == 1 ? plan[tag].first_read_delay : plan[tag].read_delay);
           ev.chan = c;
           ev.id = rd_data[c].id;
@@ -516,6 +520,12 @@ module tb_seq
           if (rd_valid[c] && rd_data[c].cmd == RD_READ) begin
             check(!plan[rd_data[c].id.tag].rebuild && !plan[rd_data[c].id.tag].refused, $sformatf(
                   "tag %0d read of a job that must not read", rd_data[c].id.tag));
+            check(!(rd_cancel_valid[c] && rd_cancel_id[c] == rd_data[c].id), $sformatf(
+                  "READ %0d.%0d presented on channel %0d while a cancel of its id waits",
+                  rd_data[c].id.gen,
+                  rd_data[c].id.tag,
+                  c
+                  ));
           end
         end
       end
@@ -672,13 +682,89 @@ module tb_seq
     return p;
   endfunction
 
+  // shared steps of the cancel, flush and abort cases
+  function automatic job_plan_t aborted_plan(tag_t tag, int chan, int unsigned read_delay);
+    job_plan_t p;
+    p                  = base_plan(tag, ROLE_NONE, 0);
+    p.chan             = chan;
+    p.read_delay       = read_delay;
+    p.first_read_delay = read_delay;
+    p.want_status      = CPL_ABORTED;
+    p.want_slot_valid  = 0;
+    p.want_write       = 0;
+    return p;
+  endfunction
+
+  task automatic wait_cancel(input int chan, input tag_t tag, input string what);
+    int unsigned start;
+    start = cycle;
+    while (!(rd_cancel_valid[chan] && rd_cancel_id[chan].tag == tag) &&
+           cycle < start + PHASE_CYCLES_MAX) begin
+      @(negedge clk);
+    end
+    check(rd_cancel_valid[chan] && rd_cancel_id[chan].tag == tag, what);
+  endtask
+
+  task automatic wait_reads_taken(input int unsigned first, input int unsigned count);
+    int unsigned start;
+    bit          taken;
+    start = cycle;
+    taken = 0;
+    while (!taken && cycle < start + PHASE_CYCLES_MAX) begin
+      @(negedge clk);
+      taken = 1;
+      for (int unsigned i = 0; i < count; i++) begin
+        if (reads_seen[first+i] == 0) taken = 0;
+      end
+    end
+    check(taken, $sformatf("reads of tags %0d to %0d taken", first, first + count - 1));
+  endtask
+
+  task automatic flush_chans(input logic [NUM_CHANS-1:0] chans);
+    intake_seq_flush = chans;
+    @(negedge clk);
+    intake_seq_flush = '0;
+  endtask
+
+  // The job is aborted 10 cycles after its read is taken, with the cancel port of its channel
+  // held. The read ends by its page or, when flush is set, by a flush of the channel 20 cycles
+  // after the cancel is presented. The cancel must still wait when the job has completed.
+  task automatic abort_with_cancel_waiting(input tag_t tag, input int chan, input bit flush,
+                                           output read_id_t waiting);
+    plan[tag] = aborted_plan(tag, chan, flush ? READ_NEVER : 60);
+    plan[tag].abort_after_read = 10;
+    cancel_stall[chan] = 1'b1;
+    admit(tag);
+    if (flush) begin
+      wait_cancel(chan, tag, $sformatf("cancel of tag %0d before the flush", tag));
+      repeat (20) @(negedge clk);
+      flush_chans(NUM_CHANS'(1) << chan);
+    end
+    wait_done(tag);
+    waiting = rd_cancel_id[chan];
+    check(rd_cancel_valid[chan] && waiting == first_read_id[tag], $sformatf(
+          "cancel of the read of tag %0d waits after its job", tag));
+  endtask
+
+  task automatic run_hard_jobs(input tag_t tag, input int chan, input int count);
+    for (int job = 0; job < count; job++) begin
+      plan[tag] = base_plan(tag, ROLE_NONE, 0);
+      plan[tag].chan = chan;
+      plan[tag].decodes = {DEC_CONVERGE};
+      admit(tag);
+      wait_done(tag);
+    end
+  endtask
+
   // Cancels that outlive their reads. Tag 17 (channel 1) has its stage-H read timed out, and the
   // cancel waits on the stalled port while the job goes through two retry rows and stage T, so
-  // its strobe read is the fourth read after the cancelled one and would carry the same id. The
+  // its strobe read is the fourth read after the cancelled one and carries the same id. The
   // port opens 20 cycles after the soft slot claim, while a strobe read issued at once would
   // still be outstanding.
   task automatic run_cancel_timeout();
-    tag_t tag;
+    tag_t        tag;
+    read_id_t    waiting;
+    int unsigned start;
     tag = 6'd17;
     plan[tag] = base_plan(tag, ROLE_NONE, 0);
     plan[tag].first_read_delay = 1400;
@@ -688,76 +774,53 @@ module tb_seq
     plan[tag].want_sense_error = 1;
     cancel_stall[plan[tag].chan] = 1'b1;
     admit(tag);
-    while (!(seq_sbuf_slot_claim_valid && seq_sbuf_slot_claim.tag == tag) && !done[tag]) begin
+    start = cycle;
+    while (!(seq_sbuf_slot_claim_valid && seq_sbuf_slot_claim.tag == tag) &&
+           cycle < start + PHASE_CYCLES_MAX) begin
       @(negedge clk);
     end
-    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag,
-          "cancel of tag 17 waits at its soft slot claim");
+    check(seq_sbuf_slot_claim_valid && seq_sbuf_slot_claim.tag == tag, "soft slot claim of tag 17");
+    waiting = rd_cancel_id[plan[tag].chan];
+    check(rd_cancel_valid[plan[tag].chan] && waiting == first_read_id[tag],
+          "cancel of the stage-H read of tag 17 waits at its soft slot claim");
     repeat (20) @(negedge clk);
     cancel_stall[plan[tag].chan] = 1'b0;
     wait_done(tag);
+    check(last_read[tag].strobes > 1 && last_read[tag].id == waiting,
+          "strobe read of tag 17 carries the id of its stage-H read");
   endtask
 
   // Tag 18 (channel 2) is aborted while its read is outstanding, and its cancel waits past the
   // job's completion. The tag then runs four HARD jobs of one read each, and the port opens 30
-  // cycles after the admission of the last, whose read would carry the id of the cancel.
+  // cycles after the admission of the last, whose read carries the id of the cancel.
   task automatic run_cancel_reuse();
-    tag_t tag;
+    tag_t     tag;
+    read_id_t waiting;
     tag = 6'd18;
+    abort_with_cancel_waiting(tag, 2, 1'b0, waiting);
+    run_hard_jobs(tag, 2, 3);
     plan[tag] = base_plan(tag, ROLE_NONE, 0);
     plan[tag].read_delay = 60;
     plan[tag].first_read_delay = 60;
-    plan[tag].abort_after_read = 10;
-    plan[tag].want_status = CPL_ABORTED;
-    plan[tag].want_slot_valid = 0;
-    plan[tag].want_write = 0;
-    cancel_stall[plan[tag].chan] = 1'b1;
+    plan[tag].decodes = {DEC_CONVERGE};
     admit(tag);
+    repeat (30) @(negedge clk);
+    cancel_stall[2] = 1'b0;
     wait_done(tag);
-    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag,
-          "cancel of tag 18 waits after its job");
-    for (int job = 0; job < 4; job++) begin
-      plan[tag] = base_plan(tag, ROLE_NONE, 0);
-      plan[tag].decodes = {DEC_CONVERGE};
-      if (job == 3) begin
-        plan[tag].read_delay = 60;
-        plan[tag].first_read_delay = 60;
-      end
-      admit(tag);
-      if (job == 3) begin
-        repeat (30) @(negedge clk);
-        cancel_stall[plan[tag].chan] = 1'b0;
-      end
-      wait_done(tag);
-    end
+    check(first_read_id[tag] == waiting, "read of the fourth job of tag 18 carries the cancel id");
   endtask
 
   // Cancels taken after their jobs completed: tag 19 (channel 3) ends its read with the last
   // page and tag 20 (channel 0) with a flush, both aborted with the cancel waiting.
   task automatic run_cancel_late(input tag_t tag, input bit flush);
-    plan[tag] = base_plan(tag, ROLE_NONE, 0);
-    plan[tag].read_delay = flush ? READ_NEVER : 60;
-    plan[tag].first_read_delay = plan[tag].read_delay;
-    plan[tag].abort_after_read = 10;
-    plan[tag].want_status = CPL_ABORTED;
-    plan[tag].want_slot_valid = 0;
-    plan[tag].want_write = 0;
-    cancel_stall[plan[tag].chan] = 1'b1;
-    admit(tag);
-    if (flush) begin
-      while (!rd_cancel_valid[plan[tag].chan]) @(negedge clk);
-      repeat (20) @(negedge clk);
-      intake_seq_flush[plan[tag].chan] = 1'b1;
-      @(negedge clk);
-      intake_seq_flush[plan[tag].chan] = 1'b0;
-    end
-    wait_done(tag);
-    check(rd_cancel_valid[plan[tag].chan] && rd_cancel_id[plan[tag].chan].tag == tag, $sformatf(
-          "cancel of tag %0d waits after its job", tag));
+    int       chan;
+    read_id_t waiting;
+    chan = int'(tag) % NUM_CHANS;
+    abort_with_cancel_waiting(tag, chan, flush, waiting);
     repeat (20) @(negedge clk);
-    cancel_stall[plan[tag].chan] = 1'b0;
+    cancel_stall[chan] = 1'b0;
     repeat (2) @(negedge clk);
-    check(!rd_cancel_valid[plan[tag].chan], $sformatf("cancel of tag %0d taken", tag));
+    check(!rd_cancel_valid[chan], $sformatf("cancel of tag %0d taken", tag));
   endtask
 
   // A cancel on one channel meets a read of the same id on another. Tag 21 is aborted on channel
@@ -772,42 +835,22 @@ module tb_seq
   end
 
   task automatic run_cancel_cross();
-    tag_t        tag;
-    int unsigned start;
+    tag_t     tag;
+    read_id_t waiting;
     tag = 6'd21;
-    plan[tag] = base_plan(tag, ROLE_NONE, 0);
-    plan[tag].chan = 2;
-    plan[tag].read_delay = 60;
-    plan[tag].first_read_delay = 60;
-    plan[tag].abort_after_read = 10;
-    plan[tag].want_status = CPL_ABORTED;
-    plan[tag].want_slot_valid = 0;
-    plan[tag].want_write = 0;
-    cancel_stall[2] = 1'b1;
     cancel_stall[3] = 1'b1;
+    abort_with_cancel_waiting(tag, 2, 1'b0, waiting);
+    run_hard_jobs(tag, 3, 3);
+    plan[tag] = base_plan(tag, ROLE_NONE, 0);
+    plan[tag].chan = 3;
+    plan[tag].first_read_delay = READ_NEVER;
+    plan[tag].decodes = {DEC_CONVERGE};
+    plan[tag].want_status = CPL_RETRY;
+    plan[tag].want_sense_error = 1;
     admit(tag);
-    wait_done(tag);
-    for (int job = 0; job < 4; job++) begin
-      plan[tag] = base_plan(tag, ROLE_NONE, 0);
-      plan[tag].chan = 3;
-      plan[tag].decodes = {DEC_CONVERGE};
-      if (job == 3) begin
-        plan[tag].first_read_delay = READ_NEVER;
-        plan[tag].want_status = CPL_RETRY;
-        plan[tag].want_sense_error = 1;
-      end
-      admit(tag);
-      if (job < 3) wait_done(tag);
-    end
 
-    start = cycle;
-    while (!(rd_cancel_valid[3] && rd_cancel_id[3].tag == tag) &&
-           cycle < start + PHASE_CYCLES_MAX) begin
-      @(negedge clk);
-    end
-    check(rd_cancel_valid[3] && rd_cancel_id[3].tag == tag,
-          "read of tag 21 on channel 3 held by the cancel on channel 2");
-    check(rd_cancel_valid[2] && rd_cancel_id[2] == rd_cancel_id[3],
+    wait_cancel(3, tag, "read of tag 21 on channel 3 held by the cancel on channel 2");
+    check(rd_cancel_valid[2] && rd_cancel_id[2] == waiting && rd_cancel_id[3] == waiting,
           "cancels of one id on channels 2 and 3");
     repeat (20) @(negedge clk);
     cancel_stall[2] = 1'b0;
@@ -825,56 +868,34 @@ module tb_seq
   localparam int unsigned SWEEP_TAG = 24;
   localparam int unsigned SWEEP_CYCLES_MAX = 16;
 
-  task automatic plan_sweep_job(input tag_t tag, input int chan);
-    plan[tag] = base_plan(tag, ROLE_NONE, 0);
-    plan[tag].chan = chan;
-    plan[tag].read_delay = READ_NEVER;
-    plan[tag].first_read_delay = READ_NEVER;
-    plan[tag].want_status = CPL_ABORTED;
-    plan[tag].want_slot_valid = 0;
-    plan[tag].want_write = 0;
-    plan[tag].want_sense_error = 1;
-  endtask
-
   task automatic run_flush_sweep();
     for (int chans = 1; chans <= 2; chans++) begin
       for (int unsigned delay = 1; delay <= SWEEP_CYCLES_MAX; delay++) begin
-        tag_t                        held_tag;
-        bit                          ready;
+        tag_t                        tag;
         int unsigned                 start;
         logic        [NUM_CHANS-1:0] flushed;
         flushed = '0;
-        for (int unsigned i = 0; i < SWEEP_JOBS - 1; i++) begin
-          plan_sweep_job(TAG_W'(SWEEP_TAG + i), i % chans);
-          flushed[i%chans] = 1'b1;
-          admit(TAG_W'(SWEEP_TAG + i));
+        for (int unsigned i = 0; i < SWEEP_JOBS; i++) begin
+          tag = TAG_W'(SWEEP_TAG + i);
+          plan[tag] = aborted_plan(tag, i < SWEEP_JOBS - 1 ? i % chans : 0, READ_NEVER);
+          plan[tag].want_sense_error = 1;
+          flushed[plan[tag].chan] = 1'b1;
         end
-        start = cycle;
-        ready = 0;
-        while (!ready && cycle < start + PHASE_CYCLES_MAX) begin
-          @(negedge clk);
-          ready = 1;
-          for (int unsigned i = 0; i < SWEEP_JOBS - 1; i++) begin
-            if (reads_seen[SWEEP_TAG+i] == 0) ready = 0;
-          end
-        end
-        check(ready, $sformatf("sweep reads taken, delay %0d", delay));
+        for (int unsigned i = 0; i < SWEEP_JOBS - 1; i++) admit(TAG_W'(SWEEP_TAG + i));
+        wait_reads_taken(SWEEP_TAG, SWEEP_JOBS - 1);
 
-        held_tag = TAG_W'(SWEEP_TAG + SWEEP_JOBS - 1);
-        plan_sweep_job(held_tag, 0);
+        tag = TAG_W'(SWEEP_TAG + SWEEP_JOBS - 1);
         rd_stall[0] = 1'b1;
-        admit(held_tag);
+        admit(tag);
         start = cycle;
-        while (!(rd_valid[0] && rd_data[0].cmd == RD_READ && rd_data[0].id.tag == held_tag) &&
+        while (!(rd_valid[0] && rd_data[0].cmd == RD_READ && rd_data[0].id.tag == tag) &&
                cycle < start + PHASE_CYCLES_MAX) begin
           @(negedge clk);
         end
-        check(rd_valid[0] && rd_data[0].id.tag == held_tag, $sformatf(
+        check(rd_valid[0] && rd_data[0].cmd == RD_READ && rd_data[0].id.tag == tag, $sformatf(
               "sweep READ held at the port, delay %0d", delay));
 
-        intake_seq_flush = flushed;
-        @(negedge clk);
-        intake_seq_flush = '0;
+        flush_chans(flushed);
         repeat (delay - 1) @(negedge clk);
         for (int unsigned i = 0; i < SWEEP_JOBS; i++) intake_abort_vec[SWEEP_TAG+i] = 1'b1;
         repeat (4) @(negedge clk);
@@ -901,15 +922,10 @@ module tb_seq
     tag_t tag;
     tag = 6'd40;
     for (int offset = -1; offset <= int'(END_LATENCY); offset++) begin
-      plan[tag] = base_plan(tag, ROLE_NONE, 0);
-      plan[tag].chan = 1;
+      plan[tag] = aborted_plan(tag, 1, END_READ_DELAY);
       plan[tag].first_read_fails = 1;
-      plan[tag].first_read_delay = END_READ_DELAY;
       plan[tag].end_latency = END_LATENCY;
       plan[tag].abort_after_read = int'(END_READ_DELAY) + offset;
-      plan[tag].want_status = CPL_ABORTED;
-      plan[tag].want_slot_valid = 0;
-      plan[tag].want_write = 0;
       plan[tag].want_sense_error = offset >= 0;
       admit(tag);
       wait_done(tag);
@@ -930,32 +946,15 @@ module tb_seq
   end
 
   task automatic run_abort_timer();
-    bit          ready;
-    int unsigned start;
     int unsigned timeouts_before;
     cancel_stall[2] = 1'b1;
     for (int unsigned i = 0; i < TIMER_JOBS; i++) begin
       tag_t tag;
       tag = TAG_W'(TIMER_TAG + i);
-      plan[tag] = base_plan(tag, ROLE_NONE, 0);
-      plan[tag].chan = 2;
-      plan[tag].read_delay = READ_NEVER;
-      plan[tag].first_read_delay = READ_NEVER;
-      plan[tag].want_status = CPL_ABORTED;
-      plan[tag].want_slot_valid = 0;
-      plan[tag].want_write = 0;
+      plan[tag] = aborted_plan(tag, 2, READ_NEVER);
       admit(tag);
     end
-    start = cycle;
-    ready = 0;
-    while (!ready && cycle < start + PHASE_CYCLES_MAX) begin
-      @(negedge clk);
-      ready = 1;
-      for (int unsigned i = 0; i < TIMER_JOBS; i++) begin
-        if (reads_seen[TIMER_TAG+i] == 0) ready = 0;
-      end
-    end
-    check(ready, "reads of tags 44 to 46 taken");
+    wait_reads_taken(TIMER_TAG, TIMER_JOBS);
 
     repeat (100) @(negedge clk);
     timeouts_before = sense_timeouts;
