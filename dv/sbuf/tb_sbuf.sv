@@ -1495,6 +1495,7 @@ module tb_sbuf;
     int gap[$];
     int after_end[$];
     int left = packets.size();
+    int waited = 0;
     foreach (packets[index]) begin
       int abort_beat = packets[index].beats - 1 + delta;
       next_beat.push_back(0);
@@ -1502,7 +1503,7 @@ module tb_sbuf;
       after_end.push_back(-1);
     end
     @(negedge clk);
-    while (left > 0) begin
+    while (left > 0 && waited <= TIMEOUT_CYCLES) begin
       foreach (packets[index]) begin
         automatic int port = chan_of(int'(packets[index].id.tag));
         automatic int tag = int'(packets[index].id.tag);
@@ -1545,7 +1546,9 @@ module tb_sbuf;
         end
       end
       @(negedge clk);
+      waited++;
     end
+    check(left == 0, $sformatf("%0d packets not sent with their aborts", left));
   endtask
 
   // The end carries the abort of its tag in the cycle of its end beat. The abort is then
