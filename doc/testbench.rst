@@ -58,8 +58,8 @@ its reads across a block reset, and a test can reset it alone (as firmware does 
 timeout). It also checks the block's side: the first request after a block reset must be a FLUSH,
 no READ may come before the flush marker has returned, a tag may have only one read owed on any
 channel, the generation must advance by one with every read of a tag, the strobe count must be 1, 2,
-4 or 6, ptype must equal page mod 4, and a cancel must not name a read that the model took after the
-cancel was first presented.
+4 or 6, ptype must equal page mod 4, and no READ may be presented while a cancel of the same read id
+waits.
 
 Faults are attached to the next read of a given tag:
 
@@ -221,10 +221,10 @@ and ``+trace_sequencers``, which prints every read accepted, page started and st
 
 ``tb_selftest`` checks the models without the design. It senses 24 reads of random offsets, strobe
 counts and steps from a random array and compares every beat with pages sensed by the model
-(``dv/tb/selftest_case.py``), runs cancels before and in the middle of a page, flush order, every fault
-and a sequencer reset, writes bursts through the DRAM model with data before address and an error
-response, and presents one right completion and nine wrong ones to the scoreboard, each of which
-must be reported.
+(``dv/tb/selftest_case.py``), runs cancels before and in the middle of a page, a READ presented while
+a cancel of its id waits, which must be reported once, flush order, every fault and a sequencer
+reset, writes bursts through the DRAM model with data before address and an error response, and
+presents one right completion and nine wrong ones to the scoreboard, each of which must be reported.
 
 ``dv/tests/test_top_cases.py`` (pytest) checks that the cases still contain what their tests are named
 after: a zero syndrome with a flip in flight in the pending-flip case, a decode at the iteration

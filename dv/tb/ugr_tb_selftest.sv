@@ -386,6 +386,30 @@ module ugr_tb_selftest;
     expect_page(pages[6], SENSE_PAGE, '{gen: 3, tag: 48}, 0, beats, "stale generation first");
     expect_page(pages[7], SENSE_PAGE, '{gen: 2, tag: 48}, 0, beats, "real page after it");
 
+    // a READ presented while a cancel of its id waits is reported once, and the cancel then
+    // ends that READ
+    pages.delete();
+    u_bfm.tr_min = 5000;
+    u_bfm.tr_max = 5000;
+    u_bfm.cancel_ready_pct = 0;
+    errors_expected = 1;
+    errors_provoked = 0;
+    fork
+      cancel('{gen: 2, tag: 51});
+      begin
+        repeat (4) @(posedge clk);
+        issue(read_request(51, 2, 1));
+        repeat (20) @(posedge clk);
+        u_bfm.cancel_ready_pct = 50;
+      end
+    join
+    errors_expected = 0;
+    if (errors_provoked != 1)
+      tb_error($sformatf("%0d reports of a READ under a waiting cancel, expected 1", errors_provoked
+               ));
+    wait_pages(1);
+    expect_page(pages[0], SENSE_CANCEL, '{gen: 2, tag: 51}, 0, 1, "READ under a waiting cancel");
+
     // a hung read answers its cancel; a deaf one waits for a sequencer reset
     pages.delete();
     u_bfm.inject(49, INJ_HANG);

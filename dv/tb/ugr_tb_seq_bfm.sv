@@ -58,7 +58,8 @@ module ugr_tb_seq_bfm
   bit                             need_flush = 0;
   bit                             flush_owed = 0;
   bit                             block_in_reset = 0;
-  longint                         cancel_presented = -1;
+  bit                             read_meets_cancel = 0;
+  bit                             read_under_cancel = 0;
 
   // event trace with +trace_sequencers
   bit                             trace = 0;
@@ -368,16 +369,6 @@ module ugr_tb_seq_bfm
       if (owed[i].kind == UNIT_READ && owed[i].id == id &&
           (!owed[i].detached || owed[i].zombie) && !owed[i].cancel_seen &&
           owed[i].inj != INJ_HANG_DEAF) begin
-        // a cancel presented before its read was taken belongs to an older read of that id
-        if (owed[i].accept_cycle >= cancel_presented)
-          tb_error($sformatf(
-                   "bfm %0d: cancel %0d.%0d presented at cycle %0d names the read taken at %0d",
-                   CHAN,
-                   id.gen,
-                   id.tag,
-                   cancel_presented,
-                   owed[i].accept_cycle
-                   ));
         owed[i].cancel_seen = 1;
         return;
       end
@@ -580,14 +571,21 @@ module ugr_tb_seq_bfm
         block_in_reset = 0;
       end
 
+      // a READ presented while a cancel of its id waits, reported once
+      read_meets_cancel = rd_valid && rd_data.cmd == RD_READ && rd_cancel_valid &&
+          rd_data.id == rd_cancel_id;
+      if (read_meets_cancel && !read_under_cancel)
+        tb_error($sformatf(
+                 "bfm %0d: READ %0d.%0d presented while a cancel of its id waits",
+                 CHAN,
+                 rd_data.id.gen,
+                 rd_data.id.tag
+                 ));
+      read_under_cancel = read_meets_cancel && !rd_ready;
+
       // transfers at this edge
       if (rd_valid && rd_ready) accept_read(rd_data);
-      if (rd_cancel_valid && cancel_presented < 0) cancel_presented = cycle;
-      if (rd_cancel_valid && rd_cancel_ready) begin
-        accept_cancel(rd_cancel_id);
-        cancel_presented = -1;
-      end
-      if (!block_rst_n) cancel_presented = -1;
+      if (rd_cancel_valid && rd_cancel_ready) accept_cancel(rd_cancel_id);
       if (sense_tvalid && !sense_tready) begin
         stall_cycles++;
         if (trace)
