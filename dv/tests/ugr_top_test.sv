@@ -23,6 +23,12 @@ module ugr_top_test;
     return req_lines[c][index].tag;
   endfunction
 
+  // a line of a channel's request list
+  typedef struct {
+    int chan;
+    int index;
+  } line_ref_t;
+
   // knob overrides for experiments from the command line
   task automatic apply_overrides();
     int value;
@@ -2542,6 +2548,25 @@ module ugr_top_test;
   // cancels of the cancel_wrap and cancel_late tests
   localparam longint CANCEL_WAIT_LIMIT = 20_000;
   localparam longint CANCEL_UNITS_LATE = 1;
+  // A READ that would carry the id of a waiting cancel is watched for HOLD_WAIT cycles. Once the
+  // cancel is taken, the READ must follow within HELD_READ_LIMIT cycles, or it was not yet due
+  // and the test did not make the two meet.
+  localparam longint HOLD_WAIT = 4000;
+  localparam longint HELD_READ_LIMIT = 100;
+
+  // READs presented on a channel with the id of the cancel that the channel presents
+  int     cancel_id_reads     [NUM_CHANS] = '{default: 0};
+  longint cancel_id_read_first[NUM_CHANS] = '{default: -1};
+
+  always @(posedge tb.clk) begin
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (tb.rst_n && tb.rd_valid[c] && tb.rd_data[c].cmd == RD_READ && tb.rd_cancel_valid[c] &&
+          tb.rd_data[c].id == tb.rd_cancel_id[c]) begin
+        if (cancel_id_reads[c] == 0) cancel_id_read_first[c] = cycle;
+        cancel_id_reads[c]++;
+      end
+    end
+  end
 
   task automatic wait_cancel(int c, tag_t t, string what, output read_id_t id);
     longint start = cycle;
@@ -2569,34 +2594,6 @@ module ugr_top_test;
     end
   endtask
 
-  // A read that a job issues while an old cancel waits. Returns whether the read was taken
-  // within hold_limit cycles, and checks that it carries the cancel's read id or, when the
-  // block holds it back, that the tag's next generation is the cancel's.
-  task automatic wait_read_meets_cancel(int c, tag_t t, int reads_before, read_id_t id,
-                                        longint hold_limit, string what, output bit issued);
-    longint start = cycle;
-    while (job_reads[t].size() <= reads_before && cycle - start < hold_limit) @(posedge tb.clk);
-    issued = job_reads[t].size() > reads_before;
-    if (issued && read_busy_id[t] != id)
-      tb_error($sformatf(
-               "%s carries read id %0d.%0d, the waiting cancel names %0d.%0d",
-               what,
-               read_busy_id[t].gen,
-               t,
-               id.gen,
-               id.tag
-               ));
-    if (!issued && gen_last[t] + 1'b1 != id.gen)
-      tb_error($sformatf(
-               "%s was not issued and would carry generation %0d, the cancel names %0d",
-               what,
-               gen_last[t] + 1'b1,
-               id.gen
-               ));
-    if (!cancel_waiting(c, id))
-      tb_error($sformatf("cancel %0d.%0d no longer waits when %s is due", id.gen, id.tag, what));
-  endtask
-
   // rd_cancel_ready follows the setting at the next edge, so it changes away from the edge
   task automatic cancel_ready_set(int c, int percent);
     @(negedge tb.clk);
@@ -2617,48 +2614,189 @@ module ugr_top_test;
     endcase
   endfunction
 
-  // Counters after a cancel of an ended read was taken. No cancel timer may run for it, so
-  // ERR_CANCEL_TIMEOUT is read once its timeout would have fired.
-  task automatic late_cancel_counters(longint taken, int sense_timeouts);
-    while (cycle < taken + (CANCEL_UNITS_LATE + 1) * TIMEOUT_UNIT_CYCLES + 16) @(posedge tb.clk);
+  function automatic longint last_cancel_taken(int c);
+    longint last = -1;
+    for (int t = 0; t < NUM_TAGS; t++) if (cancel_cycle[c][t] > last) last = cancel_cycle[c][t];
+    return last;
+  endfunction
+
+  // The stage-H read of channel c's first job, faulted by kind, times out while rd_cancel_ready
+  // is low, so its cancel waits. The sense timeout is then turned off, so no later read times out.
+  task automatic time_out_first_read(int c, inj_kind_e kind, int arg, output read_id_t id);
+    tag_t tag = line_tag(c, 0);
+
+    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
+    tb.u_req.hold_from[c] = 1;
+    boot();
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
+    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
+    plan_fails('{kind}, '{arg});
+    cancel_cycle[c][tag] = -1;
+    start_script();
+
+    wait_cancel(c, tag, "after the sense timeout", id);
+    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
+    if (!read_busy[tag] || read_busy_id[tag] != id || job_reads[tag].size() != 1)
+      tb_error("the cancel does not name the owed stage-H read");
+  endtask
+
+  // Channel c is aborted once the first lines of it have their reads owed, with rd_cancel_ready
+  // low, so the cancel of one of those reads waits at the port.
+  task automatic abort_reads_owed(int c, int lines, int settle, output longint abort_cycle,
+                                  output read_id_t id);
+    tag_t   tags      [$];
+    longint start;
+    bit     owed;
+    bit     named = 0;
+
+    for (int i = 0; i < lines; i++) begin
+      wait_line_live(c, i, "before the abort");
+      tags.push_back(line_tag(c, i));
+    end
+    start = cycle;
+    do begin
+      owed = 1;
+      foreach (tags[i]) if (!read_busy[tags[i]]) owed = 0;
+      if (!owed) @(posedge tb.clk);
+    end while (!owed && cycle - start < CANCEL_WAIT_LIMIT);
+    wait_cycles(settle);
+    cancel_ready_set(c, 0);
+    abort_channel(c, abort_cycle);
+    foreach (tags[i])
+      if (abort_class[tags[i]] != ABORT_MUST)
+        tb_error($sformatf("line %0d had no read owed at the abort", i + 1));
+
+    start = cycle;
+    while (!tb.rd_cancel_valid[c] && cycle - start < CANCEL_WAIT_LIMIT) @(posedge tb.clk);
+    id = tb.rd_cancel_id[c];
+    foreach (tags[i])
+      if (id.tag == tags[i] && read_busy[tags[i]] && read_busy_id[tags[i]] == id) named = 1;
+    if (!tb.rd_cancel_valid[c] || !named)
+      tb_error("no cancel of an owed read of the aborted jobs is presented");
+  endtask
+
+  // The held pages end the aborted reads, and every job of the channel completes while the
+  // cancel waits. No read of these jobs timed out or failed before the abort, so each completes
+  // ABORTED without sense_error.
+  task automatic complete_under_cancel(int c, int lines, read_id_t id);
+    int          found;
+    cpl_status_e status;
+
+    tb.set_hold(c, 0);
+    wait_chan_idle(c);
+    if (!cancel_waiting(c, id))
+      tb_error("the cancel no longer waits after the aborted jobs completed");
+    for (int i = 0; i < lines; i++) begin
+      found = 0;
+      foreach (tb.u_sb.cpl_log[n]) begin
+        if (tb.u_sb.cpl_log[n].chan != c || tb.u_sb.cpl_log[n].index != i) continue;
+        found++;
+        status = tb.u_sb.cpl_log[n].status;
+        if (status != CPL_ABORTED || tb.u_sb.cpl_log[n].flags.sense_error)
+          tb_error($sformatf(
+                   "line %0d completed %s with sense_error %0d, expected ABORTED without it",
+                   i + 1,
+                   status_name(
+                       status
+                   ),
+                   tb.u_sb.cpl_log[n].flags.sense_error
+                   ));
+      end
+      if (found != 1) tb_error($sformatf("line %0d has %0d completions", i + 1, found));
+    end
+  endtask
+
+  // rd_cancel_ready rises, the waiting cancel must be taken, and no cancel may wait after it
+  task automatic release_cancel(int c, read_id_t id, output longint released);
+    longint start;
+    cancel_ready_set(c, 100);
+    released = cycle;
+    wait_cancel_taken(c, id, released);
+    start = cycle;
+    while (tb.rd_cancel_valid[c] && cycle - start < 100) @(posedge tb.clk);
+    if (tb.rd_cancel_valid[c]) tb_error("a cancel still waits 100 cycles after the release");
+  endtask
+
+  // The next READ of tag t would carry the id of the cancel waiting on channel c. It must not be
+  // taken while the cancel waits, and it must be the tag's next generation, or the test has not
+  // made the two meet. Once the cancel is taken, the READ must follow.
+  task automatic read_behind_cancel(int c, tag_t t, int reads_before, read_id_t id, string what);
+    longint start = cycle;
+    longint released;
+    longint taken;
+    longint read_at = -1;
+
+    while (job_reads[t].size() <= reads_before && cycle - start < HOLD_WAIT) @(posedge tb.clk);
+    if (job_reads[t].size() > reads_before)
+      tb_error($sformatf("%s was taken while cancel %0d.%0d waited", what, id.gen, id.tag));
+    else if (gen_last[t] + 1'b1 != id.gen)
+      tb_error(
+          $sformatf(
+          "%s would carry generation %0d, the cancel names %0d", what, gen_last[t] + 1'b1, id.gen));
+    if (!cancel_waiting(c, id))
+      tb_error($sformatf("cancel %0d.%0d no longer waits when %s is due", id.gen, id.tag, what));
+
+    release_cancel(c, id, released);
+    taken = cancel_cycle[c][t];
+    while (job_reads[t].size() <= reads_before && cycle <= taken + HELD_READ_LIMIT)
+      @(posedge tb.clk);
+    if (job_reads[t].size() > reads_before) read_at = job_read_cycles[t][reads_before];
+    $display("FIGURE %s held_read cancel %0d.%0d released %0d taken %0d read %0d", test_name,
+             id.gen, id.tag, released, taken, read_at);
+    if (read_at < 0)
+      tb_error($sformatf("%s was not taken within %0d cycles of the cancel", what, HELD_READ_LIMIT
+               ));
+    else if (read_at <= taken)
+      tb_error($sformatf("%s was taken in cycle %0d, the cancel in cycle %0d", what, read_at, taken
+               ));
+  endtask
+
+  // The rest of the case runs as the model says. No cancel timer may run for a cancel taken after
+  // its read ended, so the counters are read once such a timeout would have fired.
+  task automatic finish_late_cancel(int c, int aborted, int cancels_max, int sense_timeouts);
+    longint timers_done;
+
+    tb.u_req.hold_from[c] = -1;
+    finish_traffic();
+    fails_done();
+    if (tb.u_sb.status_count[CPL_ABORTED] != aborted)
+      tb_error($sformatf(
+               "%0d jobs ended ABORTED, expected %0d", tb.u_sb.status_count[CPL_ABORTED], aborted));
+    if (cancels_taken(c) < 1 || cancels_taken(c) > cancels_max)
+      tb_error($sformatf(
+               "channel %0d took %0d cancels, expected 1 to %0d", c, cancels_taken(c), cancels_max
+               ));
+    for (int k = 0; k < NUM_CHANS; k++) begin
+      if (cancel_id_reads[k] != 0)
+        tb_error($sformatf(
+                 "channel %0d presented a READ with the id of its waiting cancel in %0d cycles, first %0d",
+                 k,
+                 cancel_id_reads[k],
+                 cancel_id_read_first[k]
+                 ));
+    end
+    timers_done = last_cancel_taken(c) + (CANCEL_UNITS_LATE + 1) * TIMEOUT_UNIT_CYCLES + 16;
+    while (cycle < timers_done) @(posedge tb.clk);
     read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", sense_timeouts);
     read_counter(UGR_REG_ERR_CANCEL_TIMEOUT, "ERR_CANCEL_TIMEOUT", 0);
     read_counter(UGR_REG_ERR_STALE, "ERR_STALE", 0);
   endtask
 
   // The stage-H read of channel 0's soft job times out, and its cancel waits at the stalled port
-  // while the job reads its two retry rows and stage T. The strobe read of stage S is then the
-  // fourth read after the stage-H read and carries its read id again. The block may hold that
-  // read back until the cancel is taken or issue it before, and the old cancel must not end it.
+  // while the page ends the read and the job reads its two retry rows and stage T. The strobe
+  // read of stage S would then carry the cancel's read id, so it must wait until the cancel has
+  // been taken, and the job completes SOFT with its data.
   task automatic run_cancel_wrap();
     localparam int CHAN = 0;
-    localparam int LATE = 2 * TIMEOUT_UNIT_CYCLES;
     localparam int READS_BEFORE_SOFT = 4;
-    localparam longint HOLD_WAIT = 4000;
     localparam longint ESCALATION_LIMIT = 50_000;
     tag_t     tag = line_tag(CHAN, 0);
     read_id_t cancel_id;
     longint   start;
-    longint   release_at;
-    bit       soft_issued;
-    string    strobe_read = "held";
 
-    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
-    tb.u_req.hold_from[CHAN] = 1;
-    boot();
-    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
-    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
-    plan_fails('{INJ_LATE}, '{LATE});
-    cancel_cycle[CHAN][tag] = -1;
-    start_script();
+    time_out_first_read(CHAN, INJ_LATE, 2 * TIMEOUT_UNIT_CYCLES, cancel_id);
 
-    // The timeout is turned off once it has fired, because the strobe read takes longer.
-    wait_cancel(CHAN, tag, "after the sense timeout", cancel_id);
-    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
-    if (!read_busy[tag] || read_busy_id[tag] != cancel_id || job_reads[tag].size() != 1)
-      tb_error("the cancel does not name the owed stage-H read");
-
-    // retry rows and stage T
+    // stage-H page, retry rows and stage T
     start = cycle;
     while (reads_done[tag] < READS_BEFORE_SOFT && cycle - start < ESCALATION_LIMIT)
       @(posedge tb.clk);
@@ -2667,84 +2805,35 @@ module ugr_top_test;
           $sformatf(
           "the job ended %0d reads, expected %0d before stage S", reads_done[tag], READS_BEFORE_SOFT
           ));
-    wait_read_meets_cancel(CHAN, tag, READS_BEFORE_SOFT, cancel_id, HOLD_WAIT, "the strobe read",
-                           soft_issued);
-    if (soft_issued) wait_cycles(20);
-
-    cancel_ready_set(CHAN, 100);
-    release_at = cycle;
-    wait_cancel_taken(CHAN, cancel_id, release_at);
-    if (soft_issued) strobe_read = $sformatf("%0d", job_read_cycles[tag][READS_BEFORE_SOFT]);
-    $display("FIGURE cancel_wrap read %0d cancel %0d.%0d strobe_read %s released %0d taken %0d",
-             job_first_read[tag], cancel_id.gen, cancel_id.tag, strobe_read, release_at,
-             cancel_cycle[CHAN][tag]);
-    tb.u_req.hold_from[CHAN] = -1;
-    finish_traffic();
-    fails_done();
-    if (cancels_taken(CHAN) != 1)
-      tb_error($sformatf("channel 0 took %0d cancels, expected 1", cancels_taken(CHAN)));
-    late_cancel_counters(cancel_cycle[CHAN][tag], 1);
+    read_behind_cancel(CHAN, tag, READS_BEFORE_SOFT, cancel_id, "the strobe read");
+    finish_late_cancel(CHAN, 0, 1, 1);
   endtask
 
   // Channel 0 has a single tag. Its first job is aborted with its read owed and its cancel waiting
-  // at the stalled port, and the page then ends the read. The three clean jobs after it take one
-  // read each, so the read of the fifth job carries the cancel's read id. The old cancel must not
-  // end that read, so the job completes CLEAN and writes no history entry, which the sixth job,
-  // of the same key, would find.
+  // at the stalled port, and the page then ends the read. After the enable, the three clean jobs
+  // after it take one read each, so the read of the fifth job would carry the cancel's read id and
+  // must wait until the cancel has been taken. Had the cancel ended that read, the job would
+  // complete RETRY and write a history entry, which the sixth job, of the same key, would find.
   task automatic run_cancel_wrap_abort();
     localparam int CHAN = 0;
     localparam int REUSE_LINE = 4;
-    localparam longint HOLD_WAIT = 3000;
     tag_t     tag = line_tag(CHAN, 0);
     read_id_t cancel_id;
     longint   abort_cycle;
-    longint   release_at;
-    longint   start;
-    bit       reuse_issued;
-    string    reuse_read = "held";
 
     tb.set_sequencers(300, 300, 1, 1, 0, 100, 100);
     tb.set_hold(CHAN, 1);
     boot();
     tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
-    cancel_cycle[CHAN][tag] = -1;
     start_script();
-
-    // abort with the first read owed and the cancel port stalled
-    wait_line_live(CHAN, 0, "before the abort");
-    start = cycle;
-    while (!read_busy[tag] && cycle - start < CANCEL_WAIT_LIMIT) @(posedge tb.clk);
-    wait_cycles(50);
-    cancel_ready_set(CHAN, 0);
-    abort_channel(CHAN, abort_cycle);
-    if (abort_class[tag] != ABORT_MUST) tb_error("the first job had no read owed at the abort");
-    wait_cancel(CHAN, tag, "after the abort", cancel_id);
-    if (!read_busy[tag] || read_busy_id[tag] != cancel_id)
-      tb_error("the cancel does not name the owed read of the aborted job");
-    tb.set_hold(CHAN, 0);
-    wait_chan_idle(CHAN);
-    if (!cancel_waiting(CHAN, cancel_id))
-      tb_error("the cancel no longer waits after the aborted job completed");
+    abort_reads_owed(CHAN, 1, 50, abort_cycle, cancel_id);
+    complete_under_cancel(CHAN, 1, cancel_id);
 
     // later jobs of the tag while the cancel waits
     tb.u_apb.chan_enable(4'(1 << CHAN));
     wait_line_live(CHAN, REUSE_LINE, "after the enable");
-    wait_read_meets_cancel(CHAN, tag, 0, cancel_id, HOLD_WAIT, "the read of line 5", reuse_issued);
-    if (reuse_issued) wait_cycles(20);
-
-    cancel_ready_set(CHAN, 100);
-    release_at = cycle;
-    wait_cancel_taken(CHAN, cancel_id, release_at);
-    if (reuse_issued) reuse_read = $sformatf("%0d", job_first_read[tag]);
-    $display("FIGURE cancel_wrap_abort abort %0d cancel %0d.%0d read %s released %0d taken %0d",
-             abort_cycle, cancel_id.gen, cancel_id.tag, reuse_read, release_at,
-             cancel_cycle[CHAN][tag]);
-    finish_traffic();
-    if (tb.u_sb.status_count[CPL_ABORTED] != 1)
-      tb_error($sformatf("%0d jobs ended ABORTED, expected 1", tb.u_sb.status_count[CPL_ABORTED]));
-    if (cancels_taken(CHAN) != 1)
-      tb_error($sformatf("channel 0 took %0d cancels, expected 1", cancels_taken(CHAN)));
-    late_cancel_counters(cancel_cycle[CHAN][tag], 0);
+    read_behind_cancel(CHAN, tag, 0, cancel_id, "the read of line 5");
+    finish_late_cancel(CHAN, 1, 1, 0);
   endtask
 
   // Channel 1 is aborted with the reads of its two jobs owed and its cancel port stalled. Their
@@ -2754,13 +2843,10 @@ module ugr_top_test;
   task automatic run_cancel_late_abort();
     localparam int CHAN = 1;
     localparam int ABORTED_LINES = 2;
-    tag_t     tags        [ABORTED_LINES];
     read_id_t cancel_id;
     longint   abort_cycle;
     longint   idle_at;
-    longint   release_at;
-    longint   start;
-    bit       owed;
+    longint   released;
 
     tb.set_sequencers(600, 600, 1, 1, 0, 100, 100);
     tb.set_hold(CHAN, 1);
@@ -2768,59 +2854,19 @@ module ugr_top_test;
     boot();
     tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
     start_script();
-
-    // both reads owed, then the abort with the cancel port stalled
-    for (int i = 0; i < ABORTED_LINES; i++) begin
-      tags[i] = line_tag(CHAN, i);
-      wait_line_live(CHAN, i, "before the abort");
-    end
-    start = cycle;
-    do begin
-      @(posedge tb.clk);
-      owed = 1;
-      foreach (tags[i]) if (!read_busy[tags[i]]) owed = 0;
-    end while (!owed && cycle - start < CANCEL_WAIT_LIMIT);
-    wait_cycles(200);
-    cancel_ready_set(CHAN, 0);
-    abort_channel(CHAN, abort_cycle);
-    foreach (tags[i])
-      if (abort_class[tags[i]] != ABORT_MUST)
-        tb_error($sformatf("line %0d had no read owed at the abort", i + 1));
-    start = cycle;
-    while (!tb.rd_cancel_valid[CHAN] && cycle - start < CANCEL_WAIT_LIMIT) @(posedge tb.clk);
-    cancel_id = tb.rd_cancel_id[CHAN];
-    if (!tb.rd_cancel_valid[CHAN] || (cancel_id.tag != tags[0] && cancel_id.tag != tags[1]) ||
-        read_busy_id[cancel_id.tag] != cancel_id)
-      tb_error("no cancel of an owed read of the aborted jobs is presented");
-
-    // the pages end both reads and both jobs complete
-    tb.set_hold(CHAN, 0);
-    wait_chan_idle(CHAN);
+    abort_reads_owed(CHAN, ABORTED_LINES, 200, abort_cycle, cancel_id);
+    complete_under_cancel(CHAN, ABORTED_LINES, cancel_id);
     idle_at = cycle;
-    if (!cancel_waiting(CHAN, cancel_id))
-      tb_error("no cancel waits after both aborted jobs completed");
     wait_cycles(200);
 
-    cancel_ready_set(CHAN, 100);
-    release_at = cycle;
-    wait_cancel_taken(CHAN, cancel_id, release_at);
-    start = cycle;
-    while (tb.rd_cancel_valid[CHAN] && cycle - start < 100) @(posedge tb.clk);
-    if (tb.rd_cancel_valid[CHAN]) tb_error("a cancel still waits 100 cycles after the release");
+    release_cancel(CHAN, cancel_id, released);
     $display("FIGURE cancel_late_abort abort %0d idle %0d cancel %0d.%0d job_done %0d taken %0d",
              abort_cycle, idle_at, cancel_id.gen, cancel_id.tag, tag_done_cycle[cancel_id.tag],
              cancel_cycle[CHAN][cancel_id.tag]);
 
     // back in service
     tb.u_apb.chan_enable(4'(1 << CHAN));
-    tb.u_req.hold_from[CHAN] = -1;
-    finish_traffic();
-    if (tb.u_sb.status_count[CPL_ABORTED] != ABORTED_LINES)
-      tb_error(
-          $sformatf(
-          "%0d jobs ended ABORTED, expected %0d", tb.u_sb.status_count[CPL_ABORTED], ABORTED_LINES
-          ));
-    late_cancel_counters(cancel_cycle[CHAN][cancel_id.tag], 0);
+    finish_late_cancel(CHAN, ABORTED_LINES, ABORTED_LINES, 0);
   endtask
 
   // The stage-H read of channel 2's retry job hangs and times out, and its cancel waits at the
@@ -2834,23 +2880,10 @@ module ugr_top_test;
     read_id_t cancel_id;
     longint   flush_at;
     longint   done_at;
-    longint   release_at;
+    longint   released;
     longint   start;
 
-    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
-    tb.u_req.hold_from[CHAN] = 1;
-    boot();
-    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
-    tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
-    plan_fails('{INJ_HANG}, '{0});
-    cancel_cycle[CHAN][tag] = -1;
-    start_script();
-
-    // the sense timeout presents the cancel, and the retry read is not timed
-    wait_cancel(CHAN, tag, "after the sense timeout", cancel_id);
-    tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 0);
-    if (!read_busy[tag] || read_busy_id[tag] != cancel_id)
-      tb_error("the cancel does not name the owed stage-H read");
+    time_out_first_read(CHAN, INJ_HANG, 0, cancel_id);
 
     // the flush ends the hung read, and the job completes at its retry row
     tb.u_apb.chan_flush(4'(1 << CHAN));
@@ -2863,20 +2896,10 @@ module ugr_top_test;
       tb_error("the cancel no longer waits after its job completed");
     wait_cycles(200);
 
-    cancel_ready_set(CHAN, 100);
-    release_at = cycle;
-    wait_cancel_taken(CHAN, cancel_id, release_at);
-    start = cycle;
-    while (tb.rd_cancel_valid[CHAN] && cycle - start < 100) @(posedge tb.clk);
-    if (tb.rd_cancel_valid[CHAN]) tb_error("a cancel still waits 100 cycles after the release");
+    release_cancel(CHAN, cancel_id, released);
     $display("FIGURE cancel_late_flush cancel %0d.%0d flush %0d job_done %0d taken %0d",
              cancel_id.gen, cancel_id.tag, flush_at, done_at, cancel_cycle[CHAN][tag]);
-    tb.u_req.hold_from[CHAN] = -1;
-    finish_traffic();
-    fails_done();
-    if (cancels_taken(CHAN) != 1)
-      tb_error($sformatf("channel 2 took %0d cancels, expected 1", cancels_taken(CHAN)));
-    late_cancel_counters(cancel_cycle[CHAN][tag], 1);
+    finish_late_cancel(CHAN, 0, 1, 1);
   endtask
 
   // Channel 2 is quiesced with eight jobs whose reads are held, then aborted, then quiesced
@@ -3239,41 +3262,46 @@ module ugr_top_test;
     return bits;
   endfunction
 
-  // Lines first to first + 11 of each channel in the mask have their stage-H reads taken and
-  // never answered. The channels are flushed in access cycle A, which ends all those reads in
-  // A + 2, and aborted in access cycle A + 2 + d. missing counts the jobs without sense_error.
+  // lines first[c] to first[c] + 11 of each channel c in the mask
+  function automatic void flush_abort_lines(logic [NUM_CHANS-1:0] mask, int first[NUM_CHANS],
+                                            output line_ref_t lines[$]);
+    lines.delete();
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (!mask[c]) continue;
+      for (int i = first[c]; i < first[c] + FLUSH_ABORT_JOBS; i++)
+      lines.push_back('{chan: c, index: i});
+    end
+  endfunction
+
+  // The swept lines have their stage-H reads taken and never answered. The channels are flushed
+  // in access cycle A, which ends all those reads in A + 2, and aborted in access cycle
+  // A + 2 + d. missing counts the jobs without sense_error.
   task automatic flush_abort_point(logic [NUM_CHANS-1:0] mask, int first[NUM_CHANS], int d,
                                    output int missing);
-    longint flush_at;
-    longint abort_at;
-    longint start;
-    bit     owed;
-    int     chans = 0;
-    int     jobs = 0;
-    int     aborted = 0;
-    int     flagged = 0;
-    int     c;
-    int     index;
-    string  lacking = "";
+    line_ref_t lines        [$];
+    longint    flush_at;
+    longint    abort_at;
+    longint    start;
+    bit        owed;
+    int        jobs = 0;
+    int        aborted = 0;
+    int        flagged = 0;
+    string     lacking = "";
+    string     what;
 
     // reads that the sequencer takes and never answers
-    for (int k = 0; k < NUM_CHANS; k++) begin
-      if (!mask[k]) continue;
-      chans++;
-      tb.set_tr(k, FLUSH_ABORT_TR, FLUSH_ABORT_TR);
-      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
-      tb.inject(k, line_tag(k, i), INJ_HANG);
-      tb.u_req.hold_from[k] = first[k] + FLUSH_ABORT_JOBS;
+    flush_abort_lines(mask, first, lines);
+    foreach (lines[n]) tb.inject(lines[n].chan, line_tag(lines[n].chan, lines[n].index), INJ_HANG);
+    for (int c = 0; c < NUM_CHANS; c++) begin
+      if (!mask[c]) continue;
+      tb.set_tr(c, FLUSH_ABORT_TR, FLUSH_ABORT_TR);
+      tb.u_req.hold_from[c] = first[c] + FLUSH_ABORT_JOBS;
     end
     start = cycle;
     do begin
       @(posedge tb.clk);
       owed = 1;
-      for (int k = 0; k < NUM_CHANS; k++) begin
-        if (!mask[k]) continue;
-        for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
-        if (!stage_h_owed(k, i)) owed = 0;
-      end
+      foreach (lines[n]) if (!stage_h_owed(lines[n].chan, lines[n].index)) owed = 0;
     end while (!owed && cycle - start < FLUSH_ABORT_WAIT);
     if (!owed) tb_error($sformatf("d = %0d: the stage-H reads were never all taken", d));
 
@@ -3285,34 +3313,29 @@ module ugr_top_test;
 
     // Every stage-H read has failed and a later read is cancelled long before its tR, so no
     // job can reach a verdict.
-    for (int k = 0; k < NUM_CHANS; k++) begin
-      if (!mask[k]) continue;
-      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
-      abort_class[line_tag(k, i)] = ABORT_MUST;
-    end
-    for (int k = 0; k < NUM_CHANS; k++) begin
-      if (!mask[k]) continue;
-      for (int i = first[k]; i < first[k] + FLUSH_ABORT_JOBS; i++)
-      wait_until_done(k, i, $sformatf("flushed and aborted at d = %0d", d));
-    end
+    foreach (lines[n]) abort_class[line_tag(lines[n].chan, lines[n].index)] = ABORT_MUST;
+    what = $sformatf("flushed and aborted at d = %0d", d);
+    foreach (lines[n]) wait_until_done(lines[n].chan, lines[n].index, what);
 
-    // sense_error on every completion
-    foreach (tb.u_sb.cpl_log[n]) begin
-      c = tb.u_sb.cpl_log[n].chan;
-      index = tb.u_sb.cpl_log[n].index;
-      if (!mask[c] || index < first[c] || index >= first[c] + FLUSH_ABORT_JOBS) continue;
-      jobs++;
-      if (tb.u_sb.cpl_log[n].status == CPL_ABORTED) aborted++;
-      if (tb.u_sb.cpl_log[n].flags.sense_error) flagged++;
-      else lacking = {lacking, $sformatf(" %0d.%0d", c, index + 1)};
+    // ABORTED with sense_error on every completion
+    foreach (tb.u_sb.cpl_log[k]) begin
+      foreach (lines[n]) begin
+        if (tb.u_sb.cpl_log[k].chan != lines[n].chan || tb.u_sb.cpl_log[k].index != lines[n].index)
+          continue;
+        jobs++;
+        if (tb.u_sb.cpl_log[k].status == CPL_ABORTED) aborted++;
+        if (tb.u_sb.cpl_log[k].flags.sense_error) flagged++;
+        else lacking = {lacking, $sformatf(" %0d.%0d", lines[n].chan, lines[n].index + 1)};
+      end
     end
     missing = jobs - flagged;
     $display(
         "FIGURE flush_abort channels %b d %0d flush %0d abort %0d jobs %0d aborted %0d sense_error %0d",
         mask, d, flush_at, abort_at, jobs, aborted, flagged);
-    if (jobs != chans * FLUSH_ABORT_JOBS)
-      tb_error($sformatf("d = %0d: %0d completions, expected %0d", d, jobs, chans * FLUSH_ABORT_JOBS
-               ));
+    if (jobs != lines.size())
+      tb_error($sformatf("d = %0d: %0d completions, expected %0d", d, jobs, lines.size()));
+    if (aborted != jobs)
+      tb_error($sformatf("d = %0d: %0d of %0d jobs ended ABORTED", d, aborted, jobs));
     if (missing > 0)
       tb_note($sformatf("d = %0d: without sense_error (channel.line):%s", d, lacking));
 
@@ -4831,11 +4854,6 @@ module ugr_top_test;
   localparam longint COMMIT_SWAP_LIMIT = 9000;
   localparam longint COMMIT_COPY_LIMIT = 8000;
   localparam longint STRIPE_WAIT_LIMIT = 400_000;
-
-  typedef struct {
-    int chan;
-    int index;
-  } line_ref_t;
 
   function automatic stripe_t line_stripe(int c, int index);
     return req_lines[c][index].req.stripe;
