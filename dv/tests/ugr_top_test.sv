@@ -2625,7 +2625,7 @@ module ugr_top_test;
   task automatic time_out_first_read(int c, inj_kind_e kind, int arg, output read_id_t id);
     tag_t tag = line_tag(c, 0);
 
-    tb.set_sequencers(300, 300, 1, 1, 0, 100, 0);
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 0);
     tb.u_req.hold_from[c] = 1;
     boot();
     tb.u_apb.write(UGR_REG_SENSE_TIMEOUT, 1);
@@ -2821,7 +2821,7 @@ module ugr_top_test;
     read_id_t cancel_id;
     longint   abort_cycle;
 
-    tb.set_sequencers(300, 300, 1, 1, 0, 100, 100);
+    tb.set_sequencers(200, 400, 1, 1, 0, 100, 100);
     tb.set_hold(CHAN, 1);
     boot();
     tb.u_apb.write(UGR_REG_CANCEL_TIMEOUT, APB_DATA_W'(CANCEL_UNITS_LATE));
@@ -2848,7 +2848,7 @@ module ugr_top_test;
     longint   idle_at;
     longint   released;
 
-    tb.set_sequencers(600, 600, 1, 1, 0, 100, 100);
+    tb.set_sequencers(400, 800, 1, 1, 0, 100, 100);
     tb.set_hold(CHAN, 1);
     tb.u_req.hold_from[CHAN] = ABORTED_LINES;
     boot();
