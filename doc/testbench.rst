@@ -680,7 +680,10 @@ presented and at least one finds none.
 The cancel tests hold ``rd_cancel_ready`` of one channel low, so that a cancel still waits at the
 port after its read has ended, and release it later. CANCEL_TIMEOUT is 1 and, because a cancel of a
 read that has ended owes no marker, ERR_CANCEL_TIMEOUT must read 0 once that timeout would have
-fired, with ERR_STALE at 0. Every completion is checked against the model.
+fired, with ERR_STALE at 0. Every completion is checked against the model. The tR of the pages is
+drawn from the seed. A READ that the block holds behind a waiting cancel must be presented within
+100 cycles after the cancel is taken, and the aborted jobs of these tests must complete without
+sense_error, because their reads end after the abort.
 
 top_cancel_wrap times out the stage-H read of a soft job on channel 0 (SENSE_TIMEOUT 1, the page
 2,048 cycles late) and turns the timeout off once the cancel is presented. The job then reads two
