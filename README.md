@@ -319,7 +319,8 @@ and the main branch after it do not meet the release criteria of the specificati
   top_bf_pending_flip relies on a case seed that was searched for the pending-flip situation, and a
   pytest check fails if a model change loses it. top_abort_window drives the drop of a READ in the
   issue pipeline only through the timing of its aborts, and no cover point shows that the drop
-  path, rather than the earlier grant mask, removed a READ.
+  path, rather than the earlier grant mask, removed a READ. top_flush_abort places the abort 1 to
+  36 cycles after the flush acts, and no test places it in the same cycle.
 - Unmeasured figures. The hard-latency figure that every top-level test prints is checked against
   1,500 cycles only in the latency and throughput tests, and it is no target in tests with commits,
   held reads or soft work, where it reaches 16,257 cycles in top_commit_shadow (seed 1 in `.ci/run`
