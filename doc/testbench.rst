@@ -277,10 +277,9 @@ The whole ``.ci/run`` of commit f400b09, which adds the online calibration, on a
 an empty HOME and held to ``taskset -c 0,1`` on a machine whose other cores were idle after its first
 25 minutes, passed in 3,975 s (66 minutes, 7,662 s of CPU): lint, tests, elaboration and coverage
 took 43 minutes with the proofs beside them, and the 52 mutants 24 minutes. The run of commit
-5300429, which adds five top-level tests of cancels and flushes, was made the same way on a machine
-whose other six cores ran layouts, synthesis and other simulations throughout. It passed in 5,610 s
-(94 minutes, 10,549 s of CPU): lint, tests, elaboration and coverage in 61 minutes, the proofs beside
-them in 12, and the mutants in 33. No run of that commit on a quiet machine has been made.
+0cff92a, which adds five top-level tests of cancels and flushes, was made the same way while one
+OpenROAD process ran on the other cores throughout. It passed in 4,747 s (79 minutes): lint, tests,
+elaboration and coverage in 50 minutes with the proofs beside them, and the mutants in 28.
 
 The rest runs in ``make regress``, to keep ``.ci/run`` within its time aims: seeds 2 and 3 of the
 top-level tests, the long tests and top_epoch_wrap. On commit b50e183, ``make regress JOBS=4`` held

@@ -130,10 +130,11 @@ contains, what is known not to work in it and what it leaves out.
 ## Measured results
 
 The simulation figures of seed 1 below were taken from `.ci/run` on a clean clone of commit f400b09.
-`.ci/run` on a clean clone of commit 5300429, whose RTL and tests are those of the present main,
-gave the same figures in the rows that were compared (top_throughput, top_latency,
+`.ci/run` on a clean clone of commit 5300429, whose RTL is that of the present main apart from
+comments, gave the same figures in the rows that were compared (top_throughput, top_latency,
 top_soft_throughput, top_commit_rate, top_cal_throughput and top_reset_first_cycle), and the other
-rows were not compared. Coverage, the mutants and the proofs are those of the run of commit 5300429.
+rows were not compared. Coverage, the mutants and the proofs are those of the `.ci/run` of commit
+0cff92a, whose RTL and tests are those of the present main.
 The rows marked `regress` and the figures of seeds 2 and 3 come from `make regress` on commit
 b50e183, before the stripe parity recovery, and have not been repeated since. The synthesis, layout
 and gate-level figures name their commits (chapters Timing and Layout). The plain correction limit and
@@ -182,7 +183,7 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | commit with no live jobs, from the COMMIT write to busy clear, default code compiled and compile skipped | none set | 2,677 and 132 cycles | `test-bench-regs_code` |
 | worst setup slack after synthesis, slow corner, 2,222 ps clock, each unit alone | 0 or more | the 14 units of `make synth UNIT=ugr_top` on commit b344001, whose RTL is that of the present main, under the present constraints: ugr_regs +553 ps (16,210 cells), ugr_verify +569, ugr_ms +609, ugr_xor +615, ugr_seq +630 (174,062 cells), ugr_intake +655, ugr_sbuf +745, ugr_cal +765, ugr_out +844, ugr_llr +874, ugr_bf +941, ugr_code +1,014, ugr_track +1,063 and ugr_reset_sync +1,565 ps | `synth UNIT=ugr_top`, or `synth UNIT=<unit>` (ugr_ms and ugr_bf with `SYNTH_HIERARCHICAL=1 ABC_AREA=1`) |
 | worst setup slack of the paths between ugr_verify and ugr_xor, the two units synthesized flat in one netlist, on commit baded31 before the verdict's success bit (not run again) | 0 or more | +436.6 ps (decoder drain through the member check to `slot_q` of ugr_xor), hold +71.9 ps | `synth UNIT=ugr_verify_xor` |
-| RAM macros of the whole design | none set | 605, of which 32 hold the stripe accumulators and 36 belong to ugr_cal, in `.ci/run` of commit 5300429 and in the joined netlist of `make synth UNIT=ugr_top` on commit b344001 | `elab` |
+| RAM macros of the whole design | none set | 605, of which 32 hold the stripe accumulators and 36 belong to ugr_cal, in `.ci/run` of commit 0cff92a and in the joined netlist of `make synth UNIT=ugr_top` on commit b344001 | `elab` |
 | synthesized netlists of ugr_intake, ugr_regs, ugr_xor, ugr_out, ugr_code, ugr_track, ugr_llr and ugr_cal from unknown values, unit testbench replayed | every compared output equal to the RTL run | ugr_cal on commit e4a46f5 passes over cycles 0 to 19,999 and 1,835,216 to 1,843,758 (the reset window) of tb_cal seed 1, 10 of 10 outputs; ugr_xor on commit baded31 and ugr_regs and ugr_llr on commit 88d1f9c, before their calibration ports, passed over their whole testbench runs (8, 30 and 10 outputs, 60,177, 51,372 and 81,910 cycles); ugr_intake passed in the same way on commit 619cc05 (13 outputs) and ugr_out on commit b4c8f09 (23 outputs); ugr_code and ugr_track were replayed on commit f914837 only. The changed units have not been replayed on the present RTL, except ugr_cal | `gate UNIT=<unit>` |
 | ugr_intake placed and routed, on commit fca8906 (whose RTL of the unit is that of the present main), with the present minimum port delays: unrouted nets, router DRC violations, worst setup and hold slack at WC and BC | 0, 0, 0 or more | 0, 0, setup +346 ps (WC) and +852 ps (BC), hold +33.6 ps (WC) and +14.4 ps (BC) | `pnr UNIT=ugr_intake NUM_CORES=3` |
 | the same for ugr_track, on commit fca8906 | 0, 0, 0 or more | 0, 0, setup +826 ps (WC) and +997 ps (BC), hold +42.4 ps (WC) and +11.2 ps (BC) | `pnr UNIT=ugr_track NUM_CORES=3` |
@@ -192,9 +193,9 @@ Top-level testbench, Reference model, Timing and Layout give the details.
 | the routed ugr_regs, ugr_intake and ugr_track netlists of commit fca8906, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_regs over its whole testbench run (57,056 cycles, 39 of 39 outputs), ugr_intake over its whole run (30,035 cycles, 14 of 14), ugr_track over its whole run (630,468 cycles, 9 of 9) | `gate UNIT=<unit> NETLIST=<routed 6_final.v>` (`GATE_CYCLES=0` for a whole run) |
 | the routed ugr_llr netlist of commit fca8906 and ugr_out netlist of commit 078cabb, replayed as the synthesized ones | every compared output equal to the RTL run | pass: ugr_llr over its whole testbench run (81,910 cycles, 12 of 12 outputs), ugr_out over its whole run (40,763 cycles, 23 of 23) | `gate UNIT=<unit> NETLIST=<routed 6_final.v> GATE_CYCLES=0` |
 | line and branch coverage of the RTL (Verilator block points), the runs of `make test` | 90 % each, every cover point of the test plan hit | 99.7 % lines (6,314 of 6,330), 99.2 % branches (3,306 of 3,332), 34 of 34 cover points | `coverage` |
-| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit 5300429. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
+| one-line RTL mutants killed by their tests (deliberate test bugs in `dv/mutants/mutants.tsv`) | 30, at most two waived | 49 of 52 killed, in `.ci/run` of commit 0cff92a. M012 and M027 are waived and M028 is listed, all three proved equivalent by eqy | `mutants` |
 | cost of one mutant (build and run, wall time on two cores while a regression, synthesis and gate-level replays loaded the other six, `.ci/run` of commit baded31) | none set | 4 to 116 s on a unit bench, 126 to 188 s on the top-level bench, and 455 s for a fault that changes the model header (M025) | `mutants` |
-| formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit 5300429 | `formal` |
+| formal proofs | every proof passes | 16 of 16 (five unbounded proofs, five bounded at depths 9 to 15, six covers), in `.ci/run` of commit 0cff92a | `formal` |
 
 The synthesis figures are without placement or wire parasitics.
 
@@ -341,14 +342,9 @@ and the main branch after it do not meet the release criteria of the specificati
   draw on make's job server. The reader of hexadecimal rows in the testbench rejects x and z digits
   only on a four-state simulator, because Verilator reads them as 0.
 - `.ci/run` is over the specification's aim of half an hour for the full CI and over the project's
-  own aim of 60 minutes on two cores, and its last run was also over the limit of 90 minutes. The
-  run of commit 5300429 on a clean clone with an empty HOME, held to two cores (`taskset -c 0,1`) on
-  a machine whose other six cores ran three layouts, the joined synthesis and other testbench builds
-  and simulations throughout, passed (exit status 0) in 5,610 s (94 minutes, 176 minutes of CPU):
-  lint, the tests (169 passed and the two known failures), elaboration and coverage in 61 minutes,
-  the proofs beside them in 12, and the 52 mutants in 33. The run of commit f400b09, on a machine
-  that was idle after its first 25 minutes, took 3,975 s (66 minutes, 128 minutes of CPU), and the
-  five top-level tests added since run for about 75 s of simulation and 20 s of case generation on
-  seed 1. No run of the present main on a quiet machine was made, so the figure that CI would see is
-  not measured. The next cut is to build the mutant bases as `make test` builds its benches, so that
-  they come from ccache.
+  own aim of 60 minutes on two cores. The run of commit 0cff92a on a clean clone with an empty HOME,
+  held to two cores (`taskset -c 0,1`) while one OpenROAD process (`make synth UNIT=ugr_top`) ran on
+  other cores throughout, passed (exit status 0) in 4,747 s (79 minutes): lint, the tests (169
+  passed and the two known failures), elaboration and coverage in 50 minutes with the proofs beside
+  them, and the 52 mutants in 28. The next cut is to build the mutant bases as `make test` builds
+  its benches, so that they come from ccache.
