@@ -183,10 +183,9 @@ fakeram7_256x256 and 21 fakeram7_64x28), with 490,719 um2 of cell and macro area
 These counts are the sums of the unit rows in Results and the glue, so no cell was lost in the join.
 
 The joined netlist has no timing figure. ``syn/sta.tcl`` holds the whole design in one OpenROAD
-process, which reached 8.5 GiB within 3 minutes of reading it, before ``repair_design`` had
-reported anything, and the step was stopped to keep memory for the layouts that shared the
-machine. On the RTL of commit e1f0ec0 the same step was still in ``repair_design`` after 80 minutes
-at 9.3 GiB.
+process, whose ``repair_design`` runs on one core. On commit dd84add, whose units have the cell
+counts of the table, that step was still running after 92 minutes at 9.4 GiB and was stopped, and
+on the RTL of commit e1f0ec0 it was still running after 80 minutes at 9.3 GiB.
 
 The best figure of the whole design is therefore the joined netlist of commit e1f0ec0, under the
 former minimum port delays (222 ps at the inputs and none at the outputs), timed with
