@@ -183,7 +183,7 @@ fakeram7_256x256 and 21 fakeram7_64x28), with 490,719 um2 of cell and macro area
 These counts are the sums of the unit rows in Results and the glue, so no cell was lost in the join.
 
 The joined netlist has no timing figure. ``syn/sta.tcl`` holds the whole design in one OpenROAD
-process, whose ``repair_design`` runs on one core. On commit dd84add, whose units have the cell
+process. On commit dd84add, whose units have the cell
 counts of the table, that step was still running after 92 minutes at 9.4 GiB and was stopped, and
 on the RTL of commit e1f0ec0 it was still running after 80 minutes at 9.3 GiB.
 

@@ -271,7 +271,7 @@ and the main branch after it do not meet the release criteria of the specificati
 - The whole design has no timing figure after buffering. `make synth UNIT=ugr_top` on commit
   dd84add synthesized the fourteen units in 59 minutes with the same cell counts as on commit
   b344001 and joined them (2,095,493 cells, 605 macros), but its timing step was still in
-  `repair_design`, at 9.4 GiB on one core, when it was stopped after 92 minutes at the end of the
+  `repair_design`, at 9.4 GiB, when it was stopped after 92 minutes at the end of the
   time set aside for it. The best figure is a hand timing without that step of the joined netlist of commit
   e1f0ec0, which no make target measures: port paths +755 ps or more, paths between two units
   +880 ps or more, and -2,022 ps on one unbuffered macro write-enable net of ugr_ms that the unit run
