@@ -4,7 +4,7 @@ Release notes
 Changes on main after release 1.0
 ---------------------------------
 
-These changes are on main and are not part of a release yet. All but the last three change what
+These changes are on main and are not part of a release yet. All but the last four change what
 firmware and the channel controllers see at the ports, as the chapter Interface now states.
 
 - Stripe parity recovery, the first feature named for later work in release 1.0, with the new unit
@@ -50,6 +50,10 @@ firmware and the channel controllers see at the ports, as the chapter Interface 
 - The code-read findings of the chapter Design review are applied, except the rows that its section
   Findings of the code read still lists, and the build scripts fail a single bench target on a
   build error, a failing seed or an unknown name.
+- Every output of a unit must hold its old value until 44.4 ps after the clock reaches the unit's
+  reference register, the minimum input delay that every input now assumes instead of 222 ps, so
+  the unit runs check the hold budget between units (chapter Layout). ugr_regs, ugr_intake,
+  ugr_track, ugr_llr and ugr_out pass ``make pnr`` under these constraints.
 
 Release 1.0
 -----------
