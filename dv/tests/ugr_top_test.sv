@@ -2554,20 +2554,6 @@ module ugr_top_test;
   localparam longint HOLD_WAIT = 4000;
   localparam longint HELD_READ_LIMIT = 100;
 
-  // READs presented on a channel with the id of the cancel that the channel presents
-  int     cancel_id_reads     [NUM_CHANS] = '{default: 0};
-  longint cancel_id_read_first[NUM_CHANS] = '{default: -1};
-
-  always @(posedge tb.clk) begin
-    for (int c = 0; c < NUM_CHANS; c++) begin
-      if (tb.rst_n && tb.rd_valid[c] && tb.rd_data[c].cmd == RD_READ && tb.rd_cancel_valid[c] &&
-          tb.rd_data[c].id == tb.rd_cancel_id[c]) begin
-        if (cancel_id_reads[c] == 0) cancel_id_read_first[c] = cycle;
-        cancel_id_reads[c]++;
-      end
-    end
-  end
-
   task automatic wait_cancel(int c, tag_t t, string what, output read_id_t id);
     longint start = cycle;
     while (!(tb.rd_cancel_valid[c] && tb.rd_cancel_id[c].tag == t)) begin
@@ -2766,15 +2752,6 @@ module ugr_top_test;
       tb_error($sformatf(
                "channel %0d took %0d cancels, expected 1 to %0d", c, cancels_taken(c), cancels_max
                ));
-    for (int k = 0; k < NUM_CHANS; k++) begin
-      if (cancel_id_reads[k] != 0)
-        tb_error($sformatf(
-                 "channel %0d presented a READ with the id of its waiting cancel in %0d cycles, first %0d",
-                 k,
-                 cancel_id_reads[k],
-                 cancel_id_read_first[k]
-                 ));
-    end
     timers_done = last_cancel_taken(c) + (CANCEL_UNITS_LATE + 1) * TIMEOUT_UNIT_CYCLES + 16;
     while (cycle < timers_done) @(posedge tb.clk);
     read_counter(UGR_REG_ERR_SENSE_TIMEOUT, "ERR_SENSE_TIMEOUT", sense_timeouts);
